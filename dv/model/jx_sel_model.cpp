@@ -56,6 +56,8 @@ int SelectorModel::queue_count(int input, int cls, int fcn) const {
 
 int SelectorModel::mb_count(int mb) const { return mb_count_[mb]; }
 
+void SelectorModel::set_mb_count(int mb, int count) { mb_count_[mb] = count; }
+
 int SelectorModel::rotation_ptr(int fcn, int cls) const {
   return rotation_ptr_[fcn * kClasses + cls];
 }

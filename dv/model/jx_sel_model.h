@@ -52,6 +52,9 @@ class SelectorModel {
   int queue_count(int input, int cls, int fcn) const;
   int mb_count(int mb) const;
 
+  // Test preset of one middle buffer count
+  void set_mb_count(int mb, int count);
+
   // State views
   int inputs() const { return inputs_; }
   int buffers() const { return buffers_; }
