@@ -1,0 +1,259 @@
+// ============================================================================
+// jx_model.h : whole-switch transaction-level reference model
+// ============================================================================
+//
+// The model runs at scheduling-cycle (SC) granularity. SC 0 is the first SC
+// after the core reset; the harness numbers SCs by counting sc_start pulses
+// from there. While the RTL is in SC j, the harness reports what it observed
+// in SC j, then calls end_sc() once, at or after the last cycle of SC j and
+// before reporting anything of SC j+1:
+//
+//   SC j, any order inside the group:
+//     set_aged(...)          queue_aged sampled in phase 0 of SC j     -> D_j
+//     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j
+//     ingress(...)           each cell decided at its last beat in SC j
+//                            (call in cycle order, ports of one cycle in
+//                            ascending order)
+//     enqueue_seen(p, q)     each sel_enq_valid of port p in SC j      -> D_{j+1}
+//     credit_return(o, c)    each cr_valid pulse of output o in SC j   -> M_{j+1}
+//     delivery_flags(o, ..)  dl_word_kill / dl_anon seen at output o in SC j
+//     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
+//     group_write / group_commit  as the group table accepts them in SC j
+//   end_sc() -> ScResult for SC j:
+//     dec      D_j              compare with dec_*           held in SC j+1
+//     copies   allocation D_j-1 compare with cp_*, alloc_unused held in SC j+1
+//     match    M_j              compare with gnt_*, out_*    held in SC j+1
+//     released cells released by the resequencers from the copies delivered
+//              in SC j (the grants of M_j-1)
+//
+// Admission verdicts that depend on timing inside an SC (limits, congestion
+// thresholds, group commits, a full input buffer) are returned with exact =
+// false. The harness then passes the verdict it observed to ingress() and the
+// model adopts it; with exact = true a differing observation is a mismatch.
+
+#ifndef JX_MODEL_H
+#define JX_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "jx_alloc_model.h"
+#include "jx_reseq_model.h"
+#include "jx_sel_model.h"
+
+namespace jx {
+
+// Drop reasons, as in jx_defs.vh
+constexpr int kDropHeader   = 0;
+constexpr int kDropLength   = 1;
+constexpr int kDropTuser    = 2;
+constexpr int kDropNoSlot   = 3;
+constexpr int kDropAdmit    = 4;
+constexpr int kDropEmpty    = 5;
+constexpr int kDropGroupEcc = 6;
+constexpr int kDropDisabled = 7;
+constexpr int kDropNone     = -1;
+
+constexpr int kCellsPerStore   = 128;
+constexpr int kOutSharedSlots  = 126;
+constexpr int kCongCap         = 1024;
+constexpr int kGroups          = 4096;
+
+// Register values the model uses, reset values of the register map
+struct ModelConfig {
+  std::vector<bool> port_enable;           // per port
+  std::vector<uint8_t> class_map;          // per port, bit k = class of priority k
+  std::vector<int> port_limit;             // per port, stored cells
+  std::vector<std::array<int, 2>> class_limit;  // per port and class, stored cells
+  bool age_enable = false;
+  int hold_limit = 64;
+  int cong_shift = 2;                      // factor 2^(cong_shift-3)
+  int cong_total = 0;                      // middle-buffer cells in the threshold, 128 * ports
+  std::array<int, 2> out_class_limit = {126, 126};
+};
+
+// One cell at the ingress, as the AXI sink saw it
+struct CellIn {
+  int port = 0;
+  std::array<uint8_t, 16> header{};        // beat 0 bytes 0..15
+  int beats = 8;                           // beats up to and including the first tlast
+  bool tuser_last = false;                 // tuser on that last beat
+  bool no_slot_seen = false;               // the RTL found no input-buffer slot at the first beat
+  bool group_uncorr = false;               // the group lookup returned rsp_uncorr
+  uint64_t tag = 0;                        // harness identifier, returned on delivery
+};
+
+struct IngressVerdict {
+  bool drop = false;
+  int reason = kDropNone;
+  int cls = 0;
+  uint32_t fanout = 0;                     // unpruned
+  uint32_t pruned = 0;                     // enq_fanout
+  int fcn = 0;                             // popcount(fanout)
+  bool pruned_some = false;                // evt_pruned
+  bool exact = true;                       // false: timing inside the SC decides
+  bool mismatch = false;                   // observed verdict given, exact, and different
+  uint64_t cell = 0;                       // model cell id when admitted
+};
+
+// Copy crossbar of one SC, indexed by middle buffer
+struct CopyBus {
+  std::vector<bool> valid;
+  std::vector<int> output, cls, input, seq;
+  std::vector<uint64_t> tag;               // harness tag of the cell
+  uint32_t alloc_unused = 0;
+};
+
+// Match of one SC
+struct MatchBus {
+  std::vector<bool> gnt_valid;             // per middle buffer
+  std::vector<int> gnt_output, gnt_class;
+  std::vector<bool> out_valid;             // per output
+  std::vector<int> out_src, out_class;
+  int start_diagonal = 0;
+};
+
+// Copy delivered at an output and what it released
+struct Released {
+  int output;
+  int cls;
+  int input;
+  int seq;
+  bool token;                              // kill token, no cell to egress
+  uint64_t tag;
+};
+
+struct ScResult {
+  int sc = 0;
+  SelDecision dec;                         // D_sc
+  std::vector<int> dec_queue;              // per input {class, fcn-1}, -1 if not valid
+  CopyBus copies;                          // allocation of D_sc-1
+  MatchBus match;                          // M_sc
+  std::vector<Released> released;          // in release order per output
+  std::vector<std::string> errors;         // inconsistencies the model saw in the inputs
+};
+
+class SwitchModel {
+ public:
+  explicit SwitchModel(int ports);
+  void reset();
+
+  ModelConfig& config() { return config_; }
+  int ports() const { return ports_; }
+  int sc() const { return sc_; }
+
+  // Group table
+  void group_write(int group, uint32_t bitmap);   // shadow bank
+  void group_commit();                            // swaps at the next sc_start
+  uint32_t group_active(int group) const;
+  uint32_t group_shadow(int group) const;
+
+  // Inputs of the current SC
+  IngressVerdict ingress(const CellIn& cell, const IngressVerdict* observed = nullptr);
+  bool enqueue_seen(int port, int queue);
+  void set_aged(int input, int cls, int fcn, bool aged);
+  void set_reserve_ok(int mb, int cls, int output, bool ok);
+  void credit_return(int output, int cls);
+  void delivery_flags(int output, bool kill, bool anon);
+  std::vector<Released> loss_timeout(int output, int input, int cls);
+  std::vector<Released> loss_timeout(int output);   // picks the only waiting pair
+
+  // Close the current SC
+  ScResult end_sc();
+
+  // State views
+  const SelectorModel& selector() const { return sel_; }
+  const ReseqModel& reseq(int output) const { return reseq_[output]; }
+  int cong_count(int output, int cls) const { return cong_[output * 2 + cls]; }
+  bool cong_mask(int output, int cls) const;
+  int cong_threshold() const;
+  int stored(int port, int cls) const;
+  int voq_count(int mb, int output, int cls) const;
+  int shared_used(int output) const { return out_[output].shared_total; }
+  int shared_held(int output, int cls) const { return out_[output].shared[cls]; }
+  bool reserve_used(int output, int cls) const { return out_[output].reserve[cls]; }
+  bool waiting(int output, int input, int cls) const;
+
+ private:
+  struct Cell {
+    uint64_t id;
+    uint64_t tag;
+    int port;
+    int cls;
+    int fcn;
+    uint32_t pruned;
+    int dequeue_sc;                        // decision that took it, -1 while queued
+  };
+  struct Copy {
+    uint64_t tag;
+    int input;
+    int output;
+    int cls;
+    int seq;
+    int visible_sc;                        // first match that counts it
+  };
+  struct OutputCredit {
+    int shared_total = 0;
+    std::array<int, 2> shared{};
+    std::array<bool, 2> reserve{};
+  };
+  struct Delivery {
+    int output;
+    Copy copy;
+  };
+
+  IngressVerdict classify(const CellIn& cell) const;
+  bool request(int mb, int output, int cls) const;
+  void take_credit(int output, int cls);
+  int voq(int mb, int output, int cls) const { return (mb * ports_ + output) * 2 + cls; }
+
+  int ports_;
+  ModelConfig config_;
+  int sc_ = 0;
+  uint64_t next_cell_ = 1;
+  std::vector<std::string> errors_;
+
+  // Group table
+  std::vector<uint32_t> active_, shadow_, previous_active_;
+  bool commit_pending_ = false;
+  int last_commit_sc_ = -100;
+
+  // Ingress and input buffers
+  std::vector<Cell> cells_;                                // every admitted cell, by id - 1
+  std::vector<std::array<int, 2>> queued_;                 // per port and class, not yet dequeued
+  std::vector<std::deque<uint64_t>> admitted_;             // per port, awaiting enqueue_seen
+  std::vector<std::vector<std::deque<uint64_t>>> queues_;  // per input and queue index
+  std::vector<std::deque<uint64_t>> in_flight_;            // per port, dequeued, release time unknown
+  std::vector<std::pair<int, int>> enq_pending_;           // (input, queue) seen in this SC
+
+  // Selector, allocation and release pipeline
+  SelectorModel sel_;
+  AllocModel alloc_;
+  SelDecision prev_dec_;
+  std::vector<uint64_t> prev_cell_;                        // per input, cell taken by the previous decision
+  std::map<int, std::vector<int>> releases_;               // decision index -> buffers released from it
+
+  // Middle buffers and matcher
+  std::vector<std::deque<Copy>> voq_;                      // (mb, output, class)
+  std::vector<bool> reserve_ok_;                           // (mb, class, output)
+  std::vector<OutputCredit> out_;
+  std::vector<std::pair<int, int>> credit_pending_;        // returns of this SC
+
+  // Delivery and resequencers
+  std::vector<Delivery> delivering_;                       // grants of the previous match
+  std::vector<std::array<bool, 2>> dl_flags_;              // per output {kill, anon}
+  std::vector<ReseqModel> reseq_;
+  std::vector<std::map<int, uint64_t>> out_tags_;          // per output, (input, class, seq) -> tag
+  std::vector<Released> released_pending_;
+
+  // Congestion
+  std::vector<int> cong_;                                  // (output, class)
+};
+
+}  // namespace jx
+
+#endif
