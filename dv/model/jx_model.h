@@ -63,6 +63,9 @@ constexpr int kOutSharedSlots  = 126;
 constexpr int kCongCap         = 1024;
 constexpr int kGroups          = 4096;
 
+// Header check byte over bytes 0..14
+uint8_t header_crc8(const uint8_t* data, int length);
+
 // Register values the model uses, reset values of the register map
 struct ModelConfig {
   std::vector<bool> port_enable;           // per port
@@ -115,6 +118,7 @@ struct MatchBus {
   std::vector<bool> out_valid;             // per output
   std::vector<int> out_src, out_class;
   int start_diagonal = 0;
+  std::vector<bool> request;               // (mb, class, output) as the match saw it
 };
 
 // Copy delivered at an output and what it released
@@ -177,6 +181,11 @@ class SwitchModel {
   int shared_held(int output, int cls) const { return out_[output].shared[cls]; }
   bool reserve_used(int output, int cls) const { return out_[output].reserve[cls]; }
   bool waiting(int output, int input, int cls) const;
+
+  // reserve_ok as defined for the middle buffer: an ungranted head that is in
+  // order or behind its expected number. The RTL flag follows the broadcast,
+  // so it may be 0 for a few cycles where this is 1.
+  bool reserve_expected(int mb, int cls, int output) const;
 
  private:
   struct Cell {

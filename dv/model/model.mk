@@ -9,12 +9,14 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -I$(MODEL_DIR)
 
 MODEL_SRCS     := $(MODEL_DIR)/jx_sel_model.cpp \
                   $(MODEL_DIR)/jx_alloc_model.cpp \
-                  $(MODEL_DIR)/jx_reseq_model.cpp
+                  $(MODEL_DIR)/jx_reseq_model.cpp \
+                  $(MODEL_DIR)/jx_model.cpp
 MODEL_OBJS     := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SRCS))
 MODEL_LIB      := $(MODEL_BUILD)/libjx_model.a
 MODEL_TESTS    := test_worked_example \
                   test_sel_model \
-                  test_reseq_model
+                  test_reseq_model \
+                  test_model
 MODEL_BINS     := $(addprefix $(MODEL_BUILD)/,$(MODEL_TESTS))
 
 .PHONY: model-lib model-tests model-check
@@ -34,5 +36,5 @@ $(MODEL_LIB): $(MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(MODEL_BUILD)/test_%: $(MODEL_DIR)/test_%.cpp $(MODEL_LIB)
+$(MODEL_BUILD)/test_%: $(MODEL_DIR)/test_%.cpp $(MODEL_LIB) $(wildcard $(MODEL_DIR)/*.h)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@

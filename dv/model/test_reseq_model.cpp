@@ -9,24 +9,12 @@
 #include <vector>
 
 #include "jx_reseq_model.h"
+#include "test_check.h"
 
 namespace {
 
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string& what) {
-  if (ok) {
-    passed++;
-  } else {
-    failed++;
-    std::printf("FAIL %s\n", what.c_str());
-  }
-}
-
-void check_eq(long got, long want, const std::string& what) {
-  check(got == want, what + " got " + std::to_string(got) + " want " + std::to_string(want));
-}
+using jx_test::check;
+using jx_test::check_eq;
 
 std::vector<int> seqs(const std::vector<jx::ReseqOut>& out) {
   std::vector<int> s;
@@ -127,6 +115,5 @@ int main() {
   test_anon_and_timeout();
   test_wrap();
   test_random();
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return jx_test::summary();
 }

@@ -8,24 +8,12 @@
 #include <vector>
 
 #include "jx_sel_model.h"
+#include "test_check.h"
 
 namespace {
 
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string& what) {
-  if (ok) {
-    passed++;
-  } else {
-    failed++;
-    std::printf("FAIL %s\n", what.c_str());
-  }
-}
-
-void check_eq(long got, long want, const std::string& what) {
-  check(got == want, what + " got " + std::to_string(got) + " want " + std::to_string(want));
-}
+using jx_test::check;
+using jx_test::check_eq;
 
 const int H = jx::kClassHigh;
 const int L = jx::kClassLow;
@@ -236,6 +224,5 @@ int main() {
   test_extra_step();
   test_age();
   test_random();
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return jx_test::summary();
 }

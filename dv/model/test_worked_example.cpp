@@ -8,24 +8,12 @@
 
 #include "jx_alloc_model.h"
 #include "jx_sel_model.h"
+#include "test_check.h"
 
 namespace {
 
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string& what) {
-  if (ok) {
-    passed++;
-  } else {
-    failed++;
-    std::printf("FAIL %s\n", what.c_str());
-  }
-}
-
-void check_eq(int got, int want, const std::string& what) {
-  check(got == want, what + " got " + std::to_string(got) + " want " + std::to_string(want));
-}
+using jx_test::check;
+using jx_test::check_eq;
 
 // Expected copies of one cell, all numbered from 0
 struct ExpectCell {
@@ -131,6 +119,5 @@ int main() {
     for (int f = 1; f <= kOutputs; f++) check_eq(sel.queue_count(i, jx::kClassHigh, f), 0, "queue empty");
   }
 
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return jx_test::summary();
 }

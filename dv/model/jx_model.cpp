@@ -1,0 +1,533 @@
+// ============================================================================
+// jx_model.cpp : whole-switch transaction-level reference model
+// ============================================================================
+
+#include "jx_model.h"
+
+#include <algorithm>
+
+namespace jx {
+
+// CRC-8, polynomial 0x07, initial 0, MSB first
+uint8_t header_crc8(const uint8_t* data, int length) {
+  uint8_t crc = 0;
+  for (int k = 0; k < length; k++) {
+    crc ^= data[k];
+    for (int b = 0; b < 8; b++) crc = (crc & 0x80) ? static_cast<uint8_t>((crc << 1) ^ 0x07) : static_cast<uint8_t>(crc << 1);
+  }
+  return crc;
+}
+
+namespace {
+
+int popcount(uint32_t x) { return __builtin_popcount(x); }
+
+int seq_key(int input, int cls, int seq) { return (input * 2 + cls) * (kSeqMask + 1) + seq; }
+
+}  // namespace
+
+SwitchModel::SwitchModel(int ports) : ports_(ports), sel_(ports), alloc_(ports, ports) {
+  config_.port_enable.assign(ports, true);
+  config_.class_map.assign(ports, 0x0F);
+  config_.port_limit.assign(ports, 128);
+  config_.class_limit.assign(ports, {128, 128});
+  config_.cong_total = kCellsPerStore * ports;
+  active_.assign(kGroups, 0);
+  shadow_.assign(kGroups, 0);
+  previous_active_.assign(kGroups, 0);
+  reset();
+}
+
+void SwitchModel::reset() {
+  sc_ = 0;
+  next_cell_ = 1;
+  errors_.clear();
+
+  std::fill(active_.begin(), active_.end(), 0);
+  std::fill(shadow_.begin(), shadow_.end(), 0);
+  std::fill(previous_active_.begin(), previous_active_.end(), 0);
+  commit_pending_ = false;
+  last_commit_sc_ = -100;
+
+  cells_.clear();
+  queued_.assign(ports_, {0, 0});
+  admitted_.assign(ports_, {});
+  queues_.assign(ports_, std::vector<std::deque<uint64_t>>(2 * ports_));
+  in_flight_.assign(ports_, {});
+  enq_pending_.clear();
+
+  sel_.reset();
+  alloc_.reset();
+  prev_dec_ = SelDecision();
+  prev_cell_.assign(ports_, 0);
+  releases_.clear();
+
+  voq_.assign(ports_ * ports_ * 2, {});
+  reserve_ok_.assign(ports_ * ports_ * 2, false);
+  out_.assign(ports_, OutputCredit());
+  credit_pending_.clear();
+
+  delivering_.clear();
+  dl_flags_.assign(ports_, {false, false});
+  reseq_.assign(ports_, ReseqModel(ports_));
+  out_tags_.assign(ports_, {});
+  released_pending_.clear();
+
+  cong_.assign(ports_ * 2, 0);
+}
+
+// ----------------------------------------------------------------------------
+// Group table
+// ----------------------------------------------------------------------------
+void SwitchModel::group_write(int group, uint32_t bitmap) {
+  shadow_[group & (kGroups - 1)] = bitmap & ((1u << ports_) - 1);
+}
+
+void SwitchModel::group_commit() { commit_pending_ = true; }
+
+uint32_t SwitchModel::group_active(int group) const { return active_[group & (kGroups - 1)]; }
+
+uint32_t SwitchModel::group_shadow(int group) const { return shadow_[group & (kGroups - 1)]; }
+
+// ----------------------------------------------------------------------------
+// Congestion and admission state
+// ----------------------------------------------------------------------------
+int SwitchModel::cong_threshold() const {
+  int total = 0;
+  for (int a : cong_) total += a;
+  int free_cells = std::max(0, config_.cong_total - total);
+  int scaled = config_.cong_shift >= 3 ? free_cells << (config_.cong_shift - 3) : free_cells >> (3 - config_.cong_shift);
+  return std::min(kCongCap, scaled);
+}
+
+bool SwitchModel::cong_mask(int output, int cls) const { return cong_[output * 2 + cls] >= cong_threshold(); }
+
+int SwitchModel::stored(int port, int cls) const {
+  int n = queued_[port][cls];
+  for (uint64_t id : in_flight_[port])
+    if (cells_[id - 1].cls == cls) n++;
+  return n;
+}
+
+// ----------------------------------------------------------------------------
+// Ingress
+// ----------------------------------------------------------------------------
+IngressVerdict SwitchModel::classify(const CellIn& cell) const {
+  IngressVerdict v;
+  const uint8_t* h = cell.header.data();
+  const int p = cell.port;
+  const uint32_t port_mask = (1u << ports_) - 1;
+
+  int version = h[0] >> 4;
+  bool multicast = (h[0] >> 3) & 1;
+  int priority = h[0] & 7;
+  int dest = h[1] | ((h[2] & 0x0F) << 8);
+  v.cls = (config_.class_map[p] >> priority) & 1;
+
+  auto drop = [&](int reason) {
+    v.drop = true;
+    v.reason = reason;
+    return v;
+  };
+
+  if (!config_.port_enable[p]) return drop(kDropDisabled);
+
+  // Input buffer slot at the first beat
+  int stored_lo = queued_[p][0] + queued_[p][1];
+  int stored_hi = stored_lo + static_cast<int>(in_flight_[p].size());
+  if (stored_lo >= kCellsPerStore) return drop(kDropNoSlot);
+  if (stored_hi >= kCellsPerStore - 2) {
+    v.exact = false;
+    if (cell.no_slot_seen) return drop(kDropNoSlot);
+  }
+
+  if (cell.beats != 8) return drop(kDropLength);
+  if (cell.tuser_last) return drop(kDropTuser);
+
+  bool header_ok = version == 1 && (h[2] >> 4) == 0 && h[14] == 0 && header_crc8(h, 15) == h[15];
+  if (!multicast && dest >= ports_) header_ok = false;
+  if (!header_ok) return drop(kDropHeader);
+
+  // Fanout
+  if (multicast) {
+    if (cell.group_uncorr) return drop(kDropGroupEcc);
+    v.fanout = active_[dest] & port_mask;
+    if (sc_ - last_commit_sc_ <= 3 && (previous_active_[dest] & port_mask) != v.fanout) v.exact = false;
+  } else {
+    v.fanout = 1u << dest;
+  }
+  v.fcn = popcount(v.fanout);
+  if (v.fanout == 0) return drop(kDropEmpty);
+
+  // Pruning, with the congestion state moved by what may be in flight
+  int total = 0;
+  for (int a : cong_) total += a;
+  auto threshold_at = [&](int total_shift) {
+    int free_cells = std::max(0, config_.cong_total - (total + total_shift));
+    int scaled = config_.cong_shift >= 3 ? free_cells << (config_.cong_shift - 3) : free_cells >> (3 - config_.cong_shift);
+    return std::min(kCongCap, scaled);
+  };
+  int threshold = threshold_at(0);
+  int threshold_low = threshold_at(ports_);
+  int threshold_high = threshold_at(-2 * ports_ * ports_);
+  uint32_t mask = 0;
+  for (int o = 0; o < ports_; o++) {
+    int a = cong_[o * 2 + v.cls];
+    bool congested = a >= threshold;
+    bool most = a + 1 >= threshold_low;
+    bool least = a - 2 * ports_ >= threshold_high;
+    if (congested) mask |= 1u << o;
+    if (((v.fanout >> o) & 1) && most != least) v.exact = false;
+  }
+  v.pruned = v.fanout & ~mask;
+  v.pruned_some = v.pruned != v.fanout;
+  if (v.pruned == 0) return drop(kDropAdmit);
+
+  // Limits
+  int port_lo = stored_lo;
+  int port_hi = stored_hi;
+  int class_lo = queued_[p][v.cls];
+  int class_hi = stored(p, v.cls);
+  bool admit_lo = port_lo < config_.port_limit[p] && class_lo < config_.class_limit[p][v.cls];
+  bool admit_hi = port_hi < config_.port_limit[p] && class_hi < config_.class_limit[p][v.cls];
+  if (admit_lo != admit_hi) v.exact = false;
+  if (!admit_lo) return drop(kDropAdmit);
+  return v;
+}
+
+IngressVerdict SwitchModel::ingress(const CellIn& cell, const IngressVerdict* observed) {
+  IngressVerdict v = classify(cell);
+
+  if (observed) {
+    bool same = observed->drop == v.drop;
+    if (same && v.drop) same = observed->reason == v.reason;
+    if (same && !v.drop) same = observed->cls == v.cls && observed->fcn == v.fcn && observed->pruned == v.pruned;
+    if (!same) {
+      if (v.exact) {
+        v.mismatch = true;
+        errors_.push_back("SC " + std::to_string(sc_) + " port " + std::to_string(cell.port) +
+                          " ingress verdict differs from the model");
+      } else {
+        bool exact = v.exact;
+        v = *observed;
+        v.exact = exact;
+        v.pruned_some = v.pruned != v.fanout && v.fanout != 0;
+      }
+    }
+  }
+
+  if (!v.drop) {
+    Cell c;
+    c.id = next_cell_++;
+    c.tag = cell.tag;
+    c.port = cell.port;
+    c.cls = v.cls;
+    c.fcn = v.fcn;
+    c.pruned = v.pruned;
+    c.dequeue_sc = -1;
+    cells_.push_back(c);
+    v.cell = c.id;
+    admitted_[cell.port].push_back(c.id);
+    queued_[cell.port][v.cls]++;
+    for (int o = 0; o < ports_; o++)
+      if ((v.pruned >> o) & 1) cong_[o * 2 + v.cls]++;
+  }
+  return v;
+}
+
+bool SwitchModel::enqueue_seen(int port, int queue) {
+  if (admitted_[port].empty()) {
+    errors_.push_back("SC " + std::to_string(sc_) + " port " + std::to_string(port) + " enqueue without an admitted cell");
+    return false;
+  }
+  uint64_t id = admitted_[port].front();
+  admitted_[port].pop_front();
+  const Cell& c = cells_[id - 1];
+  int want = c.cls * ports_ + (c.fcn - 1);
+  bool ok = want == queue;
+  if (!ok) {
+    errors_.push_back("SC " + std::to_string(sc_) + " port " + std::to_string(port) + " enqueue queue " +
+                      std::to_string(queue) + " model " + std::to_string(want));
+  }
+  queues_[port][want].push_back(id);
+  enq_pending_.push_back({port, want});
+  return ok;
+}
+
+// ----------------------------------------------------------------------------
+// Per-SC inputs
+// ----------------------------------------------------------------------------
+void SwitchModel::set_aged(int input, int cls, int fcn, bool aged) { sel_.set_aged(input, cls, fcn, aged); }
+
+void SwitchModel::set_reserve_ok(int mb, int cls, int output, bool ok) {
+  reserve_ok_[(mb * 2 + cls) * ports_ + output] = ok;
+}
+
+void SwitchModel::credit_return(int output, int cls) { credit_pending_.push_back({output, cls}); }
+
+void SwitchModel::delivery_flags(int output, bool kill, bool anon) {
+  dl_flags_[output][0] = dl_flags_[output][0] || kill;
+  dl_flags_[output][1] = dl_flags_[output][1] || anon;
+}
+
+bool SwitchModel::waiting(int output, int input, int cls) const {
+  const ReseqModel& r = reseq_[output];
+  if (r.held(input, cls) > 0) return true;
+  for (int m = 0; m < ports_; m++) {
+    const std::deque<Copy>& q = voq_[voq(m, output, cls)];
+    if (q.empty() || q.front().input != input) continue;
+    int ahead = (q.front().seq - r.expected(input, cls)) & kSeqMask;
+    if (ahead >= 1 && ahead < (1 << (kSeqBits - 1))) return true;
+  }
+  return false;
+}
+
+bool SwitchModel::reserve_expected(int mb, int cls, int output) const {
+  const std::deque<Copy>& q = voq_[voq(mb, output, cls)];
+  if (q.empty() || q.front().visible_sc > sc_) return false;
+  int ahead = (q.front().seq - reseq_[output].expected(q.front().input, cls)) & kSeqMask;
+  return ahead == 0 || ahead >= (1 << (kSeqBits - 1));
+}
+
+std::vector<Released> SwitchModel::loss_timeout(int output, int input, int cls) {
+  std::vector<Released> out;
+  if (reseq_[output].lost_count(cls) == 0 || !waiting(output, input, cls)) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) +
+                      " loss timeout without a recorded loss and a waiting pair");
+  }
+  for (const ReseqOut& r : reseq_[output].loss_timeout(input, cls)) {
+    Released x{output, r.cls, r.input, r.seq, r.token, 0};
+    auto it = out_tags_[output].find(seq_key(r.input, r.cls, r.seq));
+    if (it != out_tags_[output].end()) {
+      x.tag = it->second;
+      out_tags_[output].erase(it);
+    }
+    out.push_back(x);
+  }
+  released_pending_.insert(released_pending_.end(), out.begin(), out.end());
+  return out;
+}
+
+std::vector<Released> SwitchModel::loss_timeout(int output) {
+  int found = 0;
+  int input = -1;
+  int cls = -1;
+  for (int c = 0; c < 2; c++) {
+    if (reseq_[output].lost_count(c) == 0) continue;
+    for (int i = 0; i < ports_; i++) {
+      if (waiting(output, i, c)) {
+        found++;
+        input = i;
+        cls = c;
+      }
+    }
+  }
+  if (found != 1) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) + " loss timeout with " +
+                      std::to_string(found) + " candidate pairs");
+    return {};
+  }
+  return loss_timeout(output, input, cls);
+}
+
+// ----------------------------------------------------------------------------
+// Matcher
+// ----------------------------------------------------------------------------
+int SwitchModel::voq_count(int mb, int output, int cls) const {
+  int n = 0;
+  for (const Copy& c : voq_[voq(mb, output, cls)]) {
+    if (c.visible_sc > sc_) break;
+    n++;
+  }
+  return n;
+}
+
+bool SwitchModel::request(int mb, int output, int cls) const {
+  if (voq_count(mb, output, cls) == 0) return false;
+  const OutputCredit& cr = out_[output];
+  bool shared = cr.shared_total < kOutSharedSlots && cr.shared[cls] < config_.out_class_limit[cls];
+  bool reserve = !cr.reserve[cls] && reserve_ok_[(mb * 2 + cls) * ports_ + output];
+  return shared || reserve;
+}
+
+void SwitchModel::take_credit(int output, int cls) {
+  OutputCredit& cr = out_[output];
+  if (cr.shared_total < kOutSharedSlots && cr.shared[cls] < config_.out_class_limit[cls]) {
+    cr.shared_total++;
+    cr.shared[cls]++;
+  } else {
+    cr.reserve[cls] = true;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// End of one SC
+// ----------------------------------------------------------------------------
+ScResult SwitchModel::end_sc() {
+  const int P = ports_;
+  const int j = sc_;
+  ScResult res;
+  res.sc = j;
+
+  // Deliveries of this SC, the grants of the previous match
+  res.released.swap(released_pending_);
+  for (const Delivery& d : delivering_) {
+    int o = d.output;
+    bool kill = dl_flags_[o][0];
+    bool anon = dl_flags_[o][1];
+    const Copy& c = d.copy;
+    if (!anon) {
+      int ahead = (c.seq - reseq_[o].expected(c.input, c.cls)) & kSeqMask;
+      if (ahead < (1 << (kSeqBits - 1))) out_tags_[o][seq_key(c.input, c.cls, c.seq)] = c.tag;
+    }
+    for (const ReseqOut& r : reseq_[o].arrive(c.input, c.cls, c.seq, kill, anon)) {
+      Released x{o, r.cls, r.input, r.seq, r.token, 0};
+      auto it = out_tags_[o].find(seq_key(r.input, r.cls, r.seq));
+      if (it != out_tags_[o].end()) {
+        x.tag = it->second;
+        out_tags_[o].erase(it);
+      }
+      res.released.push_back(x);
+    }
+  }
+  delivering_.clear();
+  for (auto& f : dl_flags_) f = {false, false};
+
+  // Buffers released from this decision on
+  const int selector_errors = sel_.errors();
+  auto rel = releases_.find(j);
+  if (rel != releases_.end()) {
+    for (int m : rel->second) sel_.release(m);
+    releases_.erase(rel);
+  }
+
+  // Decision D_j
+  res.dec = sel_.decide(config_.age_enable, config_.hold_limit);
+  res.dec_queue.assign(P, -1);
+  std::vector<uint64_t> taken(P, 0);
+  for (int i : res.dec.order) {
+    int q = res.dec.cls[i] * P + (res.dec.fcn[i] - 1);
+    res.dec_queue[i] = q;
+    if (queues_[i][q].empty()) {
+      errors_.push_back("SC " + std::to_string(j) + " input " + std::to_string(i) + " selected an empty queue");
+      continue;
+    }
+    uint64_t id = queues_[i][q].front();
+    queues_[i][q].pop_front();
+    Cell& c = cells_[id - 1];
+    c.dequeue_sc = j;
+    queued_[i][c.cls]--;
+    in_flight_[i].push_back(id);
+    taken[i] = id;
+  }
+
+  // Allocation of D_j-1, on cp_* in SC j+1
+  res.copies.valid.assign(P, false);
+  res.copies.output.assign(P, 0);
+  res.copies.cls.assign(P, 0);
+  res.copies.input.assign(P, 0);
+  res.copies.seq.assign(P, 0);
+  res.copies.tag.assign(P, 0);
+  if (!prev_dec_.valid.empty()) {
+    std::vector<uint32_t> pruned(P, 0);
+    for (int i : prev_dec_.order)
+      if (prev_cell_[i]) pruned[i] = cells_[prev_cell_[i] - 1].pruned;
+    AllocResult a = alloc_.allocate(prev_dec_, pruned);
+    for (const CopyOut& c : a.copies) {
+      if (res.copies.valid[c.mb]) errors_.push_back("SC " + std::to_string(j) + " two copies into one buffer");
+      uint64_t tag = cells_[prev_cell_[c.input] - 1].tag;
+      res.copies.valid[c.mb] = true;
+      res.copies.output[c.mb] = c.output;
+      res.copies.cls[c.mb] = c.cls;
+      res.copies.input[c.mb] = c.input;
+      res.copies.seq[c.mb] = c.seq;
+      res.copies.tag[c.mb] = tag;
+      voq_[voq(c.mb, c.output, c.cls)].push_back({tag, c.input, c.output, c.cls, c.seq, j + 2});
+    }
+    res.copies.alloc_unused = a.unused;
+    for (int m = 0; m < P; m++)
+      if ((a.unused >> m) & 1) releases_[j + 2].push_back(m);
+  }
+  prev_dec_ = res.dec;
+  prev_cell_ = taken;
+
+  // Enqueues of this SC count from D_j+1
+  for (const auto& e : enq_pending_) sel_.enqueue(e.first, e.second / P, e.second % P + 1);
+  enq_pending_.clear();
+
+  // Match M_j, wrapped wavefront, high class then low class
+  MatchBus& mt = res.match;
+  mt.gnt_valid.assign(P, false);
+  mt.gnt_output.assign(P, 0);
+  mt.gnt_class.assign(P, 0);
+  mt.out_valid.assign(P, false);
+  mt.out_src.assign(P, 0);
+  mt.out_class.assign(P, 0);
+  mt.start_diagonal = j % P;
+  mt.request.assign(P * 2 * P, false);
+  for (int m = 0; m < P; m++)
+    for (int cls = 0; cls < 2; cls++)
+      for (int o = 0; o < P; o++) mt.request[(m * 2 + cls) * P + o] = request(m, o, cls);
+  for (int cls = 0; cls < 2; cls++) {
+    for (int k = 0; k < P; k++) {
+      int diagonal = (mt.start_diagonal + k) % P;
+      for (int m = 0; m < P; m++) {
+        int o = (m + diagonal) % P;
+        if (mt.gnt_valid[m] || mt.out_valid[o] || !mt.request[(m * 2 + cls) * P + o]) continue;
+        mt.gnt_valid[m] = true;
+        mt.gnt_output[m] = o;
+        mt.gnt_class[m] = cls;
+        mt.out_valid[o] = true;
+        mt.out_src[o] = m;
+        mt.out_class[o] = cls;
+      }
+    }
+  }
+  for (int m = 0; m < P; m++) {
+    if (!mt.gnt_valid[m]) continue;
+    int o = mt.gnt_output[m];
+    int cls = mt.gnt_class[m];
+    take_credit(o, cls);
+    std::deque<Copy>& q = voq_[voq(m, o, cls)];
+    delivering_.push_back({o, q.front()});
+    q.pop_front();
+    releases_[j + 2].push_back(m);
+    cong_[o * 2 + cls]--;
+  }
+
+  // Credit returns of this SC count from M_j+1
+  for (const auto& r : credit_pending_) {
+    OutputCredit& cr = out_[r.first];
+    if (cr.reserve[r.second]) {
+      cr.reserve[r.second] = false;
+    } else if (cr.shared[r.second] > 0) {
+      cr.shared[r.second]--;
+      cr.shared_total--;
+    } else {
+      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) +
+                        " credit return with no slot in use");
+    }
+  }
+  credit_pending_.clear();
+
+  // Group commit swaps at the next sc_start
+  if (commit_pending_) {
+    previous_active_ = active_;
+    std::swap(active_, shadow_);
+    shadow_ = active_;
+    commit_pending_ = false;
+    last_commit_sc_ = j + 1;
+  }
+
+  // Cells whose input-buffer slot is certainly free from SC j+1
+  for (int p = 0; p < P; p++) {
+    while (!in_flight_[p].empty() && cells_[in_flight_[p].front() - 1].dequeue_sc <= j - 2) in_flight_[p].pop_front();
+  }
+
+  if (sel_.errors() != selector_errors) errors_.push_back("SC " + std::to_string(j) + " selector bookkeeping error");
+  res.errors.swap(errors_);
+  sc_++;
+  return res;
+}
+
+}  // namespace jx

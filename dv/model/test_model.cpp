@@ -1,0 +1,383 @@
+// ============================================================================
+// test_model.cpp : whole-switch model self-test
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "jx_model.h"
+#include "test_check.h"
+
+namespace {
+
+using jx_test::check;
+using jx_test::check_eq;
+
+jx::CellIn make_cell(int port, bool multicast, int dest, int priority, uint64_t tag) {
+  jx::CellIn c;
+  c.port = port;
+  c.header[0] = static_cast<uint8_t>(0x10 | (multicast ? 0x08 : 0) | (priority & 7));
+  c.header[1] = static_cast<uint8_t>(dest & 0xFF);
+  c.header[2] = static_cast<uint8_t>((dest >> 8) & 0x0F);
+  for (int k = 3; k < 14; k++) c.header[k] = static_cast<uint8_t>(tag * 7 + k);
+  c.header[14] = 0;
+  c.header[15] = jx::header_crc8(c.header.data(), 15);
+  c.tag = tag;
+  return c;
+}
+
+// Egress stand-in: drains released cells at line rate and returns credits
+struct Harness {
+  jx::SwitchModel& model;
+  int ports;
+  std::vector<std::deque<jx::Released>> egress;   // (output, class)
+  std::vector<int> next_start;                    // per output, SC of the next cell start
+  std::map<uint64_t, std::vector<int>> want;      // tag -> outputs still to deliver
+  std::map<uint64_t, std::pair<int, int>> origin; // tag -> (input, class)
+  std::map<std::pair<int, int>, std::deque<uint64_t>> copy_order;  // (input*P+output, class)
+  int order_errors = 0;
+  int duplicate_errors = 0;
+  int match_errors = 0;
+  int copy_errors = 0;
+  int model_errors = 0;
+  int delivered = 0;
+  bool reserve_from_model = true;
+
+  Harness(jx::SwitchModel& m) : model(m), ports(m.ports()), egress(m.ports() * 2), next_start(m.ports(), 0) {}
+
+  jx::IngressVerdict send(const jx::CellIn& cell) {
+    jx::IngressVerdict v = model.ingress(cell);
+    if (!v.drop) {
+      model.enqueue_seen(cell.port, v.cls * ports + v.fcn - 1);
+      std::vector<int> outs;
+      for (int o = 0; o < ports; o++)
+        if ((v.pruned >> o) & 1) outs.push_back(o);
+      want[cell.tag] = outs;
+      origin[cell.tag] = {cell.port, v.cls};
+    }
+    return v;
+  }
+
+  jx::ScResult step() {
+    int sc = model.sc();
+    if (reserve_from_model) {
+      for (int m = 0; m < ports; m++)
+        for (int c = 0; c < 2; c++)
+          for (int o = 0; o < ports; o++) model.set_reserve_ok(m, c, o, model.reserve_expected(m, c, o));
+    }
+
+    // Egress, one cell start every two SCs, high class first
+    for (int o = 0; o < ports; o++) {
+      if (sc < next_start[o]) continue;
+      for (int c = 0; c < 2; c++) {
+        std::deque<jx::Released>& q = egress[o * 2 + c];
+        if (q.empty()) continue;
+        q.pop_front();
+        model.credit_return(o, c);
+        next_start[o] = sc + 2;
+        break;
+      }
+    }
+
+    jx::ScResult r = model.end_sc();
+    model_errors += static_cast<int>(r.errors.size());
+    for (const std::string& e : r.errors) std::printf("model: %s\n", e.c_str());
+
+    // Invariants of the decision and the copies
+    int total = 0;
+    for (int i : r.dec.order) total += r.dec.fcn[i];
+    if (total > ports) copy_errors++;
+
+    // Match is maximal per class pass
+    const jx::MatchBus& mt = r.match;
+    for (int m = 0; m < ports; m++) {
+      for (int o = 0; o < ports; o++) {
+        bool high = mt.request[(m * 2) * ports + o];
+        bool low = mt.request[(m * 2 + 1) * ports + o];
+        bool m_high = mt.gnt_valid[m] && mt.gnt_class[m] == 0;
+        bool o_high = mt.out_valid[o] && mt.out_class[o] == 0;
+        if (high && !m_high && !o_high) match_errors++;
+        if (low && !mt.gnt_valid[m] && !mt.out_valid[o]) match_errors++;
+      }
+      if (mt.gnt_valid[m]) {
+        int o = mt.gnt_output[m];
+        if (!mt.request[(m * 2 + mt.gnt_class[m]) * ports + o] || mt.out_src[o] != m) match_errors++;
+      }
+    }
+
+    // Copy order per (input, output, class)
+    for (int mb = 0; mb < ports; mb++) {
+      if (!r.copies.valid[mb]) continue;
+      copy_order[{r.copies.input[mb] * ports + r.copies.output[mb], r.copies.cls[mb]}].push_back(r.copies.tag[mb]);
+    }
+
+    // Deliveries
+    for (const jx::Released& x : r.released) {
+      if (x.token) {
+        model.credit_return(x.output, x.cls);
+        continue;
+      }
+      delivered++;
+      egress[x.output * 2 + x.cls].push_back(x);
+      auto w = want.find(x.tag);
+      if (w == want.end()) {
+        duplicate_errors++;
+        continue;
+      }
+      auto it = std::find(w->second.begin(), w->second.end(), x.output);
+      if (it == w->second.end()) {
+        duplicate_errors++;
+      } else {
+        w->second.erase(it);
+      }
+      std::deque<uint64_t>& expect = copy_order[{x.input * ports + x.output, x.cls}];
+      if (expect.empty() || expect.front() != x.tag) {
+        order_errors++;
+      } else {
+        expect.pop_front();
+      }
+      if (origin[x.tag].first != x.input || origin[x.tag].second != x.cls) order_errors++;
+      if (w->second.empty()) want.erase(w);
+    }
+    return r;
+  }
+};
+
+// Uncontended unicast through every stage
+void test_latency() {
+  jx::SwitchModel m(4);
+  Harness h(m);
+  h.step();
+  jx::IngressVerdict v = h.send(make_cell(2, false, 1, 7, 100));
+  check(!v.drop && v.exact, "unicast admitted");
+  check_eq(v.cls, 0, "priority 7 is high by reset");
+  h.step();  // SC 1
+  jx::ScResult d = h.step();  // SC 2
+  check(d.dec.valid[2] && d.dec.fcn[2] == 1, "D_2 selects the cell");
+  check_eq(d.dec_queue[2], 0, "queue {high, fcn 1}");
+  jx::ScResult c = h.step();  // SC 3
+  int mb = d.dec.reserved.empty() ? -1 : d.dec.reserved[0];
+  check(mb >= 0 && c.copies.valid[mb] && c.copies.output[mb] == 1 && c.copies.seq[mb] == 0, "copy on cp_* in SC 4");
+  h.step();                   // SC 4
+  jx::ScResult g = h.step();  // SC 5
+  check(mb >= 0 && g.match.gnt_valid[mb] && g.match.gnt_output[mb] == 1, "M_5 grants it");
+  check(g.match.out_valid[1] && g.match.out_src[1] == mb, "out_* of output 1");
+  jx::ScResult r = h.step();  // SC 6
+  check(r.released.size() == 1 && r.released[0].tag == 100 && r.released[0].output == 1, "released in SC 6");
+  check_eq(m.cong_count(1, 0), 0, "congestion count back to 0");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Drop reasons in precedence order
+void test_drops() {
+  jx::SwitchModel m(4);
+  m.group_write(5, 0x6);
+  m.group_commit();
+  m.end_sc();
+  check_eq(m.group_active(5), 0x6, "commit swaps at the SC boundary");
+  check_eq(m.group_shadow(5), 0x6, "shadow copied after commit");
+
+  jx::CellIn ok = make_cell(0, true, 5, 3, 1);
+  jx::IngressVerdict v = m.ingress(ok);
+  check_eq(v.cls, 1, "priority 3 is low by reset");
+  check(!v.drop && v.fanout == 0x6 && v.fcn == 2, "multicast from group");
+  m.enqueue_seen(0, v.cls * 4 + 1);
+
+  jx::CellIn c = make_cell(1, false, 4, 0, 2);
+  check_eq(m.ingress(c).reason, jx::kDropHeader, "unicast dest out of range");
+  c = make_cell(1, false, 3, 0, 3);
+  c.header[15] ^= 1;
+  check_eq(m.ingress(c).reason, jx::kDropHeader, "CRC");
+  c = make_cell(1, false, 3, 0, 4);
+  c.header[0] = static_cast<uint8_t>((c.header[0] & 0x0F) | 0x20);
+  c.header[15] = jx::header_crc8(c.header.data(), 15);
+  check_eq(m.ingress(c).reason, jx::kDropHeader, "version");
+  c = make_cell(1, false, 3, 0, 5);
+  c.header[2] |= 0x10;
+  c.header[15] = jx::header_crc8(c.header.data(), 15);
+  check_eq(m.ingress(c).reason, jx::kDropHeader, "reserved bits");
+  c = make_cell(1, false, 3, 0, 6);
+  c.header[14] = 1;
+  c.header[15] = jx::header_crc8(c.header.data(), 15);
+  check_eq(m.ingress(c).reason, jx::kDropHeader, "reserved byte 14");
+  c = make_cell(1, false, 3, 0, 7);
+  c.header[15] ^= 1;
+  c.tuser_last = true;
+  check_eq(m.ingress(c).reason, jx::kDropTuser, "tuser before header");
+  c.beats = 5;
+  check_eq(m.ingress(c).reason, jx::kDropLength, "length before tuser");
+  m.config().port_enable[1] = false;
+  check_eq(m.ingress(c).reason, jx::kDropDisabled, "disabled first");
+  m.config().port_enable[1] = true;
+  c = make_cell(1, true, 9, 0, 8);
+  check_eq(m.ingress(c).reason, jx::kDropEmpty, "empty group");
+  c.group_uncorr = true;
+  check_eq(m.ingress(c).reason, jx::kDropGroupEcc, "group uncorrectable before empty");
+
+  // Class map and limits
+  c = make_cell(2, false, 0, 5, 9);
+  check_eq(m.ingress(c).cls, 0, "priority 5 maps to high by reset");
+  check_eq(m.ingress(make_cell(2, false, 0, 3, 99)).cls, 1, "priority 3 maps to low by reset");
+  m.config().class_map[2] = 0xFF;
+  check_eq(m.ingress(make_cell(2, false, 0, 5, 10)).cls, 1, "class map");
+  m.config().class_limit[3] = {1, 1};
+  jx::IngressVerdict a = m.ingress(make_cell(3, false, 0, 7, 11));
+  check(!a.drop, "first cell under class limit");
+  check_eq(m.ingress(make_cell(3, false, 0, 7, 12)).reason, jx::kDropAdmit, "class limit");
+  check(!m.ingress(make_cell(3, false, 0, 0, 13)).drop, "other class admitted");
+  m.config().port_limit[3] = 2;
+  check_eq(m.ingress(make_cell(3, false, 1, 0, 14)).reason, jx::kDropAdmit, "port limit");
+}
+
+// Congestion threshold and pruning
+void test_congestion() {
+  jx::SwitchModel m(4);
+  check_eq(m.cong_threshold(), 256, "threshold 512 free x 1/2");
+  m.config().cong_shift = 5;
+  check_eq(m.cong_threshold(), 1024, "threshold cap");
+  m.config().cong_shift = 0;
+  check_eq(m.cong_threshold(), 64, "threshold 1/8");
+
+  // Stall output 3: no credits ever return, so its copies pile up
+  m.config().cong_shift = 2;
+  m.group_write(1, 0xF);
+  m.group_commit();
+  Harness h(m);
+  h.reserve_from_model = false;
+  int pruned = 0;
+  int dropped = 0;
+  uint64_t tag = 1000;
+  for (int sc = 0; sc < 3000; sc++) {
+    for (int p = 0; p < 4; p++) {
+      if (p == 0 && sc % 4 != 0) continue;
+      jx::IngressVerdict v = h.send(make_cell(p, p == 0, p == 0 ? 1 : 3, 7, tag++));
+      if (v.pruned_some) pruned++;
+      if (v.drop) dropped++;
+    }
+    h.egress[3 * 2].clear();
+    h.egress[3 * 2 + 1].clear();
+    h.step();
+  }
+  check(pruned > 0, "broadcast pruned at a congested output");
+  check(dropped > 0, "unicast to a congested output dropped");
+  std::printf("congestion: count %d threshold %d pruned %d dropped %d\n", m.cong_count(3, 0), m.cong_threshold(), pruned, dropped);
+  check(m.cong_count(3, 0) <= m.cong_threshold() + 8, "count held near threshold");
+  check_eq(h.model_errors, 0, "no model errors under congestion");
+}
+
+// Broadcast against unicast cells at 16 ports
+void test_broadcast() {
+  jx::SwitchModel m(16);
+  m.group_write(7, 0xFFFF);
+  m.group_commit();
+  Harness h(m);
+  h.step();
+  h.send(make_cell(0, true, 7, 7, 1));
+  for (int p = 1; p < 16; p++) h.send(make_cell(p, false, p, 7, 1 + p));
+  h.step();
+  jx::ScResult d = h.step();
+  check(d.dec.order.size() == 1 && d.dec.valid[0] && d.dec.fcn[0] == 16, "broadcast first and alone");
+  jx::ScResult d2 = h.step();
+  check_eq(static_cast<long>(d2.dec.order.size()), 15, "unicast cells next");
+  std::vector<int> starts;
+  for (int sc = 0; sc < 20; sc++) {
+    jx::ScResult r = h.step();
+    for (const jx::Released& x : r.released)
+      if (x.tag == 1) starts.push_back(r.sc);
+  }
+  check_eq(static_cast<long>(starts.size()), 16, "16 copies delivered");
+  check(!starts.empty() && starts.front() == starts.back(), "copies delivered in one SC");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Kill token, anonymous token and loss timeout
+void test_errors() {
+  jx::SwitchModel m(4);
+  Harness h(m);
+  for (int k = 0; k < 3; k++) h.send(make_cell(1, false, 2, 7, 50 + k));
+  int killed = 0;
+  int anon_done = 0;
+  for (int sc = 0; sc < 40; sc++) {
+    jx::ScResult r = h.step();
+
+    // The first copy to output 2 is killed, the second one loses its descriptor
+    for (int mb = 0; mb < 4; mb++) {
+      if (!r.match.gnt_valid[mb] || r.match.gnt_output[mb] != 2) continue;
+      if (killed == 0) {
+        killed = 1;
+        m.delivery_flags(2, true, false);
+      } else if (anon_done == 0) {
+        anon_done = 1;
+        m.delivery_flags(2, false, true);
+      }
+    }
+  }
+  check_eq(m.reseq(2).kill_count(), 1, "kill token counted");
+  check_eq(m.reseq(2).lost_count(0), 1, "anonymous loss recorded");
+  check_eq(m.reseq(2).held(1, 0), 1, "third copy held");
+  check(m.waiting(2, 1, 0), "pair waiting");
+  std::vector<jx::Released> out = m.loss_timeout(2);
+  check(out.size() == 1 && out[0].tag == 52, "timeout releases the held copy");
+  check_eq(m.reseq(2).lost_count(0), 0, "lost count cleared");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Random traffic with every invariant, then drain
+void test_random(int ports, int scs, unsigned seed, double load) {
+  jx::SwitchModel m(ports);
+  std::mt19937 rng(seed);
+  for (int g = 0; g < 64; g++) {
+    uint32_t bitmap = rng() & ((1u << ports) - 1);
+    if (bitmap == 0) bitmap = 1;
+    m.group_write(g, bitmap);
+  }
+  m.group_commit();
+  m.config().age_enable = true;
+  m.config().hold_limit = 4;
+  Harness h(m);
+  std::uniform_real_distribution<double> u(0.0, 1.0);
+  uint64_t tag = 1;
+  int drops = 0;
+  for (int sc = 0; sc < scs; sc++) {
+    // Ageing flags from a simple rule so the override gets exercised
+    for (int i = 0; i < ports; i++)
+      for (int c = 0; c < 2; c++)
+        for (int f = 1; f <= ports; f++) m.set_aged(i, c, f, rng() % 64 == 0);
+    for (int p = 0; p < ports; p++) {
+      if (u(rng) >= load) continue;
+      bool multicast = rng() % 2;
+      jx::IngressVerdict v = h.send(make_cell(p, multicast, multicast ? rng() % 64 : rng() % ports, rng() % 8, tag++));
+      if (v.drop) drops++;
+    }
+    h.step();
+  }
+  for (int sc = 0; sc < 4000 && !h.want.empty(); sc++) h.step();
+  std::string tag_text = std::to_string(ports) + " ports seed " + std::to_string(seed) + " ";
+  check_eq(static_cast<long>(h.want.size()), 0, tag_text + "every copy delivered");
+  check_eq(h.order_errors, 0, tag_text + "order");
+  check_eq(h.duplicate_errors, 0, tag_text + "no duplicates");
+  check_eq(h.match_errors, 0, tag_text + "maximal match");
+  check_eq(h.copy_errors, 0, tag_text + "copies");
+  check_eq(h.model_errors, 0, tag_text + "model errors");
+  check(h.delivered > 0, tag_text + "traffic delivered");
+  std::printf("%s: %d delivered, %d dropped\n", tag_text.c_str(), h.delivered, drops);
+}
+
+}  // namespace
+
+int main() {
+  test_latency();
+  test_drops();
+  test_congestion();
+  test_broadcast();
+  test_errors();
+  test_random(4, 3000, 1, 0.4);
+  test_random(16, 3000, 2, 0.3);
+  return jx_test::summary();
+}
