@@ -127,6 +127,7 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   auto drop = [&](int reason) {
     v.drop = true;
     v.reason = reason;
+    v.pruned_some = false;
     return v;
   };
 
@@ -463,7 +464,7 @@ ScResult SwitchModel::end_sc() {
   mt.out_valid.assign(P, false);
   mt.out_src.assign(P, 0);
   mt.out_class.assign(P, 0);
-  mt.start_diagonal = j % P;
+  mt.start_diagonal = ((j + config_.diagonal_offset) % P + P) % P;
   mt.request.assign(P * 2 * P, false);
   for (int m = 0; m < P; m++)
     for (int cls = 0; cls < 2; cls++)

@@ -12,9 +12,11 @@
 //     set_aged(...)          queue_aged sampled in phase 0 of SC j     -> D_j
 //     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j
 //     ingress(...)           each cell decided at its last beat in SC j
-//                            (call in cycle order, ports of one cycle in
-//                            ascending order)
+//                            (ing_evt_valid; call in cycle order, ports of
+//                            one cycle in ascending order), before the
+//                            enqueue_seen() of the same cell
 //     enqueue_seen(p, q)     each sel_enq_valid of port p in SC j      -> D_{j+1}
+//                            (q = sel_enq_queue; cells of a port in order)
 //     credit_return(o, c)    each cr_valid pulse of output o in SC j   -> M_{j+1}
 //     delivery_flags(o, ..)  dl_word_kill / dl_anon seen at output o in SC j
 //     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
@@ -28,8 +30,14 @@
 //
 // Admission verdicts that depend on timing inside an SC (limits, congestion
 // thresholds, group commits, a full input buffer) are returned with exact =
-// false. The harness then passes the verdict it observed to ingress() and the
-// model adopts it; with exact = true a differing observation is a mismatch.
+// false. The harness passes the verdict it observed to ingress() (drop and
+// reason from ing_evt_*, class, fcn and pruned fanout from ib_enq_*); the
+// model adopts it where exact is false and flags a mismatch where exact is
+// true. Every inconsistency of the inputs is also listed in ScResult.errors.
+//
+// Release order across inputs of one class may differ from the RTL when a
+// chain of held cells is still releasing (one per cycle) as the next copy
+// arrives. Compare released cells per (output, class, input).
 
 #ifndef JX_MODEL_H
 #define JX_MODEL_H
@@ -77,6 +85,7 @@ struct ModelConfig {
   int cong_shift = 2;                      // factor 2^(cong_shift-3)
   int cong_total = 0;                      // middle-buffer cells in the threshold, 128 * ports
   std::array<int, 2> out_class_limit = {126, 126};
+  int diagonal_offset = 0;                 // start diagonal of M_j is (j + offset) mod ports
 };
 
 // One cell at the ingress, as the AXI sink saw it

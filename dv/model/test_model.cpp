@@ -235,6 +235,31 @@ void test_drops() {
   check_eq(m.ingress(make_cell(3, false, 1, 0, 14)).reason, jx::kDropAdmit, "port limit");
 }
 
+// Observed verdicts: adopted where timing decides, flagged where exact
+void test_observed() {
+  jx::SwitchModel m(4);
+  m.config().class_limit[1] = {1, 1};
+  jx::IngressVerdict a = m.ingress(make_cell(1, false, 2, 7, 1));
+  m.enqueue_seen(1, a.cls * 4 + a.fcn - 1);
+  jx::IngressVerdict observed = a;
+  observed.drop = true;
+  observed.reason = jx::kDropAdmit;
+  jx::IngressVerdict b = m.ingress(make_cell(1, false, 2, 7, 2), &observed);
+  check(b.drop && b.exact && !b.mismatch, "class limit exact");
+  jx::IngressVerdict c = m.ingress(make_cell(1, false, 3, 7, 3), &a);
+  check(c.mismatch && c.drop, "exact verdict kept on mismatch");
+  check_eq(static_cast<long>(m.end_sc().errors.size()), 1, "mismatch listed");
+
+  // The queued cell is taken by D_1, so its slot frees at a time the model cannot see
+  jx::ScResult d = m.end_sc();
+  check(d.dec.valid[1], "cell taken");
+  jx::IngressVerdict e = m.ingress(make_cell(1, false, 2, 7, 4), &observed);
+  check(!e.exact && e.drop, "limit in flight is inexact, observed drop adopted");
+  jx::IngressVerdict f = m.ingress(make_cell(1, false, 2, 7, 5), &a);
+  check(!f.exact && !f.drop && !f.mismatch, "observed admit adopted");
+  check_eq(m.stored(1, 0), 2, "adopted cell stored");
+}
+
 // Congestion threshold and pruning
 void test_congestion() {
   jx::SwitchModel m(4);
@@ -374,6 +399,7 @@ void test_random(int ports, int scs, unsigned seed, double load) {
 int main() {
   test_latency();
   test_drops();
+  test_observed();
   test_congestion();
   test_broadcast();
   test_errors();
