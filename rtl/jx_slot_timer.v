@@ -36,7 +36,8 @@ module jx_slot_timer (
 
   localparam [PHASE_W-1:0] PHASE_FIRST = {PHASE_W{1'b0}};
   localparam [PHASE_W-1:0] PHASE_LAST = 3'd5;
-  localparam [PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
+  // Phase of the extra cycles of a stretched SC
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd6;
   localparam [POS_W-1:0] POS_SECOND = 4'd6;
   localparam [POS_W-1:0] POS_LATE = 4'd1;
   localparam [POS_W-1:0] POS_EARLY = 4'd11;

@@ -25,7 +25,7 @@ module jx_slot_timer_sva (
     input wire [               3:0] idle_left_reg
 );
 
-  localparam logic [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
+  localparam logic [`JX_PHASE_W-1:0] PHASE_IDLE = 3'd6;
 
   logic rst_past;
 

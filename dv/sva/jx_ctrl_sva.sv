@@ -1,0 +1,210 @@
+// ============================================================================
+// jx_ctrl_sva.sv : APB, clock-crossing handshake and pulse checks
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_ctrl_sva (
+    // APB
+    input wire        pclk,
+    input wire        prst,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire [15:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [31:0] prdata,
+    input wire        pready,
+    input wire        pslverr,
+
+    // Core
+    input wire clk,
+    input wire rst,
+
+    // Pulses and group table access
+    input wire [`JX_NUM_PORTS-1:0] cfg_credit_load,
+    input wire                     cfg_lock_req,
+    input wire                     gt_req,
+    input wire                     gt_write,
+    input wire                     gt_active,
+    input wire [  `JX_GROUP_W-1:0] gt_group,
+    input wire [`JX_NUM_PORTS-1:0] gt_wdata,
+    input wire                     gt_ack,
+    input wire                     gt_commit,
+    input wire                     inj_gt_single,
+    input wire                     inj_gt_double,
+    input wire [`JX_NUM_PORTS-1:0] inj_ib_single,
+    input wire [`JX_NUM_PORTS-1:0] inj_ib_double,
+    input wire [`JX_NUM_PORTS-1:0] inj_mb_single,
+    input wire [`JX_NUM_PORTS-1:0] inj_mb_double,
+    input wire [`JX_NUM_PORTS-1:0] inj_ob_single,
+    input wire [`JX_NUM_PORTS-1:0] inj_ob_double,
+
+    // Internal handshake
+    input wire                     hs_req,
+    input wire                     hs_ack,
+    input wire                     ack_seen,
+    input wire                     core_rst_seen,
+    input wire                     req_seen,
+    input wire                     do_write,
+    input wire [`JX_NUM_PORTS-1:0] port_sel,
+    input wire [             15:0] offset_sel
+);
+
+  localparam integer R_EG_CREDIT = 4;
+
+  // ==========================================================================
+  // APB protocol
+  // ==========================================================================
+  a_enable_follows_setup :
+  assert property (@(posedge pclk) disable iff (prst) psel && !penable |=> psel && penable);
+
+  a_master_holds :
+  assert property (@(posedge pclk) disable iff (prst)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  a_ready_in_access :
+  assert property (@(posedge pclk) disable iff (prst) pready |-> psel && penable);
+
+  a_ready_one_cycle :
+  assert property (@(posedge pclk) disable iff (prst) pready |=> !pready);
+
+  a_slverr_with_ready :
+  assert property (@(posedge pclk) disable iff (prst) pslverr |-> pready);
+
+  a_rdata_zero_idle :
+  assert property (@(posedge pclk) disable iff (prst) !pready |-> prdata == 32'd0);
+
+  // Core in reset: no wait state
+  a_core_reset_at_once :
+  assert property (@(posedge pclk) disable iff (prst)
+      psel && !penable && core_rst_seen |=> pready && pslverr);
+
+  // ==========================================================================
+  // Handshake
+  // ==========================================================================
+  a_req_rises_idle :
+  assert property (@(posedge pclk) disable iff (prst) $rose(
+      hs_req
+  ) |-> $past(
+      !ack_seen && !core_rst_seen
+  ));
+
+  a_req_falls_acked :
+  assert property (@(posedge pclk) disable iff (prst) $fell(
+      hs_req
+  ) |-> $past(
+      ack_seen || core_rst_seen
+  ));
+
+  a_ack_rises_req :
+  assert property (@(posedge clk) disable iff (rst) $rose(hs_ack) |-> $past(req_seen));
+
+  a_ack_falls_idle :
+  assert property (@(posedge clk) disable iff (rst) $fell(hs_ack) |-> $past(!req_seen));
+
+  // ==========================================================================
+  // Group table access
+  // ==========================================================================
+  a_gt_req_held :
+  assert property (@(posedge clk) disable iff (rst) gt_req && !gt_ack |=> gt_req && $stable(
+      gt_write
+  ) && $stable(
+      gt_active
+  ) && $stable(
+      gt_group
+  ) && $stable(
+      gt_wdata
+  ));
+
+  a_gt_req_drops :
+  assert property (@(posedge clk) disable iff (rst) gt_req && gt_ack |=> !gt_req);
+
+  a_gt_ack_req :
+  assert property (@(posedge clk) disable iff (rst) gt_ack |-> gt_req);
+
+  // ==========================================================================
+  // Pulses
+  // ==========================================================================
+  a_credit_load_per_write :
+  assert property (@(posedge clk) disable iff (rst) cfg_credit_load == $past(
+      do_write && offset_sel[R_EG_CREDIT] ? port_sel : '0
+  ));
+
+  a_credit_load_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(cfg_credit_load));
+
+  a_lock_req_pulse :
+  assert property (@(posedge clk) disable iff (rst) cfg_lock_req |=> !cfg_lock_req);
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (rst) gt_commit |=> !gt_commit);
+
+  a_inject_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {
+        inj_gt_single,
+        inj_gt_double,
+        inj_ib_single,
+        inj_ib_double,
+        inj_mb_single,
+        inj_mb_double,
+        inj_ob_single,
+        inj_ob_double
+      }
+  ));
+
+  a_inject_pulse :
+  assert property (@(posedge clk) disable iff (rst)
+      (inj_gt_single || inj_gt_double || (|inj_ib_single) || (|inj_ib_double) || (|inj_mb_single)
+      || (|inj_mb_double) || (|inj_ob_single) || (|inj_ob_double)) |=> !(inj_gt_single ||
+      inj_gt_double || (|inj_ib_single) || (|inj_ib_double) || (|inj_mb_single) ||
+      (|inj_mb_double) || (|inj_ob_single) || (|inj_ob_double)));
+
+endmodule
+
+bind jx_ctrl jx_ctrl_sva u_sva (
+    .pclk           (pclk),
+    .prst           (prst),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .clk            (clk),
+    .rst            (rst),
+    .cfg_credit_load(cfg_credit_load),
+    .cfg_lock_req   (cfg_lock_req),
+    .gt_req         (gt_req),
+    .gt_write       (gt_write),
+    .gt_active      (gt_active),
+    .gt_group       (gt_group),
+    .gt_wdata       (gt_wdata),
+    .gt_ack         (gt_ack),
+    .gt_commit      (gt_commit),
+    .inj_gt_single  (inj_gt_single),
+    .inj_gt_double  (inj_gt_double),
+    .inj_ib_single  (inj_ib_single),
+    .inj_ib_double  (inj_ib_double),
+    .inj_mb_single  (inj_mb_single),
+    .inj_mb_double  (inj_mb_double),
+    .inj_ob_single  (inj_ob_single),
+    .inj_ob_double  (inj_ob_double),
+    .hs_req         (hs_req),
+    .hs_ack         (hs_ack),
+    .ack_seen       (u_apb.ack_seen),
+    .core_rst_seen  (u_apb.core_rst_seen),
+    .req_seen       (u_regs.req_seen),
+    .do_write       (u_regs.do_write),
+    .port_sel       (u_regs.port_sel_reg),
+    .offset_sel     (u_regs.offset_sel_reg)
+);

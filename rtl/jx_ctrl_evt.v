@@ -1,0 +1,326 @@
+// ============================================================================
+// jx_ctrl_evt.v : event counters, ECC log and interrupt causes
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_ctrl_evt (
+    input wire clk,
+    input wire rst,
+
+    // Ingress events
+    input wire [           `JX_NUM_PORTS-1:0] ing_evt_valid,
+    input wire [           `JX_NUM_PORTS-1:0] ing_evt_class,
+    input wire [           `JX_NUM_PORTS-1:0] ing_evt_drop,
+    input wire [`JX_NUM_PORTS*`JX_DROP_W-1:0] ing_evt_reason,
+
+    // Egress and output events
+    input wire [`JX_NUM_PORTS-1:0] eg_evt_valid,
+    input wire [`JX_NUM_PORTS-1:0] eg_evt_class,
+    input wire [`JX_NUM_PORTS-1:0] out_evt_kill,
+    input wire [`JX_NUM_PORTS-1:0] out_evt_loss,
+    input wire [`JX_NUM_PORTS-1:0] out_evt_late,
+
+    // ECC events
+    input wire                     gt_ecc_corr,
+    input wire                     gt_ecc_uncorr,
+    input wire [`JX_NUM_PORTS-1:0] ib_ecc_corr,
+    input wire [`JX_NUM_PORTS-1:0] ib_ecc_uncorr,
+    input wire [`JX_NUM_PORTS-1:0] ib_fatal,
+    input wire [`JX_NUM_PORTS-1:0] mb_ecc_corr,
+    input wire [`JX_NUM_PORTS-1:0] mb_ecc_uncorr,
+    input wire [`JX_NUM_PORTS-1:0] mb_fatal,
+    input wire [`JX_NUM_PORTS-1:0] ob_ecc_corr,
+    input wire [`JX_NUM_PORTS-1:0] ob_ecc_uncorr,
+    input wire [`JX_NUM_PORTS-1:0] ob_fatal,
+
+    // Timing and scheduler events
+    input wire slot_evt_misaligned,
+    input wire slot_evt_stretch,
+    input wire sel_evt_hold,
+
+    // Counter values and log
+    output wire [`JX_NUM_PORTS*8*32-1:0] cnt_port,
+    output wire [              5*32-1:0] cnt_global,
+    output wire [                  31:0] ecc_log,
+    output wire [                   9:0] int_cause
+);
+
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer CNT_W = 32;
+  localparam integer PORT_CNTS = 8;
+  localparam integer DROP_W = `JX_DROP_W;
+  localparam integer SOURCES = 1 + 3 * P;
+  localparam integer POP_W = $clog2(SOURCES + 1);
+  localparam integer CAUSES = 10;
+
+  // Global counter index
+  localparam integer CNT_MISALIGN = 0;
+  localparam integer CNT_STRETCH = 1;
+  localparam integer CNT_HOLD = 2;
+  localparam integer CNT_ECC_CORR = 3;
+  localparam integer CNT_ECC_UNCORR = 4;
+
+  // Interrupt cause bits
+  localparam integer INT_ECC_CORR = 0;
+  localparam integer INT_ECC_UNCORR = 1;
+  localparam integer INT_FATAL = 2;
+  localparam integer INT_KILL = 3;
+  localparam integer INT_LOSS = 4;
+  localparam integer INT_LATE = 5;
+  localparam integer INT_MISALIGN = 6;
+  localparam integer INT_STRETCH = 7;
+  localparam integer INT_HOLD = 8;
+  localparam integer INT_DROP = 9;
+
+  // ECC source id bases
+  localparam [7:0] SRC_GT = 8'h00;
+  localparam [7:0] SRC_IB = 8'h10;
+  localparam [7:0] SRC_MB = 8'h20;
+  localparam [7:0] SRC_OB = 8'h30;
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+  reg [       P-1:0] ing_valid_reg;
+  reg [       P-1:0] ing_class_reg;
+  reg [       P-1:0] ing_drop_reg;
+  reg [P*DROP_W-1:0] ing_reason_reg;
+  reg [       P-1:0] eg_valid_reg;
+  reg [       P-1:0] eg_class_reg;
+  reg [       P-1:0] kill_reg;
+  reg [       P-1:0] skip_reg;
+  reg [       P-1:0] late_reg;
+  reg [ SOURCES-1:0] ecc_corr_reg;
+  reg [ SOURCES-1:0] ecc_uncorr_reg;
+  reg [ SOURCES-1:0] ecc_fatal_reg;
+  reg                misalign_reg;
+  reg                stretch_reg;
+  reg                hold_reg;
+
+  // Source order is the id order, so the lowest index is the lowest id
+  always @(posedge clk) begin
+    if (rst) begin
+      ing_valid_reg  <= {P{1'b0}};
+      ing_class_reg  <= {P{1'b0}};
+      ing_drop_reg   <= {P{1'b0}};
+      ing_reason_reg <= {(P * DROP_W) {1'b0}};
+      eg_valid_reg   <= {P{1'b0}};
+      eg_class_reg   <= {P{1'b0}};
+      kill_reg       <= {P{1'b0}};
+      skip_reg       <= {P{1'b0}};
+      late_reg       <= {P{1'b0}};
+      ecc_corr_reg   <= {SOURCES{1'b0}};
+      ecc_uncorr_reg <= {SOURCES{1'b0}};
+      ecc_fatal_reg  <= {SOURCES{1'b0}};
+      misalign_reg   <= 1'b0;
+      stretch_reg    <= 1'b0;
+      hold_reg       <= 1'b0;
+    end else begin
+      ing_valid_reg  <= ing_evt_valid;
+      ing_class_reg  <= ing_evt_class;
+      ing_drop_reg   <= ing_evt_drop;
+      ing_reason_reg <= ing_evt_reason;
+      eg_valid_reg   <= eg_evt_valid;
+      eg_class_reg   <= eg_evt_class;
+      kill_reg       <= out_evt_kill;
+      skip_reg       <= out_evt_loss;
+      late_reg       <= out_evt_late;
+      ecc_corr_reg   <= {ob_ecc_corr, mb_ecc_corr, ib_ecc_corr, gt_ecc_corr};
+      ecc_uncorr_reg <= {ob_ecc_uncorr, mb_ecc_uncorr, ib_ecc_uncorr, gt_ecc_uncorr};
+      ecc_fatal_reg  <= {ob_fatal, mb_fatal, ib_fatal, 1'b0};
+      misalign_reg   <= slot_evt_misaligned;
+      stretch_reg    <= slot_evt_stretch;
+      hold_reg       <= sel_evt_hold;
+    end
+  end
+
+  // ==========================================================================
+  // Per-port counters
+  // ==========================================================================
+  genvar gp;
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_port
+      wire [DROP_W-1:0] reason;
+      wire              header_ok;
+      wire              admit;
+      wire              drop;
+      wire [       1:0] loss_step;
+      reg  [ CNT_W-1:0] admit_h_reg;
+      reg  [ CNT_W-1:0] admit_l_reg;
+      reg  [ CNT_W-1:0] drop_h_reg;
+      reg  [ CNT_W-1:0] drop_l_reg;
+      reg  [ CNT_W-1:0] drop_err_reg;
+      reg  [ CNT_W-1:0] tx_h_reg;
+      reg  [ CNT_W-1:0] tx_l_reg;
+      reg  [ CNT_W-1:0] loss_reg;
+
+      // Drops after a good header count per class
+      assign reason = ing_reason_reg[gp*DROP_W+:DROP_W];
+      assign header_ok = (reason == `JX_DROP_ADMIT) || (reason == `JX_DROP_EMPTY) ||
+          (reason == `JX_DROP_GROUP_ECC);
+      assign admit = ing_valid_reg[gp] & ~ing_drop_reg[gp];
+      assign drop = ing_valid_reg[gp] & ing_drop_reg[gp];
+      assign loss_step = {1'b0, kill_reg[gp]} + {1'b0, skip_reg[gp]};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          admit_h_reg  <= {CNT_W{1'b0}};
+          admit_l_reg  <= {CNT_W{1'b0}};
+          drop_h_reg   <= {CNT_W{1'b0}};
+          drop_l_reg   <= {CNT_W{1'b0}};
+          drop_err_reg <= {CNT_W{1'b0}};
+          tx_h_reg     <= {CNT_W{1'b0}};
+          tx_l_reg     <= {CNT_W{1'b0}};
+          loss_reg     <= {CNT_W{1'b0}};
+        end else begin
+          if (admit && !ing_class_reg[gp]) admit_h_reg <= admit_h_reg + 1'b1;
+          if (admit && ing_class_reg[gp]) admit_l_reg <= admit_l_reg + 1'b1;
+          if (drop && header_ok && !ing_class_reg[gp]) drop_h_reg <= drop_h_reg + 1'b1;
+          if (drop && header_ok && ing_class_reg[gp]) drop_l_reg <= drop_l_reg + 1'b1;
+          if (drop && !header_ok) drop_err_reg <= drop_err_reg + 1'b1;
+          if (eg_valid_reg[gp] && !eg_class_reg[gp]) tx_h_reg <= tx_h_reg + 1'b1;
+          if (eg_valid_reg[gp] && eg_class_reg[gp]) tx_l_reg <= tx_l_reg + 1'b1;
+          if (loss_step != 2'd0) loss_reg <= loss_reg + {{(CNT_W - 2) {1'b0}}, loss_step};
+        end
+      end
+
+      // Counter order follows the register offsets
+      assign cnt_port[gp*PORT_CNTS*CNT_W+:PORT_CNTS*CNT_W] = {
+        loss_reg, tx_l_reg, tx_h_reg, drop_err_reg, drop_l_reg, drop_h_reg, admit_l_reg, admit_h_reg
+      };
+    end
+  endgenerate
+
+  // ==========================================================================
+  // ECC totals
+  // ==========================================================================
+  // Counted one cycle after the input stage to keep the population count and
+  // the 32-bit add in separate cycles.
+  wire    [SOURCES-1:0] ecc_bad;
+  reg     [  POP_W-1:0] corr_pop;
+  reg     [  POP_W-1:0] bad_pop;
+  reg     [  POP_W-1:0] corr_pop_reg;
+  reg     [  POP_W-1:0] bad_pop_reg;
+  integer               si;
+
+  assign ecc_bad = ecc_uncorr_reg | ecc_fatal_reg;
+
+  always @(*) begin
+    corr_pop = {POP_W{1'b0}};
+    bad_pop  = {POP_W{1'b0}};
+    for (si = 0; si < SOURCES; si = si + 1) begin
+      corr_pop = corr_pop + {{(POP_W - 1) {1'b0}}, ecc_corr_reg[si]};
+      bad_pop  = bad_pop + {{(POP_W - 1) {1'b0}}, ecc_bad[si]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      corr_pop_reg <= {POP_W{1'b0}};
+      bad_pop_reg  <= {POP_W{1'b0}};
+    end else begin
+      corr_pop_reg <= corr_pop;
+      bad_pop_reg  <= bad_pop;
+    end
+  end
+
+  // ==========================================================================
+  // Global counters
+  // ==========================================================================
+  reg [5*CNT_W-1:0] global_cnt_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      global_cnt_reg <= {(5 * CNT_W) {1'b0}};
+    end else begin
+      if (misalign_reg)
+        global_cnt_reg[CNT_MISALIGN*CNT_W+:CNT_W] <= global_cnt_reg[CNT_MISALIGN*CNT_W+:CNT_W] + 1'b1;
+      if (stretch_reg)
+        global_cnt_reg[CNT_STRETCH*CNT_W+:CNT_W] <= global_cnt_reg[CNT_STRETCH*CNT_W+:CNT_W] + 1'b1;
+      if (hold_reg)
+        global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] <= global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] + 1'b1;
+      global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] +
+          {{(CNT_W - POP_W) {1'b0}}, corr_pop_reg};
+      global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] +
+          {{(CNT_W - POP_W) {1'b0}}, bad_pop_reg};
+    end
+  end
+
+  // ==========================================================================
+  // ECC log
+  // ==========================================================================
+  // Several events in one cycle: fatal before uncorrectable before
+  // corrected, then the lowest source id.
+  reg     [SOURCES-1:0] log_pick;
+  reg     [        7:0] log_src;
+  reg                   log_hit;
+  reg                   log_uncorr;
+  reg                   log_fatal;
+  reg     [        7:0] log_src_reg;
+  reg                   log_uncorr_reg;
+  reg                   log_fatal_reg;
+  reg                   log_valid_reg;
+  integer               li;
+
+  always @(*) begin
+    if (|ecc_fatal_reg) log_pick = ecc_fatal_reg;
+    else if (|ecc_bad) log_pick = ecc_bad;
+    else log_pick = ecc_corr_reg;
+    log_hit    = |log_pick;
+    log_fatal  = |ecc_fatal_reg;
+    log_uncorr = |ecc_bad;
+    log_src    = SRC_GT;
+    for (li = SOURCES - 1; li >= 1; li = li - 1) begin
+      if (log_pick[li]) begin
+        if (li <= P) log_src = SRC_IB + li[7:0] - 8'd1;
+        else if (li <= 2 * P) log_src = SRC_MB + li[7:0] - 8'd1 - P[7:0];
+        else log_src = SRC_OB + li[7:0] - 8'd1 - 8'd2 * P[7:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      log_src_reg    <= 8'd0;
+      log_uncorr_reg <= 1'b0;
+      log_fatal_reg  <= 1'b0;
+      log_valid_reg  <= 1'b0;
+    end else if (log_hit) begin
+      log_src_reg    <= log_src;
+      log_uncorr_reg <= log_uncorr;
+      log_fatal_reg  <= log_fatal;
+      log_valid_reg  <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt causes
+  // ==========================================================================
+  reg [CAUSES-1:0] cause_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cause_reg <= {CAUSES{1'b0}};
+    end else begin
+      cause_reg[INT_ECC_CORR]   <= |ecc_corr_reg;
+      cause_reg[INT_ECC_UNCORR] <= |ecc_bad;
+      cause_reg[INT_FATAL]      <= |ecc_fatal_reg;
+      cause_reg[INT_KILL]       <= |kill_reg;
+      cause_reg[INT_LOSS]       <= |skip_reg;
+      cause_reg[INT_LATE]       <= |late_reg;
+      cause_reg[INT_MISALIGN]   <= misalign_reg;
+      cause_reg[INT_STRETCH]    <= stretch_reg;
+      cause_reg[INT_HOLD]       <= hold_reg;
+      cause_reg[INT_DROP]       <= |(ing_valid_reg & ing_drop_reg);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign cnt_global = global_cnt_reg;
+  assign ecc_log    = {log_valid_reg, 21'd0, log_fatal_reg, log_uncorr_reg, log_src_reg};
+  assign int_cause  = cause_reg;
+
+endmodule

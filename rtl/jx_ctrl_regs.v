@@ -1,0 +1,603 @@
+// ============================================================================
+// jx_ctrl_regs.v : core-domain register file and access engine
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_ctrl_regs (
+    input wire clk,
+    input wire rst,
+
+    // Handshake from the APB domain
+    input  wire        hs_req,
+    input  wire [15:0] hs_addr,
+    input  wire [31:0] hs_wdata,
+    input  wire        hs_write,
+    output wire        hs_ack,
+    output wire [31:0] hs_rdata,
+    output wire        hs_err,
+
+    // Per-port configuration
+    output wire [`JX_NUM_PORTS-1:0] cfg_port_enable,
+    output wire [`JX_NUM_PORTS*8-1:0] cfg_class_map,
+    output wire [`JX_NUM_PORTS*8-1:0] cfg_port_limit,
+    output wire [`JX_NUM_PORTS*16-1:0] cfg_class_limit,
+    output wire [`JX_NUM_PORTS*16-1:0] cfg_xoff_on,
+    output wire [`JX_NUM_PORTS*16-1:0] cfg_xoff_off,
+    output wire [`JX_NUM_PORTS*8-1:0] cfg_eg_weight,
+    output wire [`JX_NUM_PORTS-1:0] cfg_credit_load,
+    output wire [`JX_NUM_PORTS*16-1:0] cfg_credit_value,
+
+    // Global configuration
+    output wire        cfg_age_enable,
+    output wire [11:0] cfg_age_limit,
+    output wire [11:0] cfg_hold_limit,
+    output wire [ 2:0] cfg_cong_shift,
+    output wire [13:0] cfg_out_class_limit,
+    output wire [15:0] cfg_loss_timeout,
+    output wire        cfg_lock_req,
+    output wire        cfg_auto_realign,
+    output wire [ 3:0] cfg_realign_count,
+
+    // Group table access
+    output wire                     gt_req,
+    output wire                     gt_write,
+    output wire                     gt_active,
+    output wire [  `JX_GROUP_W-1:0] gt_group,
+    output wire [`JX_NUM_PORTS-1:0] gt_wdata,
+    input  wire                     gt_ack,
+    input  wire                     gt_err,
+    input  wire [`JX_NUM_PORTS-1:0] gt_rdata,
+    output wire                     gt_commit,
+    input  wire                     gt_commit_busy,
+    input  wire                     gt_init_busy,
+
+    // ECC error injection
+    output wire                     inj_gt_single,
+    output wire                     inj_gt_double,
+    output wire [`JX_NUM_PORTS-1:0] inj_ib_single,
+    output wire [`JX_NUM_PORTS-1:0] inj_ib_double,
+    output wire [`JX_NUM_PORTS-1:0] inj_mb_single,
+    output wire [`JX_NUM_PORTS-1:0] inj_mb_double,
+    output wire [`JX_NUM_PORTS-1:0] inj_ob_single,
+    output wire [`JX_NUM_PORTS-1:0] inj_ob_double,
+
+    // Status inputs
+    input wire [`JX_NUM_PORTS*2-1:0] xoff,
+    input wire                       slot_locked,
+
+    // Counters, log and interrupt causes
+    input  wire [`JX_NUM_PORTS*8*32-1:0] cnt_port,
+    input  wire [              5*32-1:0] cnt_global,
+    input  wire [                  31:0] ecc_log,
+    input  wire [                   9:0] int_cause,
+    output wire                          irq
+);
+
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer PW = (P > 1) ? $clog2(P) : 1;
+  localparam integer DATA_W = 32;
+  localparam integer GROUP_W = `JX_GROUP_W;
+  localparam integer GLOBAL_REGS = 17;
+  localparam integer PORT_REGS = 16;
+  localparam integer CNT_W = 32;
+  localparam integer CAUSES = 10;
+  localparam integer COMMIT_WAIT_W = 6;
+
+  // Identification
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4A58_0100 + P;
+
+  // Global register index (address / 4)
+  localparam integer G_ID = 0;
+  localparam integer G_CTRL = 1;
+  localparam integer G_AGE = 2;
+  localparam integer G_OUT_LIMIT = 3;
+  localparam integer G_LOSS_TIMEOUT = 4;
+  localparam integer G_SLOT_CTRL = 5;
+  localparam integer G_STATUS = 6;
+  localparam integer G_GT_COMMIT = 7;
+  localparam integer G_INT_STATUS = 8;
+  localparam integer G_INT_ENABLE = 9;
+  localparam integer G_ECC_LOG = 10;
+  localparam integer G_ECC_INJECT = 11;
+  localparam integer G_CNT_FIRST = 12;
+
+  // Per-port register index (offset / 4)
+  localparam integer R_PORT_CFG = 0;
+  localparam integer R_PORT_LIMIT = 1;
+  localparam integer R_XOFF_THRESH = 2;
+  localparam integer R_EG_WEIGHT = 3;
+  localparam integer R_EG_CREDIT = 4;
+  localparam integer R_PORT_STATUS = 5;
+  localparam integer R_CNT_FIRST = 8;
+
+  // Address map
+  localparam [5:0] PORT_BLOCK_FIRST = 6'd4;
+  localparam integer PORT_END_INT = 256 + 64 * P;
+  localparam [15:0] PORT_START = 16'h0100;
+  localparam [15:0] PORT_END = PORT_END_INT[15:0];
+  localparam [1:0] WIN_SHADOW = 2'b01;
+  localparam [1:0] WIN_ACTIVE = 2'b10;
+
+  // ECC injection target ids
+  localparam [3:0] TGT_GT = 4'h0;
+  localparam [3:0] TGT_IB = 4'h1;
+  localparam [3:0] TGT_MB = 4'h2;
+  localparam [3:0] TGT_OB = 4'h3;
+
+  // Access engine states
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_EXEC = 2'd1;
+  localparam [1:0] ST_GT = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  // ==========================================================================
+  // Request synchronizer
+  // ==========================================================================
+  wire req_seen;
+
+  jx_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b0)
+  ) u_req_sync (
+      .clk     (clk),
+      .rst     (rst),
+      .async_in(hs_req),
+      .sync_out(req_seen)
+  );
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  // The request fields are held by the APB domain from before the request
+  // rises until after the acknowledge falls, so they are read directly.
+  wire                      aligned;
+  wire                      in_global;
+  wire                      in_port;
+  wire    [            5:0] global_index;
+  wire    [            3:0] port_offset;
+  wire    [         PW-1:0] port_index;
+  reg     [GLOBAL_REGS-1:0] global_dec;
+  reg     [          P-1:0] port_dec;
+  reg     [  PORT_REGS-1:0] offset_dec;
+  integer                   di;
+
+  assign aligned      = (hs_addr[1:0] == 2'b00);
+  assign in_global    = aligned && (hs_addr[15:8] == 8'h00);
+  assign in_port      = aligned && (hs_addr >= PORT_START) && (hs_addr < PORT_END);
+  assign global_index = hs_addr[7:2];
+  assign port_offset  = hs_addr[5:2];
+  // Block 4 is port 0, wrapping inside the in_port range
+  assign port_index   = hs_addr[PW+5:6] - PORT_BLOCK_FIRST[PW-1:0];
+
+  always @(*) begin
+    for (di = 0; di < GLOBAL_REGS; di = di + 1)
+    global_dec[di] = in_global && (global_index == di[5:0]);
+    for (di = 0; di < P; di = di + 1) port_dec[di] = in_port && (port_index == di[PW-1:0]);
+    for (di = 0; di < PORT_REGS; di = di + 1) offset_dec[di] = in_port && (port_offset == di[3:0]);
+  end
+
+  // ==========================================================================
+  // Access engine
+  // ==========================================================================
+  reg  [            1:0] state_reg;
+  reg  [GLOBAL_REGS-1:0] global_sel_reg;
+  reg  [          P-1:0] port_sel_reg;
+  reg  [  PORT_REGS-1:0] offset_sel_reg;
+  reg                    shadow_sel_reg;
+  reg                    active_sel_reg;
+  reg                    write_reg;
+  reg  [     DATA_W-1:0] wdata_reg;
+  reg  [    GROUP_W-1:0] group_reg;
+  reg                    ack_reg;
+  reg  [     DATA_W-1:0] rsp_rdata_reg;
+  reg                    rsp_err_reg;
+  reg                    gt_req_reg;
+  reg                    gt_write_reg;
+  reg                    gt_active_reg;
+
+  wire                   start;
+  wire                   exec;
+  wire                   do_write;
+  wire                   gt_access;
+  wire                   gt_refused;
+  reg                    exec_err;
+  reg  [     DATA_W-1:0] read_data;
+
+  assign start = (state_reg == ST_IDLE) && req_seen && !ack_reg;
+  assign exec = (state_reg == ST_EXEC);
+  assign do_write = exec && write_reg && !exec_err;
+  assign gt_access = shadow_sel_reg || (active_sel_reg && !write_reg);
+  assign gt_refused = active_sel_reg && write_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg      <= ST_IDLE;
+      global_sel_reg <= {GLOBAL_REGS{1'b0}};
+      port_sel_reg   <= {P{1'b0}};
+      offset_sel_reg <= {PORT_REGS{1'b0}};
+      shadow_sel_reg <= 1'b0;
+      active_sel_reg <= 1'b0;
+      write_reg      <= 1'b0;
+      wdata_reg      <= {DATA_W{1'b0}};
+      group_reg      <= {GROUP_W{1'b0}};
+      ack_reg        <= 1'b0;
+      rsp_rdata_reg  <= {DATA_W{1'b0}};
+      rsp_err_reg    <= 1'b0;
+      gt_req_reg     <= 1'b0;
+      gt_write_reg   <= 1'b0;
+      gt_active_reg  <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (start) begin
+            state_reg      <= ST_EXEC;
+            global_sel_reg <= global_dec;
+            port_sel_reg   <= port_dec;
+            offset_sel_reg <= offset_dec;
+            shadow_sel_reg <= aligned && (hs_addr[15:14] == WIN_SHADOW);
+            active_sel_reg <= aligned && (hs_addr[15:14] == WIN_ACTIVE);
+            write_reg      <= hs_write;
+            wdata_reg      <= hs_wdata;
+            group_reg      <= hs_addr[GROUP_W+1:2];
+          end
+        end
+        ST_EXEC: begin
+          if (gt_access) begin
+            state_reg     <= ST_GT;
+            gt_req_reg    <= 1'b1;
+            gt_write_reg  <= write_reg;
+            gt_active_reg <= active_sel_reg;
+          end else begin
+            state_reg     <= ST_DONE;
+            ack_reg       <= 1'b1;
+            rsp_rdata_reg <= (write_reg || exec_err) ? {DATA_W{1'b0}} : read_data;
+            rsp_err_reg   <= exec_err;
+          end
+        end
+        ST_GT: begin
+          if (gt_ack) begin
+            state_reg     <= ST_DONE;
+            gt_req_reg    <= 1'b0;
+            ack_reg       <= 1'b1;
+            rsp_rdata_reg <= gt_write_reg ? {DATA_W{1'b0}} : {{(DATA_W - P) {1'b0}}, gt_rdata};
+            rsp_err_reg   <= gt_err;
+          end
+        end
+        default: begin
+          if (!req_seen) begin
+            state_reg <= ST_IDLE;
+            ack_reg   <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Global registers
+  // ==========================================================================
+  reg                      age_enable_reg;
+  reg  [              2:0] cong_shift_reg;
+  reg  [             11:0] age_limit_reg;
+  reg  [             11:0] hold_limit_reg;
+  reg  [              6:0] out_limit_high_reg;
+  reg  [              6:0] out_limit_low_reg;
+  reg  [             15:0] loss_timeout_reg;
+  reg                      lock_req_reg;
+  reg                      auto_realign_reg;
+  reg  [              3:0] realign_count_reg;
+  reg  [       CAUSES-1:0] int_status_reg;
+  reg  [       CAUSES-1:0] int_enable_reg;
+  reg                      irq_reg;
+  reg                      commit_reg;
+  reg                      commit_wait_reg;
+  reg  [COMMIT_WAIT_W-1:0] commit_timer_reg;
+
+  wire [              7:0] inject_target;
+  wire [              3:0] inject_port;
+  wire                     inject_port_ok;
+  wire                     inject_ok;
+  wire                     commit_busy;
+
+  assign inject_target = wdata_reg[7:0];
+  assign inject_port = inject_target[3:0];
+  assign inject_port_ok = ({1'b0, inject_port} < P[4:0]);
+  assign inject_ok      = (inject_target == {TGT_GT, 4'h0}) ||
+      (inject_port_ok && ((inject_target[7:4] == TGT_IB) || (inject_target[7:4] == TGT_MB) ||
+                          (inject_target[7:4] == TGT_OB)));
+  assign commit_busy = gt_commit_busy || gt_init_busy || commit_wait_reg;
+
+  // Refused accesses
+  always @(*) begin
+    exec_err = 1'b0;
+    if (!(|global_sel_reg) && !(|(port_sel_reg)) && !shadow_sel_reg && !active_sel_reg)
+      exec_err = 1'b1;
+    if ((|port_sel_reg) && (offset_sel_reg[6] || offset_sel_reg[7])) exec_err = 1'b1;
+    if (write_reg) begin
+      if (global_sel_reg[G_ID] || global_sel_reg[G_STATUS] || global_sel_reg[G_ECC_LOG])
+        exec_err = 1'b1;
+      if (|global_sel_reg[GLOBAL_REGS-1:G_CNT_FIRST]) exec_err = 1'b1;
+      if (global_sel_reg[G_GT_COMMIT] && wdata_reg[0] && commit_busy) exec_err = 1'b1;
+      if (global_sel_reg[G_ECC_INJECT] && !inject_ok) exec_err = 1'b1;
+      if ((|port_sel_reg) && (offset_sel_reg[R_PORT_STATUS] ||
+                              (|offset_sel_reg[PORT_REGS-1:R_CNT_FIRST])))
+        exec_err = 1'b1;
+    end
+    if (gt_refused) exec_err = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      age_enable_reg     <= 1'b0;
+      cong_shift_reg     <= 3'd2;
+      age_limit_reg      <= 12'd256;
+      hold_limit_reg     <= 12'd64;
+      out_limit_high_reg <= 7'd126;
+      out_limit_low_reg  <= 7'd126;
+      loss_timeout_reg   <= 16'd4096;
+      auto_realign_reg   <= 1'b0;
+      realign_count_reg  <= 4'd2;
+      int_enable_reg     <= {CAUSES{1'b0}};
+    end else if (do_write) begin
+      if (global_sel_reg[G_CTRL]) begin
+        age_enable_reg <= wdata_reg[0];
+        cong_shift_reg <= wdata_reg[6:4];
+      end
+      if (global_sel_reg[G_AGE]) begin
+        age_limit_reg  <= wdata_reg[11:0];
+        hold_limit_reg <= wdata_reg[27:16];
+      end
+      if (global_sel_reg[G_OUT_LIMIT]) begin
+        out_limit_high_reg <= wdata_reg[6:0];
+        out_limit_low_reg  <= wdata_reg[14:8];
+      end
+      if (global_sel_reg[G_LOSS_TIMEOUT]) loss_timeout_reg <= wdata_reg[15:0];
+      if (global_sel_reg[G_SLOT_CTRL]) begin
+        auto_realign_reg  <= wdata_reg[1];
+        realign_count_reg <= wdata_reg[7:4];
+      end
+      if (global_sel_reg[G_INT_ENABLE]) int_enable_reg <= wdata_reg[CAUSES-1:0];
+    end
+  end
+
+  // Pulses
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_req_reg <= 1'b0;
+      commit_reg   <= 1'b0;
+    end else begin
+      lock_req_reg <= do_write && global_sel_reg[G_SLOT_CTRL] && wdata_reg[0];
+      commit_reg   <= do_write && global_sel_reg[G_GT_COMMIT] && wdata_reg[0];
+    end
+  end
+
+  // A commit counts as busy until the group table raises its own busy flag,
+  // so that a second commit cannot slip in before the bank swap. The timer
+  // only bounds the wait and is longer than a stretched SC.
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_wait_reg  <= 1'b0;
+      commit_timer_reg <= {COMMIT_WAIT_W{1'b0}};
+    end else if (commit_reg) begin
+      commit_wait_reg  <= 1'b1;
+      commit_timer_reg <= {COMMIT_WAIT_W{1'b1}};
+    end else if (commit_wait_reg) begin
+      if (gt_commit_busy || (commit_timer_reg == {COMMIT_WAIT_W{1'b0}})) commit_wait_reg <= 1'b0;
+      commit_timer_reg <= commit_timer_reg - 1'b1;
+    end
+  end
+
+  // Interrupts, a new cause wins over a clear in the same cycle
+  wire [CAUSES-1:0] int_clear;
+
+  assign int_clear = (do_write && global_sel_reg[G_INT_STATUS]) ?
+      wdata_reg[CAUSES-1:0] : {CAUSES{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      int_status_reg <= {CAUSES{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      int_status_reg <= (int_status_reg & ~int_clear) | int_cause;
+      irq_reg        <= |(int_status_reg & int_enable_reg);
+    end
+  end
+
+  // ==========================================================================
+  // ECC injection
+  // ==========================================================================
+  reg             inj_gt_single_reg;
+  reg             inj_gt_double_reg;
+  reg     [P-1:0] inj_ib_single_reg;
+  reg     [P-1:0] inj_ib_double_reg;
+  reg     [P-1:0] inj_mb_single_reg;
+  reg     [P-1:0] inj_mb_double_reg;
+  reg     [P-1:0] inj_ob_single_reg;
+  reg     [P-1:0] inj_ob_double_reg;
+  reg     [P-1:0] inj_port;
+  wire            inject;
+  wire            inject_double;
+  integer         ii;
+
+  assign inject        = do_write && global_sel_reg[G_ECC_INJECT];
+  assign inject_double = wdata_reg[8];
+
+  always @(*) begin
+    for (ii = 0; ii < P; ii = ii + 1) inj_port[ii] = (inject_port == ii[3:0]);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_gt_single_reg <= 1'b0;
+      inj_gt_double_reg <= 1'b0;
+      inj_ib_single_reg <= {P{1'b0}};
+      inj_ib_double_reg <= {P{1'b0}};
+      inj_mb_single_reg <= {P{1'b0}};
+      inj_mb_double_reg <= {P{1'b0}};
+      inj_ob_single_reg <= {P{1'b0}};
+      inj_ob_double_reg <= {P{1'b0}};
+    end else begin
+      inj_gt_single_reg <= inject && (inject_target == {TGT_GT, 4'h0}) && !inject_double;
+      inj_gt_double_reg <= inject && (inject_target == {TGT_GT, 4'h0}) && inject_double;
+      inj_ib_single_reg <= (inject && (inject_target[7:4] == TGT_IB) && !inject_double) ?
+          inj_port : {P{1'b0}};
+      inj_ib_double_reg <= (inject && (inject_target[7:4] == TGT_IB) && inject_double) ?
+          inj_port : {P{1'b0}};
+      inj_mb_single_reg <= (inject && (inject_target[7:4] == TGT_MB) && !inject_double) ?
+          inj_port : {P{1'b0}};
+      inj_mb_double_reg <= (inject && (inject_target[7:4] == TGT_MB) && inject_double) ?
+          inj_port : {P{1'b0}};
+      inj_ob_single_reg <= (inject && (inject_target[7:4] == TGT_OB) && !inject_double) ?
+          inj_port : {P{1'b0}};
+      inj_ob_double_reg <= (inject && (inject_target[7:4] == TGT_OB) && inject_double) ?
+          inj_port : {P{1'b0}};
+    end
+  end
+
+  // ==========================================================================
+  // Per-port registers
+  // ==========================================================================
+  reg [     P-1:0] port_enable_reg;
+  reg [   P*8-1:0] class_map_reg;
+  reg [   P*8-1:0] port_limit_reg;
+  reg [  P*16-1:0] class_limit_reg;
+  reg [  P*32-1:0] xoff_thresh_reg;
+  reg [   P*8-1:0] eg_weight_reg;
+  reg [     P-1:0] credit_load_reg;
+  reg [  P*16-1:0] credit_value_reg;
+  reg [DATA_W-1:0] port_read;
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_port
+      wire port_write;
+
+      assign port_write = do_write && port_sel_reg[gp];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          port_enable_reg[gp]         <= 1'b1;
+          class_map_reg[gp*8+:8]      <= 8'h0F;
+          port_limit_reg[gp*8+:8]     <= 8'd128;
+          class_limit_reg[gp*16+:16]  <= {8'd128, 8'd128};
+          xoff_thresh_reg[gp*32+:32]  <= {8'd64, 8'd96, 8'd64, 8'd96};
+          eg_weight_reg[gp*8+:8]      <= 8'd32;
+          credit_load_reg[gp]         <= 1'b0;
+          credit_value_reg[gp*16+:16] <= 16'd0;
+        end else begin
+          credit_load_reg[gp] <= port_write && offset_sel_reg[R_EG_CREDIT];
+          if (port_write && offset_sel_reg[R_PORT_CFG]) begin
+            port_enable_reg[gp]    <= wdata_reg[0];
+            class_map_reg[gp*8+:8] <= wdata_reg[15:8];
+          end
+          if (port_write && offset_sel_reg[R_PORT_LIMIT]) begin
+            port_limit_reg[gp*8+:8]    <= wdata_reg[7:0];
+            class_limit_reg[gp*16+:16] <= wdata_reg[23:8];
+          end
+          if (port_write && offset_sel_reg[R_XOFF_THRESH]) xoff_thresh_reg[gp*32+:32] <= wdata_reg;
+          if (port_write && offset_sel_reg[R_EG_WEIGHT]) eg_weight_reg[gp*8+:8] <= wdata_reg[7:0];
+          if (port_write && offset_sel_reg[R_EG_CREDIT])
+            credit_value_reg[gp*16+:16] <= wdata_reg[15:0];
+        end
+      end
+
+      // Configuration fields
+      assign cfg_xoff_on[gp*16+:16]  = {xoff_thresh_reg[gp*32+16+:8], xoff_thresh_reg[gp*32+:8]};
+      assign cfg_xoff_off[gp*16+:16] = {xoff_thresh_reg[gp*32+24+:8], xoff_thresh_reg[gp*32+8+:8]};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // One-hot selects make both muxes a flat AND-OR.
+  reg     [DATA_W-1:0] port_word   [0:PORT_REGS-1];
+  reg     [DATA_W-1:0] global_read;
+  integer              rp;
+  integer              rk;
+
+  always @(*) begin
+    port_read = {DATA_W{1'b0}};
+    for (rp = 0; rp < P; rp = rp + 1) begin
+      port_word[R_PORT_CFG]    = {16'd0, class_map_reg[rp*8+:8], 7'd0, port_enable_reg[rp]};
+      port_word[R_PORT_LIMIT]  = {8'd0, class_limit_reg[rp*16+:16], port_limit_reg[rp*8+:8]};
+      port_word[R_XOFF_THRESH] = xoff_thresh_reg[rp*32+:32];
+      port_word[R_EG_WEIGHT]   = {24'd0, eg_weight_reg[rp*8+:8]};
+      port_word[R_EG_CREDIT]   = {DATA_W{1'b0}};
+      port_word[R_PORT_STATUS] = {30'd0, xoff[rp*2+:2]};
+      port_word[6]             = {DATA_W{1'b0}};
+      port_word[7]             = {DATA_W{1'b0}};
+      for (rk = 0; rk < 8; rk = rk + 1)
+      port_word[R_CNT_FIRST+rk] = cnt_port[(rp*8+rk)*CNT_W+:CNT_W];
+      for (rk = 0; rk < PORT_REGS; rk = rk + 1)
+      port_read = port_read | ({DATA_W{port_sel_reg[rp] && offset_sel_reg[rk]}} & port_word[rk]);
+    end
+  end
+
+  always @(*) begin
+    global_read = {DATA_W{1'b0}};
+    if (global_sel_reg[G_ID]) global_read = global_read | ID_VALUE;
+    if (global_sel_reg[G_CTRL])
+      global_read = global_read | {25'd0, cong_shift_reg, 3'd0, age_enable_reg};
+    if (global_sel_reg[G_AGE])
+      global_read = global_read | {4'd0, hold_limit_reg, 4'd0, age_limit_reg};
+    if (global_sel_reg[G_OUT_LIMIT])
+      global_read = global_read | {17'd0, out_limit_low_reg, 1'b0, out_limit_high_reg};
+    if (global_sel_reg[G_LOSS_TIMEOUT]) global_read = global_read | {16'd0, loss_timeout_reg};
+    if (global_sel_reg[G_SLOT_CTRL])
+      global_read = global_read | {24'd0, realign_count_reg, 2'd0, auto_realign_reg, 1'b0};
+    if (global_sel_reg[G_STATUS])
+      global_read = global_read | {29'd0, gt_init_busy, gt_commit_busy || commit_wait_reg,
+                                   slot_locked};
+    if (global_sel_reg[G_INT_STATUS]) global_read = global_read | {22'd0, int_status_reg};
+    if (global_sel_reg[G_INT_ENABLE]) global_read = global_read | {22'd0, int_enable_reg};
+    if (global_sel_reg[G_ECC_LOG]) global_read = global_read | ecc_log;
+    for (rk = 0; rk < 5; rk = rk + 1)
+    if (global_sel_reg[G_CNT_FIRST+rk]) global_read = global_read | cnt_global[rk*CNT_W+:CNT_W];
+    read_data = global_read | port_read;
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign hs_ack              = ack_reg;
+  assign hs_rdata            = rsp_rdata_reg;
+  assign hs_err              = rsp_err_reg;
+  assign irq                 = irq_reg;
+
+  assign cfg_port_enable     = port_enable_reg;
+  assign cfg_class_map       = class_map_reg;
+  assign cfg_port_limit      = port_limit_reg;
+  assign cfg_class_limit     = class_limit_reg;
+  assign cfg_eg_weight       = eg_weight_reg;
+  assign cfg_credit_load     = credit_load_reg;
+  assign cfg_credit_value    = credit_value_reg;
+
+  assign cfg_age_enable      = age_enable_reg;
+  assign cfg_age_limit       = age_limit_reg;
+  assign cfg_hold_limit      = hold_limit_reg;
+  assign cfg_cong_shift      = cong_shift_reg;
+  assign cfg_out_class_limit = {out_limit_low_reg, out_limit_high_reg};
+  assign cfg_loss_timeout    = loss_timeout_reg;
+  assign cfg_lock_req        = lock_req_reg;
+  assign cfg_auto_realign    = auto_realign_reg;
+  assign cfg_realign_count   = realign_count_reg;
+
+  assign gt_req              = gt_req_reg;
+  assign gt_write            = gt_write_reg;
+  assign gt_active           = gt_active_reg;
+  assign gt_group            = group_reg;
+  assign gt_wdata            = wdata_reg[P-1:0];
+  assign gt_commit           = commit_reg;
+
+  assign inj_gt_single       = inj_gt_single_reg;
+  assign inj_gt_double       = inj_gt_double_reg;
+  assign inj_ib_single       = inj_ib_single_reg;
+  assign inj_ib_double       = inj_ib_double_reg;
+  assign inj_mb_single       = inj_mb_single_reg;
+  assign inj_mb_double       = inj_mb_double_reg;
+  assign inj_ob_single       = inj_ob_single_reg;
+  assign inj_ob_double       = inj_ob_double_reg;
+
+endmodule
