@@ -32,6 +32,8 @@ SwitchModel::SwitchModel(int ports) : ports_(ports), sel_(ports), alloc_(ports, 
   config_.port_limit.assign(ports, 128);
   config_.class_limit.assign(ports, {128, 128});
   config_.cong_total = kCellsPerStore * ports;
+  config_.xoff_on.assign(ports, {96, 96});
+  config_.xoff_off.assign(ports, {64, 64});
   active_.assign(kGroups, 0);
   shadow_.assign(kGroups, 0);
   previous_active_.assign(kGroups, 0);
@@ -74,6 +76,21 @@ void SwitchModel::reset() {
   released_pending_.clear();
 
   cong_.assign(ports_ * 2, 0);
+  xoff_.assign(ports_, {false, false});
+  xoff_since_.assign(ports_, {0, 0});
+}
+
+void SwitchModel::update_xoff(int port) {
+  for (int c = 0; c < 2; c++) {
+    int n = stored(port, c);
+    bool next = xoff_[port][c];
+    if (n >= config_.xoff_on[port][c]) next = true;
+    if (n <= config_.xoff_off[port][c]) next = false;
+    if (next != xoff_[port][c]) {
+      xoff_[port][c] = next;
+      xoff_since_[port][c] = sc_;
+    }
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -232,6 +249,7 @@ IngressVerdict SwitchModel::ingress(const CellIn& cell, const IngressVerdict* ob
     queued_[cell.port][v.cls]++;
     for (int o = 0; o < ports_; o++)
       if ((v.pruned >> o) & 1) cong_[o * 2 + v.cls]++;
+    update_xoff(cell.port);
   }
   return v;
 }
@@ -523,6 +541,7 @@ ScResult SwitchModel::end_sc() {
   // Cells whose input-buffer slot is certainly free from SC j+1
   for (int p = 0; p < P; p++) {
     while (!in_flight_[p].empty() && cells_[in_flight_[p].front() - 1].dequeue_sc <= j - 2) in_flight_[p].pop_front();
+    update_xoff(p);
   }
 
   if (sel_.errors() != selector_errors) errors_.push_back("SC " + std::to_string(j) + " selector bookkeeping error");

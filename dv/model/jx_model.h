@@ -86,13 +86,16 @@ struct ModelConfig {
   int cong_total = 0;                      // middle-buffer cells in the threshold, 128 * ports
   std::array<int, 2> out_class_limit = {126, 126};
   int diagonal_offset = 0;                 // start diagonal of M_j is (j + offset) mod ports
+  std::vector<std::array<int, 2>> xoff_on;   // per port and class, stored cells
+  std::vector<std::array<int, 2>> xoff_off;
 };
 
 // One cell at the ingress, as the AXI sink saw it
 struct CellIn {
   int port = 0;
   std::array<uint8_t, 16> header{};        // beat 0 bytes 0..15
-  int beats = 8;                           // beats up to and including the first tlast
+  int beats = 8;                           // beats up to and including the first tlast, or
+                                           // up to the next tlast for a cell past 8 beats
   bool tuser_last = false;                 // tuser on that last beat
   bool no_slot_seen = false;               // the RTL found no input-buffer slot at the first beat
   bool group_uncorr = false;               // the group lookup returned rsp_uncorr
@@ -191,6 +194,11 @@ class SwitchModel {
   bool reserve_used(int output, int cls) const { return out_[output].reserve[cls]; }
   bool waiting(int output, int input, int cls) const;
 
+  // XOFF as the stored cells set it, and the SC of its last change. The RTL
+  // follows within two slots, so compare once the value is 4 SCs old.
+  bool xoff(int port, int cls) const { return xoff_[port][cls]; }
+  int xoff_since(int port, int cls) const { return xoff_since_[port][cls]; }
+
   // reserve_ok as defined for the middle buffer: an ungranted head that is in
   // order or behind its expected number. The RTL flag follows the broadcast,
   // so it may be 0 for a few cycles where this is 1.
@@ -225,6 +233,7 @@ class SwitchModel {
   };
 
   IngressVerdict classify(const CellIn& cell) const;
+  void update_xoff(int port);
   bool request(int mb, int output, int cls) const;
   void take_credit(int output, int cls);
   int voq(int mb, int output, int cls) const { return (mb * ports_ + output) * 2 + cls; }
@@ -268,8 +277,10 @@ class SwitchModel {
   std::vector<std::map<int, uint64_t>> out_tags_;          // per output, (input, class, seq) -> tag
   std::vector<Released> released_pending_;
 
-  // Congestion
+  // Congestion and flow control
   std::vector<int> cong_;                                  // (output, class)
+  std::vector<std::array<bool, 2>> xoff_;
+  std::vector<std::array<int, 2>> xoff_since_;
 };
 
 }  // namespace jx

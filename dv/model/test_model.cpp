@@ -260,6 +260,22 @@ void test_observed() {
   check_eq(m.stored(1, 0), 2, "adopted cell stored");
 }
 
+// XOFF hysteresis
+void test_xoff() {
+  jx::SwitchModel m(4);
+  m.config().xoff_on[0] = {3, 3};
+  m.config().xoff_off[0] = {1, 1};
+  for (int k = 0; k < 3; k++) {
+    jx::IngressVerdict v = m.ingress(make_cell(0, false, k, 7, 10 + k));
+    m.enqueue_seen(0, v.cls * 4);
+  }
+  check(m.xoff(0, 0) && !m.xoff(0, 1), "XOFF on at 3 stored");
+  for (int sc = 0; sc < 4; sc++) m.end_sc();
+  check(m.xoff(0, 0), "XOFF held at 2 stored");
+  for (int sc = 0; sc < 4; sc++) m.end_sc();
+  check(!m.xoff(0, 0), "XOFF off once drained");
+}
+
 // Congestion threshold and pruning
 void test_congestion() {
   jx::SwitchModel m(4);
@@ -400,6 +416,7 @@ int main() {
   test_latency();
   test_drops();
   test_observed();
+  test_xoff();
   test_congestion();
   test_broadcast();
   test_errors();
