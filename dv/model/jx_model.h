@@ -1,43 +1,6 @@
 // ============================================================================
 // jx_model.h : whole-switch transaction-level reference model
 // ============================================================================
-//
-// The model runs at scheduling-cycle (SC) granularity. SC 0 is the first SC
-// after the core reset; the harness numbers SCs by counting sc_start pulses
-// from there. While the RTL is in SC j, the harness reports what it observed
-// in SC j, then calls end_sc() once, at or after the last cycle of SC j and
-// before reporting anything of SC j+1:
-//
-//   SC j, any order inside the group:
-//     set_aged(...)          queue_aged sampled in phase 0 of SC j     -> D_j
-//     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j
-//     ingress(...)           each cell decided at its last beat in SC j
-//                            (ing_evt_valid; call in cycle order, ports of
-//                            one cycle in ascending order), before the
-//                            enqueue_seen() of the same cell
-//     enqueue_seen(p, q)     each sel_enq_valid of port p in SC j      -> D_{j+1}
-//                            (q = sel_enq_queue; cells of a port in order)
-//     credit_return(o, c)    each cr_valid pulse of output o in SC j   -> M_{j+1}
-//     delivery_flags(o, ..)  dl_word_kill / dl_anon seen at output o in SC j
-//     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
-//     group_write / group_commit  as the group table accepts them in SC j
-//   end_sc() -> ScResult for SC j:
-//     dec      D_j              compare with dec_*           held in SC j+1
-//     copies   allocation D_j-1 compare with cp_*, alloc_unused held in SC j+1
-//     match    M_j              compare with gnt_*, out_*    held in SC j+1
-//     released cells released by the resequencers from the copies delivered
-//              in SC j (the grants of M_j-1)
-//
-// Admission verdicts that depend on timing inside an SC (limits, congestion
-// thresholds, group commits, a full input buffer) are returned with exact =
-// false. The harness passes the verdict it observed to ingress() (drop and
-// reason from ing_evt_*, class, fcn and pruned fanout from ib_enq_*); the
-// model adopts it where exact is false and flags a mismatch where exact is
-// true. Every inconsistency of the inputs is also listed in ScResult.errors.
-//
-// Release order across inputs of one class may differ from the RTL when a
-// chain of held cells is still releasing (one per cycle) as the next copy
-// arrives. Compare released cells per (output, class, input).
 
 #ifndef JX_MODEL_H
 #define JX_MODEL_H
@@ -153,6 +116,42 @@ struct ScResult {
   std::vector<std::string> errors;         // inconsistencies the model saw in the inputs
 };
 
+// The model runs at scheduling-cycle (SC) granularity. SC 0 is the first SC
+// after the core reset; the harness numbers SCs by counting sc_start pulses
+// from there. While the RTL is in SC j, the harness reports what it observed
+// in SC j, then calls end_sc() once, at or after the last cycle of SC j and
+// before reporting anything of SC j+1:
+//
+//   SC j, any order inside the group:
+//     set_aged(...)          queue_aged sampled in phase 0 of SC j     -> D_j
+//     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j
+//     ingress(...)           each cell decided at its last beat in SC j
+//                            (ing_evt_valid; call in cycle order, ports of
+//                            one cycle in ascending order), before the
+//                            enqueue_seen() of the same cell
+//     enqueue_seen(p, q)     each sel_enq_valid of port p in SC j      -> D_{j+1}
+//                            (q = sel_enq_queue; cells of a port in order)
+//     credit_return(o, c)    each cr_valid pulse of output o in SC j   -> M_{j+1}
+//     delivery_flags(o, ..)  dl_word_kill / dl_anon seen at output o in SC j
+//     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
+//     group_write / group_commit  as the group table accepts them in SC j
+//   end_sc() -> ScResult for SC j:
+//     dec      D_j              compare with dec_*           held in SC j+1
+//     copies   allocation D_j-1 compare with cp_*, alloc_unused held in SC j+1
+//     match    M_j              compare with gnt_*, out_*    held in SC j+1
+//     released cells released by the resequencers from the copies delivered
+//              in SC j (the grants of M_j-1)
+//
+// Admission verdicts that depend on timing inside an SC (limits, congestion
+// thresholds, group commits, a full input buffer) are returned with exact =
+// false. The harness passes the verdict it observed to ingress() (drop and
+// reason from ing_evt_*, class, fcn and pruned fanout from ib_enq_*); the
+// model adopts it where exact is false and flags a mismatch where exact is
+// true. Every inconsistency of the inputs is also listed in ScResult.errors.
+//
+// Release order across inputs of one class may differ from the RTL when a
+// chain of held cells is still releasing (one per cycle) as the next copy
+// arrives. Compare released cells per (output, class, input).
 class SwitchModel {
  public:
   explicit SwitchModel(int ports);

@@ -260,6 +260,36 @@ void test_observed() {
   check_eq(m.stored(1, 0), 2, "adopted cell stored");
 }
 
+// Group rewritten while its cells are queued, pointer wrap inside a cell
+void test_group_rewrite() {
+  jx::SwitchModel m(4);
+  m.group_write(3, 0x7);
+  m.group_commit();
+  m.end_sc();
+  jx::IngressVerdict a = m.ingress(make_cell(0, true, 3, 7, 1));
+  m.enqueue_seen(0, a.cls * 4 + a.fcn - 1);
+  m.group_write(3, 0x9);
+  m.group_commit();
+  m.end_sc();
+  check_eq(m.group_active(3), 0x9, "new bitmap active");
+  jx::IngressVerdict b = m.ingress(make_cell(1, true, 3, 7, 2));
+  check(b.fanout == 0x9 && !b.exact, "new bitmap, inexact right after a commit");
+  m.enqueue_seen(1, b.cls * 4 + b.fcn - 1);
+  jx::ScResult d = m.end_sc();
+  check(d.dec.valid[0] && d.dec.fcn[0] == 3, "queued cell keeps FCN 3");
+  jx::ScResult c = m.end_sc();
+  int seen = 0;
+  for (int mb = 0; mb < 4; mb++) {
+    if (c.copies.valid[mb] && c.copies.tag[mb] == 1) seen |= 1 << c.copies.output[mb];
+  }
+  check_eq(seen, 0x7, "copies follow the fanout fixed at admission");
+  check(c.dec.valid[1] && c.dec.ptr == 3, "next decision starts at buffer 3");
+  jx::ScResult w = m.end_sc();
+  check(w.copies.valid[3] && w.copies.output[3] == 0 && w.copies.valid[0] && w.copies.output[0] == 3,
+        "pointer wraps inside a cell");
+  check_eq(w.copies.seq[3], 0, "first copy of input 1 to output 0");
+}
+
 // XOFF hysteresis
 void test_xoff() {
   jx::SwitchModel m(4);
@@ -417,6 +447,7 @@ int main() {
   test_drops();
   test_observed();
   test_xoff();
+  test_group_rewrite();
   test_congestion();
   test_broadcast();
   test_errors();
