@@ -5,73 +5,567 @@
 `include "jx_defs.vh"
 
 module jx_ibm (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire                          sc_start,
-    input  wire [       `JX_PHASE_W-1:0] sc_phase,
-    input  wire [    `JX_SC_COUNT_W-1:0] sc_count,
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      sc_start,
+    input wire [   `JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_SC_COUNT_W-1:0] sc_count,
 
     // Configuration
-    input  wire [                  11:0] cfg_age_limit,
+    input wire [11:0] cfg_age_limit,
 
     // Free list
-    output wire                          free_valid,
-    output wire [        `JX_CELL_W-1:0] free_cell,
-    input  wire                          free_take,
+    output wire                  free_valid,
+    output wire [`JX_CELL_W-1:0] free_cell,
+    input  wire                  free_take,
 
     // Word writes from the ingress port
-    input  wire                          s_ibw_valid,
-    output wire                          s_ibw_ready,
-    input  wire [        `JX_CELL_W-1:0] s_ibw_cell,
-    input  wire [    `JX_WORD_IDX_W-1:0] s_ibw_word,
-    input  wire [        `JX_WORD_W-1:0] s_ibw_data,
+    input  wire                      s_ibw_valid,
+    output wire                      s_ibw_ready,
+    input  wire [    `JX_CELL_W-1:0] s_ibw_cell,
+    input  wire [`JX_WORD_IDX_W-1:0] s_ibw_word,
+    input  wire [    `JX_WORD_W-1:0] s_ibw_data,
 
     // Enqueue and release
-    input  wire                          enq_valid,
-    input  wire [        `JX_CELL_W-1:0] enq_cell,
-    input  wire                          enq_class,
-    input  wire [         `JX_FCN_W-1:0] enq_fcn,
-    input  wire [     `JX_NUM_PORTS-1:0] enq_fanout,
-    input  wire                          rel_valid,
-    input  wire [        `JX_CELL_W-1:0] rel_cell,
-    output wire [                  15:0] count,
+    input  wire                     enq_valid,
+    input  wire [   `JX_CELL_W-1:0] enq_cell,
+    input  wire                     enq_class,
+    input  wire [    `JX_FCN_W-1:0] enq_fcn,
+    input  wire [`JX_NUM_PORTS-1:0] enq_fanout,
+    input  wire                     rel_valid,
+    input  wire [   `JX_CELL_W-1:0] rel_cell,
+    output wire [             15:0] count,
 
     // Queue state to the copy selector
-    output wire                          sel_enq_valid,
-    output wire [       `JX_QUEUE_W-1:0] sel_enq_queue,
-    output wire [  `JX_NUM_QUEUES-1:0]   queue_aged,
+    output wire                      sel_enq_valid,
+    output wire [   `JX_QUEUE_W-1:0] sel_enq_queue,
+    output wire [`JX_NUM_QUEUES-1:0] queue_aged,
 
     // Decision, held for the allocation cycle
-    input  wire                          dq_valid,
-    input  wire [       `JX_QUEUE_W-1:0] dq_queue,
-    output wire [     `JX_NUM_PORTS-1:0] head_fanout,
+    input  wire                     dq_valid,
+    input  wire [  `JX_QUEUE_W-1:0] dq_queue,
+    output wire [`JX_NUM_PORTS-1:0] head_fanout,
 
     // Cell read in the copy cycle
-    output wire                          rd_word_valid,
-    output wire [        `JX_WORD_W-1:0] rd_word,
-    output wire                          rd_word_poison,
+    output wire                  rd_word_valid,
+    output wire [`JX_WORD_W-1:0] rd_word,
+    output wire                  rd_word_poison,
 
     // Error injection and events
-    input  wire                          inj_single,
-    input  wire                          inj_double,
-    output wire                          evt_ecc_corr,
-    output wire                          evt_ecc_uncorr,
-    output wire                          evt_fatal
+    input  wire inj_single,
+    input  wire inj_double,
+    output wire evt_ecc_corr,
+    output wire evt_ecc_uncorr,
+    output wire evt_fatal
 );
 
-  assign free_valid     = 1'b0;
-  assign free_cell      = {`JX_CELL_W{1'b0}};
-  assign s_ibw_ready    = 1'b0;
-  assign count          = 16'd0;
-  assign sel_enq_valid  = 1'b0;
-  assign sel_enq_queue  = {`JX_QUEUE_W{1'b0}};
-  assign queue_aged     = {`JX_NUM_QUEUES{1'b0}};
-  assign head_fanout    = {`JX_NUM_PORTS{1'b0}};
-  assign rd_word_valid  = 1'b0;
-  assign rd_word        = {`JX_WORD_W{1'b0}};
-  assign rd_word_poison = 1'b0;
-  assign evt_ecc_corr   = 1'b0;
-  assign evt_ecc_uncorr = 1'b0;
-  assign evt_fatal      = 1'b0;
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  function integer check_width;
+    input integer data_w;
+    begin
+      check_width = (data_w <= 4) ? 4 : (data_w <= 11) ? 5 : (data_w <= 26) ? 6 :
+          (data_w <= 57) ? 7 : (data_w <= 120) ? 8 : 9;
+    end
+  endfunction
+
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer NQ = `JX_NUM_QUEUES;
+  localparam integer QW = `JX_QUEUE_W;
+  localparam integer CW = `JX_CELL_W;
+  localparam integer CELLS = `JX_CELLS;
+  localparam integer WW = `JX_WORD_W;
+  localparam integer WORDS = `JX_WORDS;
+  localparam integer WIW = `JX_WORD_IDX_W;
+  localparam integer CNT_W = `JX_CELL_CNT_W;
+  localparam integer SCW = `JX_SC_COUNT_W;
+  localparam integer FCN_W = `JX_FCN_W;
+  localparam integer AGE_W = 12;
+  localparam integer FAN_CHECK_W = check_width(P);
+  localparam integer FAN_CODE_W = P + FAN_CHECK_W;
+  localparam integer LINK_CHECK_W = check_width(CW);
+  localparam integer LINK_CODE_W = CW + LINK_CHECK_W;
+  localparam integer SKID_DEPTH = 2;
+  localparam integer SKID_W = CW + WW;
+  localparam integer SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+  localparam integer RING_CNT_W = CW + 1;
+
+  localparam [`JX_PHASE_W-1:0] PHASE_UNLINK = 3'd1;
+  localparam [`JX_PHASE_W-1:0] PHASE_LAST_READ = 3'd3;
+  localparam [`JX_PHASE_W-1:0] PHASE_LAST = `JX_SC_CYCLES - 1;
+  localparam integer LAST_PAIR = CELLS - 2;
+  localparam [CW-1:0] INIT_LAST = LAST_PAIR[CW-1:0];
+  localparam [CW-1:0] INIT_STEP = 2;
+  localparam [CNT_W-1:0] COUNT_ONE = 1;
+
+  integer             q;
+  integer             c;
+
+  // --------------------------------------------------------------------------
+  // Enqueue stage
+  // --------------------------------------------------------------------------
+  reg                 enq_valid_reg;
+  reg     [   CW-1:0] enq_cell_reg;
+  reg     [   QW-1:0] enq_queue_reg;
+  reg     [    P-1:0] enq_fanout_reg;
+
+  wire    [FCN_W-1:0] enq_level = enq_fcn - 1'b1;
+  wire                enq_level_unused = enq_level[FCN_W-1];
+
+  always @(posedge clk) begin
+    if (rst) enq_valid_reg <= 1'b0;
+    else enq_valid_reg <= enq_valid;
+  end
+
+  always @(posedge clk) begin
+    enq_cell_reg   <= enq_cell;
+    enq_queue_reg  <= {enq_class, enq_level[QW-2:0]};
+    enq_fanout_reg <= enq_fanout;
+  end
+
+  wire enq_class_reg = enq_queue_reg[QW-1];
+
+  assign sel_enq_valid = enq_valid_reg;
+  assign sel_enq_queue = enq_queue_reg;
+
+  // --------------------------------------------------------------------------
+  // Dequeue and copy stages
+  // --------------------------------------------------------------------------
+  // The head is taken in phase 0 and unlinked in phase 1 of the allocation
+  // cycle. The copy stage is loaded in phase 5, so it is stable through any
+  // idle phases and the whole copy cycle.
+  reg           alloc_valid_reg;
+  reg  [CW-1:0] alloc_cell_reg;
+  reg  [QW-1:0] alloc_queue_reg;
+  reg           copy_valid_reg;
+  reg  [CW-1:0] copy_cell_reg;
+  reg           copy_class_reg;
+
+  reg  [CW-1:0] head_reg                                                  [0:NQ-1];
+
+  wire          deq_step = alloc_valid_reg && (sc_phase == PHASE_UNLINK);
+  wire          readout = copy_valid_reg && (sc_phase == PHASE_LAST_READ);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      alloc_valid_reg <= 1'b0;
+      copy_valid_reg  <= 1'b0;
+    end else begin
+      if (sc_start) alloc_valid_reg <= dq_valid;
+      if (sc_phase == PHASE_LAST) copy_valid_reg <= alloc_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sc_start) begin
+      alloc_cell_reg  <= head_reg[dq_queue];
+      alloc_queue_reg <= dq_queue;
+    end
+    if (sc_phase == PHASE_LAST) begin
+      copy_cell_reg  <= alloc_cell_reg;
+      copy_class_reg <= alloc_queue_reg[QW-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor and link arrays
+  // --------------------------------------------------------------------------
+  reg  [  FAN_CODE_W-1:0] desc_reg       [0:CELLS-1];
+  reg  [ LINK_CODE_W-1:0] link_reg       [0:CELLS-1];
+  reg  [          CW-1:0] tail_reg       [   0:NQ-1];
+  reg  [    NQ*CNT_W-1:0] qcount_reg;
+
+  wire [ FAN_CHECK_W-1:0] enq_fan_check;
+  wire [LINK_CHECK_W-1:0] enq_link_check;
+
+  jx_secded_enc #(
+      .DATA_W(P)
+  ) u_desc_enc (
+      .data_in  (enq_fanout_reg),
+      .check_out(enq_fan_check)
+  );
+
+  jx_secded_enc #(
+      .DATA_W(CW)
+  ) u_link_enc (
+      .data_in  (enq_cell_reg),
+      .check_out(enq_link_check)
+  );
+
+  wire [CW-1:0] enq_tail = tail_reg[enq_queue_reg];
+  wire enq_link = enq_valid_reg && (qcount_reg[enq_queue_reg*CNT_W+:CNT_W] != {CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (enq_valid_reg) desc_reg[enq_cell_reg] <= {enq_fan_check, enq_fanout_reg};
+    if (enq_link) link_reg[enq_tail] <= {enq_link_check, enq_cell_reg};
+  end
+
+  // Reads for the dequeued cell
+  wire [FAN_CODE_W-1:0] desc_word = desc_reg[alloc_cell_reg];
+  wire [LINK_CODE_W-1:0] link_word = link_reg[alloc_cell_reg];
+  wire [P-1:0] desc_fanout;
+  wire [FAN_CHECK_W-1:0] desc_check_unused;
+  wire desc_corr;
+  wire desc_uncorr;
+  wire [CW-1:0] link_next;
+  wire [LINK_CHECK_W-1:0] link_check_unused;
+  wire link_corr;
+  wire link_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(P)
+  ) u_desc_dec (
+      .data_in   (desc_word[P-1:0]),
+      .check_in  (desc_word[FAN_CODE_W-1:P]),
+      .data_out  (desc_fanout),
+      .check_out (desc_check_unused),
+      .err_corr  (desc_corr),
+      .err_uncorr(desc_uncorr)
+  );
+
+  jx_secded_dec #(
+      .DATA_W(CW)
+  ) u_link_dec (
+      .data_in   (link_word[CW-1:0]),
+      .check_in  (link_word[LINK_CODE_W-1:CW]),
+      .data_out  (link_next),
+      .check_out (link_check_unused),
+      .err_corr  (link_corr),
+      .err_uncorr(link_uncorr)
+  );
+
+  // Head fanout, valid phases 2 to 5. A destroyed descriptor gives no copies.
+  reg [P-1:0] head_fanout_reg;
+
+  always @(posedge clk) begin
+    if (rst) head_fanout_reg <= {P{1'b0}};
+    else if (sc_phase == PHASE_UNLINK)
+      head_fanout_reg <= (alloc_valid_reg && !desc_uncorr) ? desc_fanout : {P{1'b0}};
+  end
+
+  assign head_fanout = head_fanout_reg;
+
+  // --------------------------------------------------------------------------
+  // Queue heads, tails and counts
+  // --------------------------------------------------------------------------
+  // A dequeue of a one-cell queue that meets an enqueue of the same queue
+  // hands the head straight to the arriving cell, because its link was
+  // written into the leaving cell.
+  reg [CW-1:0] head_next[0:NQ-1];
+  reg [CNT_W-1:0] qcount_next[0:NQ-1];
+  reg [NQ-1:0] head_change;
+  reg [NQ-1:0] deq_link_used;
+  reg enq_hit;
+  reg deq_hit;
+
+  always @* begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      enq_hit = enq_valid_reg && (enq_queue_reg == q[QW-1:0]);
+      deq_hit = deq_step && (alloc_queue_reg == q[QW-1:0]);
+      head_next[q] = head_reg[q];
+      qcount_next[q] = qcount_reg[q*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, enq_hit} -
+          {{(CNT_W - 1) {1'b0}}, deq_hit};
+      head_change[q] = 1'b0;
+      deq_link_used[q] = 1'b0;
+      if (deq_hit) begin
+        head_change[q] = 1'b1;
+        if (qcount_reg[q*CNT_W+:CNT_W] != COUNT_ONE) begin
+          head_next[q] = link_next;
+          deq_link_used[q] = 1'b1;
+        end else begin
+          head_next[q] = enq_cell_reg;
+        end
+      end else if (enq_hit && (qcount_reg[q*CNT_W+:CNT_W] == {CNT_W{1'b0}})) begin
+        head_change[q] = 1'b1;
+        head_next[q]   = enq_cell_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      head_reg[q] <= head_next[q];
+      if (enq_valid_reg && (enq_queue_reg == q[QW-1:0])) tail_reg[q] <= enq_cell_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      if (rst) qcount_reg[q*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+      else qcount_reg[q*CNT_W+:CNT_W] <= qcount_next[q];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head age
+  // --------------------------------------------------------------------------
+  // The aged flag is sticky while the head stays, so a stamp that falls a
+  // full sc_count wrap behind still reads as aged.
+  reg [SCW-1:0] stamp_reg [0:NQ-1];
+  reg [ NQ-1:0] aged_reg;
+  reg [ NQ-1:0] aged_next;
+  reg [SCW-1:0] head_age;
+
+  always @(posedge clk) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      if (head_change[q]) stamp_reg[q] <= sc_count;
+    end
+  end
+
+  always @* begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      head_age = sc_count - stamp_reg[q];
+      aged_next[q] = !head_change[q] && (qcount_next[q] != {CNT_W{1'b0}}) &&
+          (aged_reg[q] || (head_age >= {{(SCW - AGE_W) {1'b0}}, cfg_age_limit}));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) aged_reg <= {NQ{1'b0}};
+    else aged_reg <= aged_next;
+  end
+
+  assign queue_aged = aged_reg;
+
+  // --------------------------------------------------------------------------
+  // Stored cells per class
+  // --------------------------------------------------------------------------
+  reg [CNT_W-1:0] class_count_reg[0:1];
+
+  always @(posedge clk) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      if (rst) class_count_reg[c] <= {CNT_W{1'b0}};
+      else
+        class_count_reg[c] <= class_count_reg[c] +
+            {{(CNT_W - 1) {1'b0}}, enq_valid_reg && (enq_class_reg == c[0])} -
+            {{(CNT_W - 1) {1'b0}}, readout && (copy_class_reg == c[0])};
+    end
+  end
+
+  assign count = {class_count_reg[1], class_count_reg[0]};
+
+  // --------------------------------------------------------------------------
+  // Free list
+  // --------------------------------------------------------------------------
+  // A ring of encoded cell numbers with two push ports (a release and a read
+  // out can meet) and a one-entry output stage. After reset a sweep pushes
+  // every cell, two per cycle.
+  reg [LINK_CODE_W-1:0] ring_reg[0:CELLS-1];
+  reg [CW-1:0] ring_rd_ptr_reg;
+  reg [CW-1:0] ring_wr_ptr_reg;
+  reg [RING_CNT_W-1:0] ring_count_reg;
+  reg init_reg;
+  reg [CW-1:0] init_cell_reg;
+  reg free_valid_reg;
+  reg [CW-1:0] free_cell_reg;
+
+  wire push_a = init_reg || rel_valid || readout;
+  wire push_b = init_reg || (rel_valid && readout);
+  wire [CW-1:0] push_a_cell = init_reg ? init_cell_reg : (rel_valid ? rel_cell : copy_cell_reg);
+  wire [         CW-1:0] push_b_cell = init_reg ? (init_cell_reg | {{(CW - 1) {1'b0}}, 1'b1}) : copy_cell_reg;
+  wire [LINK_CHECK_W-1:0] push_a_check;
+  wire [LINK_CHECK_W-1:0] push_b_check;
+  // No cell is handed out before the sweep ends, so no release can meet it
+  wire pop = !init_reg && (ring_count_reg != {RING_CNT_W{1'b0}}) && (!free_valid_reg || free_take);
+
+  jx_secded_enc #(
+      .DATA_W(CW)
+  ) u_push_a_enc (
+      .data_in  (push_a_cell),
+      .check_out(push_a_check)
+  );
+
+  jx_secded_enc #(
+      .DATA_W(CW)
+  ) u_push_b_enc (
+      .data_in  (push_b_cell),
+      .check_out(push_b_check)
+  );
+
+  wire [LINK_CODE_W-1:0] ring_word = ring_reg[ring_rd_ptr_reg];
+  wire [CW-1:0] ring_cell;
+  wire [LINK_CHECK_W-1:0] ring_check_unused;
+  wire ring_corr;
+  wire ring_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(CW)
+  ) u_ring_dec (
+      .data_in   (ring_word[CW-1:0]),
+      .check_in  (ring_word[LINK_CODE_W-1:CW]),
+      .data_out  (ring_cell),
+      .check_out (ring_check_unused),
+      .err_corr  (ring_corr),
+      .err_uncorr(ring_uncorr)
+  );
+
+  wire [CW-1:0] ring_wr_next = ring_wr_ptr_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (push_a) ring_reg[ring_wr_ptr_reg] <= {push_a_check, push_a_cell};
+    if (push_b) ring_reg[ring_wr_next] <= {push_b_check, push_b_cell};
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ring_rd_ptr_reg <= {CW{1'b0}};
+      ring_wr_ptr_reg <= {CW{1'b0}};
+      ring_count_reg  <= {RING_CNT_W{1'b0}};
+      init_reg        <= 1'b1;
+      init_cell_reg   <= {CW{1'b0}};
+      free_valid_reg  <= 1'b0;
+    end else begin
+      ring_wr_ptr_reg <= ring_wr_ptr_reg + {{(CW - 1) {1'b0}}, push_a} + {{(CW - 1) {1'b0}}, push_b};
+      if (pop) ring_rd_ptr_reg <= ring_rd_ptr_reg + 1'b1;
+      ring_count_reg <= ring_count_reg + {{(RING_CNT_W - 1) {1'b0}}, push_a} +
+          {{(RING_CNT_W - 1) {1'b0}}, push_b} - {{(RING_CNT_W - 1) {1'b0}}, pop};
+      if (init_reg) begin
+        init_cell_reg <= init_cell_reg + INIT_STEP;
+        if (init_cell_reg == INIT_LAST) init_reg <= 1'b0;
+      end
+      if (pop) free_valid_reg <= 1'b1;
+      else if (free_take) free_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) free_cell_reg <= ring_cell;
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_cell  = free_cell_reg;
+
+  // --------------------------------------------------------------------------
+  // Cell store
+  // --------------------------------------------------------------------------
+  // Bank b is read in phase b of the copy cycle. Ingress words wait in a
+  // small skid per bank and are written in any other cycle.
+  reg                 inj_single_reg;
+  reg                 inj_double_reg;
+  reg                 rd_valid_reg;
+  reg  [     WIW-1:0] rd_bank_reg;
+
+  wire [   WORDS-1:0] skid_ready;
+  wire [   WORDS-1:0] skid_valid;
+  wire [   WORDS-1:0] bank_read;
+  wire [   WORDS-1:0] bank_write;
+  wire [   WORDS-1:0] inj_bank;
+  wire [WW*WORDS-1:0] bank_rdata;
+  wire                ibw_push = s_ibw_valid && s_ibw_ready;
+
+  assign s_ibw_ready = &skid_ready;
+
+  // Injection lands on the lowest bank written in the cycle
+  assign inj_bank = bank_write & ~(bank_write - 1'b1);
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < WORDS; gb = gb + 1) begin : g_bank
+      wire [SKID_W-1:0] skid_data;
+      wire [SKID_CNT_W-1:0] skid_count_unused;
+      reg [WW-1:0] flip;
+
+      jx_fifo #(
+          .WIDTH(SKID_W),
+          .DEPTH(SKID_DEPTH)
+      ) u_skid (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(ibw_push && (s_ibw_word == gb)),
+          .s_ready(skid_ready[gb]),
+          .s_data ({s_ibw_cell, s_ibw_data}),
+          .m_valid(skid_valid[gb]),
+          .m_ready(!bank_read[gb]),
+          .m_data (skid_data),
+          .count  (skid_count_unused)
+      );
+
+      assign bank_read[gb]  = copy_valid_reg && (sc_phase == gb);
+      assign bank_write[gb] = skid_valid[gb] && !bank_read[gb];
+
+      always @* begin
+        flip = {WW{1'b0}};
+        if (inj_bank[gb]) begin
+          flip[0] = inj_single_reg || inj_double_reg;
+          flip[1] = inj_double_reg;
+        end
+      end
+
+      jx_sp_ram #(
+          .DEPTH(CELLS),
+          .WIDTH(WW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_read[gb] || bank_write[gb]),
+          .we   (!bank_read[gb]),
+          .addr (bank_read[gb] ? copy_cell_reg : skid_data[SKID_W-1:WW]),
+          .wdata(skid_data[WW-1:0] ^ flip),
+          .rdata(bank_rdata[gb*WW+:WW])
+      );
+    end
+  endgenerate
+
+  // Injection requests wait for the next data write
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_single_reg <= 1'b0;
+      inj_double_reg <= 1'b0;
+    end else begin
+      if (inj_double) inj_double_reg <= 1'b1;
+      else if (|bank_write) inj_double_reg <= 1'b0;
+      if (inj_single) inj_single_reg <= 1'b1;
+      else if (|bank_write && !inj_double_reg) inj_single_reg <= 1'b0;
+    end
+  end
+
+  // Read data, one cycle after the bank read
+  always @(posedge clk) begin
+    if (rst) rd_valid_reg <= 1'b0;
+    else rd_valid_reg <= |bank_read;
+  end
+
+  always @(posedge clk) begin
+    rd_bank_reg <= sc_phase[WIW-1:0];
+  end
+
+  wire data_corr;
+  wire data_uncorr;
+
+  jx_word_dec u_word_dec (
+      .word_in   (bank_rdata[rd_bank_reg*WW+:WW]),
+      .word_out  (rd_word),
+      .err_corr  (data_corr),
+      .err_uncorr(data_uncorr)
+  );
+
+  assign rd_word_valid  = rd_valid_reg;
+  assign rd_word_poison = rd_valid_reg && data_uncorr;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  reg  evt_corr_reg;
+  reg  evt_uncorr_reg;
+  reg  evt_fatal_reg;
+
+  wire link_used = |deq_link_used;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      evt_corr_reg   <= 1'b0;
+      evt_uncorr_reg <= 1'b0;
+      evt_fatal_reg  <= 1'b0;
+    end else begin
+      evt_corr_reg <= (rd_valid_reg && data_corr) || (deq_step && desc_corr) ||
+          (link_used && link_corr) || (pop && ring_corr);
+      evt_uncorr_reg <= (rd_valid_reg && data_uncorr) || (deq_step && desc_uncorr);
+      evt_fatal_reg <= (link_used && link_uncorr) || (pop && ring_uncorr);
+    end
+  end
+
+  assign evt_ecc_corr   = evt_corr_reg;
+  assign evt_ecc_uncorr = evt_uncorr_reg;
+  assign evt_fatal      = evt_fatal_reg;
 
 endmodule

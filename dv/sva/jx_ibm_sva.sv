@@ -1,0 +1,184 @@
+// ============================================================================
+// jx_ibm_sva.sv : input buffer manager checks
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_ibm_sva (
+    input wire                                     clk,
+    input wire                                     rst,
+    input wire                                     sc_start,
+    input wire [                  `JX_PHASE_W-1:0] sc_phase,
+    input wire                                     free_valid,
+    input wire                                     free_take,
+    input wire                                     s_ibw_valid,
+    input wire                                     s_ibw_ready,
+    input wire [                   `JX_CELL_W-1:0] s_ibw_cell,
+    input wire [               `JX_WORD_IDX_W-1:0] s_ibw_word,
+    input wire [                   `JX_WORD_W-1:0] s_ibw_data,
+    input wire                                     enq_valid,
+    input wire [                    `JX_FCN_W-1:0] enq_fcn,
+    input wire [                `JX_NUM_PORTS-1:0] enq_fanout,
+    input wire [                             15:0] count,
+    input wire                                     sel_enq_valid,
+    input wire [               `JX_NUM_QUEUES-1:0] queue_aged,
+    input wire                                     dq_valid,
+    input wire [                  `JX_QUEUE_W-1:0] dq_queue,
+    input wire                                     rd_word_valid,
+    input wire                                     rd_word_poison,
+    // Internal state
+    input wire [`JX_NUM_QUEUES*`JX_CELL_CNT_W-1:0] qcount_reg,
+    input wire                                     deq_step,
+    input wire                                     readout,
+    input wire [                  `JX_QUEUE_W-1:0] alloc_queue_reg,
+    input wire                                     copy_class_reg,
+    input wire [                    `JX_WORDS-1:0] bank_read,
+    input wire [                    `JX_WORDS-1:0] bank_write,
+    input wire [                     `JX_CELL_W:0] ring_count_reg,
+    input wire                                     push_a,
+    input wire                                     push_b,
+    input wire                                     pop
+);
+
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer NQ = `JX_NUM_QUEUES;
+  localparam integer QW = `JX_QUEUE_W;
+  localparam integer CNT_W = `JX_CELL_CNT_W;
+  localparam integer CELLS = `JX_CELLS;
+
+  // --------------------------------------------------------------------------
+  // Free list
+  // --------------------------------------------------------------------------
+  a_free_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) free_take |-> free_valid);
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (rst) ring_count_reg <= CELLS);
+
+  a_ring_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(ring_count_reg) + int'(push_a) + int'(push_b) - int'(pop) <= CELLS);
+
+  a_ring_pop_nonempty :
+  assert property (@(posedge clk) disable iff (rst) pop |-> ring_count_reg != 0);
+
+  // --------------------------------------------------------------------------
+  // Word writes
+  // --------------------------------------------------------------------------
+  a_ibw_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (s_ibw_valid && !s_ibw_ready) |=> (s_ibw_valid && $stable(
+      s_ibw_cell
+  ) && $stable(
+      s_ibw_word
+  ) && $stable(
+      s_ibw_data
+  )));
+
+  a_bank_exclusive :
+  assert property (@(posedge clk) disable iff (rst) (bank_read & bank_write) == '0);
+
+  a_bank_read_phase :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      bank_read
+  ) && ((bank_read == '0) || (bank_read[sc_phase[1:0]] && sc_phase < 3'd4)));
+
+  a_poison_valid :
+  assert property (@(posedge clk) disable iff (rst) rd_word_poison |-> rd_word_valid);
+
+  // --------------------------------------------------------------------------
+  // Enqueue and dequeue
+  // --------------------------------------------------------------------------
+  a_enq_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      enq_valid |-> (enq_fcn >= 1 && enq_fcn <= P && enq_fanout != '0 &&
+      $countones(
+      enq_fanout
+  ) <= int'(enq_fcn)));
+
+  a_enq_reported_once :
+  assert property (@(posedge clk) disable iff (rst) sel_enq_valid == $past(enq_valid));
+
+  a_dq_nonempty :
+  assert property (@(posedge clk) disable iff (rst)
+      (sc_start && dq_valid) |-> qcount_reg[dq_queue*CNT_W+:CNT_W] != '0);
+
+  // --------------------------------------------------------------------------
+  // Queue counts against stored cells
+  // --------------------------------------------------------------------------
+  // Cells dequeued but not yet read out, per class
+  logic [CNT_W-1:0] taken_reg[2];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (rst) taken_reg[c] <= '0;
+      else
+        taken_reg[c] <= taken_reg[c] + CNT_W'(deq_step && (alloc_queue_reg[QW-1] == c[0])) -
+            CNT_W'(readout && (copy_class_reg == c[0]));
+    end
+  end
+
+  function automatic int class_cells(input logic [NQ*CNT_W-1:0] counts, input int cls);
+    int sum = 0;
+    for (int q = 0; q < P; q++) sum += int'(counts[(cls*P+q)*CNT_W+:CNT_W]);
+    return sum;
+  endfunction
+
+  function automatic bit aged_nonempty(input logic [NQ*CNT_W-1:0] counts,
+                                       input logic [NQ-1:0] aged);
+    for (int q = 0; q < NQ; q++) if (aged[q] && counts[q*CNT_W+:CNT_W] == '0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  a_count_high :
+  assert property (@(posedge clk) disable iff (rst) int'(count[7:0]) == class_cells(
+      qcount_reg, 0
+  ) + int'(taken_reg[0]));
+
+  a_count_low :
+  assert property (@(posedge clk) disable iff (rst) int'(count[15:8]) == class_cells(
+      qcount_reg, 1
+  ) + int'(taken_reg[1]));
+
+  a_stored_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(count[7:0]) + int'(count[15:8]) <= CELLS);
+
+  a_aged_nonempty :
+  assert property (@(posedge clk) disable iff (rst) aged_nonempty(qcount_reg, queue_aged));
+
+endmodule
+
+bind jx_ibm jx_ibm_sva u_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .sc_start       (sc_start),
+    .sc_phase       (sc_phase),
+    .free_valid     (free_valid),
+    .free_take      (free_take),
+    .s_ibw_valid    (s_ibw_valid),
+    .s_ibw_ready    (s_ibw_ready),
+    .s_ibw_cell     (s_ibw_cell),
+    .s_ibw_word     (s_ibw_word),
+    .s_ibw_data     (s_ibw_data),
+    .enq_valid      (enq_valid),
+    .enq_fcn        (enq_fcn),
+    .enq_fanout     (enq_fanout),
+    .count          (count),
+    .sel_enq_valid  (sel_enq_valid),
+    .queue_aged     (queue_aged),
+    .dq_valid       (dq_valid),
+    .dq_queue       (dq_queue),
+    .rd_word_valid  (rd_word_valid),
+    .rd_word_poison (rd_word_poison),
+    .qcount_reg     (qcount_reg),
+    .deq_step       (deq_step),
+    .readout        (readout),
+    .alloc_queue_reg(alloc_queue_reg),
+    .copy_class_reg (copy_class_reg),
+    .bank_read      (bank_read),
+    .bank_write     (bank_write),
+    .ring_count_reg (ring_count_reg),
+    .push_a         (push_a),
+    .push_b         (push_b),
+    .pop            (pop)
+);
