@@ -118,26 +118,29 @@ module jx_ctrl (
   wire        hs_ack;
   wire [31:0] hs_rdata;
   wire        hs_err;
+  wire        hs_core_reset;
+  wire        hs_reset_seen;
 
   jx_ctrl_apb u_apb (
-      .pclk    (pclk),
-      .prst    (prst),
-      .psel    (psel),
-      .penable (penable),
-      .pwrite  (pwrite),
-      .paddr   (paddr),
-      .pwdata  (pwdata),
-      .prdata  (prdata),
-      .pready  (pready),
-      .pslverr (pslverr),
-      .core_rst(rst),
-      .hs_req  (hs_req),
-      .hs_addr (hs_addr),
-      .hs_wdata(hs_wdata),
-      .hs_write(hs_write),
-      .hs_ack  (hs_ack),
-      .hs_rdata(hs_rdata),
-      .hs_err  (hs_err)
+      .pclk         (pclk),
+      .prst         (prst),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .hs_core_reset(hs_core_reset),
+      .hs_reset_seen(hs_reset_seen),
+      .hs_req       (hs_req),
+      .hs_addr      (hs_addr),
+      .hs_wdata     (hs_wdata),
+      .hs_write     (hs_write),
+      .hs_ack       (hs_ack),
+      .hs_rdata     (hs_rdata),
+      .hs_err       (hs_err)
   );
 
   // ==========================================================================
@@ -158,6 +161,8 @@ module jx_ctrl (
       .hs_ack             (hs_ack),
       .hs_rdata           (hs_rdata),
       .hs_err             (hs_err),
+      .hs_core_reset      (hs_core_reset),
+      .hs_reset_seen      (hs_reset_seen),
       .cfg_port_enable    (cfg_port_enable),
       .cfg_class_map      (cfg_class_map),
       .cfg_port_limit     (cfg_port_limit),

@@ -18,8 +18,9 @@ module jx_ctrl_apb (
     output wire        pready,
     output wire        pslverr,
 
-    // Core reset, core domain
-    input wire core_rst,
+    // Core reset state and its echo
+    input  wire hs_core_reset,
+    output wire hs_reset_seen,
 
     // Handshake to the core domain
     output wire        hs_req,
@@ -39,6 +40,8 @@ module jx_ctrl_apb (
   // --------------------------------------------------------------------------
   // The core reset synchronizer has no reset of its own, so that an APB
   // reset alone never hides a core reset and never disturbs the handshake.
+  // The core holds its reset state until the echo below comes back, so a
+  // core reset shorter than a pclk cycle is still seen here.
   wire core_rst_seen;
   wire ack_seen;
 
@@ -48,7 +51,7 @@ module jx_ctrl_apb (
   ) u_core_rst_sync (
       .clk     (pclk),
       .rst     (1'b0),
-      .async_in(core_rst),
+      .async_in(hs_core_reset),
       .sync_out(core_rst_seen)
   );
 
@@ -83,7 +86,7 @@ module jx_ctrl_apb (
   wire              fail_now;
 
   assign hs_idle  = ~req_reg & ~ack_seen;
-  assign launch   = psel & ~ready_reg & ~pending_reg & hs_idle & ~core_rst_seen;
+  assign launch   = psel & ~prst & ~ready_reg & ~pending_reg & hs_idle & ~core_rst_seen;
   assign response = req_reg & ack_seen;
   assign fail_now = psel & ~ready_reg & core_rst_seen;
 
@@ -100,6 +103,14 @@ module jx_ctrl_apb (
       wdata_reg <= pwdata;
       write_reg <= pwrite;
     end
+  end
+
+  // Reset echo, raised once the request is down
+  reg echo_reg;
+
+  always @(posedge pclk) begin
+    if (prst) echo_reg <= 1'b0;
+    else echo_reg <= core_rst_seen & ~req_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -135,12 +146,13 @@ module jx_ctrl_apb (
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign prdata   = rdata_reg;
-  assign pready   = ready_reg;
-  assign pslverr  = slverr_reg;
-  assign hs_req   = req_reg;
-  assign hs_addr  = addr_reg;
+  assign prdata = rdata_reg;
+  assign pready = ready_reg;
+  assign pslverr = slverr_reg;
+  assign hs_req = req_reg;
+  assign hs_addr = addr_reg;
   assign hs_wdata = wdata_reg;
   assign hs_write = write_reg;
+  assign hs_reset_seen = echo_reg;
 
 endmodule

@@ -16,6 +16,8 @@ module jx_ctrl_regs (
     output wire        hs_ack,
     output wire [31:0] hs_rdata,
     output wire        hs_err,
+    output wire        hs_core_reset,
+    input  wire        hs_reset_seen,
 
     // Per-port configuration
     output wire [`JX_NUM_PORTS-1:0] cfg_port_enable,
@@ -146,6 +148,26 @@ module jx_ctrl_regs (
       .sync_out(req_seen)
   );
 
+  // Reset state held until the APB side has seen it with its request down,
+  // so that a request from before the reset is never carried out after it.
+  wire echo_seen;
+  reg  in_reset_reg;
+
+  jx_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b0)
+  ) u_echo_sync (
+      .clk     (clk),
+      .rst     (rst),
+      .async_in(hs_reset_seen),
+      .sync_out(echo_seen)
+  );
+
+  always @(posedge clk) begin
+    if (rst) in_reset_reg <= 1'b1;
+    else if (echo_seen) in_reset_reg <= 1'b0;
+  end
+
   // ==========================================================================
   // Address decode
   // ==========================================================================
@@ -204,7 +226,7 @@ module jx_ctrl_regs (
   reg                    exec_err;
   reg  [     DATA_W-1:0] read_data;
 
-  assign start = (state_reg == ST_IDLE) && req_seen && !ack_reg;
+  assign start = (state_reg == ST_IDLE) && req_seen && !ack_reg && !in_reset_reg;
   assign exec = (state_reg == ST_EXEC);
   assign do_write = exec && write_reg && !exec_err;
   assign gt_access = shadow_sel_reg || (active_sel_reg && !write_reg);
@@ -564,6 +586,7 @@ module jx_ctrl_regs (
   assign hs_ack              = ack_reg;
   assign hs_rdata            = rsp_rdata_reg;
   assign hs_err              = rsp_err_reg;
+  assign hs_core_reset       = in_reset_reg;
   assign irq                 = irq_reg;
 
   assign cfg_port_enable     = port_enable_reg;
