@@ -5,49 +5,504 @@
 `include "jx_defs.vh"
 
 module jx_group_table (
-    input  wire                                      clk,
-    input  wire                                      rst,
-    input  wire                                      sc_start,
-    input  wire                                      slot_start,
+    input wire clk,
+    input wire rst,
+    input wire sc_start,
+    input wire slot_start,
 
     // Lookups, one port each
-    input  wire [                  `JX_NUM_PORTS-1:0] lk_valid,
-    output wire [                  `JX_NUM_PORTS-1:0] lk_ready,
-    input  wire [    `JX_NUM_PORTS*`JX_GROUP_W-1:0]  lk_group,
-    output wire [                  `JX_NUM_PORTS-1:0] rsp_valid,
-    output wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0]    rsp_fanout,
-    output wire [                  `JX_NUM_PORTS-1:0] rsp_uncorr,
+    input  wire [              `JX_NUM_PORTS-1:0] lk_valid,
+    output wire [              `JX_NUM_PORTS-1:0] lk_ready,
+    input  wire [  `JX_NUM_PORTS*`JX_GROUP_W-1:0] lk_group,
+    output wire [              `JX_NUM_PORTS-1:0] rsp_valid,
+    output wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] rsp_fanout,
+    output wire [              `JX_NUM_PORTS-1:0] rsp_uncorr,
 
     // Software access
-    input  wire                                      sw_req,
-    input  wire                                      sw_write,
-    input  wire                                      sw_active,
-    input  wire [                    `JX_GROUP_W-1:0] sw_group,
-    input  wire [                  `JX_NUM_PORTS-1:0] sw_wdata,
-    output wire                                      sw_ack,
-    output wire                                      sw_err,
-    output wire [                  `JX_NUM_PORTS-1:0] sw_rdata,
-    input  wire                                      sw_commit,
-    output wire                                      commit_busy,
-    output wire                                      init_busy,
+    input  wire                     sw_req,
+    input  wire                     sw_write,
+    input  wire                     sw_active,
+    input  wire [  `JX_GROUP_W-1:0] sw_group,
+    input  wire [`JX_NUM_PORTS-1:0] sw_wdata,
+    output wire                     sw_ack,
+    output wire                     sw_err,
+    output wire [`JX_NUM_PORTS-1:0] sw_rdata,
+    input  wire                     sw_commit,
+    output wire                     commit_busy,
+    output wire                     init_busy,
 
     // Error injection and events
-    input  wire                                      inj_single,
-    input  wire                                      inj_double,
-    output wire                                      evt_ecc_corr,
-    output wire                                      evt_ecc_uncorr
+    input  wire inj_single,
+    input  wire inj_double,
+    output wire evt_ecc_corr,
+    output wire evt_ecc_uncorr
 );
 
-  assign lk_ready       = {`JX_NUM_PORTS{1'b0}};
-  assign rsp_valid      = {`JX_NUM_PORTS{1'b0}};
-  assign rsp_fanout     = {(`JX_NUM_PORTS * `JX_NUM_PORTS) {1'b0}};
-  assign rsp_uncorr     = {`JX_NUM_PORTS{1'b0}};
-  assign sw_ack         = 1'b0;
-  assign sw_err         = 1'b0;
-  assign sw_rdata       = {`JX_NUM_PORTS{1'b0}};
-  assign commit_busy    = 1'b0;
-  assign init_busy      = 1'b0;
-  assign evt_ecc_corr   = 1'b0;
-  assign evt_ecc_uncorr = 1'b0;
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer H = P / 2;
+  localparam integer HW = (H > 1) ? $clog2(H) : 1;
+  localparam integer GW = `JX_GROUP_W;
+  localparam integer DEPTH = `JX_GROUPS;
+  localparam integer DW = P;
+  localparam integer CW = (DW <= 4) ? 4 : (DW <= 11) ? 5 : (DW <= 26) ? 6 : (DW <= 57) ? 7 : 8;
+  localparam integer EW = DW + CW;
+  localparam integer ADDR_W = GW;
+  localparam integer COPY_W = GW + 1;
+  localparam integer PEND_W = 4;
+  localparam integer HLAST = H - 1;
+  localparam [HW-1:0] LAST_PICK = HLAST[HW-1:0];
+
+  // Software access states
+  localparam [1:0] SW_IDLE = 2'd0;
+  localparam [1:0] SW_READ = 2'd1;
+  localparam [1:0] SW_ACK = 2'd2;
+  localparam [1:0] SW_GAP = 2'd3;
+
+  integer              r;
+  integer              b;
+  integer              j;
+  reg     [       1:0] k;
+
+  // ==========================================================================
+  // Bank state, init and commit
+  // ==========================================================================
+  reg                  active_reg;
+  reg                  init_busy_reg;
+  reg     [ADDR_W-1:0] init_addr_reg;
+  reg                  pending_reg;
+  reg                  copy_active_reg;
+  reg     [COPY_W-1:0] copy_rd_addr_reg                      [0:1];
+  reg     [       1:0] copy_wr_valid_reg;
+  reg     [ADDR_W-1:0] copy_wr_addr_reg                      [0:1];
+  reg     [       1:0] copy_rd_issue;
+  wire                 busy = pending_reg || copy_active_reg;
+  wire    [       1:0] copy_done;
+
+  assign copy_done[0] = copy_rd_addr_reg[0][GW];
+  assign copy_done[1] = copy_rd_addr_reg[1][GW];
+
+  // ==========================================================================
+  // Lookup arbitration, round robin per replica
+  // ==========================================================================
+  reg [ P-1:0] used_reg;
+  reg [HW-1:0] rr_ptr_reg[0:1];
+  reg [ P-1:0] grant;
+  reg [   1:0] lk_issue;
+  reg [HW-1:0] lk_pick   [0:1];
+  reg [GW-1:0] lk_addr   [0:1];
+  reg [ H-1:0] eligible;
+  reg [ H-1:0] upper;
+  reg          found;
+
+  always @* begin
+    grant = {P{1'b0}};
+    for (r = 0; r < 2; r = r + 1) begin
+      for (j = 0; j < H; j = j + 1) begin
+        eligible[j] = lk_valid[r*H+j] && !(used_reg[r*H+j] && !slot_start) && !init_busy_reg;
+        upper[j]    = eligible[j] && (j >= {{(32 - HW) {1'b0}}, rr_ptr_reg[r]});
+      end
+      lk_pick[r] = {HW{1'b0}};
+      found      = 1'b0;
+      for (j = H - 1; j >= 0; j = j - 1) begin
+        if (eligible[j]) begin
+          lk_pick[r] = j[HW-1:0];
+          found      = 1'b1;
+        end
+      end
+      for (j = H - 1; j >= 0; j = j - 1) begin
+        if (upper[j]) lk_pick[r] = j[HW-1:0];
+      end
+      lk_issue[r] = found;
+      lk_addr[r]  = lk_group[{r[0], lk_pick[r]}*GW+:GW];
+      if (found) grant[{r[0], lk_pick[r]}] = 1'b1;
+    end
+  end
+
+  assign lk_ready = grant;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      used_reg      <= {P{1'b0}};
+      rr_ptr_reg[0] <= {HW{1'b0}};
+      rr_ptr_reg[1] <= {HW{1'b0}};
+    end else begin
+      used_reg <= slot_start ? grant : (used_reg | grant);
+      for (r = 0; r < 2; r = r + 1) begin
+        if (lk_issue[r]) begin
+          rr_ptr_reg[r] <= (lk_pick[r] == LAST_PICK) ? {HW{1'b0}} : lk_pick[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Software access
+  // ==========================================================================
+  reg  [   1:0] sw_state_reg;
+  reg           sw_err_reg;
+  reg  [DW-1:0] sw_rdata_reg;
+  reg           sw_rd_rep_reg;
+  reg           inj_single_reg;
+  reg           inj_double_reg;
+
+  wire          sw_idle = (sw_state_reg == SW_IDLE);
+  wire          sw_rd_req = sw_idle && sw_req && !sw_write && !init_busy_reg;
+  wire          sw_rd_bank = sw_active ? active_reg : !active_reg;
+  wire          sw_rd_shadow = sw_rd_req && !sw_active;
+  wire          sw_wr_req = sw_idle && sw_req && sw_write;
+  wire          sw_wr_issue = sw_wr_req && !busy && !init_busy_reg;
+  wire          sw_refuse = sw_wr_req && (busy || init_busy_reg);
+  reg  [   1:0] rep_free;
+  reg           sw_rd_issue;
+  reg           sw_rd_rep;
+
+  always @* begin
+    for (r = 0; r < 2; r = r + 1) begin
+      rep_free[r] = sw_active ? !lk_issue[r] : !copy_wr_valid_reg[r];
+    end
+    sw_rd_issue = sw_rd_req && (rep_free != 2'b00);
+    sw_rd_rep   = !rep_free[0];
+  end
+
+  // Shadow write codeword with injected flips
+  wire [CW-1:0] sw_check;
+  reg  [DW-1:0] sw_flip;
+
+  jx_secded_enc #(
+      .DATA_W(DW)
+  ) u_sw_enc (
+      .data_in  (sw_wdata),
+      .check_out(sw_check)
+  );
+
+  always @* begin
+    sw_flip = {DW{1'b0}};
+    if (inj_double_reg) sw_flip[1:0] = 2'b11;
+    else if (inj_single_reg) sw_flip[0] = 1'b1;
+  end
+
+  wire [EW-1:0] sw_code = {sw_check, sw_wdata ^ sw_flip};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_single_reg <= 1'b0;
+      inj_double_reg <= 1'b0;
+    end else if (sw_wr_issue) begin
+      inj_single_reg <= inj_single;
+      inj_double_reg <= inj_double;
+    end else begin
+      inj_single_reg <= inj_single_reg || inj_single;
+      inj_double_reg <= inj_double_reg || inj_double;
+    end
+  end
+
+  // ==========================================================================
+  // Copy reads, lowest priority on the active bank
+  // ==========================================================================
+  always @* begin
+    for (r = 0; r < 2; r = r + 1) begin
+      copy_rd_issue[r] = copy_active_reg && !copy_done[r] && !lk_issue[r]
+          && !(sw_rd_issue && sw_active && (sw_rd_rep == r[0]));
+    end
+    // A waiting shadow read takes replica 0 in the next cycle
+    if (sw_rd_shadow && !sw_rd_issue) copy_rd_issue[0] = 1'b0;
+  end
+
+  // ==========================================================================
+  // RAM ports, bank b replica r at index b * 2 + r
+  // ==========================================================================
+  reg  [       3:0] ram_ce;
+  reg  [       3:0] ram_we;
+  reg  [ADDR_W-1:0] ram_addr       [0:3];
+  reg  [    EW-1:0] ram_wdata      [0:3];
+  wire [    EW-1:0] ram_rdata      [0:3];
+
+  // Access sources per RAM, checked one-hot by the bound checker
+  reg  [       3:0] src_init;
+  reg  [       3:0] src_lookup;
+  reg  [       3:0] src_sw_read;
+  reg  [       3:0] src_sw_write;
+  reg  [       3:0] src_copy_read;
+  reg  [       3:0] src_copy_write;
+
+  wire [    CW-1:0] zero_check;
+
+  jx_secded_enc #(
+      .DATA_W(DW)
+  ) u_zero_enc (
+      .data_in  ({DW{1'b0}}),
+      .check_out(zero_check)
+  );
+
+  always @* begin
+    for (b = 0; b < 2; b = b + 1) begin
+      for (r = 0; r < 2; r = r + 1) begin
+        k                 = {b[0], r[0]};
+        src_init[k]       = init_busy_reg;
+        src_lookup[k]     = !init_busy_reg && (b[0] == active_reg) && lk_issue[r];
+        src_sw_read[k]    = sw_rd_issue && (b[0] == sw_rd_bank) && (r[0] == sw_rd_rep);
+        src_sw_write[k]   = sw_wr_issue && (b[0] != active_reg);
+        src_copy_read[k]  = (b[0] == active_reg) && copy_rd_issue[r];
+        src_copy_write[k] = (b[0] != active_reg) && copy_wr_valid_reg[r];
+
+        ram_ce[k]         = 1'b0;
+        ram_we[k]         = 1'b0;
+        ram_addr[k]       = {ADDR_W{1'b0}};
+        ram_wdata[k]      = sw_code;
+        if (src_init[k]) begin
+          ram_ce[k]    = 1'b1;
+          ram_we[k]    = 1'b1;
+          ram_addr[k]  = init_addr_reg;
+          ram_wdata[k] = {zero_check, {DW{1'b0}}};
+        end else if (src_lookup[k]) begin
+          ram_ce[k]   = 1'b1;
+          ram_addr[k] = lk_addr[r];
+        end else if (src_sw_write[k]) begin
+          ram_ce[k]   = 1'b1;
+          ram_we[k]   = 1'b1;
+          ram_addr[k] = sw_group;
+        end else if (src_copy_write[k]) begin
+          ram_ce[k]    = 1'b1;
+          ram_we[k]    = 1'b1;
+          ram_addr[k]  = copy_wr_addr_reg[r];
+          ram_wdata[k] = ram_rdata[{!b[0], r[0]}];
+        end else if (src_sw_read[k]) begin
+          ram_ce[k]   = 1'b1;
+          ram_addr[k] = sw_group;
+        end else if (src_copy_read[k]) begin
+          ram_ce[k]   = 1'b1;
+          ram_addr[k] = copy_rd_addr_reg[r][GW-1:0];
+        end
+      end
+    end
+  end
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < 4; gk = gk + 1) begin : g_ram
+      jx_sp_ram #(
+          .DEPTH(DEPTH),
+          .WIDTH(EW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_ce[gk]),
+          .we   (ram_we[gk]),
+          .addr (ram_addr[gk]),
+          .wdata(ram_wdata[gk]),
+          .rdata(ram_rdata[gk])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Read tags and decode
+  // ==========================================================================
+  // A lookup and a software read can use the two banks of one replica in the
+  // same cycle, so the software read has its own decoder.
+  reg  [   1:0] lk_rd_valid_reg;
+  reg  [HW-1:0] lk_rd_pick_reg  [0:1];
+  reg  [   1:0] lk_bank_reg;
+  reg           sw_bank_reg;
+  wire [DW-1:0] dec_data        [0:2];
+  wire [   2:0] dec_corr;
+  wire [   2:0] dec_uncorr;
+  wire [EW-1:0] dec_code        [0:2];
+
+  assign dec_code[0] = ram_rdata[{lk_bank_reg[0], 1'b0}];
+  assign dec_code[1] = ram_rdata[{lk_bank_reg[1], 1'b1}];
+  assign dec_code[2] = ram_rdata[{sw_bank_reg, sw_rd_rep_reg}];
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < 3; gd = gd + 1) begin : g_dec
+      wire [CW-1:0] unused_check;
+
+      jx_secded_dec #(
+          .DATA_W(DW)
+      ) u_dec (
+          .data_in   (dec_code[gd][DW-1:0]),
+          .check_in  (dec_code[gd][EW-1:DW]),
+          .data_out  (dec_data[gd]),
+          .check_out (unused_check),
+          .err_corr  (dec_corr[gd]),
+          .err_uncorr(dec_uncorr[gd])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) lk_rd_valid_reg <= 2'b00;
+    else lk_rd_valid_reg <= lk_issue & {2{!init_busy_reg}};
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      lk_rd_pick_reg[r] <= lk_pick[r];
+      if (lk_issue[r]) lk_bank_reg[r] <= active_reg;
+    end
+    if (sw_rd_issue) begin
+      sw_bank_reg   <= sw_rd_bank;
+      sw_rd_rep_reg <= sw_rd_rep;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup responses
+  // ==========================================================================
+  reg [ P-1:0] rsp_valid_reg;
+  reg [DW-1:0] rsp_data_reg   [0:1];
+  reg [   1:0] rsp_uncorr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= {P{1'b0}};
+    end else begin
+      rsp_valid_reg <= {P{1'b0}};
+      for (r = 0; r < 2; r = r + 1) begin
+        if (lk_rd_valid_reg[r]) rsp_valid_reg[{r[0], lk_rd_pick_reg[r]}] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      if (lk_rd_valid_reg[r]) begin
+        rsp_data_reg[r]   <= dec_data[r];
+        rsp_uncorr_reg[r] <= dec_uncorr[r];
+      end
+    end
+  end
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_rsp
+      assign rsp_fanout[gp*P+:P] = rsp_data_reg[gp/H];
+      assign rsp_uncorr[gp]      = rsp_uncorr_reg[gp/H];
+    end
+  endgenerate
+
+  assign rsp_valid = rsp_valid_reg;
+
+  // ==========================================================================
+  // Software access state
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      sw_state_reg <= SW_IDLE;
+      sw_err_reg   <= 1'b0;
+    end else begin
+      case (sw_state_reg)
+        SW_IDLE: begin
+          if (sw_wr_issue || sw_refuse) begin
+            sw_state_reg <= SW_ACK;
+            sw_err_reg   <= sw_refuse;
+          end else if (sw_rd_issue) begin
+            sw_state_reg <= SW_READ;
+            sw_err_reg   <= 1'b0;
+          end
+        end
+        SW_READ: sw_state_reg <= SW_ACK;
+        SW_ACK:  sw_state_reg <= SW_GAP;
+        default: sw_state_reg <= SW_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sw_state_reg == SW_READ) sw_rdata_reg <= dec_data[2];
+  end
+
+  assign sw_ack   = (sw_state_reg == SW_ACK);
+  assign sw_err   = sw_ack && sw_err_reg;
+  assign sw_rdata = sw_rdata_reg;
+
+  // ==========================================================================
+  // Init, commit and copy
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      active_reg          <= 1'b0;
+      init_busy_reg       <= 1'b1;
+      init_addr_reg       <= {ADDR_W{1'b0}};
+      pending_reg         <= 1'b0;
+      copy_active_reg     <= 1'b0;
+      copy_rd_addr_reg[0] <= {COPY_W{1'b0}};
+      copy_rd_addr_reg[1] <= {COPY_W{1'b0}};
+      copy_wr_valid_reg   <= 2'b00;
+    end else begin
+      if (init_busy_reg) begin
+        init_addr_reg <= init_addr_reg + 1'b1;
+        if (init_addr_reg == DEPTH[ADDR_W-1:0] - 1'b1) init_busy_reg <= 1'b0;
+      end
+
+      if (sw_commit && !busy && !init_busy_reg) pending_reg <= 1'b1;
+
+      if (pending_reg && sc_start) begin
+        pending_reg         <= 1'b0;
+        active_reg          <= !active_reg;
+        copy_active_reg     <= 1'b1;
+        copy_rd_addr_reg[0] <= {COPY_W{1'b0}};
+        copy_rd_addr_reg[1] <= {COPY_W{1'b0}};
+      end else begin
+        for (r = 0; r < 2; r = r + 1) begin
+          if (copy_rd_issue[r]) copy_rd_addr_reg[r] <= copy_rd_addr_reg[r] + 1'b1;
+        end
+        if (copy_active_reg && (copy_done == 2'b11) && (copy_wr_valid_reg == 2'b00)) begin
+          copy_active_reg <= 1'b0;
+        end
+      end
+
+      copy_wr_valid_reg <= copy_rd_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      if (copy_rd_issue[r]) copy_wr_addr_reg[r] <= copy_rd_addr_reg[r][GW-1:0];
+    end
+  end
+
+  assign commit_busy = busy;
+  assign init_busy   = init_busy_reg;
+
+  // ==========================================================================
+  // ECC events
+  // ==========================================================================
+  // Three decoders can report in one cycle, so events queue in a small count
+  // and leave one per cycle.
+  reg [PEND_W-1:0] corr_pend_reg;
+  reg [PEND_W-1:0] uncorr_pend_reg;
+  reg [       2:0] new_corr;
+  reg [       2:0] new_uncorr;
+
+  always @* begin
+    for (r = 0; r < 2; r = r + 1) begin
+      new_corr[r]   = lk_rd_valid_reg[r] && dec_corr[r];
+      new_uncorr[r] = lk_rd_valid_reg[r] && dec_uncorr[r];
+    end
+    new_corr[2]   = (sw_state_reg == SW_READ) && dec_corr[2];
+    new_uncorr[2] = (sw_state_reg == SW_READ) && dec_uncorr[2];
+  end
+
+  wire [PEND_W:0] corr_sum = {1'b0, corr_pend_reg} + {{PEND_W{1'b0}}, new_corr[0]}
+      + {{PEND_W{1'b0}}, new_corr[1]} + {{PEND_W{1'b0}}, new_corr[2]}
+      - {{PEND_W{1'b0}}, evt_ecc_corr};
+  wire [PEND_W:0] uncorr_sum = {1'b0, uncorr_pend_reg} + {{PEND_W{1'b0}}, new_uncorr[0]}
+      + {{PEND_W{1'b0}}, new_uncorr[1]} + {{PEND_W{1'b0}}, new_uncorr[2]}
+      - {{PEND_W{1'b0}}, evt_ecc_uncorr};
+
+  // Saturate rather than wrap, a lost count is better than a burst of false events
+  always @(posedge clk) begin
+    if (rst) begin
+      corr_pend_reg   <= {PEND_W{1'b0}};
+      uncorr_pend_reg <= {PEND_W{1'b0}};
+    end else begin
+      corr_pend_reg   <= corr_sum[PEND_W] ? {PEND_W{1'b1}} : corr_sum[PEND_W-1:0];
+      uncorr_pend_reg <= uncorr_sum[PEND_W] ? {PEND_W{1'b1}} : uncorr_sum[PEND_W-1:0];
+    end
+  end
+
+  assign evt_ecc_corr   = (corr_pend_reg != {PEND_W{1'b0}});
+  assign evt_ecc_uncorr = (uncorr_pend_reg != {PEND_W{1'b0}});
 
 endmodule
