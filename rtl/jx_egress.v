@@ -5,15 +5,15 @@
 `include "jx_defs.vh"
 
 module jx_egress (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire                  sc_start,
-    input  wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   sc_start,
+    input wire [`JX_PHASE_W-1:0] sc_phase,
 
     // Configuration
-    input  wire [           7:0] cfg_weight,
-    input  wire                  cfg_credit_load,
-    input  wire [          15:0] cfg_credit_value,
+    input wire [ 7:0] cfg_weight,
+    input wire        cfg_credit_load,
+    input wire [15:0] cfg_credit_value,
 
     // Output buffer read port
     input  wire [           1:0] ob_avail,
@@ -24,29 +24,199 @@ module jx_egress (
     input  wire                  ob_word_bad,
 
     // AXI4-Stream source
-    output wire [ `JX_AXI_W-1:0] m_axis_tdata,
-    output wire                  m_axis_tvalid,
-    input  wire                  m_axis_tready,
-    output wire                  m_axis_tlast,
-    output wire                  m_axis_tuser,
+    output wire [`JX_AXI_W-1:0] m_axis_tdata,
+    output wire                 m_axis_tvalid,
+    input  wire                 m_axis_tready,
+    output wire                 m_axis_tlast,
+    output wire                 m_axis_tuser,
 
     // Downstream credit pulses, bit per class
-    input  wire [           1:0] credit_return,
+    input wire [1:0] credit_return,
 
     // Events
-    output wire                  evt_valid,
-    output wire                  evt_class,
-    output wire                  evt_bad
+    output wire evt_valid,
+    output wire evt_class,
+    output wire evt_bad
 );
 
-  assign ob_req        = 1'b0;
-  assign ob_req_class  = 1'b0;
-  assign m_axis_tdata  = {`JX_AXI_W{1'b0}};
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tlast  = 1'b0;
-  assign m_axis_tuser  = 1'b0;
-  assign evt_valid     = 1'b0;
-  assign evt_class     = 1'b0;
-  assign evt_bad       = 1'b0;
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam integer CREDIT_W = 8;
+  localparam integer TOKEN_W = 10;
+  localparam integer GAP_W = 4;
+  localparam integer BEAT_W = 3;
+  localparam integer ENTRIES = 2;
+  localparam integer WORDS = `JX_WORDS;
+  localparam [TOKEN_W-1:0] TOKEN_SHARE = 10'd256;
+  localparam [TOKEN_W-1:0] TOKEN_CAP = 10'd512;
+  localparam [GAP_W-1:0] GAP_MIN = 4'd11;
+  localparam [`JX_PHASE_W-1:0] PHASE_REQ = 3'd5;
+  localparam [BEAT_W-1:0] BEAT_LAST = 3'd7;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = 8'hff;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  reg slot_parity_reg;
+  reg [TOKEN_W-1:0] token_reg;
+  reg [TOKEN_W-1:0] token_next;
+  reg [CREDIT_W-1:0] credit_reg[0:1];
+  reg [CREDIT_W-1:0] credit_next[0:1];
+  reg [GAP_W-1:0] gap_reg;
+  reg [1:0] cells_reg;
+  reg req_ptr_reg;
+  reg wr_ptr_reg;
+  reg [1:0] wr_word_reg;
+  reg rd_ptr_reg;
+  reg [BEAT_W-1:0] beat_reg;
+  reg close_reg;
+  reg [`JX_DATA_W-1:0] buf_data_reg[0:ENTRIES*WORDS-1];
+  reg [ENTRIES*WORDS-1:0] buf_ready_reg;
+  reg [ENTRIES-1:0] buf_bad_reg;
+  reg [ENTRIES-1:0] buf_class_reg;
+  reg evt_valid_reg;
+  reg evt_class_reg;
+  reg evt_bad_reg;
+
+  // --------------------------------------------------------------------------
+  // Class pick
+  // --------------------------------------------------------------------------
+  wire slot_start = sc_start && !slot_parity_reg;
+  wire high_ok = ob_avail[0] && (credit_reg[0] != {CREDIT_W{1'b0}});
+  wire low_ok = ob_avail[1] && (credit_reg[1] != {CREDIT_W{1'b0}});
+  wire low_share = token_reg >= TOKEN_SHARE;
+  wire start_window = (sc_phase == PHASE_REQ) && (gap_reg == GAP_MIN) && (cells_reg != 2'd2);
+  wire pick_low = low_ok && (low_share || !high_ok);
+  wire start = start_window && (high_ok || low_ok);
+  wire start_class = pick_low;
+
+  assign ob_req       = start;
+  assign ob_req_class = start_class;
+
+  // --------------------------------------------------------------------------
+  // Low-class token counter
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    token_next = token_reg;
+    if (slot_start) begin
+      if (token_reg + {2'b00, cfg_weight} > TOKEN_CAP) token_next = TOKEN_CAP;
+      else token_next = token_reg + {2'b00, cfg_weight};
+    end
+    if (start && start_class) begin
+      if (token_next >= TOKEN_SHARE) token_next = token_next - TOKEN_SHARE;
+      else token_next = {TOKEN_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Downstream credits
+  // --------------------------------------------------------------------------
+  // A load and a return in one cycle give the load value plus one.
+  integer cc;
+  always @(*) begin
+    for (cc = 0; cc < 2; cc = cc + 1) begin
+      credit_next[cc] = credit_reg[cc];
+      if (cfg_credit_load) credit_next[cc] = cfg_credit_value[cc*CREDIT_W+:CREDIT_W];
+      if (credit_return[cc] && credit_next[cc] != CREDIT_MAX)
+        credit_next[cc] = credit_next[cc] + 1'b1;
+      if (start && (start_class == cc[0])) credit_next[cc] = credit_next[cc] - 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat handshake
+  // --------------------------------------------------------------------------
+  wire [1:0] beat_word = beat_reg[BEAT_W-1:1];
+  wire cell_valid = buf_ready_reg[{rd_ptr_reg, beat_word}];
+  wire [`JX_DATA_W-1:0] cell_word = buf_data_reg[{rd_ptr_reg, beat_word}];
+  wire beat_fire = m_axis_tready && !close_reg && cell_valid;
+  wire cell_done = beat_fire && (beat_reg == BEAT_LAST);
+  wire close_fire = m_axis_tready && close_reg;
+
+  assign m_axis_tvalid = !rst && (close_reg || cell_valid);
+  assign m_axis_tdata  = close_reg ? {`JX_AXI_W{1'b0}} :
+      (beat_reg[0] ? cell_word[`JX_DATA_W-1:`JX_AXI_W] : cell_word[`JX_AXI_W-1:0]);
+  assign m_axis_tlast = close_reg || (beat_reg == BEAT_LAST);
+  assign m_axis_tuser = close_reg || ((beat_reg == BEAT_LAST) && buf_bad_reg[rd_ptr_reg]);
+
+  // --------------------------------------------------------------------------
+  // Control registers
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_parity_reg <= 1'b0;
+      token_reg       <= {TOKEN_W{1'b0}};
+      credit_reg[0]   <= {CREDIT_W{1'b0}};
+      credit_reg[1]   <= {CREDIT_W{1'b0}};
+      gap_reg         <= GAP_MIN;
+      cells_reg       <= 2'd0;
+      req_ptr_reg     <= 1'b0;
+      wr_ptr_reg      <= 1'b0;
+      wr_word_reg     <= 2'd0;
+      rd_ptr_reg      <= 1'b0;
+      beat_reg        <= {BEAT_W{1'b0}};
+      close_reg       <= 1'b1;
+      buf_ready_reg   <= {ENTRIES * WORDS{1'b0}};
+      buf_bad_reg     <= {ENTRIES{1'b0}};
+      buf_class_reg   <= {ENTRIES{1'b0}};
+      evt_valid_reg   <= 1'b0;
+      evt_class_reg   <= 1'b0;
+      evt_bad_reg     <= 1'b0;
+    end else begin
+      if (sc_start) slot_parity_reg <= !slot_parity_reg;
+      token_reg     <= token_next;
+      credit_reg[0] <= credit_next[0];
+      credit_reg[1] <= credit_next[1];
+
+      // Line-rate spacing
+      if (start) gap_reg <= {GAP_W{1'b0}};
+      else if (gap_reg != GAP_MIN) gap_reg <= gap_reg + 1'b1;
+
+      // Cell buffer occupancy
+      if (start && !cell_done) cells_reg <= cells_reg + 1'b1;
+      else if (cell_done && !start) cells_reg <= cells_reg - 1'b1;
+      if (start) begin
+        req_ptr_reg                <= !req_ptr_reg;
+        buf_class_reg[req_ptr_reg] <= start_class;
+      end
+
+      // Word capture
+      if (ob_word_valid) begin
+        buf_ready_reg[{wr_ptr_reg, wr_word_reg}] <= 1'b1;
+        if (ob_word_bad) buf_bad_reg[wr_ptr_reg] <= 1'b1;
+        wr_word_reg <= wr_word_reg + 1'b1;
+        if (wr_word_reg == 2'd3) wr_ptr_reg <= !wr_ptr_reg;
+      end
+
+      // Beat out
+      if (close_fire) close_reg <= 1'b0;
+      if (beat_fire) beat_reg <= beat_reg + 1'b1;
+      if (cell_done) begin
+        rd_ptr_reg <= !rd_ptr_reg;
+        buf_ready_reg[{rd_ptr_reg, 2'd0}] <= 1'b0;
+        buf_ready_reg[{rd_ptr_reg, 2'd1}] <= 1'b0;
+        buf_ready_reg[{rd_ptr_reg, 2'd2}] <= 1'b0;
+        buf_ready_reg[{rd_ptr_reg, 2'd3}] <= 1'b0;
+        buf_bad_reg[rd_ptr_reg] <= 1'b0;
+      end
+
+      // Cell events
+      evt_valid_reg <= cell_done;
+      evt_class_reg <= buf_class_reg[rd_ptr_reg];
+      evt_bad_reg   <= cell_done && buf_bad_reg[rd_ptr_reg];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cell buffer data
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (ob_word_valid) buf_data_reg[{wr_ptr_reg, wr_word_reg}] <= ob_word;
+  end
+
+  assign evt_valid = evt_valid_reg;
+  assign evt_class = evt_class_reg;
+  assign evt_bad   = evt_bad_reg;
 
 endmodule

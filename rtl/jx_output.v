@@ -5,77 +5,586 @@
 `include "jx_defs.vh"
 
 module jx_output (
-    input  wire                                 clk,
-    input  wire                                 rst,
-    input  wire                                 sc_start,
-    input  wire [               `JX_PHASE_W-1:0] sc_phase,
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   sc_start,
+    input wire [`JX_PHASE_W-1:0] sc_phase,
 
     // Configuration
-    input  wire [                          15:0] cfg_loss_timeout,
+    input wire [15:0] cfg_loss_timeout,
 
     // Match for this output, held for the delivery cycle
-    input  wire                                 in_valid,
-    input  wire [                `JX_PORT_W-1:0] in_src,
-    input  wire                                 in_class,
+    input wire                  in_valid,
+    input wire [`JX_PORT_W-1:0] in_src,
+    input wire                  in_class,
 
     // Delivery buses of every middle buffer
-    input  wire [             `JX_NUM_PORTS-1:0] mb_dl_valid,
-    input  wire [`JX_NUM_PORTS*`JX_PORT_W-1:0]  mb_dl_input,
-    input  wire [             `JX_NUM_PORTS-1:0] mb_dl_class,
-    input  wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  mb_dl_seq,
-    input  wire [             `JX_NUM_PORTS-1:0] mb_dl_anon,
-    input  wire [             `JX_NUM_PORTS-1:0] mb_dl_word_valid,
-    input  wire [`JX_NUM_PORTS*`JX_WORD_W-1:0]  mb_dl_word,
-    input  wire [             `JX_NUM_PORTS-1:0] mb_dl_word_kill,
+    input wire [           `JX_NUM_PORTS-1:0] mb_dl_valid,
+    input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0] mb_dl_input,
+    // The match gives the class, the bus copy only feeds the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [           `JX_NUM_PORTS-1:0] mb_dl_class,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0] mb_dl_seq,
+    input wire [           `JX_NUM_PORTS-1:0] mb_dl_anon,
+    input wire [           `JX_NUM_PORTS-1:0] mb_dl_word_valid,
+    input wire [`JX_NUM_PORTS*`JX_WORD_W-1:0] mb_dl_word,
+    input wire [           `JX_NUM_PORTS-1:0] mb_dl_word_kill,
 
     // Expected-number broadcast
-    output wire                                 bc_valid,
-    output wire [                `JX_PORT_W-1:0] bc_input,
-    output wire                                 bc_class,
-    output wire [                 `JX_SEQ_W-1:0] bc_expected,
+    output wire                  bc_valid,
+    output wire [`JX_PORT_W-1:0] bc_input,
+    output wire                  bc_class,
+    output wire [ `JX_SEQ_W-1:0] bc_expected,
 
     // Head reports gathered over the middle buffers
-    input  wire                                 head_ahead_any,
-    input  wire [                           1:0] head_ok_any,
+    input wire       head_ahead_any,
+    input wire [1:0] head_ok_any,
 
     // Credit return to the matcher
-    output wire                                 cr_valid,
-    output wire                                 cr_class,
+    output wire cr_valid,
+    output wire cr_class,
 
     // Egress read port
-    output wire [                           1:0] eg_avail,
-    input  wire                                 eg_req,
-    input  wire                                 eg_req_class,
-    output wire                                 eg_word_valid,
-    output wire [                `JX_DATA_W-1:0] eg_word,
-    output wire                                 eg_word_bad,
+    output wire [           1:0] eg_avail,
+    input  wire                  eg_req,
+    input  wire                  eg_req_class,
+    output wire                  eg_word_valid,
+    output wire [`JX_DATA_W-1:0] eg_word,
+    output wire                  eg_word_bad,
 
     // Error injection and events
-    input  wire                                 inj_single,
-    input  wire                                 inj_double,
-    output wire                                 evt_kill,
-    output wire                                 evt_loss,
-    output wire                                 evt_late,
-    output wire                                 evt_ecc_corr,
-    output wire                                 evt_ecc_uncorr,
-    output wire                                 evt_fatal
+    input  wire inj_single,
+    input  wire inj_double,
+    output wire evt_kill,
+    output wire evt_loss,
+    output wire evt_late,
+    output wire evt_ecc_corr,
+    output wire evt_ecc_uncorr,
+    output wire evt_fatal
 );
 
-  assign bc_valid       = 1'b0;
-  assign bc_input       = {`JX_PORT_W{1'b0}};
-  assign bc_class       = 1'b0;
-  assign bc_expected    = {`JX_SEQ_W{1'b0}};
-  assign cr_valid       = 1'b0;
-  assign cr_class       = 1'b0;
-  assign eg_avail       = 2'b00;
-  assign eg_word_valid  = 1'b0;
-  assign eg_word        = {`JX_DATA_W{1'b0}};
-  assign eg_word_bad    = 1'b0;
-  assign evt_kill       = 1'b0;
-  assign evt_loss       = 1'b0;
-  assign evt_late       = 1'b0;
-  assign evt_ecc_corr   = 1'b0;
-  assign evt_ecc_uncorr = 1'b0;
-  assign evt_fatal      = 1'b0;
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer PW = `JX_PORT_W;
+  localparam integer SW = `JX_SEQ_W;
+  localparam integer WW = `JX_WORD_W;
+  localparam integer CELLS = `JX_CELLS;
+  localparam integer CW = `JX_CELL_W;
+  localparam integer NW = `JX_CELL_CNT_W;
+  localparam integer PAIRS = 2 * P;
+  localparam integer PAIR_W = PW + 1;
+  localparam integer TIMER_W = 16;
+  localparam [`JX_PHASE_W-1:0] PHASE_DESC = 3'd1;
+  localparam [`JX_PHASE_W-1:0] PHASE_SORT = 3'd4;
+  localparam [`JX_PHASE_W-1:0] PHASE_FILE = 3'd5;
+  localparam [`JX_PHASE_W-1:0] PHASE_REQ = 3'd5;
+  localparam [`JX_PHASE_W-1:0] PHASE_READ_LAST = 3'd3;
+
+  // ==========================================================================
+  // Delivery leg
+  // ==========================================================================
+  wire                dl_valid_sel = mb_dl_valid[in_src];
+  wire    [   PW-1:0] dl_input_sel = mb_dl_input[in_src*PW+:PW];
+  wire    [   SW-1:0] dl_seq_sel = mb_dl_seq[in_src*SW+:SW];
+  wire                dl_anon_sel = mb_dl_anon[in_src];
+  wire                dl_word_valid_sel = mb_dl_word_valid[in_src];
+  wire    [   WW-1:0] dl_word_sel = mb_dl_word[in_src*WW+:WW];
+  wire                dl_kill_sel = mb_dl_word_kill[in_src];
+
+  reg     [   CW-1:0] slot_cur_reg;
+  reg     [   PW-1:0] desc_input_reg;
+  reg     [   SW-1:0] desc_seq_reg;
+  reg                 desc_anon_reg;
+  reg                 kill_reg;
+  reg                 word_valid_reg;
+  reg     [   WW-1:0] word_reg;
+  reg                 inj_single_reg;
+  reg                 inj_double_reg;
+
+  // Slot allocation
+  reg     [CELLS-1:0] free_reg;
+  reg     [   CW-1:0] free_idx_reg;
+  reg                 free_any_reg;
+  reg     [   CW-1:0] free_idx_next;
+  integer             fi;
+  always @(*) begin
+    free_idx_next = {CW{1'b0}};
+    for (fi = CELLS - 1; fi >= 0; fi = fi - 1) if (free_reg[fi]) free_idx_next = fi[CW-1:0];
+  end
+
+  wire alloc = sc_start && in_valid;
+
+  // Word and descriptor capture
+  always @(posedge clk) begin
+    if (rst) begin
+      word_valid_reg <= 1'b0;
+      kill_reg       <= 1'b0;
+      desc_anon_reg  <= 1'b0;
+    end else begin
+      word_valid_reg <= in_valid && dl_word_valid_sel;
+      if (sc_start) kill_reg <= 1'b0;
+      else if (in_valid && dl_word_valid_sel && dl_kill_sel) kill_reg <= 1'b1;
+      // A missing descriptor is filed like an anonymous token
+      if (in_valid && sc_phase == PHASE_DESC) desc_anon_reg <= dl_anon_sel || !dl_valid_sel;
+    end
+  end
+
+  always @(posedge clk) begin
+    word_reg <= dl_word_sel;
+    if (alloc) slot_cur_reg <= free_idx_reg;
+    if (in_valid && sc_phase == PHASE_DESC) begin
+      desc_input_reg <= dl_input_sel;
+      desc_seq_reg   <= dl_seq_sel;
+    end
+  end
+
+  // ==========================================================================
+  // Output buffer banks
+  // ==========================================================================
+  // Bank b is written in phase b+2 and read in phase b, so a bank never sees
+  // two accesses in one cycle.
+  reg  [CW-1:0] rd_slot_reg;
+  reg           rd_class_reg;
+  reg           rd_active_reg;
+  reg           rd_pipe_valid_reg;
+  reg  [   1:0] rd_pipe_bank_reg;
+  wire [   3:0] bank_wr;
+  wire [   3:0] bank_rd;
+  wire [WW-1:0] bank_rdata                                              [0:3];
+  wire          inj_any = inj_single_reg || inj_double_reg;
+  wire [WW-1:0] inj_mask = {{(WW - 2) {1'b0}}, inj_double_reg, inj_any};
+  wire [WW-1:0] bank_wdata = word_reg ^ inj_mask;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
+      assign bank_wr[gb] = in_valid && word_valid_reg && (sc_phase == gb + 2);
+      assign bank_rd[gb] = rd_active_reg && (sc_phase == gb);
+
+      jx_sp_ram #(
+          .DEPTH(CELLS),
+          .WIDTH(WW)
+      ) u_bank (
+          .clk  (clk),
+          .ce   (bank_wr[gb] || bank_rd[gb]),
+          .we   (bank_wr[gb]),
+          .addr (bank_wr[gb] ? slot_cur_reg : rd_slot_reg),
+          .wdata(bank_wdata),
+          .rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // Injection flips bits of the next data write
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_single_reg <= 1'b0;
+      inj_double_reg <= 1'b0;
+    end else begin
+      if (|bank_wr) begin
+        inj_single_reg <= inj_single;
+        inj_double_reg <= inj_double;
+      end else begin
+        if (inj_single) inj_single_reg <= 1'b1;
+        if (inj_double) inj_double_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Read data
+  wire [WW-1:0] rd_codeword = bank_rdata[rd_pipe_bank_reg];
+  // Check bits of the corrected word are not forwarded
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WW-1:0] rd_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          rd_corr;
+  wire          rd_uncorr;
+
+  jx_word_dec u_dec (
+      .word_in   (rd_codeword),
+      .word_out  (rd_fixed),
+      .err_corr  (rd_corr),
+      .err_uncorr(rd_uncorr)
+  );
+
+  assign eg_word_valid = rd_pipe_valid_reg;
+  assign eg_word       = rd_fixed[`JX_DATA_W-1:0];
+  assign eg_word_bad   = rd_pipe_valid_reg && rd_uncorr;
+
+  wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == 2'd3);
+
+  // ==========================================================================
+  // Sorting of an arrival
+  // ==========================================================================
+  reg  [    SW-1:0] expected_reg                                                [0:PAIRS-1];
+  wire [PAIR_W-1:0] arr_pair = {in_class, desc_input_reg};
+  wire [    SW-1:0] arr_diff = desc_seq_reg - expected_reg[arr_pair];
+  reg               sort_inorder_reg;
+  reg               sort_late_reg;
+
+  always @(posedge clk) begin
+    if (sc_phase == PHASE_SORT) begin
+      sort_inorder_reg <= (arr_diff == {SW{1'b0}});
+      sort_late_reg    <= arr_diff[SW-1];
+    end
+  end
+
+  // Filing at the end of the delivery cycle
+  wire file = in_valid && (sc_phase == PHASE_FILE);
+  wire file_anon = file && desc_anon_reg;
+  wire file_late = file && !desc_anon_reg && sort_late_reg;
+  wire file_inorder = file && !desc_anon_reg && !sort_late_reg && sort_inorder_reg;
+  wire file_ahead = file && !desc_anon_reg && !sort_late_reg && !sort_inorder_reg;
+  // An early kill token keeps its slot until it is reached. Tags then never
+  // outnumber slots, so tag t belongs to slot t and the array cannot overflow.
+  wire file_hold = file_ahead;
+  wire file_free = file_anon || file_late || (file_inorder && kill_reg);
+  wire file_lost = file_anon || file_late;
+  wire file_append = file_inorder && !kill_reg;
+
+  // ==========================================================================
+  // Held-tag array and chain release
+  // ==========================================================================
+  reg [CELLS-1:0] tag_valid_reg;
+  reg [PAIR_W-1:0] tag_pair_reg[0:CELLS-1];
+  reg [SW-1:0] tag_seq_reg[0:CELLS-1];
+  reg [CELLS-1:0] tag_token_reg;
+  reg [NW-1:0] held_count_reg[0:PAIRS-1];
+  reg [PAIRS-1:0] pend_reg;
+
+  reg s1_valid_reg;
+  reg [PAIR_W-1:0] s1_pair_reg;
+  reg [SW-1:0] s1_seq_reg;
+  reg s2_valid_reg;
+  reg [PAIR_W-1:0] s2_pair_reg;
+  reg [SW-1:0] s2_seq_reg;
+  reg [CELLS-1:0] s2_hit_reg;
+
+  // The engine holds while an arrival is sorted and filed, so expected
+  // numbers and the class queues see one writer at a time. A token release
+  // also waits for a cycle without an egress slot return.
+  reg release_token;
+  wire s2_hit_any = |s2_hit_reg;
+  wire stall = (in_valid && (sc_phase == PHASE_SORT || sc_phase == PHASE_FILE)) ||
+      (s2_valid_reg && s2_hit_any && release_token && read_free);
+  wire release_fire = !stall && s2_valid_reg && s2_hit_any;
+  wire release_miss = !stall && s2_valid_reg && !s2_hit_any;
+
+  reg [CELLS-1:0] s1_hit;
+  reg [CW-1:0] release_slot;
+  integer ti;
+  always @(*) begin
+    release_slot  = {CW{1'b0}};
+    release_token = 1'b0;
+    for (ti = 0; ti < CELLS; ti = ti + 1) begin
+      s1_hit[ti] = tag_valid_reg[ti] && (tag_pair_reg[ti] == s1_pair_reg) && (tag_seq_reg[ti] == s1_seq_reg);
+      if (s2_hit_reg[ti]) begin
+        release_slot  = release_slot | ti[CW-1:0];
+        release_token = release_token | tag_token_reg[ti];
+      end
+    end
+  end
+
+  // Pending pair pick
+  reg [PAIR_W-1:0] pend_idx;
+  integer pi;
+  always @(*) begin
+    pend_idx = {PAIR_W{1'b0}};
+    for (pi = PAIRS - 1; pi >= 0; pi = pi - 1) if (pend_reg[pi]) pend_idx = pi[PAIR_W-1:0];
+  end
+
+  wire issue = !stall && !s1_valid_reg && !s2_valid_reg && (|pend_reg);
+  wire release_append = release_fire && !release_token;
+  wire token_free = release_fire && release_token;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else if (!stall) begin
+      if (release_miss) begin
+        s1_valid_reg <= 1'b0;
+        s2_valid_reg <= 1'b0;
+      end else begin
+        s2_valid_reg <= s1_valid_reg;
+        if (issue) s1_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!stall) begin
+      s2_pair_reg <= s1_pair_reg;
+      s2_seq_reg  <= s1_seq_reg;
+      s2_hit_reg  <= s1_hit;
+      if (issue) begin
+        s1_pair_reg <= pend_idx;
+        s1_seq_reg  <= expected_reg[pend_idx];
+      end else begin
+        s1_seq_reg <= s1_seq_reg + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Loss timers
+  // ==========================================================================
+  reg [NW-1:0] lost_reg[0:PAIRS-1];
+  reg [TIMER_W-1:0] timer_limit_reg;
+  reg [TIMER_W-1:0] timer_reg[0:PAIRS-1];
+  reg [PAIRS-1:0] expire_reg;
+  reg [PAIRS-1:0] ahead_reg;
+  reg [PAIRS-1:0] timer_run;
+  reg [PAIRS-1:0] step;
+  reg [PAIR_W-1:0] fire_idx;
+  reg fire_any;
+  // The timeout covers at least four broadcast rounds, so every VOQ head of
+  // the class has been compared with the current expected number.
+  localparam integer TIMEOUT_MIN_INT = 8 * P;
+  localparam [TIMER_W-1:0] TIMEOUT_MIN = TIMEOUT_MIN_INT[TIMER_W-1:0];
+  always @(posedge clk) begin
+    if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
+    else timer_limit_reg <= cfg_loss_timeout - 1'b1;
+  end
+  integer li;
+  always @(*) begin
+    fire_idx = {PAIR_W{1'b0}};
+    fire_any = 1'b0;
+    for (li = 0; li < PAIRS; li = li + 1) begin
+      timer_run[li] = (lost_reg[li] != {NW{1'b0}}) &&
+          ((held_count_reg[li] != {NW{1'b0}}) || ahead_reg[li]) && !head_ok_any[(li >= P) ? 1 : 0] &&
+          !(in_valid && in_class == (li >= P)) && !pend_reg[li] &&
+          !(s1_valid_reg && s1_pair_reg == li[PAIR_W-1:0]) &&
+          !(s2_valid_reg && s2_pair_reg == li[PAIR_W-1:0]);
+    end
+    for (li = PAIRS - 1; li >= 0; li = li - 1) begin
+      if (expire_reg[li] && timer_run[li]) begin
+        fire_idx = li[PAIR_W-1:0];
+        fire_any = 1'b1;
+      end
+    end
+    for (li = 0; li < PAIRS; li = li + 1) begin
+      step[li] = (fire_any && fire_idx == li[PAIR_W-1:0]) ||
+          (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||
+          (file_inorder && arr_pair == li[PAIR_W-1:0]);
+    end
+  end
+
+  integer tr;
+  always @(posedge clk) begin
+    for (tr = 0; tr < PAIRS; tr = tr + 1) begin
+      if (rst || !timer_run[tr] || step[tr]) begin
+        timer_reg[tr]  <= {TIMER_W{1'b0}};
+        expire_reg[tr] <= 1'b0;
+      end else begin
+        if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
+        expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Resequencer state
+  // ==========================================================================
+  integer ei;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (ei = 0; ei < PAIRS; ei = ei + 1) begin
+        expected_reg[ei]   <= {SW{1'b0}};
+        held_count_reg[ei] <= {NW{1'b0}};
+        lost_reg[ei]       <= {NW{1'b0}};
+      end
+      pend_reg      <= {PAIRS{1'b0}};
+      tag_valid_reg <= {CELLS{1'b0}};
+    end else begin
+      // Expected numbers
+      if (file_inorder) expected_reg[arr_pair] <= desc_seq_reg + 1'b1;
+      if (release_fire) expected_reg[s2_pair_reg] <= s2_seq_reg + 1'b1;
+      if (fire_any) expected_reg[fire_idx] <= expected_reg[fire_idx] + 1'b1;
+
+      // Pending searches
+      if (issue) pend_reg[pend_idx] <= 1'b0;
+      if (file_inorder || file_hold) pend_reg[arr_pair] <= 1'b1;
+      if (fire_any) pend_reg[fire_idx] <= 1'b1;
+
+      // Tags
+      tag_valid_reg <= tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
+      if (file_hold) begin
+        tag_valid_reg[slot_cur_reg] <= 1'b1;
+        held_count_reg[arr_pair]    <= held_count_reg[arr_pair] + 1'b1;
+      end
+      if (release_fire) held_count_reg[s2_pair_reg] <= held_count_reg[s2_pair_reg] - 1'b1;
+
+      // Lost-copy counts per pair, an anonymous token still names its input
+      if (file_lost) lost_reg[arr_pair] <= lost_reg[arr_pair] + 1'b1;
+      if (fire_any) lost_reg[fire_idx] <= lost_reg[fire_idx] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (file_hold) begin
+      tag_pair_reg[slot_cur_reg]  <= arr_pair;
+      tag_seq_reg[slot_cur_reg]   <= desc_seq_reg;
+      tag_token_reg[slot_cur_reg] <= kill_reg;
+    end
+  end
+
+  // Head reports answer the broadcast of the previous cycle
+  reg              bc_valid_reg;
+  reg [PAIR_W-1:0] bc_pair_reg;
+  reg [PAIR_W-1:0] bc_out_pair_reg;
+  reg [    SW-1:0] bc_out_seq_reg;
+  reg              bc_prev_valid_reg;
+  reg [PAIR_W-1:0] bc_prev_pair_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bc_valid_reg      <= 1'b0;
+      bc_pair_reg       <= {PAIR_W{1'b0}};
+      bc_prev_valid_reg <= 1'b0;
+      ahead_reg         <= {PAIRS{1'b0}};
+    end else begin
+      bc_valid_reg      <= 1'b1;
+      bc_pair_reg       <= bc_pair_reg + 1'b1;
+      bc_prev_valid_reg <= bc_valid_reg;
+      if (bc_prev_valid_reg) ahead_reg[bc_prev_pair_reg] <= head_ahead_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    bc_out_pair_reg  <= bc_pair_reg;
+    bc_out_seq_reg   <= expected_reg[bc_pair_reg];
+    bc_prev_pair_reg <= bc_out_pair_reg;
+  end
+
+  assign bc_valid    = bc_valid_reg;
+  assign bc_input    = bc_out_pair_reg[PW-1:0];
+  assign bc_class    = bc_out_pair_reg[PAIR_W-1];
+  assign bc_expected = bc_out_seq_reg;
+
+  // ==========================================================================
+  // Class queues
+  // ==========================================================================
+  reg [CW-1:0] link_reg[0:CELLS-1];
+  reg [CW-1:0] head_reg[0:1];
+  reg [CW-1:0] tail_reg[0:1];
+  reg [NW-1:0] count_reg[0:1];
+
+  wire app_en = file_append || release_append;
+  wire [CW-1:0] app_slot = file_append ? slot_cur_reg : release_slot;
+  wire app_class = file_append ? in_class : s2_pair_reg[PAIR_W-1];
+  wire pop_en = eg_req && (sc_phase == PHASE_REQ) && (count_reg[eg_req_class] != {NW{1'b0}});
+  wire [CW-1:0] pop_slot = head_reg[eg_req_class];
+
+  integer qc;
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg[0] <= {NW{1'b0}};
+      count_reg[1] <= {NW{1'b0}};
+    end else begin
+      for (qc = 0; qc < 2; qc = qc + 1) begin
+        if ((app_en && app_class == qc[0]) && !(pop_en && eg_req_class == qc[0]))
+          count_reg[qc] <= count_reg[qc] + 1'b1;
+        else if (!(app_en && app_class == qc[0]) && (pop_en && eg_req_class == qc[0]))
+          count_reg[qc] <= count_reg[qc] - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (qc = 0; qc < 2; qc = qc + 1) begin
+      if (app_en && app_class == qc[0]) begin
+        tail_reg[qc] <= app_slot;
+        if (count_reg[qc] == {NW{1'b0}}) head_reg[qc] <= app_slot;
+        else link_reg[tail_reg[qc]] <= app_slot;
+      end
+      if (pop_en && eg_req_class == qc[0]) begin
+        if (count_reg[qc] == 8'd1) head_reg[qc] <= app_slot;
+        else head_reg[qc] <= link_reg[head_reg[qc]];
+      end
+    end
+  end
+
+  assign eg_avail = {count_reg[1] != {NW{1'b0}}, count_reg[0] != {NW{1'b0}}};
+
+  // ==========================================================================
+  // Egress reads and slot returns
+  // ==========================================================================
+  reg cr_valid_reg;
+  reg cr_class_reg;
+  reg evt_kill_reg;
+  reg evt_loss_reg;
+  reg evt_late_reg;
+  reg evt_corr_reg;
+  reg evt_uncorr_reg;
+  reg evt_fatal_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_active_reg     <= 1'b0;
+      rd_pipe_valid_reg <= 1'b0;
+      rd_pipe_bank_reg  <= 2'd0;
+    end else begin
+      if (pop_en) rd_active_reg <= 1'b1;
+      else if (rd_active_reg && sc_phase == PHASE_READ_LAST) rd_active_reg <= 1'b0;
+      rd_pipe_valid_reg <= |bank_rd;
+      rd_pipe_bank_reg  <= sc_phase[1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_en) begin
+      rd_slot_reg  <= pop_slot;
+      rd_class_reg <= eg_req_class;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_reg       <= {CELLS{1'b1}};
+      free_idx_reg   <= {CW{1'b0}};
+      free_any_reg   <= 1'b1;
+      cr_valid_reg   <= 1'b0;
+      cr_class_reg   <= 1'b0;
+      evt_kill_reg   <= 1'b0;
+      evt_loss_reg   <= 1'b0;
+      evt_late_reg   <= 1'b0;
+      evt_corr_reg   <= 1'b0;
+      evt_uncorr_reg <= 1'b0;
+      evt_fatal_reg  <= 1'b0;
+    end else begin
+      if (alloc) free_reg[free_idx_reg] <= 1'b0;
+      if (file_free) free_reg[slot_cur_reg] <= 1'b1;
+      if (read_free) free_reg[rd_slot_reg] <= 1'b1;
+      if (token_free) free_reg[release_slot] <= 1'b1;
+      free_idx_reg <= free_idx_next;
+      free_any_reg <= |free_reg;
+
+      // Filing, reads and token releases never free in the same cycle
+      cr_valid_reg <= file_free || read_free || token_free;
+      if (file_free) cr_class_reg <= in_class;
+      else if (token_free) cr_class_reg <= s2_pair_reg[PAIR_W-1];
+      else cr_class_reg <= rd_class_reg;
+
+      evt_kill_reg   <= file && kill_reg && !desc_anon_reg;
+      evt_loss_reg   <= fire_any;
+      evt_late_reg   <= file_late;
+      evt_corr_reg   <= rd_pipe_valid_reg && rd_corr;
+      evt_uncorr_reg <= rd_pipe_valid_reg && rd_uncorr;
+      evt_fatal_reg  <= (alloc && !free_any_reg) || (eg_req && !pop_en);
+    end
+  end
+
+  assign cr_valid       = cr_valid_reg;
+  assign cr_class       = cr_class_reg;
+  assign evt_kill       = evt_kill_reg;
+  assign evt_loss       = evt_loss_reg;
+  assign evt_late       = evt_late_reg;
+  assign evt_ecc_corr   = evt_corr_reg;
+  assign evt_ecc_uncorr = evt_uncorr_reg;
+  assign evt_fatal      = evt_fatal_reg;
 
 endmodule

@@ -1,0 +1,777 @@
+// ============================================================================
+// tb_output.cpp : resequencer and output buffer unit testbench
+// ============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_output_top.h"
+#include "Vtb_output_top___024root.h"
+#include "jx_reseq_model.h"
+#include "verilated.h"
+
+#ifndef JX_NUM_PORTS
+#define JX_NUM_PORTS 16
+#endif
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Sizes
+// ----------------------------------------------------------------------------
+constexpr int kPorts = JX_NUM_PORTS;
+constexpr int kPortBits = (kPorts <= 2) ? 1 : (kPorts <= 4) ? 2 : (kPorts <= 8) ? 3 : (kPorts <= 16) ? 4 : 5;
+constexpr int kSeqMask = 4095;
+constexpr int kCells = 128;
+constexpr int kDataWords32 = 16;  // 512 bits
+constexpr int kLossTimeout = 24;
+constexpr int kAheadWindow = 24;
+
+uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+// Word b of a delivery: the uid and word index in the low 32 bits, the rest
+// a hash of both.
+uint32_t word_bits(uint32_t uid, int word, int k) {
+  if (k == 0) return (uid << 2) | static_cast<uint32_t>(word);
+  return static_cast<uint32_t>(mix64((static_cast<uint64_t>(uid) << 8) ^ (word << 5) ^ k));
+}
+
+struct Copy {
+  int input = 0;
+  int cls = 0;
+  int seq = 0;
+  bool kill = false;
+  bool anon = false;
+  int kill_word = 0;
+  uint32_t uid = 0;
+  bool inj_single = false;
+  bool inj_double = false;
+};
+
+enum class StepKind { kDeliver, kWait, kReads, kQuiet, kRandom };
+
+struct Step {
+  StepKind kind;
+  Copy copy;
+  int count = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed), model_(kPorts) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_output_top>(ctx_.get());
+    next_issue_.assign(kPorts * 2, 0);
+    pending_.assign(kPorts * 2, {});
+    released_.assign(kPorts * 2, {});
+  }
+
+  int run();
+
+ private:
+  // --------------------------------------------------------------------------
+  // Pair bookkeeping
+  // --------------------------------------------------------------------------
+  static int pair(int input, int cls) { return cls * kPorts + input; }
+
+  int issue(int input, int cls) {
+    int p = pair(input, cls);
+    int s = next_issue_[p];
+    next_issue_[p] = (s + 1) & kSeqMask;
+    pending_[p].push_back(s);
+    return s;
+  }
+
+  Copy take(int input, int cls, int seq) {
+    auto& pend = pending_[pair(input, cls)];
+    for (size_t k = 0; k < pend.size(); k++) {
+      if (pend[k] == seq) {
+        pend.erase(pend.begin() + static_cast<long>(k));
+        break;
+      }
+    }
+    Copy c;
+    c.input = input;
+    c.cls = cls;
+    c.seq = seq;
+    c.uid = ++uid_;
+    return c;
+  }
+
+  void script_deliver(const Copy& c) { script_.push_back({StepKind::kDeliver, c, 0}); }
+  void script_wait(int sc) { script_.push_back({StepKind::kWait, Copy(), sc}); }
+  void script_reads(int on) { script_.push_back({StepKind::kReads, Copy(), on}); }
+  void script_quiet() { script_.push_back({StepKind::kQuiet, Copy(), 0}); }
+  void script_random(int sc) { script_.push_back({StepKind::kRandom, Copy(), sc}); }
+
+  void build_script();
+  bool pick_random(Copy& out);
+  bool credit_allows(const Copy& c) const;
+  void cycle();
+  void drive_delivery();
+  void observe();
+  void check_read();
+  void check_quiet(const char* where);
+  void fail(const std::string& msg);
+
+  // The design counts lost copies per pair, the model per class
+  int lost_sum(int cls) {
+    int n = 0;
+    for (int i = 0; i < kPorts; i++) n += top_->rootp->tb_output_top__DOT__u_dut__DOT__lost_reg[pair(i, cls)];
+    return n;
+  }
+
+  std::mt19937 rng_;
+  jx::ReseqModel model_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_output_top> top_;
+
+  std::vector<int> next_issue_;
+  std::vector<std::vector<int>> pending_;
+  std::vector<std::deque<jx::ReseqOut>> released_;
+  std::map<uint32_t, Copy> delivered_;
+  std::deque<Step> script_;
+  uint32_t uid_ = 0;
+
+  // Timing grid
+  uint64_t cycle_count_ = 0;
+  int phase_ = 0;
+  int idle_left_ = 0;
+
+  // Delivery in flight
+  bool dl_active_ = false;
+  int dl_src_ = 0;
+  Copy dl_copy_;
+
+  // Credits as the matcher sees them
+  int credits_ = kCells;
+  int outstanding_cls_[2] = {0, 0};
+
+  // Egress reads
+  bool reads_on_ = true;
+  int read_pct_ = 60;
+  bool rd_pending_ = false;
+  int rd_class_ = 0;
+  int rd_words_ = 0;
+  uint32_t rd_data_[4][kDataWords32] = {};
+  bool rd_bad_[4] = {};
+
+  // Injection
+  int inj_pending_ = 0;  // 1 single, 2 double, armed for the next delivery
+
+  // Random traffic
+  int random_left_ = 0;
+  int kill_pct_ = 0;
+  int anon_pct_ = 0;
+  int deliver_pct_ = 70;
+
+  // Script state
+  int wait_left_ = 0;
+  bool hold_ = false;
+  bool lost_diverged_ = false;
+  Copy last_;
+  int quiet_count_ = 0;
+
+  // Event counts
+  int evt_late_ = 0;
+  int evt_kill_ = 0;
+  int evt_loss_ = 0;
+  int evt_corr_ = 0;
+  int evt_uncorr_ = 0;
+  int evt_fatal_ = 0;
+  int exp_corr_ = 0;
+  int exp_uncorr_ = 0;
+  int cells_read_ = 0;
+  int errors_ = 0;
+  int loss_fires_ = 0;
+};
+
+void Bench::fail(const std::string& msg) {
+  errors_++;
+  if (errors_ <= 20) std::printf("MISMATCH cycle %llu: %s\n", static_cast<unsigned long long>(cycle_count_), msg.c_str());
+}
+
+// ----------------------------------------------------------------------------
+// Directed cases, then random traffic
+// ----------------------------------------------------------------------------
+void Bench::build_script() {
+  // In order on every pair
+  for (int r = 0; r < 3; r++)
+    for (int cls = 0; cls < 2; cls++)
+      for (int i = 0; i < kPorts; i++) script_deliver(take(i, cls, issue(i, cls)));
+  script_quiet();
+
+  // Chain of 30 held cells, delivered in reverse
+  {
+    std::vector<int> s;
+    for (int k = 0; k < 31; k++) s.push_back(issue(1, 0));
+    script_reads(0);
+    for (int k = 30; k >= 1; k--) script_deliver(take(1, 0, s[k]));
+    script_wait(4);
+    script_reads(1);
+    script_deliver(take(1, 0, s[0]));
+    script_quiet();
+  }
+
+  // Kill tokens, in order and early
+  {
+    int i = 2 % kPorts;
+    std::vector<int> s;
+    for (int k = 0; k < 5; k++) s.push_back(issue(i, 1));
+    Copy c = take(i, 1, s[0]);
+    c.kill = true;
+    c.kill_word = 3;
+    script_deliver(c);
+    c = take(i, 1, s[2]);
+    c.kill = true;
+    c.kill_word = 0;
+    script_deliver(c);
+    script_deliver(take(i, 1, s[3]));
+    c = take(i, 1, s[4]);
+    c.kill = true;
+    c.kill_word = 1;
+    script_deliver(c);
+    script_deliver(take(i, 1, s[1]));
+    script_quiet();
+  }
+
+  // Anonymous token, then the loss timeout skips the missing number
+  {
+    int i = 3 % kPorts;
+    int lost = issue(i, 0);
+    int a = issue(i, 0);
+    int b = issue(i, 0);
+    Copy c = take(i, 0, lost);
+    c.anon = true;
+    script_deliver(c);
+    script_deliver(take(i, 0, b));
+    script_deliver(take(i, 0, a));
+    script_quiet();
+  }
+
+  // Without a head report the timer skips a slow copy, which then arrives
+  // late, and the next expiry skips the number that was really lost.
+  {
+    int i = 4 % kPorts;
+    int slow = issue(i, 0);
+    int lost = issue(i, 0);
+    int held = issue(i, 0);
+    Copy c = take(i, 0, lost);
+    c.anon = true;
+    script_deliver(c);
+    script_deliver(take(i, 0, held));
+    script_wait(40);
+    script_deliver(take(i, 0, slow));
+    script_quiet();
+  }
+
+  // Full output buffer with the reserve in use
+  {
+    int i6 = 6 % kPorts;
+    int i7 = 7 % kPorts;
+    std::vector<int> s;
+    for (int k = 0; k < 127; k++) s.push_back(issue(i6, 1));
+    script_reads(0);
+    for (int k = 1; k < 127; k++) script_deliver(take(i6, 1, s[k]));
+    script_deliver(take(i7, 0, issue(i7, 0)));
+    script_deliver(take(i7, 1, issue(i7, 1)));
+    script_wait(6);
+    script_reads(1);
+    script_deliver(take(i6, 1, s[0]));
+    script_quiet();
+  }
+
+  // Random traffic
+  script_random(6000);
+  script_quiet();
+}
+
+// A copy may take a shared slot, or a reserved slot when it is in order or
+// behind for the model.
+bool Bench::credit_allows(const Copy& c) const {
+  if (credits_ > 2) return true;
+  if (credits_ <= 0) return false;
+  if (c.anon) return false;
+  int ahead = (c.seq - model_.expected(c.input, c.cls)) & kSeqMask;
+  return ahead == 0 || ahead >= 2048;
+}
+
+bool Bench::pick_random(Copy& out) {
+  std::uniform_int_distribution<int> pct(0, 99);
+  // Busy and sparse stretches, so loss timers get room to run
+  if (random_left_ % 300 == 0) deliver_pct_ = (deliver_pct_ == 85) ? 15 : 85;
+  if (pct(rng_) >= deliver_pct_) return false;
+
+  // Near the credit limit only copies that may use the reserve are sent
+  if (credits_ <= 2) {
+    std::vector<std::pair<int, int>> ok;
+    for (int p = 0; p < kPorts * 2; p++)
+      for (int s : pending_[p]) {
+        int input = p % kPorts;
+        int cls = p / kPorts;
+        int ahead = (s - model_.expected(input, cls)) & kSeqMask;
+        if (ahead == 0 || ahead >= 2048) ok.push_back({p, s});
+      }
+    if (ok.empty() || credits_ <= 0) return false;
+    auto pk = ok[std::uniform_int_distribution<size_t>(0, ok.size() - 1)(rng_)];
+    out = take(pk.first % kPorts, pk.first / kPorts, pk.second);
+    return true;
+  }
+
+  int p = std::uniform_int_distribution<int>(0, kPorts * 2 - 1)(rng_);
+  int input = p % kPorts;
+  int cls = p / kPorts;
+  while (pending_[p].size() < static_cast<size_t>(kAheadWindow / 3)) issue(input, cls);
+
+  // Mostly the oldest, sometimes one further ahead
+  size_t idx = 0;
+  int r = pct(rng_);
+  if (r >= 55) idx = std::uniform_int_distribution<size_t>(0, pending_[p].size() - 1)(rng_);
+  out = take(input, cls, pending_[p][idx]);
+  if (pct(rng_) < kill_pct_) {
+    out.kill = true;
+    out.kill_word = std::uniform_int_distribution<int>(0, 3)(rng_);
+  } else if (pct(rng_) < anon_pct_) {
+    out.anon = true;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Delivery driving, one SC per copy
+// ----------------------------------------------------------------------------
+void Bench::drive_delivery() {
+  auto* t = top_.get();
+  for (int w = 0; w < kPorts; w++) {
+    // Other middle buffers carry unrelated traffic
+    uint32_t r = static_cast<uint32_t>(rng_());
+    if (r & 1) t->mb_dl_valid |= (1u << w);
+    else t->mb_dl_valid &= ~(1u << w);
+    if (r & 2) t->mb_dl_word_valid |= (1u << w);
+    else t->mb_dl_word_valid &= ~(1u << w);
+    if (r & 4) t->mb_dl_word_kill |= (1u << w);
+    else t->mb_dl_word_kill &= ~(1u << w);
+    if (r & 8) t->mb_dl_anon |= (1u << w);
+    else t->mb_dl_anon &= ~(1u << w);
+    if (r & 16) t->mb_dl_class |= (1u << w);
+    else t->mb_dl_class &= ~(1u << w);
+    for (int k = 0; k < kDataWords32; k++) t->mb_dl_data[w * kDataWords32 + k] = static_cast<uint32_t>(rng_());
+  }
+  uint64_t in_bits = 0;
+  for (int w = 0; w < kPorts; w++) in_bits |= static_cast<uint64_t>(rng_() & (kPorts - 1)) << (w * kPortBits);
+  t->mb_dl_input = in_bits;
+  for (int w = 0; w < kPorts * 12 / 32 + 1; w++) t->mb_dl_seq[w] = static_cast<uint32_t>(rng_());
+
+  if (!dl_active_) return;
+  int m = dl_src_;
+  const Copy& c = dl_copy_;
+  auto set_bit = [](auto& v, int b, bool on) {
+    if (on) v |= (1u << b);
+    else v &= ~(1u << b);
+  };
+  bool desc = phase_ >= 1 && phase_ <= 5;
+  set_bit(t->mb_dl_valid, m, desc);
+  set_bit(t->mb_dl_class, m, c.cls);
+  set_bit(t->mb_dl_anon, m, desc && c.anon);
+  int in = c.input;
+  int seq = c.anon ? static_cast<int>(rng_() & kSeqMask) : c.seq;
+  uint64_t mask = static_cast<uint64_t>(kPorts - 1) << (m * kPortBits);
+  t->mb_dl_input = (t->mb_dl_input & ~mask) | (static_cast<uint64_t>(in) << (m * kPortBits));
+  for (int b = 0; b < 12; b++) {
+    int bit = m * 12 + b;
+    uint32_t& wd = t->mb_dl_seq[bit / 32];
+    if ((seq >> b) & 1) wd |= (1u << (bit % 32));
+    else wd &= ~(1u << (bit % 32));
+  }
+  int word = phase_ - 1;
+  bool wv = word >= 0 && word <= 3;
+  set_bit(t->mb_dl_word_valid, m, wv);
+  set_bit(t->mb_dl_word_kill, m, wv && c.kill && word == c.kill_word);
+  if (wv)
+    for (int k = 0; k < kDataWords32; k++) t->mb_dl_data[m * kDataWords32 + k] = word_bits(c.uid, word, k);
+}
+
+// ----------------------------------------------------------------------------
+// One clock cycle
+// ----------------------------------------------------------------------------
+void Bench::cycle() {
+  auto* t = top_.get();
+  std::uniform_int_distribution<int> pct(0, 99);
+
+  // Phase walk with an occasional stretched SC
+  bool sc_start = false;
+  if (idle_left_ > 0) {
+    idle_left_--;
+    phase_ = 6;
+  } else if (phase_ == 5 || phase_ == 6) {
+    if (phase_ == 5 && pct(rng_) < 4) {
+      idle_left_ = 1 + pct(rng_) % 3;
+      idle_left_--;
+      phase_ = 6;
+    } else {
+      phase_ = 0;
+      sc_start = true;
+    }
+  } else {
+    phase_++;
+  }
+  t->sc_start = sc_start;
+  t->sc_phase = phase_;
+
+  // New delivery at the start of an SC
+  if (sc_start) {
+    dl_active_ = false;
+    if (hold_) {
+      // Quiet point, nothing new
+    } else if (wait_left_ > 0) {
+      wait_left_--;
+    } else {
+      while (!script_.empty() && script_.front().kind == StepKind::kReads) {
+        reads_on_ = script_.front().count != 0;
+        script_.pop_front();
+      }
+      Copy c;
+      bool have = false;
+      if (random_left_ > 0) {
+        random_left_--;
+        have = pick_random(c);
+      } else if (!script_.empty()) {
+        Step& st = script_.front();
+        if (st.kind == StepKind::kDeliver) {
+          if (credit_allows(st.copy)) {
+            c = st.copy;
+            have = true;
+            script_.pop_front();
+          }
+        } else if (st.kind == StepKind::kWait) {
+          wait_left_ = st.count;
+          script_.pop_front();
+        } else if (st.kind == StepKind::kRandom) {
+          random_left_ = st.count;
+          kill_pct_ = 3;
+          anon_pct_ = 1;
+          script_.pop_front();
+        }
+      }
+      if (have) {
+        if (!credit_allows(c)) fail("testbench picked a copy without credit");
+        credits_--;
+        outstanding_cls_[c.cls]++;
+        if (inj_pending_ == 1) c.inj_single = true;
+        if (inj_pending_ == 2) c.inj_double = true;
+        inj_pending_ = 0;
+        dl_active_ = true;
+        dl_copy_ = c;
+        dl_src_ = static_cast<int>(rng_() % kPorts);
+      }
+    }
+  }
+  t->in_valid = dl_active_;
+  t->in_src = dl_src_;
+  t->in_class = dl_active_ ? dl_copy_.cls : (rng_() & 1);
+  drive_delivery();
+
+  // Injection lands on the next delivery, armed in an SC without one
+  t->inj_single = 0;
+  t->inj_double = 0;
+  if (random_left_ > 0 && phase_ == 1 && !dl_active_ && inj_pending_ == 0 && pct(rng_) < 5) {
+    inj_pending_ = 1 + (pct(rng_) & 1);
+    if (inj_pending_ == 1) t->inj_single = 1;
+    else t->inj_double = 1;
+  }
+
+  t->head_ahead_any = 0;
+  t->head_ok_any = (random_left_ > 0 && std::uniform_int_distribution<int>(0, 999)(rng_) < 2) ? 1 : 0;
+  t->cfg_loss_timeout = kLossTimeout;
+
+  // Egress read request in phase 5
+  t->eg_req = 0;
+  t->eg_req_class = 0;
+  if (phase_ == 5 && reads_on_ && !rd_pending_ && pct(rng_) < read_pct_) {
+    int avail = t->eg_avail;
+    if (avail) {
+      int cls = (avail == 3) ? static_cast<int>(rng_() & 1) : (avail == 2 ? 1 : 0);
+      t->eg_req = 1;
+      t->eg_req_class = cls;
+      rd_pending_ = true;
+      rd_class_ = cls;
+      rd_words_ = 0;
+    }
+  }
+
+  // Combinational settle, sample, clock edge
+  t->clk = 0;
+  t->eval();
+  observe();
+  t->clk = 1;
+  t->eval();
+  ctx_->timeInc(1);
+  cycle_count_++;
+}
+
+// ----------------------------------------------------------------------------
+// Observation of one cycle
+// ----------------------------------------------------------------------------
+void Bench::observe() {
+  auto* t = top_.get();
+  auto* root = t->rootp;
+
+  // Lost-copy counts follow the model cycle by cycle
+  for (int cls = 0; cls < 2; cls++) {
+    int lost = lost_sum(cls);
+    if (lost != model_.lost_count(cls) && !lost_diverged_) {
+      lost_diverged_ = true;
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "lost count class %d is %d, model %d (last delivery input %d class %d seq %d kill %d anon %d)",
+                    cls, lost, model_.lost_count(cls), last_.input, last_.cls, last_.seq, last_.kill, last_.anon);
+      fail(buf);
+    }
+  }
+
+  if (t->evt_late) evt_late_++;
+  if (t->evt_kill) evt_kill_++;
+  if (t->evt_loss) evt_loss_++;
+  if (t->evt_ecc_corr) evt_corr_++;
+  if (t->evt_ecc_uncorr) evt_uncorr_++;
+  if (t->evt_fatal) {
+    evt_fatal_++;
+    fail("evt_fatal");
+  }
+
+  // Credit returns
+  if (t->cr_valid) {
+    credits_++;
+    outstanding_cls_[t->cr_class]--;
+    if (outstanding_cls_[t->cr_class] < 0) fail("credit returned for a class with no slot in use");
+    if (credits_ > kCells) fail("more credits returned than taken");
+  }
+
+  // Filing of the delivery, seen by the model at the end of the SC
+  if (dl_active_ && phase_ == 5) {
+    const Copy& c = dl_copy_;
+    delivered_[c.uid] = c;
+    last_ = c;
+    auto out = model_.arrive(c.input, c.cls, c.seq, c.kill, c.anon);
+    for (const auto& o : out)
+      if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
+  }
+
+  // Loss timer expiry, the pair is taken from the design and checked
+  if (root->tb_output_top__DOT__u_dut__DOT__fire_any) {
+    int idx = root->tb_output_top__DOT__u_dut__DOT__fire_idx;
+    int input = idx % kPorts;
+    int cls = idx / kPorts;
+    loss_fires_++;
+    if (!model_.loss_possible(input, cls)) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "loss timeout on input %d class %d, model lost %d held %d", input, cls,
+                    model_.lost_count(cls), model_.held(input, cls));
+      fail(buf);
+    }
+    auto out = model_.loss_timeout(input, cls);
+    for (const auto& o : out)
+      if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
+  }
+
+  // Egress words
+  if (t->eg_word_valid) {
+    if (!rd_pending_ || rd_words_ >= 4) {
+      fail("egress word without a request");
+    } else {
+      for (int k = 0; k < kDataWords32; k++) rd_data_[rd_words_][k] = t->eg_word[k];
+      rd_bad_[rd_words_] = t->eg_word_bad;
+      rd_words_++;
+      if (rd_words_ == 4) check_read();
+    }
+  }
+}
+
+void Bench::check_read() {
+  rd_pending_ = false;
+  cells_read_++;
+  uint32_t uid = rd_data_[1][0] >> 2;
+  auto it = delivered_.find(uid);
+  if (it == delivered_.end()) {
+    uid = rd_data_[2][0] >> 2;
+    it = delivered_.find(uid);
+  }
+  if (it == delivered_.end()) {
+    fail("egress cell with an unknown identity");
+    return;
+  }
+  const Copy& c = it->second;
+  char buf[200];
+  if (c.inj_single) exp_corr_++;
+  if (c.inj_double) exp_uncorr_++;
+  for (int w = 0; w < 4; w++) {
+    bool expect_bad = c.inj_double && w == 0;
+    if (rd_bad_[w] != expect_bad) {
+      std::snprintf(buf, sizeof buf, "uid %u word %d bad %d expected %d", uid, w, rd_bad_[w], expect_bad);
+      fail(buf);
+    }
+    if (expect_bad) continue;
+    for (int k = 0; k < kDataWords32; k++) {
+      if (rd_data_[w][k] != word_bits(uid, w, k)) {
+        std::snprintf(buf, sizeof buf, "uid %u word %d data mismatch at 32-bit word %d", uid, w, k);
+        fail(buf);
+        break;
+      }
+    }
+  }
+  if (c.cls != rd_class_) {
+    std::snprintf(buf, sizeof buf, "read class %d returned a class %d cell", rd_class_, c.cls);
+    fail(buf);
+  }
+  auto& q = released_[pair(c.input, c.cls)];
+  if (q.empty()) {
+    std::snprintf(buf, sizeof buf, "input %d class %d seq %d read, model released nothing", c.input, c.cls, c.seq);
+    fail(buf);
+    return;
+  }
+  if (q.front().seq != c.seq) {
+    std::snprintf(buf, sizeof buf, "input %d class %d: read seq %d, model order expects seq %d", c.input, c.cls,
+                  c.seq, q.front().seq);
+    fail(buf);
+  }
+  q.pop_front();
+  delivered_.erase(it);
+}
+
+// ----------------------------------------------------------------------------
+// Quiet point: counts and expected numbers
+// ----------------------------------------------------------------------------
+void Bench::check_quiet(const char* where) {
+  auto* t = top_.get();
+  auto* root = t->rootp;
+  char buf[200];
+  for (int p = 0; p < kPorts * 2; p++) {
+    if (!released_[p].empty()) {
+      std::snprintf(buf, sizeof buf, "%s: input %d class %d has %zu released cells never read", where, p % kPorts,
+                    p / kPorts, released_[p].size());
+      fail(buf);
+      released_[p].clear();
+    }
+  }
+  if (evt_late_ != model_.late_count()) {
+    std::snprintf(buf, sizeof buf, "%s: late %d, model %d", where, evt_late_, model_.late_count());
+    fail(buf);
+  }
+  if (evt_kill_ != model_.kill_count()) {
+    std::snprintf(buf, sizeof buf, "%s: kill %d, model %d", where, evt_kill_, model_.kill_count());
+    fail(buf);
+  }
+  if (evt_loss_ != model_.loss_count()) {
+    std::snprintf(buf, sizeof buf, "%s: loss %d, model %d", where, evt_loss_, model_.loss_count());
+    fail(buf);
+  }
+  for (int cls = 0; cls < 2; cls++) {
+    int lost = lost_sum(cls);
+    if (lost != model_.lost_count(cls)) {
+      std::snprintf(buf, sizeof buf, "%s: lost count class %d is %d, model %d", where, cls, lost,
+                    model_.lost_count(cls));
+      fail(buf);
+    }
+  }
+  if (model_.errors() != 0) fail(std::string(where) + ": model reports a duplicate or an unexpected loss");
+
+  // Every pair broadcast once with its expected number
+  for (int k = 0; k < kPorts * 2 + 2; k++) {
+    cycle();
+    if (t->bc_valid) {
+      int input = t->bc_input;
+      int cls = t->bc_class;
+      if (static_cast<int>(t->bc_expected) != model_.expected(input, cls)) {
+        std::snprintf(buf, sizeof buf, "%s: expected of input %d class %d is %d, model %d", where, input, cls,
+                      static_cast<int>(t->bc_expected), model_.expected(input, cls));
+        fail(buf);
+      }
+    }
+  }
+  std::printf("%-10s cycle %8llu read %6d late %4d kill %4d loss %4d lost %d/%d held %d credits %d\n", where,
+              static_cast<unsigned long long>(cycle_count_), cells_read_, evt_late_, evt_kill_, evt_loss_,
+              model_.lost_count(0), model_.lost_count(1), model_.held(), credits_);
+}
+
+int Bench::run() {
+  auto* t = top_.get();
+  build_script();
+
+  // Reset
+  t->rst = 1;
+  for (int k = 0; k < 8; k++) {
+    phase_ = 4;
+    cycle();
+  }
+  t->rst = 0;
+  dl_active_ = false;
+  phase_ = 5;
+  credits_ = kCells;
+
+  int sections = 0;
+  const char* names[] = {"in-order", "chain", "kill", "anon-loss", "late", "full", "random"};
+  uint64_t limit = 400000;
+  while (!script_.empty() && cycle_count_ < limit) {
+    if (script_.front().kind == StepKind::kQuiet && random_left_ == 0 && wait_left_ == 0) {
+      // Deliver the remaining random pending copies before the quiet point
+      bool left = false;
+      for (auto& pend : pending_)
+        if (!pend.empty()) left = true;
+      if (left && sections == 6) {
+        int p = 0;
+        while (p < kPorts * 2 && pending_[p].empty()) p++;
+        if (p < kPorts * 2) {
+          Copy c = take(p % kPorts, p / kPorts, pending_[p].front());
+          script_.push_front({StepKind::kDeliver, c, 0});
+          continue;
+        }
+      }
+      // Let chains, timers and reads settle
+      hold_ = true;
+      for (int k = 0; k < 120 * 6; k++) cycle();
+      while (rd_pending_ || t->eg_avail) cycle();
+      for (int k = 0; k < 12; k++) cycle();
+      check_quiet(names[sections < 7 ? sections : 6]);
+      hold_ = false;
+      script_.pop_front();
+      sections++;
+      continue;
+    }
+    cycle();
+  }
+  if (!script_.empty()) fail("script did not finish");
+  if (evt_corr_ != exp_corr_) fail("corrected-error events differ from injected single errors read");
+  if (evt_uncorr_ != exp_uncorr_) fail("uncorrected-error events differ from injected double errors read");
+  std::printf("cycles %llu, cells read %d, loss fires %d, ecc corr %d uncorr %d\n",
+              static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_, evt_corr_, evt_uncorr_);
+  if (errors_ || ctx_->gotError()) {
+    std::printf("FAIL: %d mismatches\n", errors_);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  for (int k = 1; k < argc; k++)
+    if (std::strncmp(argv[k], "--seed=", 7) == 0) seed = static_cast<uint32_t>(std::strtoul(argv[k] + 7, nullptr, 0));
+  Bench bench(seed);
+  int rc = bench.run();
+  return rc;
+}
