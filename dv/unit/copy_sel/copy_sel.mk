@@ -12,7 +12,7 @@ COPY_SEL_TB     := $(abspath $(COPY_SEL_DIR)/tb_copy_sel.cpp)
 COPY_SEL_SEED   ?= 7
 COPY_SEL_SCS    ?= 3000
 COPY_SEL_VFLAGS := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique \
-                   -Wno-fatal -Irtl --top-module jx_copy_sel \
+                   -Wno-fatal --public-flat-rw -Irtl --top-module jx_copy_sel \
                    -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)"
 
 .PHONY: copy-sel-build copy-sel-check

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vjx_copy_sel.h"
+#include "Vjx_copy_sel___024root.h"
 #include "jx_sel_model.h"
 #include "verilated.h"
 
@@ -24,6 +25,7 @@ constexpr int kPorts = JX_NUM_PORTS;
 constexpr int kQueues = 2 * kPorts;
 constexpr int kQueueW = (kPorts == 16) ? 5 : 3;
 constexpr int kFcnW = (kPorts == 16) ? 5 : 3;
+constexpr int kPortW = (kPorts == 16) ? 4 : 2;
 constexpr int kPhaseIdle = 6;
 constexpr int kInputCells = 120;
 
@@ -170,6 +172,9 @@ class Bench {
         }
       }
     }
+    std::vector<int> rot_before(2 * kPorts);
+    for (int f = 1; f <= kPorts; f++)
+      for (int c = 0; c < 2; c++) rot_before[(f - 1) * 2 + c] = model_.rotation_ptr(f, c);
     jx::SelDecision d = model_.decide(age_enable_, hold_limit_);
     for (int m = 0; m < kPorts; m++) {
       if (rel.grant[m]) model_.release(m);
@@ -205,6 +210,7 @@ class Bench {
     }
     drive_enq({});
     compare(d, hold_seen);
+    compare_state(d, rot_before);
     stat_holds_ += d.hold ? 1 : 0;
     stat_age_ += d.age_pick >= 0 ? 1 : 0;
     stat_cells_ += static_cast<int>(d.order.size());
@@ -287,6 +293,56 @@ class Bench {
       for (int i : d.order) order += std::to_string(i) + " ";
       fail("mismatch, expected selection order " + order + "\n" + diff);
     }
+  }
+
+  // Selector state at the end of the scheduling cycle. The rotation pointers
+  // and the counts take the decision only at the next commit, so the model
+  // values are taken before the decision or corrected by it.
+  void compare_state(const jx::SelDecision& d, const std::vector<int>& rot_before) {
+    std::string diff;
+    auto note = [&](const std::string& s) { diff += "  " + s + "\n"; };
+    const auto* root = dut_->rootp;
+    for (int f = 1; f <= kPorts; f++) {
+      for (int c = 0; c < 2; c++) {
+        int k = (f - 1) * 2 + c;
+        int rtl = static_cast<int>(get_bits(root->jx_copy_sel__DOT__lptr_reg, k * kPortW, kPortW));
+        if (rtl != rot_before[k])
+          note("rotation pointer fcn " + std::to_string(f) + " class " + std::to_string(c) +
+               " expected " + std::to_string(rot_before[k]) + " observed " + std::to_string(rtl));
+      }
+    }
+    int aged = static_cast<int>(get_bits(root->jx_copy_sel__DOT__aged_ptr_reg, 0, kPortW));
+    if (aged != model_.aged_ptr())
+      note("aged pointer expected " + std::to_string(model_.aged_ptr()) + " observed " +
+           std::to_string(aged));
+    int hold = static_cast<int>(get_bits(root->jx_copy_sel__DOT__hold_cnt_reg, 0, 12));
+    if (hold != model_.hold_count())
+      note("hold count expected " + std::to_string(model_.hold_count()) + " observed " +
+           std::to_string(hold));
+    for (int i = 0; i < kPorts; i++) {
+      for (int c = 0; c < 2; c++) {
+        for (int f = 1; f <= kPorts; f++) {
+          int q = c * kPorts + f - 1;
+          int want = model_.queue_count(i, c, f);
+          if (d.valid[i] && d.cls[i] == c && d.fcn[i] == f) want++;
+          int rtl = static_cast<int>(get_bits(root->jx_copy_sel__DOT__qcnt_reg,
+                                              (i * kQueues + q) * 8, 8));
+          if (rtl != want)
+            note("queue count input " + std::to_string(i) + " class " + std::to_string(c) +
+                 " fcn " + std::to_string(f) + " expected " + std::to_string(want) +
+                 " observed " + std::to_string(rtl));
+        }
+      }
+    }
+    for (int m = 0; m < kPorts; m++) {
+      int want = model_.mb_count(m);
+      for (int r : d.reserved) want -= r == m ? 1 : 0;
+      int rtl = static_cast<int>(get_bits(root->jx_copy_sel__DOT__mbcnt_reg, m * 8, 8));
+      if (rtl != want)
+        note("buffer count " + std::to_string(m) + " expected " + std::to_string(want) +
+             " observed " + std::to_string(rtl));
+    }
+    if (!diff.empty()) fail("state mismatch\n" + diff);
   }
 
   Vjx_copy_sel* dut_;
