@@ -5,25 +5,228 @@
 `include "jx_defs.vh"
 
 module jx_cong (
-    input  wire                                    clk,
-    input  wire                                    rst,
+    input wire clk,
+    input wire rst,
+    input wire sc_start,
 
     // Configuration, threshold factor 2^(cfg_shift - 3)
-    input  wire [                             2:0] cfg_shift,
+    input wire [2:0] cfg_shift,
 
     // Admissions, one per ingress port
-    input  wire [                `JX_NUM_PORTS-1:0] adm_valid,
-    input  wire [                `JX_NUM_PORTS-1:0] adm_class,
-    input  wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0]  adm_fanout,
+    input wire [              `JX_NUM_PORTS-1:0] adm_valid,
+    input wire [              `JX_NUM_PORTS-1:0] adm_class,
+    input wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] adm_fanout,
 
     // Deliveries into the output buffers, one per output
-    input  wire [                `JX_NUM_PORTS-1:0] dlv_valid,
-    input  wire [                `JX_NUM_PORTS-1:0] dlv_class,
+    input wire [`JX_NUM_PORTS-1:0] dlv_valid,
+    input wire [`JX_NUM_PORTS-1:0] dlv_class,
 
     // Congested (output, class), bit class * NUM_PORTS + output
-    output wire [              `JX_NUM_QUEUES-1:0] cong_mask
+    output wire [`JX_NUM_QUEUES-1:0] cong_mask
 );
 
-  assign cong_mask = {`JX_NUM_QUEUES{1'b0}};
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer NQ = `JX_NUM_QUEUES;
+  localparam integer CNT_W = `JX_CONG_CNT_W;
+  localparam integer INC_W = $clog2(P + 1);
+  localparam integer GROUP = 8;
+  localparam integer NGROUPS = (NQ + GROUP - 1) / GROUP;
+  localparam integer PART_W = CNT_W + 3;
+  localparam integer TOTAL_W = CNT_W + $clog2(NQ) + 1;
+  // Middle-buffer cells of the whole switch and the per-queue cap
+  localparam integer MB_CELLS = `JX_CELLS * P;
+  localparam integer CAP = `JX_CONG_CAP;
+  localparam integer THR_W = CNT_W;
+  localparam [2:0] SHIFT_UNITY = 3'd3;
+  localparam [2:0] SHIFT_MAX = 3'd5;
+
+  // ==========================================================================
+  // Admission and delivery inputs
+  // ==========================================================================
+  reg [P-1:0] adm_valid_reg;
+  reg [P-1:0] adm_class_reg;
+  reg [P*P-1:0] adm_fanout_reg;
+  reg [NQ-1:0] dec_reg;
+
+  integer o;
+  integer c;
+  integer i;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      adm_valid_reg <= {P{1'b0}};
+      dec_reg       <= {NQ{1'b0}};
+    end else begin
+      adm_valid_reg <= adm_valid;
+      for (o = 0; o < P; o = o + 1) begin
+        for (c = 0; c < 2; c = c + 1) begin
+          dec_reg[c*P+o] <= sc_start && dlv_valid[o] && (dlv_class[o] == c[0]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    adm_class_reg  <= adm_class;
+    adm_fanout_reg <= adm_fanout;
+  end
+
+  // --------------------------------------------------------------------------
+  // Increments per (output, class)
+  // --------------------------------------------------------------------------
+  // Popcount as sums of four-bit groups, so the adder depth stays logarithmic
+  function [INC_W-1:0] popcount;
+    input [P-1:0] bits;
+    integer g;
+    integer b;
+    reg [2:0] group_sum;
+    begin
+      popcount = {INC_W{1'b0}};
+      for (g = 0; g < P; g = g + 4) begin
+        group_sum = 3'd0;
+        for (b = g; (b < g + 4) && (b < P); b = b + 1) group_sum = group_sum + {2'b00, bits[b]};
+        popcount = popcount + {{(INC_W - 3) {1'b0}}, group_sum};
+      end
+    end
+  endfunction
+
+  reg [NQ*INC_W-1:0] inc_next;
+  reg [NQ*INC_W-1:0] inc_reg;
+  reg [      NQ-1:0] dec_apply_reg;
+  reg [       P-1:0] hit;
+
+  always @* begin
+    inc_next = {(NQ * INC_W) {1'b0}};
+    hit      = {P{1'b0}};
+    for (o = 0; o < P; o = o + 1) begin
+      for (c = 0; c < 2; c = c + 1) begin
+        for (i = 0; i < P; i = i + 1) begin
+          hit[i] = adm_valid_reg[i] && (adm_class_reg[i] == c[0]) && adm_fanout_reg[i*P+o];
+        end
+        inc_next[(c*P+o)*INC_W+:INC_W] = popcount(hit);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inc_reg       <= {(NQ * INC_W) {1'b0}};
+      dec_apply_reg <= {NQ{1'b0}};
+    end else begin
+      inc_reg       <= inc_next;
+      dec_apply_reg <= dec_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Admitted-copy counters
+  // ==========================================================================
+  reg [NQ*CNT_W-1:0] count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg <= {(NQ * CNT_W) {1'b0}};
+    end else begin
+      for (i = 0; i < NQ; i = i + 1) begin
+        count_reg[i*CNT_W+:CNT_W] <= count_reg[i*CNT_W+:CNT_W]
+            + {{(CNT_W - INC_W) {1'b0}}, inc_reg[i*INC_W+:INC_W]}
+            - {{(CNT_W - 1) {1'b0}}, dec_apply_reg[i]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Threshold pipeline
+  // ==========================================================================
+  // The snapshot is taken two cycles after sc_start of SC k, so it holds every
+  // admission of SC k-1 and every delivery held in SC k-1. The mask computed
+  // from it is loaded at the next sc_start.
+  reg                      start_d1_reg;
+  reg                      start_d2_reg;
+  reg [      NQ*CNT_W-1:0] snap_reg;
+  reg [NGROUPS*PART_W-1:0] part_next;
+  reg [NGROUPS*PART_W-1:0] part_reg;
+  reg [       TOTAL_W-1:0] total_next;
+  reg [       TOTAL_W-1:0] total_reg;
+  reg [       TOTAL_W-1:0] free_reg;
+  reg [         THR_W-1:0] thresh_next;
+  reg [         THR_W-1:0] thresh_reg;
+  reg [            NQ-1:0] mask_next;
+  reg [            NQ-1:0] mask_reg;
+  reg [               2:0] shift;
+  reg [     TOTAL_W+2-1:0] scaled;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      start_d1_reg <= 1'b0;
+      start_d2_reg <= 1'b0;
+    end else begin
+      start_d1_reg <= sc_start;
+      start_d2_reg <= start_d1_reg;
+    end
+  end
+
+  // Group sums
+  always @* begin
+    part_next = {(NGROUPS * PART_W) {1'b0}};
+    for (i = 0; i < NQ; i = i + 1) begin
+      part_next[(i/GROUP)*PART_W+:PART_W] = part_next[(i/GROUP)*PART_W+:PART_W]
+          + {3'b000, count_reg[i*CNT_W+:CNT_W]};
+    end
+  end
+
+  // Total
+  always @* begin
+    total_next = {TOTAL_W{1'b0}};
+    for (i = 0; i < NGROUPS; i = i + 1) begin
+      total_next = total_next + {{(TOTAL_W - PART_W) {1'b0}}, part_reg[i*PART_W+:PART_W]};
+    end
+  end
+
+  // Scaled free cells, capped
+  always @* begin
+    shift = (cfg_shift > SHIFT_MAX) ? SHIFT_MAX : cfg_shift;
+    if (shift >= SHIFT_UNITY) begin
+      scaled = {2'b00, free_reg} << (shift - SHIFT_UNITY);
+    end else begin
+      scaled = {2'b00, free_reg} >> (SHIFT_UNITY - shift);
+    end
+    if (scaled >= CAP[TOTAL_W+1:0]) thresh_next = CAP[THR_W-1:0];
+    else thresh_next = scaled[THR_W-1:0];
+  end
+
+  always @* begin
+    for (i = 0; i < NQ; i = i + 1) begin
+      mask_next[i] = (snap_reg[i*CNT_W+:CNT_W] >= thresh_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_reg   <= {(NQ * CNT_W) {1'b0}};
+      part_reg   <= {(NGROUPS * PART_W) {1'b0}};
+      total_reg  <= {TOTAL_W{1'b0}};
+      free_reg   <= MB_CELLS[TOTAL_W-1:0];
+      thresh_reg <= CAP[THR_W-1:0];
+    end else begin
+      if (start_d2_reg) begin
+        snap_reg <= count_reg;
+        part_reg <= part_next;
+      end
+      total_reg <= total_next;
+      free_reg   <= (total_reg >= MB_CELLS[TOTAL_W-1:0]) ? {TOTAL_W{1'b0}} : MB_CELLS[TOTAL_W-1:0] - total_reg;
+      thresh_reg <= thresh_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mask_reg <= {NQ{1'b0}};
+    end else if (sc_start) begin
+      mask_reg <= mask_next;
+    end
+  end
+
+  assign cong_mask = mask_reg;
 
 endmodule
