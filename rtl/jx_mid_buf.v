@@ -5,68 +5,576 @@
 `include "jx_defs.vh"
 
 module jx_mid_buf (
-    input  wire                                 clk,
-    input  wire                                 rst,
-    input  wire                                 sc_start,
-    input  wire [               `JX_PHASE_W-1:0] sc_phase,
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   sc_start,
+    input wire [`JX_PHASE_W-1:0] sc_phase,
 
     // Copy in
-    input  wire                                 cp_valid,
-    input  wire [                `JX_PORT_W-1:0] cp_output,
-    input  wire                                 cp_class,
-    input  wire [                `JX_PORT_W-1:0] cp_input,
-    input  wire [                 `JX_SEQ_W-1:0] cp_seq,
-    input  wire                                 cp_word_valid,
-    input  wire [                `JX_WORD_W-1:0] cp_word,
-    input  wire                                 cp_word_poison,
+    input wire                  cp_valid,
+    input wire [`JX_PORT_W-1:0] cp_output,
+    input wire                  cp_class,
+    input wire [`JX_PORT_W-1:0] cp_input,
+    input wire [ `JX_SEQ_W-1:0] cp_seq,
+    input wire                  cp_word_valid,
+    input wire [`JX_WORD_W-1:0] cp_word,
+    input wire                  cp_word_poison,
 
     // Grant, held for the delivery cycle
-    input  wire                                 gnt_valid,
-    input  wire [                `JX_PORT_W-1:0] gnt_output,
-    input  wire                                 gnt_class,
+    input wire                  gnt_valid,
+    input wire [`JX_PORT_W-1:0] gnt_output,
+    input wire                  gnt_class,
 
     // Delivery out
-    output wire                                 dl_valid,
-    output wire [                `JX_PORT_W-1:0] dl_input,
-    output wire                                 dl_class,
-    output wire [                 `JX_SEQ_W-1:0] dl_seq,
-    output wire                                 dl_anon,
-    output wire                                 dl_word_valid,
-    output wire [                `JX_WORD_W-1:0] dl_word,
-    output wire                                 dl_word_kill,
+    output wire                  dl_valid,
+    output wire [`JX_PORT_W-1:0] dl_input,
+    output wire                  dl_class,
+    output wire [ `JX_SEQ_W-1:0] dl_seq,
+    output wire                  dl_anon,
+    output wire                  dl_word_valid,
+    output wire [`JX_WORD_W-1:0] dl_word,
+    output wire                  dl_word_kill,
 
     // Expected-number broadcasts, one per output
-    input  wire [             `JX_NUM_PORTS-1:0] bc_valid,
-    input  wire [`JX_NUM_PORTS*`JX_PORT_W-1:0]  bc_input,
-    input  wire [             `JX_NUM_PORTS-1:0] bc_class,
-    input  wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  bc_expected,
+    input wire [           `JX_NUM_PORTS-1:0] bc_valid,
+    input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0] bc_input,
+    input wire [           `JX_NUM_PORTS-1:0] bc_class,
+    input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0] bc_expected,
 
     // Head flags, bit class * NUM_PORTS + output
-    output wire [            `JX_NUM_QUEUES-1:0] reserve_ok,
-    output wire [             `JX_NUM_PORTS-1:0] head_ahead,
-    output wire [            `JX_CELL_CNT_W-1:0] occupancy,
+    output wire [`JX_NUM_QUEUES-1:0] reserve_ok,
+    output wire [ `JX_NUM_PORTS-1:0] head_ahead,
+    output wire [`JX_CELL_CNT_W-1:0] occupancy,
 
     // Error injection and events
-    input  wire                                 inj_single,
-    input  wire                                 inj_double,
-    output wire                                 evt_ecc_corr,
-    output wire                                 evt_ecc_uncorr,
-    output wire                                 evt_fatal
+    input  wire inj_single,
+    input  wire inj_double,
+    output wire evt_ecc_corr,
+    output wire evt_ecc_uncorr,
+    output wire evt_fatal
 );
 
-  assign dl_valid       = 1'b0;
-  assign dl_input       = {`JX_PORT_W{1'b0}};
-  assign dl_class       = 1'b0;
-  assign dl_seq         = {`JX_SEQ_W{1'b0}};
-  assign dl_anon        = 1'b0;
-  assign dl_word_valid  = 1'b0;
-  assign dl_word        = {`JX_WORD_W{1'b0}};
-  assign dl_word_kill   = 1'b0;
-  assign reserve_ok     = {`JX_NUM_QUEUES{1'b0}};
-  assign head_ahead     = {`JX_NUM_PORTS{1'b0}};
-  assign occupancy      = {`JX_CELL_CNT_W{1'b0}};
-  assign evt_ecc_corr   = 1'b0;
-  assign evt_ecc_uncorr = 1'b0;
-  assign evt_fatal      = 1'b0;
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  function integer check_width;
+    input integer data_w;
+    begin
+      check_width = (data_w <= 4) ? 4 : (data_w <= 11) ? 5 : (data_w <= 26) ? 6 :
+          (data_w <= 57) ? 7 : (data_w <= 120) ? 8 : 9;
+    end
+  endfunction
+
+  localparam integer NP = `JX_NUM_PORTS;
+  localparam integer PW = `JX_PORT_W;
+  localparam integer NQ = `JX_NUM_QUEUES;
+  localparam integer QW = `JX_QUEUE_W;
+  localparam integer SW = `JX_SEQ_W;
+  localparam integer WW = `JX_WORD_W;
+  localparam integer CELLS = `JX_CELLS;
+  localparam integer CW = `JX_CELL_W;
+  localparam integer CNT_W = `JX_CELL_CNT_W;
+  localparam integer BANKS = `JX_WORDS;
+
+  // Descriptor {poisoned, input, seq}
+  localparam integer DESC_W = 1 + PW + SW;
+  localparam integer DESC_CHECK_W = check_width(DESC_W);
+  localparam integer DESC_CODE_W = DESC_W + DESC_CHECK_W;
+  localparam integer LINK_CHECK_W = check_width(CW);
+  localparam integer LINK_CODE_W = CW + LINK_CHECK_W;
+
+  // Second copy of the input number, kept apart from the descriptor
+  localparam integer INPUT_CHECK_W = check_width(PW);
+  localparam integer INPUT_CODE_W = PW + INPUT_CHECK_W;
+
+  localparam [`JX_PHASE_W-1:0] PHASE_1 = 3'd1;
+  localparam [`JX_PHASE_W-1:0] PHASE_2 = 3'd2;
+  localparam [`JX_PHASE_W-1:0] PHASE_3 = 3'd3;
+  localparam [`JX_PHASE_W-1:0] PHASE_4 = 3'd4;
+  localparam [`JX_PHASE_W-1:0] PHASE_5 = 3'd5;
+
+  localparam [CNT_W-1:0] CELLS_ALL = CELLS[CNT_W-1:0];
+  localparam [SW-1:0] SEQ_HALF = {1'b1, {(SW - 1) {1'b0}}};
+
+  // ==========================================================================
+  // Phase decode
+  // ==========================================================================
+  wire                    phase_0 = sc_start;
+  wire                    phase_1 = (sc_phase == PHASE_1);
+  wire                    phase_2 = (sc_phase == PHASE_2);
+  wire                    phase_4 = (sc_phase == PHASE_4);
+  wire                    phase_5 = (sc_phase == PHASE_5);
+
+  // Bank written and read in this phase
+  wire                    wr_phase = (sc_phase >= PHASE_2) && (sc_phase <= PHASE_5);
+  wire [             1:0] wr_bank = sc_phase[1:0] - 2'd2;
+  wire                    rd_phase = (sc_phase <= PHASE_3);
+  wire [             1:0] rd_bank = sc_phase[1:0];
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  // Per-VOQ list and head descriptor
+  reg  [          NQ-1:0] head_valid_reg;
+  reg  [          CW-1:0] head_ptr_reg                                              [   0:NQ-1];
+  reg  [          CW-1:0] tail_ptr_reg                                              [   0:NQ-1];
+  reg  [          PW-1:0] head_input_reg                                            [   0:NQ-1];
+  reg  [          SW-1:0] head_seq_reg                                              [   0:NQ-1];
+  reg  [          NQ-1:0] head_poison_reg;
+  reg  [          NQ-1:0] head_bad_reg;
+  reg  [          NQ-1:0] in_order_reg;
+  reg  [          NQ-1:0] behind_reg;
+  reg  [          NP-1:0] head_ahead_reg;
+
+  // Cell arrays with their own check bits
+  reg  [ DESC_CODE_W-1:0] desc_mem                                                  [0:CELLS-1];
+  reg  [INPUT_CODE_W-1:0] input_mem                                                 [0:CELLS-1];
+  reg  [ LINK_CODE_W-1:0] link_mem                                                  [0:CELLS-1];
+  reg  [ LINK_CODE_W-1:0] free_mem                                                  [0:CELLS-1];
+
+  // Free list: cells never used, then a ring of returned cells
+  reg  [       CNT_W-1:0] fresh_reg;
+  reg  [          CW-1:0] free_rd_ptr_reg;
+  reg  [          CW-1:0] free_wr_ptr_reg;
+  reg  [       CNT_W-1:0] free_count_reg;
+  reg  [       CNT_W-1:0] occupancy_reg;
+
+  // Copy side
+  reg                     alloc_fresh_reg;
+  reg  [          CW-1:0] alloc_fresh_cell_reg;
+  reg  [ LINK_CODE_W-1:0] alloc_raw_reg;
+  reg  [          CW-1:0] alloc_cell_reg;
+  reg                     poison_acc_reg;
+  reg                     inj_single_reg;
+  reg                     inj_double_reg;
+
+  // Delivery side
+  reg                     rd_active_reg;
+  reg  [          QW-1:0] rd_voq_reg;
+  reg  [          CW-1:0] rd_cell_reg;
+  reg                     rd_last_reg;
+  reg  [ LINK_CODE_W-1:0] link_raw_reg;
+  reg  [          CW-1:0] next_cell_reg;
+  reg  [ DESC_CODE_W-1:0] desc_raw_reg;
+  reg  [INPUT_CODE_W-1:0] input_raw_reg;
+  reg                     dl_valid_reg;
+  reg  [          PW-1:0] dl_input_reg;
+  reg                     dl_class_reg;
+  reg  [          SW-1:0] dl_seq_reg;
+  reg                     dl_anon_reg;
+  reg                     dl_poison_reg;
+  reg                     dl_word_valid_reg;
+
+  // Events
+  reg                     evt_corr_reg;
+  reg                     evt_uncorr_reg;
+  reg                     evt_fatal_reg;
+
+  // ==========================================================================
+  // Copy side
+  // ==========================================================================
+  wire [          QW-1:0] cp_voq = {cp_class, cp_output};
+  wire                    alloc_take = phase_0 && cp_valid;
+  wire                    alloc_from_fresh = (fresh_reg != CELLS_ALL);
+  wire                    free_pop = alloc_take && !alloc_from_fresh;
+
+  // Free-list entry check
+  wire [          CW-1:0] alloc_fixed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINK_CHECK_W-1:0] alloc_check_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    alloc_corr;
+  wire                    alloc_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(CW)
+  ) u_free_dec (
+      .data_in   (alloc_raw_reg[CW-1:0]),
+      .check_in  (alloc_raw_reg[LINK_CODE_W-1:CW]),
+      .data_out  (alloc_fixed),
+      .check_out (alloc_check_fixed),
+      .err_corr  (alloc_corr),
+      .err_uncorr(alloc_uncorr)
+  );
+
+  wire alloc_check = phase_1 && cp_valid && !alloc_fresh_reg;
+
+  // Data write with error injection
+  wire cell_write = wr_phase && cp_valid && cp_word_valid;
+  wire [WW-1:0] inj_mask = {{(WW - 2) {1'b0}}, inj_double_reg, inj_single_reg || inj_double_reg};
+  wire [WW-1:0] wr_word = cp_word ^ inj_mask;
+  wire poison_cell = poison_acc_reg || (cp_word_valid && cp_word_poison);
+
+  // Descriptor of the arriving copy
+  wire [DESC_W-1:0] cp_desc = {poison_cell, cp_input, cp_seq};
+  wire [DESC_CHECK_W-1:0] cp_desc_check;
+
+  jx_secded_enc #(
+      .DATA_W(DESC_W)
+  ) u_desc_enc (
+      .data_in  (cp_desc),
+      .check_out(cp_desc_check)
+  );
+
+  wire [INPUT_CHECK_W-1:0] cp_input_check;
+
+  jx_secded_enc #(
+      .DATA_W(PW)
+  ) u_input_enc (
+      .data_in  (cp_input),
+      .check_out(cp_input_check)
+  );
+
+  wire [LINK_CHECK_W-1:0] alloc_link_check;
+
+  jx_secded_enc #(
+      .DATA_W(CW)
+  ) u_link_enc (
+      .data_in  (alloc_cell_reg),
+      .check_out(alloc_link_check)
+  );
+
+  wire link_in = phase_5 && cp_valid;
+
+  // ==========================================================================
+  // Delivery side
+  // ==========================================================================
+  wire [QW-1:0] gnt_voq = {gnt_class, gnt_output};
+  wire read_start = phase_0 && gnt_valid;
+  wire [CW-1:0] gnt_head = head_ptr_reg[gnt_voq];
+  wire [CW-1:0] rd_addr = phase_0 ? gnt_head : rd_cell_reg;
+  wire cell_read = rd_phase && (read_start || rd_active_reg);
+
+  // Next-pointer check
+  wire [CW-1:0] link_fixed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINK_CHECK_W-1:0] link_check_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire link_corr;
+  wire link_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(CW)
+  ) u_link_dec (
+      .data_in   (link_raw_reg[CW-1:0]),
+      .check_in  (link_raw_reg[LINK_CODE_W-1:CW]),
+      .data_out  (link_fixed),
+      .check_out (link_check_fixed),
+      .err_corr  (link_corr),
+      .err_uncorr(link_uncorr)
+  );
+
+  wire link_check = phase_2 && rd_active_reg && !rd_last_reg;
+
+  // Descriptor of the next head
+  wire [DESC_W-1:0] desc_fixed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESC_CHECK_W-1:0] desc_check_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire desc_corr;
+  wire desc_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(DESC_W)
+  ) u_desc_dec (
+      .data_in   (desc_raw_reg[DESC_W-1:0]),
+      .check_in  (desc_raw_reg[DESC_CODE_W-1:DESC_W]),
+      .data_out  (desc_fixed),
+      .check_out (desc_check_fixed),
+      .err_corr  (desc_corr),
+      .err_uncorr(desc_uncorr)
+  );
+
+  // Input number of the next head, used when its descriptor is lost
+  wire [PW-1:0] input_fixed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INPUT_CHECK_W-1:0] input_check_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire input_corr;
+  wire input_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(PW)
+  ) u_input_dec (
+      .data_in   (input_raw_reg[PW-1:0]),
+      .check_in  (input_raw_reg[INPUT_CODE_W-1:PW]),
+      .data_out  (input_fixed),
+      .check_out (input_check_fixed),
+      .err_corr  (input_corr),
+      .err_uncorr(input_uncorr)
+  );
+
+  wire unlink = phase_4 && rd_active_reg;
+  wire desc_check = unlink && !rd_last_reg;
+  wire input_lost = desc_check && desc_uncorr && input_uncorr;
+
+  // Input of the next head: descriptor first, then its second copy
+  wire [PW-1:0] next_input = !desc_uncorr ? desc_fixed[SW+:PW] : input_uncorr ? {PW{1'b0}} : input_fixed;
+
+  wire [LINK_CHECK_W-1:0] free_check;
+
+  jx_secded_enc #(
+      .DATA_W(CW)
+  ) u_free_enc (
+      .data_in  (rd_cell_reg),
+      .check_out(free_check)
+  );
+
+  // ==========================================================================
+  // Cell store
+  // ==========================================================================
+  wire [WW-1:0] bank_rdata[0:BANKS-1];
+  wire [BANKS-1:0] bank_wr_sel;
+  wire [BANKS-1:0] bank_rd_sel;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      assign bank_wr_sel[gb] = cell_write && (wr_bank == gb);
+      assign bank_rd_sel[gb] = cell_read && (rd_bank == gb);
+
+      jx_sp_ram #(
+          .DEPTH(CELLS),
+          .WIDTH(WW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_wr_sel[gb] || bank_rd_sel[gb]),
+          .we   (bank_wr_sel[gb]),
+          .addr (bank_wr_sel[gb] ? alloc_cell_reg : rd_addr),
+          .wdata(wr_word),
+          .rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // Word read in the previous phase
+  wire [1:0] out_bank = sc_phase[1:0] - 2'd1;
+  wire out_phase = (sc_phase >= PHASE_1) && (sc_phase <= PHASE_4);
+  wire word_out_valid = out_phase && dl_word_valid_reg;
+  wire word_corr;
+  wire word_uncorr;
+
+  jx_word_dec u_word_dec (
+      .word_in   (bank_rdata[out_bank]),
+      .word_out  (dl_word),
+      .err_corr  (word_corr),
+      .err_uncorr(word_uncorr)
+  );
+
+  assign dl_valid      = dl_valid_reg;
+  assign dl_input      = dl_input_reg;
+  assign dl_class      = dl_class_reg;
+  assign dl_seq        = dl_seq_reg;
+  assign dl_anon       = dl_anon_reg;
+  assign dl_word_valid = word_out_valid;
+  assign dl_word_kill  = word_out_valid && (word_uncorr || dl_poison_reg);
+
+  // ==========================================================================
+  // Copy and delivery registers
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg            <= {CNT_W{1'b0}};
+      free_rd_ptr_reg      <= {CW{1'b0}};
+      free_wr_ptr_reg      <= {CW{1'b0}};
+      free_count_reg       <= {CNT_W{1'b0}};
+      occupancy_reg        <= {CNT_W{1'b0}};
+      alloc_fresh_reg      <= 1'b0;
+      alloc_fresh_cell_reg <= {CW{1'b0}};
+      alloc_raw_reg        <= {LINK_CODE_W{1'b0}};
+      alloc_cell_reg       <= {CW{1'b0}};
+      poison_acc_reg       <= 1'b0;
+      inj_single_reg       <= 1'b0;
+      inj_double_reg       <= 1'b0;
+      rd_active_reg        <= 1'b0;
+      rd_voq_reg           <= {QW{1'b0}};
+      rd_cell_reg          <= {CW{1'b0}};
+      rd_last_reg          <= 1'b0;
+      link_raw_reg         <= {LINK_CODE_W{1'b0}};
+      next_cell_reg        <= {CW{1'b0}};
+      desc_raw_reg         <= {DESC_CODE_W{1'b0}};
+      input_raw_reg        <= {INPUT_CODE_W{1'b0}};
+      dl_valid_reg         <= 1'b0;
+      dl_input_reg         <= {PW{1'b0}};
+      dl_class_reg         <= 1'b0;
+      dl_seq_reg           <= {SW{1'b0}};
+      dl_anon_reg          <= 1'b0;
+      dl_poison_reg        <= 1'b0;
+      dl_word_valid_reg    <= 1'b0;
+      evt_corr_reg         <= 1'b0;
+      evt_uncorr_reg       <= 1'b0;
+      evt_fatal_reg        <= 1'b0;
+    end else begin
+      // Allocation in phase 0, checked in phase 1
+      if (alloc_take) begin
+        alloc_fresh_reg      <= alloc_from_fresh;
+        alloc_fresh_cell_reg <= fresh_reg[CW-1:0];
+        alloc_raw_reg        <= free_mem[free_rd_ptr_reg];
+        if (alloc_from_fresh) fresh_reg <= fresh_reg + 1'b1;
+      end
+      if (phase_1) alloc_cell_reg <= alloc_fresh_reg ? alloc_fresh_cell_reg : alloc_fixed;
+      if (free_pop) free_rd_ptr_reg <= free_rd_ptr_reg + 1'b1;
+
+      // Returned cell joins the ring at the unlink
+      if (unlink) free_wr_ptr_reg <= free_wr_ptr_reg + 1'b1;
+      if (free_pop) free_count_reg <= free_count_reg - 1'b1;
+      else if (unlink) free_count_reg <= free_count_reg + 1'b1;
+      if (alloc_take) occupancy_reg <= occupancy_reg + 1'b1;
+      else if (unlink) occupancy_reg <= occupancy_reg - 1'b1;
+
+      // Poison of the cell being written
+      if (phase_2) poison_acc_reg <= cp_word_valid && cp_word_poison;
+      else if (wr_phase) poison_acc_reg <= poison_cell;
+
+      // Injection arms the next data write
+      if (cell_write) begin
+        inj_single_reg <= 1'b0;
+        inj_double_reg <= 1'b0;
+      end
+      if (inj_single) inj_single_reg <= 1'b1;
+      if (inj_double) inj_double_reg <= 1'b1;
+
+      // Delivery walk
+      if (read_start) begin
+        rd_active_reg <= 1'b1;
+        rd_voq_reg    <= gnt_voq;
+        rd_cell_reg   <= gnt_head;
+        rd_last_reg   <= (gnt_head == tail_ptr_reg[gnt_voq]);
+        dl_input_reg  <= head_input_reg[gnt_voq];
+        dl_class_reg  <= gnt_class;
+        dl_seq_reg    <= head_seq_reg[gnt_voq];
+        dl_anon_reg   <= head_bad_reg[gnt_voq];
+        dl_poison_reg <= head_poison_reg[gnt_voq] || head_bad_reg[gnt_voq];
+      end else if (unlink) begin
+        rd_active_reg <= 1'b0;
+      end
+      if (phase_5 || phase_0) dl_valid_reg <= read_start;
+      if (phase_0) dl_word_valid_reg <= gnt_valid;
+      else if (phase_5) dl_word_valid_reg <= 1'b0;
+      if (phase_1) link_raw_reg <= link_mem[rd_cell_reg];
+      if (phase_2) next_cell_reg <= link_fixed;
+      if (sc_phase == PHASE_3) begin
+        desc_raw_reg  <= desc_mem[next_cell_reg];
+        input_raw_reg <= input_mem[next_cell_reg];
+      end
+
+      // Events
+      evt_corr_reg <= (word_out_valid && word_corr) || (alloc_check && alloc_corr) ||
+          (link_check && link_corr) || (desc_check && desc_corr) ||
+          (desc_check && desc_uncorr && input_corr);
+      evt_uncorr_reg <= (word_out_valid && word_uncorr) || (desc_check && desc_uncorr);
+      evt_fatal_reg <= (alloc_check && alloc_uncorr) || (link_check && link_uncorr) || input_lost;
+    end
+  end
+
+  assign occupancy      = occupancy_reg;
+  assign evt_ecc_corr   = evt_corr_reg;
+  assign evt_ecc_uncorr = evt_uncorr_reg;
+  assign evt_fatal      = evt_fatal_reg;
+
+  // ==========================================================================
+  // Cell arrays
+  // ==========================================================================
+  // Data arrays carry no reset; every entry is written before it is read.
+  always @(posedge clk) begin
+    if (link_in) begin
+      desc_mem[alloc_cell_reg]  <= {cp_desc_check, cp_desc};
+      input_mem[alloc_cell_reg] <= {cp_input_check, cp_input};
+    end
+    if (link_in && head_valid_reg[cp_voq]) begin
+      link_mem[tail_ptr_reg[cp_voq]] <= {alloc_link_check, alloc_cell_reg};
+    end
+    if (unlink) free_mem[free_wr_ptr_reg] <= {free_check, rd_cell_reg};
+  end
+
+  // ==========================================================================
+  // VOQ heads and in-order flags
+  // ==========================================================================
+  wire [NQ-1:0] granted;
+  reg  [NQ-1:0] bc_in_order;
+  reg  [NQ-1:0] bc_behind;
+  reg  [NP-1:0] bc_ahead;
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_granted
+      assign granted[gq] = (read_start && (gnt_voq == gq)) || (rd_active_reg && (rd_voq_reg == gq));
+    end
+  endgenerate
+
+  // Broadcast compare
+  integer o;
+  reg [QW-1:0] bc_voq;
+  reg [SW-1:0] bc_diff;
+  reg bc_hit;
+  always @* begin
+    bc_in_order = {NQ{1'b0}};
+    bc_behind   = {NQ{1'b0}};
+    bc_ahead    = {NP{1'b0}};
+    for (o = 0; o < NP; o = o + 1) begin
+      bc_voq = {bc_class[o], o[PW-1:0]};
+      bc_diff = bc_expected[o*SW+:SW] - head_seq_reg[bc_voq];
+      bc_hit = bc_valid[o] && head_valid_reg[bc_voq] && !granted[bc_voq] && !head_bad_reg[bc_voq] &&
+          (head_input_reg[bc_voq] == bc_input[o*PW+:PW]);
+      bc_in_order[bc_voq] = bc_hit && (bc_diff == {SW{1'b0}});
+      bc_behind[bc_voq] = bc_hit && (bc_diff != {SW{1'b0}}) && !bc_diff[SW-1];
+      bc_ahead[o] = bc_hit && bc_diff[SW-1] && (bc_diff != SEQ_HALF);
+    end
+  end
+
+  integer q;
+  always @(posedge clk) begin
+    if (rst) begin
+      head_valid_reg  <= {NQ{1'b0}};
+      head_poison_reg <= {NQ{1'b0}};
+      head_bad_reg    <= {NQ{1'b0}};
+      in_order_reg    <= {NQ{1'b0}};
+      behind_reg      <= {NQ{1'b0}};
+      head_ahead_reg  <= {NP{1'b0}};
+      for (q = 0; q < NQ; q = q + 1) begin
+        head_ptr_reg[q]   <= {CW{1'b0}};
+        tail_ptr_reg[q]   <= {CW{1'b0}};
+        head_input_reg[q] <= {PW{1'b0}};
+        head_seq_reg[q]   <= {SW{1'b0}};
+      end
+    end else begin
+      head_ahead_reg <= bc_ahead;
+      in_order_reg   <= (in_order_reg | bc_in_order) & ~granted;
+      behind_reg     <= (behind_reg | bc_behind) & ~granted;
+
+      // Granted head leaves in phase 4
+      if (unlink) begin
+        if (rd_last_reg) begin
+          head_valid_reg[rd_voq_reg] <= 1'b0;
+        end else begin
+          head_ptr_reg[rd_voq_reg]    <= next_cell_reg;
+          head_seq_reg[rd_voq_reg]    <= desc_fixed[SW-1:0];
+          head_input_reg[rd_voq_reg]  <= next_input;
+          head_poison_reg[rd_voq_reg] <= desc_fixed[DESC_W-1];
+          head_bad_reg[rd_voq_reg]    <= desc_uncorr;
+        end
+        in_order_reg[rd_voq_reg] <= 1'b0;
+        behind_reg[rd_voq_reg]   <= 1'b0;
+      end
+
+      // Copy joins its VOQ in phase 5
+      if (link_in) begin
+        tail_ptr_reg[cp_voq] <= alloc_cell_reg;
+        if (!head_valid_reg[cp_voq]) begin
+          head_valid_reg[cp_voq]  <= 1'b1;
+          head_ptr_reg[cp_voq]    <= alloc_cell_reg;
+          head_seq_reg[cp_voq]    <= cp_seq;
+          head_input_reg[cp_voq]  <= cp_input;
+          head_poison_reg[cp_voq] <= poison_cell;
+          head_bad_reg[cp_voq]    <= 1'b0;
+          in_order_reg[cp_voq]    <= 1'b0;
+          behind_reg[cp_voq]      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign reserve_ok = head_valid_reg & ~granted & (in_order_reg | behind_reg | head_bad_reg);
+  assign head_ahead = head_ahead_reg;
 
 endmodule

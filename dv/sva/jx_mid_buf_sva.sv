@@ -1,0 +1,214 @@
+// ============================================================================
+// jx_mid_buf_sva.sv : middle buffer bank, list and delivery checks
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_mid_buf_sva (
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      sc_start,
+    input wire [   `JX_PHASE_W-1:0] sc_phase,
+    input wire                      cp_valid,
+    input wire [    `JX_PORT_W-1:0] cp_output,
+    input wire                      cp_class,
+    input wire [    `JX_PORT_W-1:0] cp_input,
+    input wire [     `JX_SEQ_W-1:0] cp_seq,
+    input wire                      cp_word_valid,
+    input wire                      cp_word_poison,
+    input wire                      gnt_valid,
+    input wire [    `JX_PORT_W-1:0] gnt_output,
+    input wire                      gnt_class,
+    input wire                      dl_valid,
+    input wire                      dl_anon,
+    input wire                      dl_word_valid,
+    input wire                      dl_word_kill,
+    input wire [`JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [`JX_CELL_CNT_W-1:0] occupancy,
+    // Internal state
+    input wire [     `JX_WORDS-1:0] bank_wr_sel,
+    input wire [     `JX_WORDS-1:0] bank_rd_sel,
+    input wire                      free_pop,
+    input wire                      unlink,
+    input wire                      rd_last_reg,
+    input wire                      dl_poison_reg,
+    input wire [`JX_CELL_CNT_W-1:0] free_count_reg,
+    input wire [`JX_CELL_CNT_W-1:0] fresh_reg,
+    input wire [`JX_NUM_QUEUES-1:0] head_valid_reg,
+    input wire [`JX_NUM_QUEUES-1:0] granted
+);
+
+  localparam int NQ = `JX_NUM_QUEUES;
+  localparam int QW = `JX_QUEUE_W;
+  localparam int CNT_W = `JX_CELL_CNT_W;
+  localparam logic [CNT_W-1:0] CELLS = `JX_CELLS;
+
+  wire [QW-1:0] cp_voq = {cp_class, cp_output};
+  wire [QW-1:0] gnt_voq = {gnt_class, gnt_output};
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  a_bank_once :
+  assert property (@(posedge clk) disable iff (rst) (bank_wr_sel & bank_rd_sel) == '0);
+
+  a_bank_write_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(bank_wr_sel));
+
+  a_bank_read_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(bank_rd_sel));
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      bank_wr_sel != '0 |-> sc_phase >= 3'd2 && sc_phase <= 3'd5);
+
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (rst) bank_rd_sel != '0 |-> sc_phase <= 3'd3);
+
+  // ==========================================================================
+  // Inputs held through the SC
+  // ==========================================================================
+  a_cp_held :
+  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+      {cp_valid, cp_output, cp_class, cp_input, cp_seq}
+  ));
+
+  a_gnt_held :
+  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+      {gnt_valid, gnt_output, gnt_class}
+  ));
+
+  a_cp_word_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      cp_word_valid |-> cp_valid && sc_phase >= 3'd2 && sc_phase <= 3'd5);
+
+  a_cp_word_all :
+  assert property (@(posedge clk) disable iff (rst)
+      cp_valid && sc_phase >= 3'd2 && sc_phase <= 3'd5 |-> cp_word_valid);
+
+  a_poison_word :
+  assert property (@(posedge clk) disable iff (rst) cp_word_poison |-> cp_word_valid);
+
+  // ==========================================================================
+  // Free list and occupancy
+  // ==========================================================================
+  a_free_underflow :
+  assert property (@(posedge clk) disable iff (rst) free_pop |-> free_count_reg != '0);
+
+  a_free_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      unlink |-> free_count_reg + (CELLS - fresh_reg) < CELLS);
+
+  a_free_sum :
+  assert property (@(posedge clk) disable iff (rst)
+      occupancy + free_count_reg + (CELLS - fresh_reg) == CELLS);
+
+  a_room_for_copy :
+  assert property (@(posedge clk) disable iff (rst) sc_start && cp_valid |-> occupancy < CELLS);
+
+  // ==========================================================================
+  // VOQ lists against the copies and grants seen at the ports
+  // ==========================================================================
+  // Linked copies per VOQ: a copy joins in phase 5, a granted head leaves in
+  // phase 4 of its delivery SC.
+  logic [CNT_W-1:0] linked     [NQ];
+  logic             grant_open;
+  logic [   QW-1:0] grant_voq;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int v = 0; v < NQ; v++) linked[v] <= '0;
+      grant_open <= 1'b0;
+      grant_voq  <= '0;
+    end else begin
+      for (int v = 0; v < NQ; v++) begin
+        linked[v] <= linked[v] + CNT_W'(sc_phase == 3'd5 && cp_valid && cp_voq == QW'(v)) -
+            CNT_W'(sc_phase == 3'd4 && grant_open && grant_voq == QW'(v));
+      end
+      if (sc_start) begin
+        grant_open <= gnt_valid;
+        grant_voq  <= gnt_voq;
+      end else if (sc_phase == 3'd4) begin
+        grant_open <= 1'b0;
+      end
+    end
+  end
+
+  // A grant only for a VOQ that holds an ungranted cell
+  a_grant_has_cell :
+  assert property (@(posedge clk) disable iff (rst)
+      sc_start && gnt_valid |-> linked[gnt_voq] != '0 && head_valid_reg[gnt_voq]);
+
+  a_unlink_last :
+  assert property (@(posedge clk) disable iff (rst)
+      unlink |-> rd_last_reg == (linked[grant_voq] == CNT_W'(1)));
+
+  generate
+    for (genvar gv = 0; gv < NQ; gv++) begin : g_voq
+      a_head_valid :
+      assert property (@(posedge clk) disable iff (rst) head_valid_reg[gv] == (linked[gv] != '0));
+
+      a_reserve_head :
+      assert property (@(posedge clk) disable iff (rst)
+          reserve_ok[gv] |-> head_valid_reg[gv] && !granted[gv]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Delivery
+  // ==========================================================================
+  a_dl_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      dl_valid |-> sc_phase >= 3'd1 && sc_phase <= 3'd5);
+
+  a_dl_after_grant :
+  assert property (@(posedge clk) disable iff (rst) sc_start && gnt_valid |=> dl_valid [* 5]);
+
+  a_dl_word_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      dl_word_valid |-> dl_valid && sc_phase >= 3'd1 && sc_phase <= 3'd4);
+
+  a_dl_words :
+  assert property (@(posedge clk) disable iff (rst) sc_start && gnt_valid |=> dl_word_valid [* 4]);
+
+  a_kill_poison :
+  assert property (@(posedge clk) disable iff (rst)
+      dl_word_valid && (dl_poison_reg || dl_anon) |-> dl_word_kill);
+
+  a_kill_only_valid :
+  assert property (@(posedge clk) disable iff (rst) dl_word_kill |-> dl_word_valid);
+
+endmodule
+
+bind jx_mid_buf jx_mid_buf_sva u_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .sc_start      (sc_start),
+    .sc_phase      (sc_phase),
+    .cp_valid      (cp_valid),
+    .cp_output     (cp_output),
+    .cp_class      (cp_class),
+    .cp_input      (cp_input),
+    .cp_seq        (cp_seq),
+    .cp_word_valid (cp_word_valid),
+    .cp_word_poison(cp_word_poison),
+    .gnt_valid     (gnt_valid),
+    .gnt_output    (gnt_output),
+    .gnt_class     (gnt_class),
+    .dl_valid      (dl_valid),
+    .dl_anon       (dl_anon),
+    .dl_word_valid (dl_word_valid),
+    .dl_word_kill  (dl_word_kill),
+    .reserve_ok    (reserve_ok),
+    .occupancy     (occupancy),
+    .bank_wr_sel   (bank_wr_sel),
+    .bank_rd_sel   (bank_rd_sel),
+    .free_pop      (free_pop),
+    .unlink        (unlink),
+    .rd_last_reg   (rd_last_reg),
+    .dl_poison_reg (dl_poison_reg),
+    .free_count_reg(free_count_reg),
+    .fresh_reg     (fresh_reg),
+    .head_valid_reg(head_valid_reg),
+    .granted       (granted)
+);
