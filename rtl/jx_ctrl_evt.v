@@ -51,7 +51,10 @@ module jx_ctrl_evt (
   localparam integer PORT_CNTS = 8;
   localparam integer DROP_W = `JX_DROP_W;
   localparam integer SOURCES = 1 + 3 * P;
-  localparam integer POP_W = $clog2(SOURCES + 1);
+  localparam integer TREE_LEVELS = $clog2(SOURCES);
+  localparam integer LEAVES = 1 << TREE_LEVELS;
+  localparam integer TREE_NODES = 2 * LEAVES - 1;
+  localparam integer SUM_W = TREE_LEVELS + 1;
   localparam integer CAUSES = 10;
 
   // Global counter index
@@ -78,6 +81,17 @@ module jx_ctrl_evt (
   localparam [7:0] SRC_IB = 8'h10;
   localparam [7:0] SRC_MB = 8'h20;
   localparam [7:0] SRC_OB = 8'h30;
+
+  // Source id of event bit k
+  function automatic [7:0] source_id;
+    input integer k;
+    begin
+      if (k == 0) source_id = SRC_GT;
+      else if (k <= P) source_id = SRC_IB + k[7:0] - 8'd1;
+      else if (k <= 2 * P) source_id = SRC_MB + k[7:0] - 8'd1 - P[7:0];
+      else source_id = SRC_OB + k[7:0] - 8'd1 - 8'd2 * P[7:0];
+    end
+  endfunction
 
   // ==========================================================================
   // Input stage
@@ -195,33 +209,41 @@ module jx_ctrl_evt (
   // ==========================================================================
   // ECC totals
   // ==========================================================================
-  // Counted one cycle after the input stage to keep the population count and
-  // the 32-bit add in separate cycles.
-  wire    [SOURCES-1:0] ecc_bad;
-  reg     [  POP_W-1:0] corr_pop;
-  reg     [  POP_W-1:0] bad_pop;
-  reg     [  POP_W-1:0] corr_pop_reg;
-  reg     [  POP_W-1:0] bad_pop_reg;
-  integer               si;
+  // Balanced adder tree in heap order, node n at slot n - 1 with children
+  // 2n and 2n + 1. The sum is registered before the 32-bit add.
+  wire [         SOURCES-1:0] ecc_bad;
+  wire [TREE_NODES*SUM_W-1:0] corr_tree;
+  wire [TREE_NODES*SUM_W-1:0] bad_tree;
+  reg  [           SUM_W-1:0] corr_pop_reg;
+  reg  [           SUM_W-1:0] bad_pop_reg;
 
   assign ecc_bad = ecc_uncorr_reg | ecc_fatal_reg;
 
-  always @(*) begin
-    corr_pop = {POP_W{1'b0}};
-    bad_pop  = {POP_W{1'b0}};
-    for (si = 0; si < SOURCES; si = si + 1) begin
-      corr_pop = corr_pop + {{(POP_W - 1) {1'b0}}, ecc_corr_reg[si]};
-      bad_pop  = bad_pop + {{(POP_W - 1) {1'b0}}, ecc_bad[si]};
+  genvar gn;
+  generate
+    for (gn = 1; gn < TREE_NODES + 1; gn = gn + 1) begin : g_tree
+      if (gn >= LEAVES + SOURCES) begin : g_pad
+        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {SUM_W{1'b0}};
+        assign bad_tree[(gn-1)*SUM_W+:SUM_W]  = {SUM_W{1'b0}};
+      end else if (gn >= LEAVES) begin : g_leaf
+        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {{(SUM_W - 1) {1'b0}}, ecc_corr_reg[gn-LEAVES]};
+        assign bad_tree[(gn-1)*SUM_W+:SUM_W]  = {{(SUM_W - 1) {1'b0}}, ecc_bad[gn-LEAVES]};
+      end else begin : g_node
+        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = corr_tree[(2*gn-1)*SUM_W+:SUM_W] +
+            corr_tree[(2*gn)*SUM_W+:SUM_W];
+        assign bad_tree[(gn-1)*SUM_W+:SUM_W] = bad_tree[(2*gn-1)*SUM_W+:SUM_W] +
+            bad_tree[(2*gn)*SUM_W+:SUM_W];
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      corr_pop_reg <= {POP_W{1'b0}};
-      bad_pop_reg  <= {POP_W{1'b0}};
+      corr_pop_reg <= {SUM_W{1'b0}};
+      bad_pop_reg  <= {SUM_W{1'b0}};
     end else begin
-      corr_pop_reg <= corr_pop;
-      bad_pop_reg  <= bad_pop;
+      corr_pop_reg <= corr_tree[SUM_W-1:0];
+      bad_pop_reg  <= bad_tree[SUM_W-1:0];
     end
   end
 
@@ -241,9 +263,9 @@ module jx_ctrl_evt (
       if (hold_reg)
         global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] <= global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] + 1'b1;
       global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] +
-          {{(CNT_W - POP_W) {1'b0}}, corr_pop_reg};
+          {{(CNT_W - SUM_W) {1'b0}}, corr_pop_reg};
       global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] +
-          {{(CNT_W - POP_W) {1'b0}}, bad_pop_reg};
+          {{(CNT_W - SUM_W) {1'b0}}, bad_pop_reg};
     end
   end
 
@@ -251,33 +273,40 @@ module jx_ctrl_evt (
   // ECC log
   // ==========================================================================
   // Several events in one cycle: fatal before uncorrectable before
-  // corrected, then the lowest source id.
-  reg     [SOURCES-1:0] log_pick;
+  // corrected, then the lowest source id. The class is picked one cycle and
+  // the lowest source found the next, through a prefix OR.
+  reg     [SOURCES-1:0] pick_reg;
+  reg                   pick_uncorr_reg;
+  reg                   pick_fatal_reg;
+  reg     [SOURCES-1:0] below;
+  reg     [SOURCES-1:0] lowest;
   reg     [        7:0] log_src;
-  reg                   log_hit;
-  reg                   log_uncorr;
-  reg                   log_fatal;
   reg     [        7:0] log_src_reg;
   reg                   log_uncorr_reg;
   reg                   log_fatal_reg;
   reg                   log_valid_reg;
   integer               li;
 
-  always @(*) begin
-    if (|ecc_fatal_reg) log_pick = ecc_fatal_reg;
-    else if (|ecc_bad) log_pick = ecc_bad;
-    else log_pick = ecc_corr_reg;
-    log_hit    = |log_pick;
-    log_fatal  = |ecc_fatal_reg;
-    log_uncorr = |ecc_bad;
-    log_src    = SRC_GT;
-    for (li = SOURCES - 1; li >= 1; li = li - 1) begin
-      if (log_pick[li]) begin
-        if (li <= P) log_src = SRC_IB + li[7:0] - 8'd1;
-        else if (li <= 2 * P) log_src = SRC_MB + li[7:0] - 8'd1 - P[7:0];
-        else log_src = SRC_OB + li[7:0] - 8'd1 - 8'd2 * P[7:0];
-      end
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_reg        <= {SOURCES{1'b0}};
+      pick_uncorr_reg <= 1'b0;
+      pick_fatal_reg  <= 1'b0;
+    end else begin
+      if (|ecc_fatal_reg) pick_reg <= ecc_fatal_reg;
+      else if (|ecc_bad) pick_reg <= ecc_bad;
+      else pick_reg <= ecc_corr_reg;
+      pick_uncorr_reg <= |ecc_bad;
+      pick_fatal_reg  <= |ecc_fatal_reg;
     end
+  end
+
+  always @(*) begin
+    below = pick_reg << 1;
+    for (li = 1; li < SOURCES; li = li * 2) below = below | (below << li);
+    lowest  = pick_reg & ~below;
+    log_src = 8'd0;
+    for (li = 0; li < SOURCES; li = li + 1) log_src = log_src | ({8{lowest[li]}} & source_id(li));
   end
 
   always @(posedge clk) begin
@@ -286,10 +315,10 @@ module jx_ctrl_evt (
       log_uncorr_reg <= 1'b0;
       log_fatal_reg  <= 1'b0;
       log_valid_reg  <= 1'b0;
-    end else if (log_hit) begin
+    end else if (|pick_reg) begin
       log_src_reg    <= log_src;
-      log_uncorr_reg <= log_uncorr;
-      log_fatal_reg  <= log_fatal;
+      log_uncorr_reg <= pick_uncorr_reg;
+      log_fatal_reg  <= pick_fatal_reg;
       log_valid_reg  <= 1'b1;
     end
   end

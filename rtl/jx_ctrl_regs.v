@@ -199,6 +199,32 @@ module jx_ctrl_regs (
     for (di = 0; di < PORT_REGS; di = di + 1) offset_dec[di] = in_port && (port_offset == di[3:0]);
   end
 
+  // Refusals known from the request alone
+  wire [7:0] req_target;
+  wire       req_target_ok;
+  wire       shadow_hit;
+  wire       active_hit;
+  reg        static_err;
+
+  assign req_target = hs_wdata[7:0];
+  assign req_target_ok = (req_target == {TGT_GT, 4'h0}) || (({1'b0, req_target[3:0]} < P[4:0]) &&
+      ((req_target[7:4] == TGT_IB) || (req_target[7:4] == TGT_MB) || (req_target[7:4] == TGT_OB)));
+  assign shadow_hit = aligned && (hs_addr[15:14] == WIN_SHADOW);
+  assign active_hit = aligned && (hs_addr[15:14] == WIN_ACTIVE);
+
+  always @(*) begin
+    static_err = 1'b0;
+    if (!(|global_dec) && !in_port && !shadow_hit && !active_hit) static_err = 1'b1;
+    if (in_port && (offset_dec[6] || offset_dec[7])) static_err = 1'b1;
+    if (hs_write) begin
+      if (global_dec[G_ID] || global_dec[G_STATUS] || global_dec[G_ECC_LOG]) static_err = 1'b1;
+      if (|global_dec[GLOBAL_REGS-1:G_CNT_FIRST]) static_err = 1'b1;
+      if (global_dec[G_ECC_INJECT] && !req_target_ok) static_err = 1'b1;
+      if (offset_dec[R_PORT_STATUS] || (|offset_dec[PORT_REGS-1:R_CNT_FIRST])) static_err = 1'b1;
+      if (active_hit) static_err = 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Access engine
   // ==========================================================================
@@ -217,20 +243,20 @@ module jx_ctrl_regs (
   reg                    gt_req_reg;
   reg                    gt_write_reg;
   reg                    gt_active_reg;
+  reg                    static_err_reg;
+  reg                    write_ok_reg;
 
   wire                   start;
   wire                   exec;
   wire                   do_write;
   wire                   gt_access;
-  wire                   gt_refused;
-  reg                    exec_err;
+  wire                   exec_err;
   reg  [     DATA_W-1:0] read_data;
 
   assign start = (state_reg == ST_IDLE) && req_seen && !ack_reg && !in_reset_reg;
   assign exec = (state_reg == ST_EXEC);
-  assign do_write = exec && write_reg && !exec_err;
+  assign do_write = exec && write_ok_reg;
   assign gt_access = shadow_sel_reg || (active_sel_reg && !write_reg);
-  assign gt_refused = active_sel_reg && write_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -249,6 +275,8 @@ module jx_ctrl_regs (
       gt_req_reg     <= 1'b0;
       gt_write_reg   <= 1'b0;
       gt_active_reg  <= 1'b0;
+      static_err_reg <= 1'b0;
+      write_ok_reg   <= 1'b0;
     end else begin
       case (state_reg)
         ST_IDLE: begin
@@ -257,8 +285,10 @@ module jx_ctrl_regs (
             global_sel_reg <= global_dec;
             port_sel_reg   <= port_dec;
             offset_sel_reg <= offset_dec;
-            shadow_sel_reg <= aligned && (hs_addr[15:14] == WIN_SHADOW);
-            active_sel_reg <= aligned && (hs_addr[15:14] == WIN_ACTIVE);
+            shadow_sel_reg <= shadow_hit;
+            active_sel_reg <= active_hit;
+            static_err_reg <= static_err;
+            write_ok_reg   <= hs_write && !static_err;
             write_reg      <= hs_write;
             wdata_reg      <= hs_wdata;
             group_reg      <= hs_addr[GROUP_W+1:2];
@@ -318,36 +348,17 @@ module jx_ctrl_regs (
 
   wire [              7:0] inject_target;
   wire [              3:0] inject_port;
-  wire                     inject_port_ok;
-  wire                     inject_ok;
   wire                     commit_busy;
+  wire                     commit_refused;
 
   assign inject_target = wdata_reg[7:0];
   assign inject_port = inject_target[3:0];
-  assign inject_port_ok = ({1'b0, inject_port} < P[4:0]);
-  assign inject_ok      = (inject_target == {TGT_GT, 4'h0}) ||
-      (inject_port_ok && ((inject_target[7:4] == TGT_IB) || (inject_target[7:4] == TGT_MB) ||
-                          (inject_target[7:4] == TGT_OB)));
   assign commit_busy = gt_commit_busy || gt_init_busy || commit_wait_reg;
 
-  // Refused accesses
-  always @(*) begin
-    exec_err = 1'b0;
-    if (!(|global_sel_reg) && !(|(port_sel_reg)) && !shadow_sel_reg && !active_sel_reg)
-      exec_err = 1'b1;
-    if ((|port_sel_reg) && (offset_sel_reg[6] || offset_sel_reg[7])) exec_err = 1'b1;
-    if (write_reg) begin
-      if (global_sel_reg[G_ID] || global_sel_reg[G_STATUS] || global_sel_reg[G_ECC_LOG])
-        exec_err = 1'b1;
-      if (|global_sel_reg[GLOBAL_REGS-1:G_CNT_FIRST]) exec_err = 1'b1;
-      if (global_sel_reg[G_GT_COMMIT] && wdata_reg[0] && commit_busy) exec_err = 1'b1;
-      if (global_sel_reg[G_ECC_INJECT] && !inject_ok) exec_err = 1'b1;
-      if ((|port_sel_reg) && (offset_sel_reg[R_PORT_STATUS] ||
-                              (|offset_sel_reg[PORT_REGS-1:R_CNT_FIRST])))
-        exec_err = 1'b1;
-    end
-    if (gt_refused) exec_err = 1'b1;
-  end
+  // A commit while the group table is busy is the only refusal that
+  // depends on state
+  assign commit_refused = global_sel_reg[G_GT_COMMIT] && write_reg && wdata_reg[0] && commit_busy;
+  assign exec_err = static_err_reg || commit_refused;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -390,7 +401,7 @@ module jx_ctrl_regs (
       commit_reg   <= 1'b0;
     end else begin
       lock_req_reg <= do_write && global_sel_reg[G_SLOT_CTRL] && wdata_reg[0];
-      commit_reg   <= do_write && global_sel_reg[G_GT_COMMIT] && wdata_reg[0];
+      commit_reg   <= do_write && global_sel_reg[G_GT_COMMIT] && wdata_reg[0] && !commit_busy;
     end
   end
 
