@@ -70,10 +70,14 @@ void SwitchModel::reset() {
   credit_pending_.clear();
 
   delivering_.clear();
-  dl_flags_.assign(ports_, {false, false});
+  dl_flags_.assign(ports_, {false, false, false});
   reseq_.assign(ports_, ReseqModel(ports_));
   out_tags_.assign(ports_, {});
   released_pending_.clear();
+  freed_pending_.clear();
+  anon_keys_.assign(ports_, {});
+  input_lost_seen_.assign(ports_, false);
+  returned_.assign(ports_, {0, 0});
 
   cong_.assign(ports_ * 2, 0);
   xoff_.assign(ports_, {false, false});
@@ -284,14 +288,17 @@ void SwitchModel::set_reserve_ok(int mb, int cls, int output, bool ok) {
 
 void SwitchModel::credit_return(int output, int cls) { credit_pending_.push_back({output, cls}); }
 
-void SwitchModel::delivery_flags(int output, bool kill, bool anon) {
+void SwitchModel::delivery_flags(int output, bool kill, bool anon) { delivery_flags(output, kill, anon, false); }
+
+void SwitchModel::delivery_flags(int output, bool kill, bool anon, bool input_lost) {
   dl_flags_[output][0] = dl_flags_[output][0] || kill;
-  dl_flags_[output][1] = dl_flags_[output][1] || anon;
+  dl_flags_[output][1] = dl_flags_[output][1] || anon || input_lost;
+  dl_flags_[output][2] = dl_flags_[output][2] || input_lost;
 }
 
-bool SwitchModel::waiting(int output, int input, int cls) const {
+// A middle-buffer head of the pair ahead of its expected number
+bool SwitchModel::head_ahead(int output, int input, int cls) const {
   const ReseqModel& r = reseq_[output];
-  if (r.held(input, cls) > 0) return true;
   for (int m = 0; m < ports_; m++) {
     const std::deque<Copy>& q = voq_[voq(m, output, cls)];
     if (q.empty() || q.front().input != input) continue;
@@ -301,6 +308,14 @@ bool SwitchModel::waiting(int output, int input, int cls) const {
   return false;
 }
 
+bool SwitchModel::waiting(int output, int input, int cls) const {
+  return reseq_[output].waiting(input, cls, head_ahead(output, input, cls));
+}
+
+bool SwitchModel::loss_possible(int output, int input, int cls) const {
+  return reseq_[output].loss_possible(input, cls, head_ahead(output, input, cls));
+}
+
 bool SwitchModel::reserve_expected(int mb, int cls, int output) const {
   const std::deque<Copy>& q = voq_[voq(mb, output, cls)];
   if (q.empty() || q.front().visible_sc > sc_) return false;
@@ -308,21 +323,40 @@ bool SwitchModel::reserve_expected(int mb, int cls, int output) const {
   return ahead == 0 || ahead >= (1 << (kSeqBits - 1));
 }
 
-std::vector<Released> SwitchModel::loss_timeout(int output, int input, int cls) {
-  std::vector<Released> out;
-  if (reseq_[output].lost_count(cls) == 0 || !waiting(output, input, cls)) {
-    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) +
-                      " loss timeout without a recorded loss and a waiting pair");
-  }
-  for (const ReseqOut& r : reseq_[output].loss_timeout(input, cls)) {
+// Released entries with their harness tags, and the slots freed on the way
+void SwitchModel::collect(int output, const std::vector<ReseqOut>& out, const std::array<int, 2>& freed_before,
+                          std::vector<Released>& released, std::vector<FreedSlot>& freed) {
+  for (const ReseqOut& r : out) {
     Released x{output, r.cls, r.input, r.seq, r.token, 0};
     auto it = out_tags_[output].find(seq_key(r.input, r.cls, r.seq));
     if (it != out_tags_[output].end()) {
       x.tag = it->second;
       out_tags_[output].erase(it);
     }
-    out.push_back(x);
+    released.push_back(x);
   }
+  for (int c = 0; c < 2; c++)
+    for (int k = freed_before[c]; k < reseq_[output].freed_count(c); k++) freed.push_back({output, c});
+}
+
+std::vector<Released> SwitchModel::loss_timeout(int output, int input, int cls) {
+  std::vector<Released> out;
+  if (!loss_possible(output, input, cls)) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) + " loss timeout of input " +
+                      std::to_string(input) + " class " + std::to_string(cls) +
+                      " without a recorded loss of the pair and a wait");
+  }
+  ReseqModel& r = reseq_[output];
+  auto skipped = anon_keys_[output].find(seq_key(input, cls, r.expected(input, cls)));
+  if (skipped != anon_keys_[output].end()) {
+    anon_keys_[output].erase(skipped);
+  } else if (!input_lost_seen_[output]) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) + " loss timeout of input " +
+                      std::to_string(input) + " class " + std::to_string(cls) + " skips good copy " +
+                      std::to_string(r.expected(input, cls)));
+  }
+  std::array<int, 2> before = {r.freed_count(0), r.freed_count(1)};
+  collect(output, r.loss_timeout(input, cls), before, out, freed_pending_);
   released_pending_.insert(released_pending_.end(), out.begin(), out.end());
   return out;
 }
@@ -332,9 +366,8 @@ std::vector<Released> SwitchModel::loss_timeout(int output) {
   int input = -1;
   int cls = -1;
   for (int c = 0; c < 2; c++) {
-    if (reseq_[output].lost_count(c) == 0) continue;
     for (int i = 0; i < ports_; i++) {
-      if (waiting(output, i, c)) {
+      if (loss_possible(output, i, c)) {
         found++;
         input = i;
         cls = c;
@@ -390,27 +423,25 @@ ScResult SwitchModel::end_sc() {
 
   // Deliveries of this SC, the grants of the previous match
   res.released.swap(released_pending_);
+  res.freed.swap(freed_pending_);
   for (const Delivery& d : delivering_) {
     int o = d.output;
     bool kill = dl_flags_[o][0];
     bool anon = dl_flags_[o][1];
     const Copy& c = d.copy;
+    int input = dl_flags_[o][2] ? 0 : c.input;
+    if (anon) anon_keys_[o].insert(seq_key(c.input, c.cls, c.seq));
+    if (dl_flags_[o][2]) input_lost_seen_[o] = true;
     if (!anon) {
       int ahead = (c.seq - reseq_[o].expected(c.input, c.cls)) & kSeqMask;
       if (ahead < (1 << (kSeqBits - 1))) out_tags_[o][seq_key(c.input, c.cls, c.seq)] = c.tag;
     }
-    for (const ReseqOut& r : reseq_[o].arrive(c.input, c.cls, c.seq, kill, anon)) {
-      Released x{o, r.cls, r.input, r.seq, r.token, 0};
-      auto it = out_tags_[o].find(seq_key(r.input, r.cls, r.seq));
-      if (it != out_tags_[o].end()) {
-        x.tag = it->second;
-        out_tags_[o].erase(it);
-      }
-      res.released.push_back(x);
-    }
+    ReseqModel& r = reseq_[o];
+    std::array<int, 2> before = {r.freed_count(0), r.freed_count(1)};
+    collect(o, r.arrive(input, c.cls, c.seq, kill, anon), before, res.released, res.freed);
   }
   delivering_.clear();
-  for (auto& f : dl_flags_) f = {false, false};
+  for (auto& f : dl_flags_) f = {false, false, false};
 
   // Buffers released from this decision on
   const int selector_errors = sel_.errors();
@@ -517,6 +548,12 @@ ScResult SwitchModel::end_sc() {
   // Credit returns of this SC count from M_j+1
   for (const auto& r : credit_pending_) {
     OutputCredit& cr = out_[r.first];
+    int& returned = returned_[r.first][r.second];
+    returned++;
+    if (returned > reseq_[r.first].credits_due(r.second)) {
+      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) + " class " +
+                        std::to_string(r.second) + " credit return before its slot was freed");
+    }
     if (cr.reserve[r.second]) {
       cr.reserve[r.second] = false;
     } else if (cr.shared[r.second] > 0) {

@@ -9,6 +9,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -51,6 +52,7 @@ struct ModelConfig {
   int diagonal_offset = 0;                 // start diagonal of M_j is (j + offset) mod ports
   std::vector<std::array<int, 2>> xoff_on;   // per port and class, stored cells
   std::vector<std::array<int, 2>> xoff_off;
+  int loss_timeout = 4096;                 // cfg_loss_timeout, cycles
 };
 
 // One cell at the ingress, as the AXI sink saw it
@@ -106,6 +108,13 @@ struct Released {
   uint64_t tag;
 };
 
+// Output-buffer slot the resequencer freed without an egress read (kill
+// token reached, anonymous token, late copy). Each owes one credit return.
+struct FreedSlot {
+  int output;
+  int cls;
+};
+
 struct ScResult {
   int sc = 0;
   SelDecision dec;                         // D_sc
@@ -113,6 +122,7 @@ struct ScResult {
   CopyBus copies;                          // allocation of D_sc-1
   MatchBus match;                          // M_sc
   std::vector<Released> released;          // in release order per output
+  std::vector<FreedSlot> freed;            // slots freed by the resequencers in this SC
   std::vector<std::string> errors;         // inconsistencies the model saw in the inputs
 };
 
@@ -133,6 +143,8 @@ struct ScResult {
 //                            (q = sel_enq_queue; cells of a port in order)
 //     credit_return(o, c)    each cr_valid pulse of output o in SC j   -> M_{j+1}
 //     delivery_flags(o, ..)  dl_word_kill / dl_anon seen at output o in SC j
+//                            (input_lost: dl_anon with the input array also
+//                            uncorrectable, so the token names input 0)
 //     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
 //     group_write / group_commit  as the group table accepts them in SC j
 //   end_sc() -> ScResult for SC j:
@@ -141,6 +153,7 @@ struct ScResult {
 //     match    M_j              compare with gnt_*, out_*    held in SC j+1
 //     released cells released by the resequencers from the copies delivered
 //              in SC j (the grants of M_j-1)
+//     freed    slots freed by the resequencers in SC j without an egress read
 //
 // Admission verdicts that depend on timing inside an SC (limits, congestion
 // thresholds, group commits, a full input buffer) are returned with exact =
@@ -148,6 +161,13 @@ struct ScResult {
 // reason from ing_evt_*, class, fcn and pruned fanout from ib_enq_*); the
 // model adopts it where exact is false and flags a mismatch where exact is
 // true. Every inconsistency of the inputs is also listed in ScResult.errors.
+//
+// Credit returns of an output class may never run ahead of the slots freed
+// so far: the freed slots plus the released cells (each read once by the
+// egress). A kill token held ahead of expected keeps its slot until reached.
+//
+// A loss timeout may skip only the number of a copy that arrived as an
+// anonymous token; skipping any other number is listed as an error.
 //
 // Release order across inputs of one class may differ from the RTL when a
 // chain of held cells is still releasing (one per cycle) as the next copy
@@ -174,8 +194,9 @@ class SwitchModel {
   void set_reserve_ok(int mb, int cls, int output, bool ok);
   void credit_return(int output, int cls);
   void delivery_flags(int output, bool kill, bool anon);
+  void delivery_flags(int output, bool kill, bool anon, bool input_lost);
   std::vector<Released> loss_timeout(int output, int input, int cls);
-  std::vector<Released> loss_timeout(int output);   // picks the only waiting pair
+  std::vector<Released> loss_timeout(int output);   // picks the only waiting pair with a recorded loss
 
   // Close the current SC
   ScResult end_sc();
@@ -192,6 +213,10 @@ class SwitchModel {
   int shared_held(int output, int cls) const { return out_[output].shared[cls]; }
   bool reserve_used(int output, int cls) const { return out_[output].reserve[cls]; }
   bool waiting(int output, int input, int cls) const;
+  bool head_ahead(int output, int input, int cls) const;
+  bool loss_possible(int output, int input, int cls) const;
+  int loss_timer_cycles() const { return jx::loss_timer_cycles(config_.loss_timeout, ports_); }
+  int credits_returned(int output, int cls) const { return returned_[output][cls]; }
 
   // XOFF as the stored cells set it, and the SC of its last change. The RTL
   // follows within two slots, so compare once the value is 4 SCs old.
@@ -236,6 +261,8 @@ class SwitchModel {
   bool request(int mb, int output, int cls) const;
   void take_credit(int output, int cls);
   int voq(int mb, int output, int cls) const { return (mb * ports_ + output) * 2 + cls; }
+  void collect(int output, const std::vector<ReseqOut>& out, const std::array<int, 2>& freed_before,
+               std::vector<Released>& released, std::vector<FreedSlot>& freed);
 
   int ports_;
   ModelConfig config_;
@@ -271,10 +298,14 @@ class SwitchModel {
 
   // Delivery and resequencers
   std::vector<Delivery> delivering_;                       // grants of the previous match
-  std::vector<std::array<bool, 2>> dl_flags_;              // per output {kill, anon}
+  std::vector<std::array<bool, 3>> dl_flags_;              // per output {kill, anon, input lost}
   std::vector<ReseqModel> reseq_;
   std::vector<std::map<int, uint64_t>> out_tags_;          // per output, (input, class, seq) -> tag
   std::vector<Released> released_pending_;
+  std::vector<FreedSlot> freed_pending_;
+  std::vector<std::set<int>> anon_keys_;                   // per output, destroyed copies not yet skipped
+  std::vector<bool> input_lost_seen_;                      // per output, a token named input 0 for want of better
+  std::vector<std::array<int, 2>> returned_;               // credit returns since reset
 
   // Congestion and flow control
   std::vector<int> cong_;                                  // (output, class)

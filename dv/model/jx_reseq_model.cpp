@@ -4,8 +4,6 @@
 
 #include "jx_reseq_model.h"
 
-#include <cstddef>
-
 #include "jx_alloc_model.h"
 
 namespace jx {
@@ -15,8 +13,11 @@ ReseqModel::ReseqModel(int ports) : ports_(ports) { reset(); }
 void ReseqModel::reset() {
   expected_.assign(ports_ * 2, 0);
   held_.assign(ports_ * 2, {});
-  lost_count_[0] = 0;
-  lost_count_[1] = 0;
+  lost_.assign(ports_ * 2, 0);
+  for (int c = 0; c < 2; c++) {
+    freed_[c] = 0;
+    released_cells_[c] = 0;
+  }
   late_count_ = 0;
   kill_count_ = 0;
   loss_count_ = 0;
@@ -35,37 +36,103 @@ int ReseqModel::held() const {
 
 int ReseqModel::held(int input, int cls) const { return static_cast<int>(held_[pair(input, cls)].size()); }
 
-bool ReseqModel::loss_possible(int input, int cls) const {
-  return lost_count_[cls] > 0 && !held_[pair(input, cls)].empty();
+int ReseqModel::held_in_class(int cls) const {
+  int n = 0;
+  for (int i = 0; i < ports_; i++) n += held(i, cls);
+  return n;
 }
 
-// Step the expected number, then release held tags while the next one is held
-void ReseqModel::step_and_chain(int input, int cls, std::vector<ReseqOut>& out) {
-  int& exp = expected_[pair(input, cls)];
-  std::vector<Tag>& tags = held_[pair(input, cls)];
-  exp = (exp + 1) & kSeqMask;
-  bool found = true;
-  while (found) {
-    found = false;
-    for (std::size_t k = 0; k < tags.size(); k++) {
-      if (tags[k].seq == exp) {
-        out.push_back({input, cls, exp, tags[k].token});
-        tags.erase(tags.begin() + static_cast<long>(k));
-        exp = (exp + 1) & kSeqMask;
-        found = true;
-        break;
-      }
+int ReseqModel::lost_count(int cls) const {
+  int n = 0;
+  for (int i = 0; i < ports_; i++) n += lost_[pair(i, cls)];
+  return n;
+}
+
+// ----------------------------------------------------------------------------
+// Waiting pairs and the loss timer
+// ----------------------------------------------------------------------------
+bool ReseqModel::chain_pending(int input, int cls) const {
+  int exp = expected_[pair(input, cls)];
+  for (const Tag& t : held_[pair(input, cls)])
+    if (t.seq == exp) return true;
+  return false;
+}
+
+bool ReseqModel::chain_pending() const {
+  for (int i = 0; i < ports_; i++)
+    for (int c = 0; c < 2; c++)
+      if (chain_pending(i, c)) return true;
+  return false;
+}
+
+bool ReseqModel::waiting(int input, int cls, bool head_ahead) const {
+  if (chain_pending(input, cls)) return false;
+  return !held_[pair(input, cls)].empty() || head_ahead;
+}
+
+bool ReseqModel::loss_possible(int input, int cls) const { return loss_possible(input, cls, false); }
+
+bool ReseqModel::loss_possible(int input, int cls, bool head_ahead) const {
+  return lost_[pair(input, cls)] > 0 && waiting(input, cls, head_ahead);
+}
+
+// ----------------------------------------------------------------------------
+// Release
+// ----------------------------------------------------------------------------
+void ReseqModel::account(const std::vector<ReseqOut>& out, std::size_t from) {
+  for (std::size_t k = from; k < out.size(); k++) {
+    if (out[k].token) {
+      freed_[out[k].cls]++;
+    } else {
+      released_cells_[out[k].cls]++;
     }
   }
 }
 
+void ReseqModel::step(int input, int cls, std::vector<ReseqOut>& out) {
+  int& exp = expected_[pair(input, cls)];
+  exp = (exp + 1) & kSeqMask;
+  if (!chain_per_step_) chain(input, cls, out);
+}
+
+// Release the held tag of the pair that equals the expected number, if any
+bool ReseqModel::release_next(int input, int cls, std::vector<ReseqOut>& out) {
+  int& exp = expected_[pair(input, cls)];
+  std::vector<Tag>& tags = held_[pair(input, cls)];
+  for (std::size_t k = 0; k < tags.size(); k++) {
+    if (tags[k].seq != exp) continue;
+    out.push_back({input, cls, exp, tags[k].token});
+    tags.erase(tags.begin() + static_cast<long>(k));
+    exp = (exp + 1) & kSeqMask;
+    return true;
+  }
+  return false;
+}
+
+void ReseqModel::chain(int input, int cls, std::vector<ReseqOut>& out) {
+  while (release_next(input, cls, out)) {
+  }
+}
+
+std::vector<ReseqOut> ReseqModel::chain_step() {
+  std::vector<ReseqOut> out;
+  for (int i = 0; i < ports_ && out.empty(); i++)
+    for (int c = 0; c < 2 && out.empty(); c++) release_next(i, c, out);
+  account(out, 0);
+  return out;
+}
+
+// ----------------------------------------------------------------------------
+// Arrival
+// ----------------------------------------------------------------------------
 std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill, bool anon) {
   std::vector<ReseqOut> out;
 
-  // Anonymous token
+  // Anonymous token, a loss of the named pair
   if (anon) {
-    lost_count_[cls]++;
+    lost_[pair(input, cls)]++;
     anon_count_++;
+    freed_[cls]++;
     last_arrival_ = ReseqArrival::kAnon;
     return out;
   }
@@ -78,11 +145,12 @@ std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill,
   if (ahead == 0) {
     last_arrival_ = ReseqArrival::kInOrder;
     out.push_back({input, cls, seq, kill});
-    step_and_chain(input, cls, out);
+    step(input, cls, out);
+    account(out, 0);
     return out;
   }
 
-  // Ahead of expected
+  // Ahead of expected, a kill token keeps its slot until reached
   if (ahead < (1 << (kSeqBits - 1))) {
     last_arrival_ = ReseqArrival::kAhead;
     for (const Tag& t : held_[pair(input, cls)])
@@ -94,19 +162,19 @@ std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill,
   // Behind expected, only after a loss skip, so the loss is still outstanding
   last_arrival_ = ReseqArrival::kLate;
   late_count_++;
-  lost_count_[cls]++;
+  lost_[pair(input, cls)]++;
+  freed_[cls]++;
   return out;
 }
 
 std::vector<ReseqOut> ReseqModel::loss_timeout(int input, int cls) {
   std::vector<ReseqOut> out;
-  if (lost_count_[cls] == 0) {
-    errors_++;
-  } else {
-    lost_count_[cls]--;
-  }
+  int& lost = lost_[pair(input, cls)];
+  if (lost == 0 || chain_pending(input, cls)) errors_++;
+  if (lost > 0) lost--;
   loss_count_++;
-  step_and_chain(input, cls, out);
+  step(input, cls, out);
+  account(out, 0);
   return out;
 }
 

@@ -48,6 +48,8 @@ struct Harness {
   int model_errors = 0;
   int delivered = 0;
   bool reserve_from_model = true;
+  std::map<int, bool> reserve_force;              // (mb * 2 + class) * ports + output
+  std::map<uint64_t, int> buffer_of;              // tag -> middle buffer of its last copy
 
   Harness(jx::SwitchModel& m) : model(m), ports(m.ports()), egress(m.ports() * 2), next_start(m.ports(), 0) {}
 
@@ -64,6 +66,18 @@ struct Harness {
     return v;
   }
 
+  // A copy destroyed on the way is neither delivered nor next in order
+  void forget(uint64_t tag, int output) {
+    auto o = origin.find(tag);
+    if (o == origin.end()) return;
+    std::deque<uint64_t>& q = copy_order[{o->second.first * ports + output, o->second.second}];
+    q.erase(std::remove(q.begin(), q.end(), tag), q.end());
+    auto w = want.find(tag);
+    if (w == want.end()) return;
+    w->second.erase(std::remove(w->second.begin(), w->second.end(), output), w->second.end());
+    if (w->second.empty()) want.erase(w);
+  }
+
   jx::ScResult step() {
     int sc = model.sc();
     if (reserve_from_model) {
@@ -71,6 +85,7 @@ struct Harness {
         for (int c = 0; c < 2; c++)
           for (int o = 0; o < ports; o++) model.set_reserve_ok(m, c, o, model.reserve_expected(m, c, o));
     }
+    for (const auto& f : reserve_force) model.set_reserve_ok(f.first / ports / 2, f.first / ports % 2, f.first % ports, f.second);
 
     // Egress, one cell start every two SCs, high class first
     for (int o = 0; o < ports; o++) {
@@ -114,15 +129,14 @@ struct Harness {
     // Copy order per (input, output, class)
     for (int mb = 0; mb < ports; mb++) {
       if (!r.copies.valid[mb]) continue;
+      buffer_of[r.copies.tag[mb]] = mb;
       copy_order[{r.copies.input[mb] * ports + r.copies.output[mb], r.copies.cls[mb]}].push_back(r.copies.tag[mb]);
     }
 
-    // Deliveries
+    // Slots the resequencers freed, then deliveries
+    for (const jx::FreedSlot& f : r.freed) model.credit_return(f.output, f.cls);
     for (const jx::Released& x : r.released) {
-      if (x.token) {
-        model.credit_return(x.output, x.cls);
-        continue;
-      }
+      if (x.token) continue;
       delivered++;
       egress[x.output * 2 + x.cls].push_back(x);
       auto w = want.find(x.tag);
@@ -399,6 +413,219 @@ void test_errors() {
   check_eq(h.model_errors, 0, "no model errors");
 }
 
+// ----------------------------------------------------------------------------
+// Ordering and credit protocol cases at two ports, output 1, class 0
+// ----------------------------------------------------------------------------
+int force_key(int ports, int mb, int cls, int output) { return (mb * 2 + cls) * ports + output; }
+
+bool has_error(const jx::ScResult& r, const std::string& text) {
+  for (const std::string& e : r.errors)
+    if (e.find(text) != std::string::npos) return true;
+  return false;
+}
+
+// Input 0's copies 0, 1, 2 (tags 1, 2, 3) to output 1: copy 0 in buffer 0,
+// copies 1 and 2 in buffer 1. Grants to output 1 stay blocked until all are
+// visible, then the match grants copy 1 first on the one shared slot.
+bool place_three_copies(Harness& h, jx::SwitchModel& m) {
+  m.config().out_class_limit = {0, 126};
+  for (int mb = 0; mb < 2; mb++) h.reserve_force[force_key(2, mb, 0, 1)] = false;
+
+  // The pointer moves one extra place every second decision
+  h.send(make_cell(0, false, 1, 7, 1));
+  h.step();
+  h.send(make_cell(0, false, 1, 7, 2));
+  h.send(make_cell(1, false, 0, 7, 10));
+  h.step();
+  h.step();
+  h.send(make_cell(0, false, 1, 7, 3));
+  for (int k = 0; k < 4; k++) h.step();
+  bool placed = h.buffer_of.count(3) && h.buffer_of[1] == 0 && h.buffer_of[2] == 1 && h.buffer_of[3] == 1 &&
+                m.voq_count(0, 1, 0) == 1 && m.voq_count(1, 1, 0) == 2;
+  check(placed, "copy 0 in buffer 0, copies 1 and 2 in buffer 1");
+  if (!placed) return false;
+
+  // Start diagonal 0 visits buffer 1 for output 1 first
+  while (m.sc() % 2 != 0) h.step();
+  m.config().out_class_limit = {1, 126};
+  jx::ScResult g = h.step();
+  bool granted = g.match.gnt_valid[1] && g.match.gnt_output[1] == 1 && !g.match.gnt_valid[0];
+  check(granted, "copy 1 granted first");
+  return granted;
+}
+
+// Counterexample of the pair wait: copy 1 held, anonymous token of input 0
+// (copy 2), copy 0 in order releases copy 1 by the chain, then only pair
+// (0, class 0) may time out, skipping number 2
+void test_wait_counterexample() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  if (!place_three_copies(h, m)) return;
+
+  // Copy 2 takes the reserve as a head with a destroyed descriptor
+  h.reserve_force[force_key(2, 1, 0, 1)] = true;
+  jx::ScResult r = h.step();
+  check(r.released.empty() && m.reseq(1).held(0, 0) == 1, "copy 1 held");
+  check(r.match.gnt_valid[1] && r.match.gnt_output[1] == 1, "copy 2 granted on the reserve");
+  h.reserve_force[force_key(2, 1, 0, 1)] = false;
+  h.reserve_force[force_key(2, 0, 0, 1)] = true;
+  m.delivery_flags(1, false, true);
+  r = h.step();
+  check_eq(m.reseq(1).lost_count(0, 0), 1, "anonymous token counted for input 0");
+  check_eq(m.reseq(1).lost_count(1, 0), 0, "not for input 1");
+  check(r.freed.size() == 1 && r.freed[0].output == 1 && r.freed[0].cls == 0, "anonymous slot freed");
+  check(m.loss_possible(1, 0, 0) && m.reserve_expected(0, 0, 1), "pair waits, copy 0 an in-order head holds the timer");
+  jx::SwitchModel early = m;
+  early.loss_timeout(1, 0, 0);
+  check(has_error(early.end_sc(), "skips good copy 0"), "timeout before copy 0 arrives flagged");
+  h.forget(3, 1);
+
+  // Copy 0 in order, once the reserve is back
+  std::vector<uint64_t> got;
+  for (int k = 0; k < 8 && got.empty(); k++) {
+    r = h.step();
+    for (const jx::Released& x : r.released) got.push_back(x.tag);
+  }
+  check(got == std::vector<uint64_t>{1, 2}, "copy 0 releases the held copy 1 by the chain");
+  check_eq(m.reseq(1).expected(0, 0), 2, "expected at the destroyed number");
+  check_eq(m.reseq(1).held(), 0, "nothing held");
+  for (int i = 0; i < 2; i++)
+    for (int c = 0; c < 2; c++) check(!m.loss_possible(1, i, c), "no pair waits after the chain");
+
+  // A later copy 3 of input 0 makes the pair wait; the timeout skips number 2 only
+  h.reserve_force.clear();
+  m.config().out_class_limit = {126, 126};
+  h.send(make_cell(0, false, 1, 7, 4));
+  for (int k = 0; k < 12 && m.reseq(1).held(0, 0) == 0; k++) h.step();
+  check_eq(m.reseq(1).held(0, 0), 1, "copy 3 held");
+  check(m.loss_possible(1, 0, 0), "pair (0, 0) may time out");
+  check(!m.loss_possible(1, 1, 0) && !m.loss_possible(1, 0, 1) && !m.loss_possible(1, 1, 1), "no other pair");
+  std::vector<jx::Released> out = m.loss_timeout(1);
+  check(out.size() == 1 && out[0].tag == 4 && out[0].seq == 3, "timeout skips number 2 and releases copy 3");
+  check_eq(m.reseq(1).lost_count(0), 0, "loss consumed");
+  for (int k = 0; k < 6; k++) h.step();
+  check(h.want.empty(), "every copy but the destroyed one delivered");
+  check_eq(h.order_errors, 0, "order");
+  check_eq(h.model_errors, 0, "no model errors");
+  check_eq(h.duplicate_errors, 0, "no duplicates");
+}
+
+// Per-pair loss: input 0's copy 0 anonymous, input 1's copy 0 queued behind
+// input 0's copy 1 in buffer 0, input 1's copy 1 at the head of buffer 1
+void test_loss_per_pair() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  m.config().out_class_limit = {0, 126};
+  for (int mb = 0; mb < 2; mb++) h.reserve_force[force_key(2, mb, 0, 1)] = false;
+  h.send(make_cell(0, false, 1, 7, 1));
+  h.send(make_cell(0, false, 1, 7, 2));
+  for (int k = 0; k < 3; k++) h.step();
+  h.send(make_cell(1, false, 1, 7, 11));
+  h.send(make_cell(1, false, 1, 7, 12));
+  for (int k = 0; k < 6; k++) h.step();
+  bool placed = h.buffer_of.count(12) && h.buffer_of[1] == 0 && h.buffer_of[2] == 0 && h.buffer_of[11] == 0 &&
+                h.buffer_of[12] == 1 && m.voq_count(0, 1, 0) == 3 && m.voq_count(1, 1, 0) == 1;
+  check(placed, "input 0 copies 0, 1 and input 1 copy 0 in buffer 0, input 1 copy 1 in buffer 1");
+  if (!placed) return;
+
+  // Input 0's copy 0 goes out on the reserve and arrives anonymous
+  h.reserve_force[force_key(2, 0, 0, 1)] = true;
+  jx::ScResult r = h.step();
+  check(r.match.gnt_valid[0] && r.match.gnt_output[0] == 1, "input 0 copy 0 granted");
+  h.reserve_force[force_key(2, 0, 0, 1)] = false;
+  m.delivery_flags(1, false, true);
+  h.forget(1, 1);
+  h.step();
+  check_eq(m.reseq(1).lost_count(0, 0), 1, "loss of pair (0, 0)");
+  check(m.waiting(1, 0, 0) && m.waiting(1, 1, 0), "both pairs wait on heads ahead");
+  check(m.loss_possible(1, 0, 0), "pair (0, 0) may time out");
+  check(!m.loss_possible(1, 1, 0), "pair (1, 0) may not");
+
+  // A timeout naming pair (1, 0) is flagged
+  jx::SwitchModel wrong = m;
+  wrong.loss_timeout(1, 1, 0);
+  jx::ScResult w = wrong.end_sc();
+  check(has_error(w, "without a recorded loss"), "timeout of pair (1, 0) flagged");
+  check(has_error(w, "skips good copy 0"), "skip of input 1 copy 0 flagged");
+
+  std::vector<jx::Released> out = m.loss_timeout(1);
+  check(out.empty() && m.reseq(1).expected(0, 0) == 1 && m.reseq(1).expected(1, 0) == 0, "timeout picks pair (0, 0)");
+
+  // Drain: every good copy is delivered, none skipped
+  h.reserve_force.clear();
+  m.config().out_class_limit = {126, 126};
+  for (int k = 0; k < 30 && !h.want.empty(); k++) h.step();
+  check(h.want.empty(), "every copy but the destroyed one delivered");
+  check_eq(m.reseq(1).late_count(), 0, "nothing late");
+  check_eq(m.reseq(1).loss_count(), 1, "one loss");
+  check_eq(h.order_errors, 0, "order");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// An early kill token keeps its slot and credit until its number is reached
+void test_kill_slot() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  if (!place_three_copies(h, m)) return;
+  m.delivery_flags(1, true, false);
+  h.forget(2, 1);
+  jx::ScResult r = h.step();
+  check(r.released.empty() && r.freed.empty(), "early kill token frees nothing");
+  check_eq(m.reseq(1).held_in_class(0), 1, "token held");
+  check_eq(m.reseq(1).credits_due(0), 0, "no credit due");
+
+  // A credit returned for it now is flagged
+  jx::SwitchModel early = m;
+  early.credit_return(1, 0);
+  check(has_error(early.end_sc(), "credit return before its slot was freed"), "early credit return flagged");
+
+  // Copy 0 reaches the token, which frees its slot then
+  h.reserve_force[force_key(2, 0, 0, 1)] = true;
+  h.reserve_force[force_key(2, 1, 0, 1)] = false;
+  bool seen = false;
+  for (int k = 0; k < 8 && !seen; k++) {
+    r = h.step();
+    if (r.released.empty()) continue;
+    seen = true;
+    check(r.released.size() == 2 && r.released[0].tag == 1 && r.released[1].token && r.released[1].seq == 1,
+          "copy 0 then the token");
+    check(r.freed.size() == 1 && r.freed[0].output == 1 && r.freed[0].cls == 0, "token slot freed when reached");
+  }
+  check(seen, "copy 0 delivered");
+  h.reserve_force.clear();
+  m.config().out_class_limit = {126, 126};
+  for (int k = 0; k < 12 && !h.want.empty(); k++) h.step();
+  check(h.want.empty(), "every copy but the killed one delivered");
+  check_eq(h.order_errors, 0, "order");
+  check_eq(m.reseq(1).kill_count(), 1, "kill counted");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Descriptor and input both destroyed: the token is a loss of input 0
+void test_input_lost() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  h.send(make_cell(1, false, 0, 7, 1));
+  bool flagged = false;
+  for (int k = 0; k < 10; k++) {
+    jx::ScResult r = h.step();
+    if (!flagged && r.match.gnt_valid[0] + r.match.gnt_valid[1] > 0) {
+      m.delivery_flags(0, true, true, true);
+      flagged = true;
+    }
+  }
+  check(flagged, "copy granted");
+  check_eq(m.reseq(0).lost_count(0, 0), 1, "counted for input 0");
+  check_eq(m.reseq(0).lost_count(1, 0), 0, "not for input 1");
+  check_eq(m.reseq(0).expected(1, 0), 0, "input 1 expected unchanged");
+  check_eq(h.model_errors, 0, "no model errors");
+
+  // Loss timer length follows the register with its minimum
+  check_eq(m.loss_timer_cycles(), 4096, "reset value");
+  m.config().loss_timeout = 3;
+  check_eq(m.loss_timer_cycles(), 16, "minimum of 8 per port");
+}
+
 // Random traffic with every invariant, then drain
 void test_random(int ports, int scs, unsigned seed, double load) {
   jx::SwitchModel m(ports);
@@ -451,6 +678,10 @@ int main() {
   test_congestion();
   test_broadcast();
   test_errors();
+  test_wait_counterexample();
+  test_loss_per_pair();
+  test_kill_slot();
+  test_input_lost();
   test_random(4, 3000, 1, 0.4);
   test_random(16, 3000, 2, 0.3);
   return jx_test::summary();
