@@ -339,7 +339,7 @@ module jx_output (
   reg [PAIRS-1:0] ahead_reg;
   reg [PAIRS-1:0] timer_run;
   reg [PAIRS-1:0] step;
-  reg [PAIR_W-1:0] fire_idx;
+  reg [PAIRS-1:0] fire_hot;
   reg fire_any;
   // The timeout covers at least four broadcast rounds, so every VOQ head of
   // the class has been compared with the current expected number.
@@ -351,7 +351,6 @@ module jx_output (
   end
   integer li;
   always @(*) begin
-    fire_idx = {PAIR_W{1'b0}};
     fire_any = 1'b0;
     for (li = 0; li < PAIRS; li = li + 1) begin
       timer_run[li] = (lost_reg[li] != {NW{1'b0}}) &&
@@ -360,14 +359,13 @@ module jx_output (
           !(s1_valid_reg && s1_pair_reg == li[PAIR_W-1:0]) &&
           !(s2_valid_reg && s2_pair_reg == li[PAIR_W-1:0]);
     end
-    for (li = PAIRS - 1; li >= 0; li = li - 1) begin
-      if (expire_reg[li] && timer_run[li]) begin
-        fire_idx = li[PAIR_W-1:0];
-        fire_any = 1'b1;
-      end
+    // One expiry per cycle, lowest pair first
+    for (li = 0; li < PAIRS; li = li + 1) begin
+      fire_hot[li] = expire_reg[li] && timer_run[li] && !fire_any;
+      fire_any = fire_any || fire_hot[li];
     end
     for (li = 0; li < PAIRS; li = li + 1) begin
-      step[li] = (fire_any && fire_idx == li[PAIR_W-1:0]) ||
+      step[li] = fire_hot[li] ||
           (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||
           (file_inorder && arr_pair == li[PAIR_W-1:0]);
     end
@@ -403,12 +401,10 @@ module jx_output (
       // Expected numbers
       if (file_inorder) expected_reg[arr_pair] <= desc_seq_reg + 1'b1;
       if (release_fire) expected_reg[s2_pair_reg] <= s2_seq_reg + 1'b1;
-      if (fire_any) expected_reg[fire_idx] <= expected_reg[fire_idx] + 1'b1;
 
       // Pending searches
       if (issue) pend_reg[pend_idx] <= 1'b0;
       if (file_inorder || file_hold) pend_reg[arr_pair] <= 1'b1;
-      if (fire_any) pend_reg[fire_idx] <= 1'b1;
 
       // Tags
       tag_valid_reg <= tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
@@ -420,7 +416,15 @@ module jx_output (
 
       // Lost-copy counts per pair, an anonymous token still names its input
       if (file_lost) lost_reg[arr_pair] <= lost_reg[arr_pair] + 1'b1;
-      if (fire_any) lost_reg[fire_idx] <= lost_reg[fire_idx] - 1'b1;
+
+      // Loss expiry
+      for (ei = 0; ei < PAIRS; ei = ei + 1) begin
+        if (fire_hot[ei]) begin
+          expected_reg[ei] <= expected_reg[ei] + 1'b1;
+          lost_reg[ei]     <= lost_reg[ei] - 1'b1;
+          pend_reg[ei]     <= 1'b1;
+        end
+      end
     end
   end
 

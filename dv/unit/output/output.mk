@@ -26,3 +26,17 @@ $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_
 
 output-test: output-tb
 	$(OUTPUT_BUILD)/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)
+
+EGRESS_BUILD    := build/output/egress
+EGRESS_VFLAGS   := --cc --exe --build -O2 --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
+                   -Irtl -CFLAGS "-std=c++17 -O2" --top-module jx_egress -Mdir $(EGRESS_BUILD)
+
+.PHONY: egress-tb egress-test
+
+egress-tb: $(EGRESS_BUILD)/Vjx_egress
+
+$(EGRESS_BUILD)/Vjx_egress: rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp
+	verilator $(EGRESS_VFLAGS) rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp
+
+egress-test: egress-tb
+	$(EGRESS_BUILD)/Vjx_egress +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)

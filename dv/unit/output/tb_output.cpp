@@ -571,7 +571,9 @@ void Bench::observe() {
 
   // Loss timer expiry, the pair is taken from the design and checked
   if (root->tb_output_top__DOT__u_dut__DOT__fire_any) {
-    int idx = root->tb_output_top__DOT__u_dut__DOT__fire_idx;
+    uint64_t hot = root->tb_output_top__DOT__u_dut__DOT__fire_hot;
+    int idx = 0;
+    while (idx < kPorts * 2 && !((hot >> idx) & 1)) idx++;
     int input = idx % kPorts;
     int cls = idx / kPorts;
     loss_fires_++;
