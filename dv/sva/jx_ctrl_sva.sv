@@ -46,6 +46,8 @@ module jx_ctrl_sva (
     input wire                     ack_seen,
     input wire                     core_rst_seen,
     input wire                     req_seen,
+    input wire                     core_start,
+    input wire                     core_in_reset,
     input wire                     do_write,
     input wire [`JX_NUM_PORTS-1:0] port_sel,
     input wire [             15:0] offset_sel
@@ -108,6 +110,13 @@ module jx_ctrl_sva (
 
   a_ack_falls_idle :
   assert property (@(posedge clk) disable iff (rst) $fell(hs_ack) |-> $past(!req_seen));
+
+  // A request from before a core reset is never taken after it
+  a_no_start_in_reset :
+  assert property (@(posedge clk) disable iff (rst) core_in_reset |-> !core_start);
+
+  a_apb_sees_reset :
+  assert property (@(posedge clk) rst |=> core_in_reset);
 
   // ==========================================================================
   // Group table access
@@ -204,6 +213,8 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .ack_seen       (u_apb.ack_seen),
     .core_rst_seen  (u_apb.core_rst_seen),
     .req_seen       (u_regs.req_seen),
+    .core_start     (u_regs.start),
+    .core_in_reset  (u_regs.in_reset_reg),
     .do_write       (u_regs.do_write),
     .port_sel       (u_regs.port_sel_reg),
     .offset_sel     (u_regs.offset_sel_reg)
