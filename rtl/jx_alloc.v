@@ -227,28 +227,38 @@ module jx_alloc (
   // --------------------------------------------------------------------------
   // Phase 4: output per buffer
   // --------------------------------------------------------------------------
-  reg [P-1:0] route_reg[0:P-1];
-  reg [P-1:0] route_next[0:P-1];
-  reg [P-1:0] fan_pick;
-  reg [PW-1:0] pc_pick[0:P-1];
-  reg primed_reg;
+  reg  [  P-1:0] route_reg  [0:P-1];
+  wire [P*P-1:0] route_flat;
+  reg            primed_reg;
 
-  always @* begin
-    for (m = 0; m < P; m = m + 1) begin
-      fan_pick = {P{1'b0}};
-      for (o = 0; o < P; o = o + 1) pc_pick[o] = {PW{1'b0}};
-      for (i = 0; i < P; i = i + 1) begin
-        fan_pick = fan_pick | ({P{owner_reg[m][i]}} & fanout_reg[i]);
-        for (o = 0; o < P; o = o + 1)
-        pc_pick[o] = pc_pick[o] | ({PW{owner_reg[m][i]}} & pc_reg[i*P+o]);
+  genvar gm;
+  generate
+    for (gm = 0; gm < P; gm = gm + 1) begin : g_route
+      reg     [ P-1:0] fan_pick;
+      reg     [PW-1:0] pc_pick   [0:P-1];
+      reg     [ P-1:0] route_row;
+      integer          ri;
+      integer          ro;
+
+      always @* begin
+        fan_pick = {P{1'b0}};
+        for (ro = 0; ro < P; ro = ro + 1) pc_pick[ro] = {PW{1'b0}};
+        for (ri = 0; ri < P; ri = ri + 1) begin
+          fan_pick = fan_pick | ({P{owner_reg[gm][ri]}} & fanout_reg[ri]);
+          for (ro = 0; ro < P; ro = ro + 1)
+          pc_pick[ro] = pc_pick[ro] | ({PW{owner_reg[gm][ri]}} & pc_reg[ri*P+ro]);
+        end
+        for (ro = 0; ro < P; ro = ro + 1)
+        route_row[ro] = fan_pick[ro] && (pc_pick[ro] == copy_reg[gm]);
       end
-      for (o = 0; o < P; o = o + 1) route_next[m][o] = fan_pick[o] && (pc_pick[o] == copy_reg[m]);
+
+      assign route_flat[gm*P+:P] = route_row;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (sc_phase == PHASE_ROUTE) begin
-      for (m = 0; m < P; m = m + 1) route_reg[m] <= route_next[m];
+      for (m = 0; m < P; m = m + 1) route_reg[m] <= route_flat[m*P+:P];
     end
   end
 
@@ -298,9 +308,6 @@ module jx_alloc (
   reg  [P*SW-1:0] cp_seq_reg;
   reg  [   P-1:0] unused_reg;
   reg  [   P-1:0] source_reg                        [0:P-1];
-  reg  [  PW-1:0] out_index;
-  reg  [  PW-1:0] in_index;
-  reg  [  SW-1:0] seq_now;
 
   wire            issue = (sc_phase == PHASE_ISSUE);
 
@@ -318,31 +325,40 @@ module jx_alloc (
     end
   end
 
-  reg [P*PW-1:0] out_next;
-  reg [P*PW-1:0] in_next;
-  reg [   P-1:0] class_next;
-  reg [P*SW-1:0] seq_next;
+  wire [P*PW-1:0] out_next;
+  wire [P*PW-1:0] in_next;
+  wire [   P-1:0] class_next;
+  wire [P*SW-1:0] seq_next;
 
-  always @* begin
-    for (m = 0; m < P; m = m + 1) begin
-      out_index = {PW{1'b0}};
-      in_index  = {PW{1'b0}};
-      seq_now   = {SW{1'b0}};
-      for (o = 0; o < P; o = o + 1) begin
-        if (route_reg[m][o]) out_index = out_index | o[PW-1:0];
-      end
-      for (i = 0; i < P; i = i + 1) begin
-        if (owner_reg[m][i]) in_index = in_index | i[PW-1:0];
-        for (o = 0; o < P; o = o + 1) begin
-          if (owner_reg[m][i] && route_reg[m][o]) seq_now = seq_now | seq_pick[i*P+o];
+  generate
+    for (gm = 0; gm < P; gm = gm + 1) begin : g_issue
+      reg     [PW-1:0] out_index;
+      reg     [PW-1:0] in_index;
+      reg     [SW-1:0] seq_now;
+      integer          si;
+      integer          so;
+
+      always @* begin
+        out_index = {PW{1'b0}};
+        in_index  = {PW{1'b0}};
+        seq_now   = {SW{1'b0}};
+        for (so = 0; so < P; so = so + 1) begin
+          if (route_reg[gm][so]) out_index = out_index | so[PW-1:0];
+        end
+        for (si = 0; si < P; si = si + 1) begin
+          if (owner_reg[gm][si]) in_index = in_index | si[PW-1:0];
+          for (so = 0; so < P; so = so + 1) begin
+            if (owner_reg[gm][si] && route_reg[gm][so]) seq_now = seq_now | seq_pick[si*P+so];
+          end
         end
       end
-      out_next[m*PW+:PW] = out_index;
-      in_next[m*PW+:PW]  = in_index;
-      class_next[m]      = |(owner_reg[m] & class_vec);
-      seq_next[m*SW+:SW] = seq_now;
+
+      assign out_next[gm*PW+:PW] = out_index;
+      assign in_next[gm*PW+:PW]  = in_index;
+      assign class_next[gm]      = |(owner_reg[gm] & class_vec);
+      assign seq_next[gm*SW+:SW] = seq_now;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (issue) begin

@@ -300,12 +300,20 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Head age
   // --------------------------------------------------------------------------
-  // The aged flag is sticky while the head stays, so a stamp that falls a
-  // full sc_count wrap behind still reads as aged.
-  reg [SCW-1:0] stamp_reg [0:NQ-1];
-  reg [ NQ-1:0] aged_reg;
-  reg [ NQ-1:0] aged_next;
+  // The flag is registered, so it is computed against the sc_count of the
+  // next cycle. After phase 5 that is one more, which holds for the cycle
+  // that begins the next SC (idle cycles are never sampled). The flag is
+  // sticky while the head stays, so a stamp a full sc_count wrap behind still
+  // reads as aged.
+  reg [SCW-1:0] stamp_reg[0:NQ-1];
+  reg [NQ-1:0] aged_reg;
+  reg [NQ-1:0] aged_next;
   reg [SCW-1:0] head_age;
+
+  wire count_ahead = (sc_phase == PHASE_LAST) || (sc_phase == `JX_PHASE_IDLE);
+  wire [AGE_W-1:0] limit_ahead = (cfg_age_limit == {AGE_W{1'b0}}) ? {AGE_W{1'b0}} :
+      cfg_age_limit - 1'b1;
+  wire [AGE_W-1:0] age_limit = count_ahead ? limit_ahead : cfg_age_limit;
 
   always @(posedge clk) begin
     for (q = 0; q < NQ; q = q + 1) begin
@@ -317,7 +325,7 @@ module jx_ibm (
     for (q = 0; q < NQ; q = q + 1) begin
       head_age = sc_count - stamp_reg[q];
       aged_next[q] = !head_change[q] && (qcount_next[q] != {CNT_W{1'b0}}) &&
-          (aged_reg[q] || (head_age >= {{(SCW - AGE_W) {1'b0}}, cfg_age_limit}));
+          (aged_reg[q] || (head_age >= {{(SCW - AGE_W) {1'b0}}, age_limit}));
     end
   end
 
