@@ -30,6 +30,8 @@
 `define JX_SLOT_CYCLES     12
 `define JX_SC_CYCLES       6
 `define JX_PHASE_W         3
+// Phase value of the extra cycles of a stretched scheduling cycle
+`define JX_PHASE_IDLE      3'd6
 `define JX_SC_COUNT_W      16
 
 // ----------------------------------------------------------------------------

@@ -9,6 +9,9 @@ rtl/jx_fifo.v
 rtl/jx_sync_bit.v
 rtl/jx_reset_sync.v
 rtl/jx_slot_timer.v
+rtl/jx_ctrl_apb.v
+rtl/jx_ctrl_regs.v
+rtl/jx_ctrl_evt.v
 rtl/jx_ctrl.v
 rtl/jx_group_table.v
 rtl/jx_ingress.v

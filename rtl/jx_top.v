@@ -381,6 +381,7 @@ module jx_top (
   jx_cong u_cong (
       .clk       (clk),
       .rst       (rst),
+      .sc_start  (sc_start),
       .cfg_shift (cfg_cong_shift),
       .adm_valid (ib_enq_valid),
       .adm_class (ib_enq_class),
