@@ -61,7 +61,7 @@ struct Copy {
   bool inj_double = false;
 };
 
-enum class StepKind { kDeliver, kWait, kReads, kQuiet, kRandom };
+enum class StepKind { kDeliver, kWait, kReads, kQuiet, kRandom, kReset };
 
 struct Step {
   StepKind kind;
@@ -116,6 +116,8 @@ class Bench {
   void script_reads(int on) { script_.push_back({StepKind::kReads, Copy(), on}); }
   void script_quiet() { script_.push_back({StepKind::kQuiet, Copy(), 0}); }
   void script_random(int sc) { script_.push_back({StepKind::kRandom, Copy(), sc}); }
+  void script_reset() { script_.push_back({StepKind::kReset, Copy(), 0}); }
+  void reset_all(int cycles);
 
   void build_script();
   bool pick_random(Copy& out);
@@ -181,7 +183,14 @@ class Bench {
   // Script state
   int wait_left_ = 0;
   bool hold_ = false;
+  bool in_reset_ = false;
+  int resets_ = 0;
   bool lost_diverged_ = false;
+  bool bc_prev_valid_ = false;
+  int bc_prev_input_ = 0;
+  int bc_prev_class_ = 0;
+  int bc_prev_expected_ = 0;
+  std::vector<bool> ahead_seen_ = std::vector<bool>(kPorts * 2, false);
   Copy last_;
   int quiet_count_ = 0;
 
@@ -197,6 +206,7 @@ class Bench {
   int cells_read_ = 0;
   int errors_ = 0;
   int loss_fires_ = 0;
+  int ahead_fires_ = 0;
 };
 
 void Bench::fail(const std::string& msg) {
@@ -294,8 +304,10 @@ void Bench::build_script() {
     script_quiet();
   }
 
-  // Random traffic
-  script_random(6000);
+  // Random traffic with a reset in the middle of it
+  script_random(3000);
+  script_reset();
+  script_random(3000);
   script_quiet();
 }
 
@@ -493,14 +505,37 @@ void Bench::cycle() {
     else t->inj_double = 1;
   }
 
+  // Head report for the broadcast of the previous cycle: in random traffic a
+  // pending copy ahead of expected stands for a middle-buffer head
   t->head_ahead_any = 0;
-  t->head_ok_any = (random_left_ > 0 && std::uniform_int_distribution<int>(0, 999)(rng_) < 2) ? 1 : 0;
+  if (random_left_ > 0 && bc_prev_valid_) {
+    int p = pair(bc_prev_input_, bc_prev_class_);
+    bool ahead = false;
+    for (int sq : pending_[p]) {
+      int d = (sq - bc_prev_expected_) & kSeqMask;
+      if (d >= 1 && d < 2048) ahead = true;
+    }
+    t->head_ahead_any = ahead;
+    ahead_seen_[p] = ahead;
+  }
+  // In random traffic after the reset a pending copy at the expected number
+  // stands for an in-order middle-buffer head of its class. Before it, the
+  // report is rare noise, so the timer also skips slow copies that then
+  // arrive late.
+  int ok = 0;
+  if (random_left_ > 0 && resets_ < 2)
+    ok = std::uniform_int_distribution<int>(0, 999)(rng_) < 2 ? 1 : 0;
+  if (random_left_ > 0 && resets_ >= 2)
+    for (int p = 0; p < kPorts * 2; p++)
+      for (int sq : pending_[p])
+        if (sq == model_.expected(p % kPorts, p / kPorts)) ok |= 1 << (p / kPorts);
+  t->head_ok_any = ok;
   t->cfg_loss_timeout = kLossTimeout;
 
   // Egress read request in phase 5
   t->eg_req = 0;
   t->eg_req_class = 0;
-  if (phase_ == 5 && reads_on_ && !rd_pending_ && pct(rng_) < read_pct_) {
+  if (phase_ == 5 && reads_on_ && !in_reset_ && !rd_pending_ && pct(rng_) < read_pct_) {
     int avail = t->eg_avail;
     if (avail) {
       int cls = (avail == 3) ? static_cast<int>(rng_() & 1) : (avail == 2 ? 1 : 0);
@@ -515,7 +550,11 @@ void Bench::cycle() {
   // Combinational settle, sample, clock edge
   t->clk = 0;
   t->eval();
-  observe();
+  if (!in_reset_) observe();
+  bc_prev_valid_ = t->bc_valid;
+  bc_prev_input_ = t->bc_input;
+  bc_prev_class_ = t->bc_class;
+  bc_prev_expected_ = t->bc_expected;
   t->clk = 1;
   t->eval();
   ctx_->timeInc(1);
@@ -577,12 +616,13 @@ void Bench::observe() {
     int input = idx % kPorts;
     int cls = idx / kPorts;
     loss_fires_++;
-    if (!model_.loss_possible(input, cls)) {
+    if (!model_.loss_possible(input, cls) && !ahead_seen_[pair(input, cls)]) {
       char buf[160];
       std::snprintf(buf, sizeof buf, "loss timeout on input %d class %d, model lost %d held %d", input, cls,
                     model_.lost_count(cls), model_.held(input, cls));
       fail(buf);
     }
+    if (!model_.loss_possible(input, cls)) ahead_fires_++;
     auto out = model_.loss_timeout(input, cls);
     for (const auto& o : out)
       if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
@@ -707,25 +747,55 @@ void Bench::check_quiet(const char* where) {
               model_.lost_count(0), model_.lost_count(1), model_.held(), credits_);
 }
 
+// Core reset: every copy in flight is gone, the sequence numbering restarts
+void Bench::reset_all(int cycles) {
+  auto* t = top_.get();
+  if (!rd_pending_ && (evt_corr_ != exp_corr_ || evt_uncorr_ != exp_uncorr_))
+    fail("ECC events differ from injected errors read before the reset");
+  evt_corr_ = exp_corr_ = evt_uncorr_ = exp_uncorr_ = 0;
+  t->rst = 1;
+  in_reset_ = true;
+  hold_ = true;
+  dl_active_ = false;
+  rd_pending_ = false;
+  for (int k = 0; k < cycles; k++) cycle();
+  t->rst = 0;
+  in_reset_ = false;
+  hold_ = false;
+  resets_++;
+  model_.reset();
+  next_issue_.assign(kPorts * 2, 0);
+  pending_.assign(kPorts * 2, {});
+  released_.assign(kPorts * 2, {});
+  delivered_.clear();
+  credits_ = kCells;
+  outstanding_cls_[0] = 0;
+  outstanding_cls_[1] = 0;
+  evt_late_ = 0;
+  evt_kill_ = 0;
+  evt_loss_ = 0;
+  inj_pending_ = 0;
+  lost_diverged_ = false;
+  bc_prev_valid_ = false;
+  ahead_seen_.assign(kPorts * 2, false);
+}
+
 int Bench::run() {
   auto* t = top_.get();
   build_script();
 
-  // Reset
-  t->rst = 1;
-  for (int k = 0; k < 8; k++) {
-    phase_ = 4;
-    cycle();
-  }
-  t->rst = 0;
-  dl_active_ = false;
-  phase_ = 5;
-  credits_ = kCells;
+  reset_all(8);
 
   int sections = 0;
   const char* names[] = {"in-order", "chain", "kill", "anon-loss", "late", "full", "random"};
   uint64_t limit = 400000;
   while (!script_.empty() && cycle_count_ < limit) {
+    if (script_.front().kind == StepKind::kReset && random_left_ == 0) {
+      std::printf("reset with %d held, %d credits in use\n", model_.held(), kCells - credits_);
+      reset_all(5);
+      script_.pop_front();
+      continue;
+    }
     if (script_.front().kind == StepKind::kQuiet && random_left_ == 0 && wait_left_ == 0) {
       // Deliver the remaining random pending copies before the quiet point
       bool left = false;
@@ -756,8 +826,9 @@ int Bench::run() {
   if (!script_.empty()) fail("script did not finish");
   if (evt_corr_ != exp_corr_) fail("corrected-error events differ from injected single errors read");
   if (evt_uncorr_ != exp_uncorr_) fail("uncorrected-error events differ from injected double errors read");
-  std::printf("cycles %llu, cells read %d, loss fires %d, ecc corr %d uncorr %d\n",
-              static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_, evt_corr_, evt_uncorr_);
+  std::printf("cycles %llu, cells read %d, loss fires %d (%d on a head report only), ecc corr %d uncorr %d\n",
+              static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_, ahead_fires_, evt_corr_,
+              evt_uncorr_);
   if (errors_ || ctx_->gotError()) {
     std::printf("FAIL: %d mismatches\n", errors_);
     return 1;
