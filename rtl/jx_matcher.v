@@ -370,6 +370,8 @@ module jx_matcher (
   // ==========================================================================
   // Outputs, new at sc_start and held through the SC
   // ==========================================================================
+  // A stretched SC hides when the next sc_start comes, so the new match is
+  // passed through while sc_start is high and held from the following cycle.
   assign gnt_valid  = sc_start ? res_gnt_valid_reg : hold_gnt_valid_reg;
   assign gnt_output = sc_start ? res_gnt_output_reg : hold_gnt_output_reg;
   assign gnt_class  = sc_start ? res_gnt_class_reg : hold_gnt_class_reg;

@@ -475,7 +475,8 @@ module jx_mid_buf (
   // ==========================================================================
   // Cell arrays
   // ==========================================================================
-  // Data arrays carry no reset; every entry is written before it is read.
+  // The cell arrays are not reset, because every entry is written before it
+  // is read.
   always @(posedge clk) begin
     if (link_in) begin
       desc_mem[alloc_cell_reg]  <= {cp_desc_check, cp_desc};
