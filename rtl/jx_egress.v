@@ -88,7 +88,7 @@ module jx_egress (
   wire low_share = token_reg >= TOKEN_SHARE;
   wire start_window = (sc_phase == PHASE_REQ) && (gap_reg == GAP_MIN) && (cells_reg != 2'd2);
   wire pick_low = low_ok && (low_share || !high_ok);
-  wire start = start_window && (high_ok || low_ok);
+  wire start = !rst && start_window && (high_ok || low_ok);
   wire start_class = pick_low;
 
   assign ob_req       = start;
