@@ -1,0 +1,711 @@
+=====================================
+Jiuhua-XBAR Interface Specification
+=====================================
+
+Jiuhua-XBAR is a two-stage multicast cell switch with 16 ingress and 16 egress
+ports. It carries 256-byte cells at one cell per 12-cycle slot per port, which
+is 102.4 Gb/s at a 600 MHz core clock. A copy crossbar turns every multicast
+cell into unicast copies in one scheduling cycle, and a combined input-output
+queued crossbar with an internal speedup of two delivers them. The switch has
+two traffic classes, 4,096 multicast groups and SEC-DED on every RAM.
+
+This document specifies what is seen at the ports and registers. The internal
+design is described in the Jiuhua-XBAR Microarchitecture.
+
+
+1. Overview
+===========
+
+1.1 Parameters
+--------------
+
+The build parameters and fixed sizes are listed in the table below. The port
+count is set by the ``JX_NUM_PORTS`` define, and every per-port figure scales
+with it.
+
+==============================  ===========  ==================================
+Parameter                       Value        Note
+==============================  ===========  ==================================
+Ports (``NUM_PORTS``)           16           4 in the reduced build
+Cell size                       256 bytes    16-byte header, 240-byte payload
+AXI4-Stream data width          256 bits     8 beats per cell
+Core clock (``clk``)            600 MHz      ASAP7 target
+Slot                            12 cycles    one cell time per port
+Scheduling cycle (SC)           6 cycles     two per slot
+Traffic classes                 2            class 0 high, class 1 low
+Multicast groups                4,096        12-bit group number
+Input buffer per port           128 cells
+Middle buffers                  16           128 cells each
+Output buffer per port          128 cells
+Sequence number                 12 bits      per (input, output, class)
+==============================  ===========  ==================================
+
+1.2 Clocks and resets
+---------------------
+
+The block has two clock domains. The core domain (``clk``, reset ``rst_n``)
+contains all traffic logic, the registers, the counters and the interrupt. The
+APB domain (``pclk``, reset ``presetn``) contains only the APB slave. Register
+accesses cross between the domains through a request and acknowledge
+handshake, so ``pclk`` and ``clk`` may be unrelated.
+
+Both resets are active low and asynchronous at the pins. Each is synchronized
+into its own domain, so assertion and release take effect a few cycles of that
+domain later. Either reset may be applied alone; section 12 gives the outcome.
+
+
+2. Ports
+========
+
+The top-level ports of ``jx_top`` are listed in the table below. Per-port
+buses are packed, so element ``k`` of a bus of width ``W`` is
+``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
+core-domain ports are synchronous to the rising edge of ``clk``, and all APB
+ports to the rising edge of ``pclk``.
+
+==================  =====  =========  ======  ===============  ===================================================
+Port                Dir    Width      Domain  Timing           Description
+==================  =====  =========  ======  ===============  ===================================================
+``clk``             in     1          core    clock            core clock, 600 MHz
+``rst_n``           in     1          core    asynchronous     core reset, active low
+``pclk``            in     1          APB     clock            APB clock
+``presetn``         in     1          APB     asynchronous     APB reset, active low
+``s_axis_tdata``    in     16 x 256   core    AXI4-Stream      ingress data, beat 0 of a cell carries the header
+``s_axis_tvalid``   in     16         core    AXI4-Stream      ingress beat valid
+``s_axis_tready``   out    16         core    AXI4-Stream      ingress beat accepted
+``s_axis_tlast``    in     16         core    AXI4-Stream      last beat of a cell (beat 7)
+``s_axis_tuser``    in     16         core    AXI4-Stream      bad cell, significant on the last beat only
+``m_axis_tdata``    out    16 x 256   core    AXI4-Stream      egress data
+``m_axis_tvalid``   out    16         core    AXI4-Stream      egress beat valid
+``m_axis_tready``   in     16         core    AXI4-Stream      egress beat accepted
+``m_axis_tlast``    out    16         core    AXI4-Stream      last beat of a cell (beat 7)
+``m_axis_tuser``    out    16         core    AXI4-Stream      bad cell, set on the last beat only
+``xoff``            out    16 x 2     core    level            per port and class, stop sending
+``credit_return``   in     16 x 2     core    one-cycle pulse  per port and class, one downstream credit
+``slot_sync``       in     1          none    asynchronous     slot-sync pulse shared by parallel fabric planes
+``psel``            in     1          APB     APB              select
+``penable``         in     1          APB     APB              access phase
+``pwrite``          in     1          APB     APB              1 = write
+``paddr``           in     16         APB     APB              byte address
+``pwdata``          in     32         APB     APB              write data
+``prdata``          out    32         APB     APB              read data, 0 while ``pready`` is 0
+``pready``          out    1          APB     APB              transfer done
+``pslverr``         out    1          APB     APB              transfer failed, valid with ``pready``
+``irq``             out    1          core    level            interrupt, active high
+==================  =====  =========  ======  ===============  ===================================================
+
+
+3. Cell Format
+==============
+
+3.1 Cell layout
+---------------
+
+A cell is 256 bytes and crosses an AXI4-Stream port as 8 beats of 32 bytes.
+Byte ``k`` of a beat is ``tdata[8k+7:8k]``. The 16-byte header is bytes 0 to
+15 of beat 0 (``tdata[127:0]``). The payload is the rest of beat 0 and beats 1
+to 7. The switch never alters a cell, so the egress port sends the same 256
+bytes that the ingress port received, header included.
+
+3.2 Header
+----------
+
+The header fields are listed in the table below. Bit ``n`` is bit ``n`` of
+``tdata`` in beat 0.
+
+=========  =======  ============  =========================================================
+Bits       Byte     Field         Rule
+=========  =======  ============  =========================================================
+2:0        0        priority      0 to 7, mapped to a class by ``PORT_CFG.class_map``
+3          0        multicast     1 = multicast (group), 0 = unicast (port)
+7:4        0        version       must be 1
+19:8       1, 2     destination   unicast: egress port, must be below ``NUM_PORTS``;
+                                  multicast: group number 0 to 4,095
+23:20      2        reserved      must be 0
+111:24     3 to 13  opaque        carried unchanged
+119:112    14       reserved      must be 0
+127:120    15       CRC-8         check over bytes 0 to 14
+=========  =======  ============  =========================================================
+
+A header is valid when the version is 1, both reserved fields are 0, a unicast
+destination is below ``NUM_PORTS`` and the CRC-8 matches. Any other header is
+a header error (section 4.3).
+
+The CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), an initial value of
+0x00, no reflection and no final XOR (the CRC-8/SMBUS parameters, check value
+0xF4 over the ASCII string ``123456789``). It is computed over bytes 0 to 14,
+byte 0 first and each byte most significant bit first. The result is placed
+in byte 15.
+
+3.3 Class
+---------
+
+The class of a cell is bit ``priority`` of the class map of its ingress port
+(``PORT_CFG[15:8]``), where 0 is the high class and 1 the low class. The reset
+value 0x0F maps priorities 0 to 3 to the low class and 4 to 7 to the high
+class.
+
+
+4. Ingress
+==========
+
+4.1 AXI4-Stream sink
+--------------------
+
+Each ingress port is an AXI4-Stream sink that follows the AXI4-Stream
+handshake. A cell is exactly 8 beats, with ``tlast`` on beat 7 and on no
+other. ``tuser`` marks a bad cell and is examined on the last beat only.
+
+The port accepts one beat per cycle into a small beat FIFO. ``s_axis_tready``
+is low only while that FIFO is full, while the core domain is in reset, and
+while the group table is being initialized after a core reset
+(``STATUS.init_busy``). The sustained rate is one cell per slot. A source that
+sends faster can see ``tready`` low until the port has caught up. A disabled
+port keeps accepting beats and drops the cells.
+
+4.2 Fanout and admission
+------------------------
+
+The fanout of a unicast cell is the destination port alone. The fanout of a
+multicast cell is the active group-table entry of its group, read once while
+the cell is received. The FCN of a cell is the number of ports in its fanout.
+
+The pruned fanout is the fanout without the (output, class) pairs that are
+congested (section 4.4). The cell is admitted when the cells held in the input
+buffer of its port, both classes together, are below ``PORT_LIMIT.port`` and
+the cells of its class held there are below the class limit of that register.
+An admitted cell is copied to the outputs of its pruned fanout only. Its
+fanout is fixed at admission, so a later change of its group does not affect
+it.
+
+4.3 Drop rules
+--------------
+
+A cell that is not admitted is dropped at its last beat and its input-buffer
+slot is freed. When several reasons apply, the first in the table below is
+reported. The reason code is the value used by the design, and the counter
+column names the per-port counter that counts the drop (section 9.6). Every
+drop also sets interrupt bit 9.
+
+=====  ===========  ===============================================================  ==================
+Order  Reason code  Condition                                                        Counter
+=====  ===========  ===============================================================  ==================
+1      7 DISABLED   the port is disabled (``PORT_CFG.enable`` = 0)                   ``CNT_DROP_ERR``
+2      3 NO_SLOT    no free input-buffer slot at the first beat                      ``CNT_DROP_ERR``
+3      1 LENGTH     ``tlast`` before beat 7, or no ``tlast`` on beat 7               ``CNT_DROP_ERR``
+4      2 TUSER      ``tuser`` set on the last beat                                   ``CNT_DROP_ERR``
+5      0 HEADER     header not valid (section 3.2)                                   ``CNT_DROP_ERR``
+6      6 GROUP_ECC  uncorrectable group-table entry                                  ``CNT_DROP_H`` / ``_L``
+7      5 EMPTY      multicast group with an empty bitmap                             ``CNT_DROP_H`` / ``_L``
+8      4 ADMIT      pruned fanout empty, or port or class limit reached              ``CNT_DROP_H`` / ``_L``
+=====  ===========  ===============================================================  ==================
+
+A cell with no ``tlast`` on beat 7 is dropped, and the port discards every
+further beat up to and including the next ``tlast``. The beat after that
+``tlast`` starts a new cell. A cell with an early ``tlast`` ends at that beat.
+The per-class counters count by the class resolved from the header.
+
+4.4 Congestion pruning
+----------------------
+
+The switch counts, for every (output, class), the admitted copies not yet
+delivered to the output buffer, including those still in input buffers. Let
+``A[o][c]`` be that count and ``A_total`` the sum over all pairs. The
+threshold is
+
+    ``T = min(1024, floor(max(0, 128 * NUM_PORTS - A_total) * 2^(s - 3)))``
+
+where ``s`` is ``CTRL.cong_shift`` (0 to 5, values 6 and 7 act as 5). Output
+``o`` is pruned from the fanouts of class ``c`` while ``A[o][c] >= T``. The
+counts step up at each admission, by one for every port of the pruned fanout,
+and step down when a copy is delivered to the output buffer. At a load that
+the outputs can carry, no output is pruned.
+
+4.5 XOFF
+--------
+
+``xoff[p*2+c]`` asks the line card to stop sending class ``c`` to ingress port
+``p``. It rises when the cells of that class held in the input buffer of port
+``p`` reach the on threshold of ``XOFF_THRESH`` and falls when they drop to the
+off threshold. Either edge appears within two slots (24 cycles) of the
+admission or departure that crosses the threshold. XOFF is advisory: cells
+that arrive while it is high are still admitted under the rules of section
+4.2. ``PORT_STATUS[1:0]`` shows the two bits.
+
+
+5. Egress
+=========
+
+5.1 AXI4-Stream source
+----------------------
+
+Each egress port is an AXI4-Stream source that follows the AXI4-Stream
+handshake and honors ``m_axis_tready`` on every beat. A cell is 8 beats with
+``tlast`` on beat 7. ``tuser`` is set on beat 7 when an uncorrectable error was
+found in any word of the cell in the output buffer. Such a cell is still sent
+in full. Cell starts at one port are at least 12 cycles apart, which is the
+line rate.
+
+At each output the cells of one (input, class) leave in the order in which
+they entered the switch, and every admitted cell leaves exactly once at every
+output of its pruned fanout, unless it is lost as listed in section 6.2. The
+order between different inputs, and between the two classes, is set by the
+scheduling below.
+
+5.2 Class scheduling
+--------------------
+
+The high class has strict priority over the low class, except that the low
+class goes first while its token count is at least 256 and it has a cell
+ready. The token count gains ``EG_WEIGHT`` at every slot, is capped at 512, and
+loses 256 (not below 0) whenever a low-class cell starts. A weight ``w`` so
+gives the low class at least ``w/256`` of the cell starts while it has cells
+and credits. A weight of 0 gives strict priority.
+
+5.3 Downstream credits
+----------------------
+
+A cell starts only when its class holds a downstream credit. Each port has an
+8-bit credit count per class, and every cell start uses one. A one-cycle pulse
+on ``credit_return[p*2+c]`` adds one. A write of ``EG_CREDIT`` loads both
+counts of its port at once. The counts are 0 after a core reset, so software
+must load them before the port can send a cell, because downstream may still
+hold cells sent before the reset. Downstream must never have more than 255
+credits of one class outstanding.
+
+5.4 Closing beat after a core reset
+-----------------------------------
+
+After a core reset and before its first cell, each egress port sends one beat
+with ``tdata`` 0, ``tlast`` 1 and ``tuser`` 1. It closes a frame that the reset
+cut off, so downstream discards that frame as bad. The closing beat uses no
+credit, is not counted, and waits for ``tready`` like any other beat.
+
+
+6. Performance and Loss
+=======================
+
+6.1 Targets
+-----------
+
+The switch meets the targets in the table below in locked slot operation.
+Latency is measured from the first SC boundary after a cell is enqueued to its
+first egress beat.
+
+==================================  ==============================================================
+Quantity                            Value
+==================================  ==============================================================
+Copy decisions and matches          one each every SC, none skipped
+Uncontended unicast latency         constant, at most 48 cycles
+Uncontended broadcast skew          all copies start egress within 12 cycles (0 by design)
+Throughput at 0.95 output load      no drop, delivered rate within 1% of offered, Uniform and
+                                    Two Ports patterns of "Achieving 100% Throughput in a
+                                    Two-Stage Multicast Switch", section IV.A
+==================================  ==============================================================
+
+6.2 Loss points
+---------------
+
+Once admitted, a cell is never dropped for lack of room. Flow control holds it
+back instead. Copies are lost only in the cases of the table below, and each
+is counted.
+
+==================================  ====================  ===========================================================
+Uncorrectable error or event        Record                Effect
+==================================  ====================  ===========================================================
+input-buffer data at the copy read  ``CNT_LOSS``, bit 3   every copy of the cell is killed and never sent
+middle-buffer data at the read      ``CNT_LOSS``, bit 3   the copy is killed and never sent
+middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped after
+                                                          the loss timeout
+copy behind a skipped number        bit 5                 the copy is discarded
+output-buffer data                  ECC counters          the cell is sent with ``tuser`` set
+==================================  ====================  ===========================================================
+
+Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
+section 4.3. An uncorrectable link-array or free-list entry, or a middle-buffer
+descriptor whose second copy of the input number is also uncorrectable, is
+fatal (interrupt bit 2), and the switch then needs a core reset.
+
+
+7. Slot Sync
+============
+
+The slot grid runs free from reset. The first cycle after a core reset starts
+SC 0, which is the first SC of a slot. ``slot_sync`` aligns the grid of this
+switch with the other fabric planes.
+
+``slot_sync`` passes a two-flop synchronizer and a rising-edge detector, so an
+edge is seen 2 to 3 cycles after the input rises. The input must stay high for
+more than one ``clk`` cycle and low for more than one ``clk`` cycle. The
+position of a detected edge is ``p = 6 * second + phase`` in the detection
+cycle, where ``second`` is 1 in the second SC of a slot and ``phase`` is the
+cycle within the SC (0 to 5). An edge is aligned when ``p`` is 11, 0 or 1.
+
+7.1 Lock
+--------
+
+A write of 1 to ``SLOT_CTRL.lock_req`` clears the locked bit and the
+misaligned run, then waits for the next edge. If that edge has ``p`` = 0 the
+grid is locked at once. Otherwise ``p`` idle cycles are inserted after phase 5
+of the SC in progress, so the next slot starts exactly 12 cycles after the
+detection cycle, and the locked bit (``STATUS[0]``) is set when the stretch
+ends. Lock is exact, so an edge at ``p`` = 1 or 11 also stretches. The lock
+edge is never counted as misaligned.
+
+7.2 Misaligned pulses and realignment
+-------------------------------------
+
+Every other edge is checked, locked or not. A misaligned edge pulses the
+misaligned event one cycle after detection (``CNT_MISALIGN``, interrupt bit
+6) and adds one to the misaligned run, which saturates at 15. An aligned edge
+clears the run. The grid does not move on a misaligned edge unless
+``SLOT_CTRL.auto_realign`` is 1 and the run, counting this edge, has reached
+``SLOT_CTRL.realign_count`` (0 acts as 1). The grid then realigns with a
+stretch of ``p`` cycles, the run clears, and the locked bit is set when the
+stretch ends. A run built up before automatic realignment was enabled counts.
+A misaligned edge never clears the locked bit. Only a core reset and a lock
+request clear it.
+
+7.3 Stretch
+-----------
+
+A stretch lasts 1 to 11 idle cycles after phase 5 of an SC. The stretch event
+pulses in its first idle cycle (``CNT_STRETCH``, interrupt bit 7). Slots are
+only lengthened, and no SC is shortened or skipped. Edges detected during a
+stretch, or while one is pending, are ignored. A stretch delays the cells in
+flight across it by its length. The decision rate and the fixed latency of
+section 6.1 hold for every SC that is not stretched.
+
+
+8. APB Interface
+================
+
+8.1 Protocol and timing
+-----------------------
+
+The register interface is an AMBA APB slave with ``pready`` and ``pslverr``,
+a 16-bit byte address and 32-bit data. Byte strobes are not supported, so
+every write is a whole register. The request is sent to the core domain in
+the setup cycle. ``pready``, ``pslverr`` and ``prdata`` are registered, are high
+for one cycle at the end of the access, and ``prdata`` is 0 whenever
+``pready`` is 0.
+
+An access takes about 3 ``pclk`` plus 4 ``clk`` cycles plus synchronization. A
+group-table access adds the time that the table takes to serve it. A new
+access waits until the handshake of the previous one has finished. The read
+wait states measured with a 600 MHz ``clk`` are listed in the table below.
+
+===========  =============
+pclk period  Wait states
+===========  =============
+10 ns        4
+5 ns         5
+3.6 ns       6
+===========  =============
+
+A write takes effect at the ``clk`` edge that ends its execute cycle in the
+core domain, at least 2 ``pclk`` cycles before ``pready``. A read returns the
+values of that execute cycle. W1P fields give a pulse of one ``clk`` cycle.
+
+8.2 Error response
+------------------
+
+An access that fails completes with ``pslverr`` 1 and ``prdata`` 0 and changes
+nothing. ``pslverr`` is returned in the cases below.
+
+- The core domain is in reset (section 12.1).
+- The address is not mapped: not word aligned, 0x044 to 0x0FC, offsets 0x18
+  and 0x1C of a port block, port blocks at or above ``NUM_PORTS`` up to 0x3FFC,
+  and 0xC000 and above.
+- A write to a read-only register or to the active group-table window.
+- A write of ``ECC_INJECT`` with an unknown target.
+- A write of ``GT_COMMIT`` while the commit is busy (``STATUS[1]``) or the
+  table is initializing (``STATUS[2]``).
+- A shadow group-table write while the commit copy or the initialization runs.
+
+Reads of write-only registers and of ``SLOT_CTRL.lock_req`` return 0 without
+error. Unused bits read 0 and ignore writes.
+
+
+9. Registers
+============
+
+Registers are 32 bits wide at word-aligned byte addresses. The access types
+are RW (read and write), RO (read only, a write fails), WO (write only, reads
+0), W1P (write 1 to pulse, reads 0) and W1C (write 1 to clear). Every register
+returns to its reset value on a core reset. An APB reset leaves them
+unchanged.
+
+9.1 Identification and configuration
+------------------------------------
+
+The global configuration registers are listed in the table below.
+
+=======  ================  =====  ===============  ======  ==========  ==================================================
+Address  Register          Bits   Field            Access  Reset       Description
+=======  ================  =====  ===============  ======  ==========  ==================================================
+0x000    ``ID``            31:0   id               RO      0x4A580110  0x4A580100 + ``NUM_PORTS`` (0x4A580104 reduced)
+0x004    ``CTRL``          0      age_enable       RW      0           enable the age override of the copy selector
+0x004    ``CTRL``          6:4    cong_shift       RW      2           congestion factor 2^(v-3), section 4.4
+0x008    ``AGE``           11:0   age_limit        RW      256         SCs a queue head waits before it is aged
+0x008    ``AGE``           27:16  hold_limit       RW      64          consecutive age holds before the input is passed
+0x00C    ``OUT_LIMIT``     6:0    high             RW      126         shared output-buffer slots the high class may hold
+0x00C    ``OUT_LIMIT``     14:8   low              RW      126         shared output-buffer slots the low class may hold
+0x010    ``LOSS_TIMEOUT``  15:0   cycles           RW      4096        loss timer, values below 8 x ``NUM_PORTS`` act as
+                                                                       8 x ``NUM_PORTS``
+=======  ================  =====  ===============  ======  ==========  ==================================================
+
+9.2 Slot and status
+-------------------
+
+The slot control and status registers are listed in the table below.
+
+=======  ================  =====  ===============  ======  ==========  ==================================================
+Address  Register          Bits   Field            Access  Reset       Description
+=======  ================  =====  ===============  ======  ==========  ==================================================
+0x014    ``SLOT_CTRL``     0      lock_req         W1P     0           lock to the next slot-sync edge (section 7.1)
+0x014    ``SLOT_CTRL``     1      auto_realign     RW      0           realign after a run of misaligned edges
+0x014    ``SLOT_CTRL``     7:4    realign_count    RW      2           misaligned run that realigns, 0 acts as 1
+0x018    ``STATUS``        0      locked           RO      0           slot grid locked
+0x018    ``STATUS``        1      commit_busy      RO      varies      group-table commit in progress
+0x018    ``STATUS``        2      init_busy        RO      varies      group table initializing after a core reset
+0x01C    ``GT_COMMIT``     0      commit           W1P     0           commit the shadow group table (section 10)
+=======  ================  =====  ===============  ======  ==========  ==================================================
+
+``STATUS.commit_busy`` is 1 from the commit write until the copy of section
+10 has finished. ``STATUS.init_busy`` is 1 from a core reset until both banks
+of the group table hold 0.
+
+9.3 Interrupts and ECC
+----------------------
+
+The interrupt and ECC registers are listed in the table below.
+
+=======  ================  =====  ===============  ======  ==========  ==================================================
+Address  Register          Bits   Field            Access  Reset       Description
+=======  ================  =====  ===============  ======  ==========  ==================================================
+0x020    ``INT_STATUS``    9:0    causes           W1C     0           interrupt causes, table below
+0x024    ``INT_ENABLE``    9:0    enables          RW      0           ``irq`` = OR of (``INT_STATUS`` & ``INT_ENABLE``)
+0x028    ``ECC_LOG``       7:0    source           RO      0           source id of the last ECC event
+0x028    ``ECC_LOG``       8      uncorr           RO      0           last event was uncorrectable
+0x028    ``ECC_LOG``       9      fatal            RO      0           last event was fatal
+0x028    ``ECC_LOG``       31     valid            RO      0           an ECC event has been logged
+0x02C    ``ECC_INJECT``    7:0    target           WO      0           target id of the injection
+0x02C    ``ECC_INJECT``    8      double           WO      0           1 = flip two bits, 0 = flip one bit
+=======  ================  =====  ===============  ======  ==========  ==================================================
+
+The interrupt causes are listed in the table below. A cause bit is set by its
+event and cleared by a write of 1. ``irq`` is a level.
+
+===  =====================  ==========================================================
+Bit  Cause                  Event
+===  =====================  ==========================================================
+0    ECC corrected          a single-bit error was corrected, any source
+1    ECC uncorrectable      an uncorrectable error, any source, fatal included
+2    fatal                  an uncorrectable link or free-list entry, or a descriptor and its input copy
+3    copy killed            a copy was killed by an uncorrectable data error
+4    loss timeout           the loss timer skipped a sequence number
+5    late copy              a copy arrived behind its expected number and was discarded
+6    slot-sync misaligned   a misaligned slot-sync edge
+7    SC stretched           a stretch started
+8    age hold               the copy selector held a decision for an aged cell
+9    ingress drop           a cell was dropped at ingress, any reason
+===  =====================  ==========================================================
+
+The ECC source and injection target ids are listed in the table below.
+
+===============  ===========================
+Id               Source or target
+===============  ===========================
+0x00             group table
+0x10 + p         input buffer of port p
+0x20 + m         middle buffer m
+0x30 + o         output buffer of port o
+===============  ===========================
+
+``ECC_LOG`` holds the last ECC event. When several sources report in one
+cycle, the log keeps a fatal event over an uncorrectable one over a corrected
+one, and then the lowest id. A fatal event sets ``ECC_LOG`` bits 8 and 9 and
+interrupt bits 1 and 2.
+
+A write of ``ECC_INJECT`` arms the target. The next RAM write of that target
+stores its code word with one bit flipped (two bits when ``double`` is 1), so
+the error is found when that entry is read.
+
+9.4 Global counters
+-------------------
+
+The global counters are listed in the table below.
+
+=======  ==================  =====  ======  =====  ====================================================
+Address  Register            Bits   Access  Reset  Counts
+=======  ==================  =====  ======  =====  ====================================================
+0x030    ``CNT_MISALIGN``    31:0   RO      0      misaligned slot-sync edges
+0x034    ``CNT_STRETCH``     31:0   RO      0      stretched SCs
+0x038    ``CNT_HOLD``        31:0   RO      0      age holds of the copy selector
+0x03C    ``CNT_ECC_CORR``    31:0   RO      0      corrected ECC errors, all sources
+0x040    ``CNT_ECC_UNCORR``  31:0   RO      0      uncorrectable and fatal ECC errors, all sources
+=======  ==================  =====  ======  =====  ====================================================
+
+Each ECC source adds at most one per cycle to each ECC counter.
+
+9.5 Per-port configuration
+--------------------------
+
+The register block of port ``p`` starts at ``0x100 + 0x40 * p``. Its
+configuration and status registers are listed in the table below.
+
+======  =================  =====  ===============  ======  ==========  ================================================
+Offset  Register           Bits   Field            Access  Reset       Description
+======  =================  =====  ===============  ======  ==========  ================================================
+0x00    ``PORT_CFG``       0      enable           RW      1           ingress port enable
+0x00    ``PORT_CFG``       15:8   class_map        RW      0x0F        bit k is the class of priority k (1 = low)
+0x04    ``PORT_LIMIT``     7:0    port             RW      128         input-buffer cells of the port, both classes
+0x04    ``PORT_LIMIT``     15:8   high             RW      128         input-buffer cells of the high class
+0x04    ``PORT_LIMIT``     23:16  low              RW      128         input-buffer cells of the low class
+0x08    ``XOFF_THRESH``    7:0    high_on          RW      96          XOFF of the high class rises at this count
+0x08    ``XOFF_THRESH``    15:8   high_off         RW      64          XOFF of the high class falls at this count
+0x08    ``XOFF_THRESH``    23:16  low_on           RW      96          XOFF of the low class rises at this count
+0x08    ``XOFF_THRESH``    31:24  low_off          RW      64          XOFF of the low class falls at this count
+0x0C    ``EG_WEIGHT``      7:0    weight           RW      32          low-class minimum-share weight (section 5.2)
+0x10    ``EG_CREDIT``      7:0    high             WO      0           high-class downstream credits to load
+0x10    ``EG_CREDIT``      15:8   low              WO      0           low-class downstream credits to load
+0x14    ``PORT_STATUS``    1:0    xoff             RO      0           XOFF per class, bit 0 high, bit 1 low
+======  =================  =====  ===============  ======  ==========  ================================================
+
+One write of ``EG_CREDIT`` loads both credit counts of the port.
+
+9.6 Per-port counters
+---------------------
+
+The per-port counters are listed in the table below. The ingress counters
+count at ingress port ``p`` and the egress and loss counters at output ``p``.
+
+======  =================  =====  ======  =====  =============================================================
+Offset  Register           Bits   Access  Reset  Counts
+======  =================  =====  ======  =====  =============================================================
+0x20    ``CNT_ADMIT_H``    31:0   RO      0      admitted cells, high class
+0x24    ``CNT_ADMIT_L``    31:0   RO      0      admitted cells, low class
+0x28    ``CNT_DROP_H``     31:0   RO      0      high-class drops for ADMIT, EMPTY and GROUP_ECC
+0x2C    ``CNT_DROP_L``     31:0   RO      0      low-class drops for ADMIT, EMPTY and GROUP_ECC
+0x30    ``CNT_DROP_ERR``   31:0   RO      0      drops for HEADER, LENGTH, TUSER, NO_SLOT and DISABLED
+0x34    ``CNT_TX_H``       31:0   RO      0      high-class cells sent at egress, bad ones included
+0x38    ``CNT_TX_L``       31:0   RO      0      low-class cells sent at egress, bad ones included
+0x3C    ``CNT_LOSS``       31:0   RO      0      copies killed plus numbers skipped by the loss timer
+======  =================  =====  ======  =====  =============================================================
+
+9.7 Counter behavior
+--------------------
+
+All counters are 32 bits, wrap, and are cleared by a core reset only. A read
+does not clear them. A counter or status bit follows its event after the lag
+given in the table below.
+
+=========  ==========================================================================
+Lag (clk)  Register
+=========  ==========================================================================
+2          per-port counters, ``CNT_MISALIGN``, ``CNT_STRETCH``, ``CNT_HOLD``
+3          ``CNT_ECC_CORR``, ``CNT_ECC_UNCORR``, ``ECC_LOG``, ``INT_STATUS``
+4          ``irq``
+=========  ==========================================================================
+
+9.8 Group table windows
+-----------------------
+
+The group table is reached through the two windows in the table below. Entry
+bits ``NUM_PORTS-1:0`` hold the fanout bitmap, where bit ``o`` selects output
+``o``.
+
+==========================  ======  ==============================================
+Address                     Access  Content
+==========================  ======  ==============================================
+0x4000 + 4g, g < 4,096      RW      shadow entry of group ``g``
+0x8000 + 4g, g < 4,096      RO      active entry of group ``g``
+==========================  ======  ==============================================
+
+
+10. Group Table Updates
+=======================
+
+Lookups always read the active bank, and software writes the shadow bank.
+After a core reset both banks are initialized to 0 (``STATUS.init_busy``), so
+every multicast cell is dropped as EMPTY until a group is written and
+committed. To change groups, software writes the new bitmaps into the shadow
+window and then writes 1 to ``GT_COMMIT``.
+
+The commit swaps the banks at the next SC boundary, and every lookup sees
+either the whole old table or the whole new one. The switch then copies the
+new active bank into the new shadow, so the shadow again holds the active
+contents. ``STATUS.commit_busy`` is 1 from the commit write until that copy
+ends. The shadow cannot be written and no commit is taken while the copy or
+the initialization runs (section 8.2), because the copy would overwrite the
+write. Software waits for ``STATUS[2:1]`` to read 0 before it writes the
+shadow.
+
+
+11. Concurrent Requests
+=======================
+
+The outcome of every pair of requests that can meet on one address or
+resource is given in the table below.
+
+==========================================================  =========================================================
+Requests                                                    Outcome
+==========================================================  =========================================================
+two ports look up one group in the same slot                both get the same bitmap, the order of service is free
+lookup during a commit                                      the lookup sees the whole old or the whole new table,
+                                                            split at the SC boundary where the banks swap
+group rewritten and committed while its cells are queued    queued cells keep the fanout fixed at their admission,
+                                                            later lookups use the new bitmap
+shadow write during the commit copy or initialization       refused with ``pslverr``, the shadow is unchanged
+commit during the commit copy or initialization             refused with ``pslverr``, no swap
+APB access during a core reset                              completes at once with ``pslverr`` and ``prdata`` 0
+credit pulse in the cycle a cell starts                     both take effect, the count is unchanged
+credit load and credit pulse in one cycle                   the count becomes the loaded value + 1
+W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
+ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
+                                                            event chosen by the rule of section 9.3
+slot-sync edge during a stretch or while one is pending     ignored
+cells of several inputs for one output                      the order between inputs and between classes is free,
+                                                            the order within one (input, class) is kept
+==========================================================  =========================================================
+
+
+12. Resets
+==========
+
+No port accepts a transfer while the logic behind it is in reset. While the
+core domain is in reset ``s_axis_tready`` and ``m_axis_tvalid`` are 0,
+``xoff`` and ``irq`` are 0, ``credit_return`` and ``slot_sync`` are ignored,
+and APB accesses fail. While the APB domain is in reset ``pready``,
+``pslverr`` and ``prdata`` stay 0.
+
+12.1 Core reset alone
+---------------------
+
+A core reset clears every queue, buffer and pointer, so every cell in the
+switch is discarded without being counted. All registers and counters return
+to their reset values. After the reset the following holds.
+
+- The group table is re-initialized to 0 in both banks. ``s_axis_tready``
+  stays low until that ends (``STATUS.init_busy``).
+- Every egress credit count is 0 until software loads ``EG_CREDIT``.
+- A cell in flight at an egress port is cut off. The port then sends the
+  closing beat of section 5.4 before its first cell.
+- The slot grid restarts at SC 0 and is not locked.
+- Sequence numbers restart at 0 on every (input, output, class).
+
+The APB side sees the core reset 2 ``pclk`` cycles after it asserts. From then
+on every access completes with no wait state, ``pslverr`` 1 and ``prdata`` 0.
+An access in flight at that moment ends with ``pslverr`` within about 3
+``pclk`` cycles. A write in flight can land before the reset, never after it,
+and no request from before a core reset is carried out after it. Accesses keep
+failing for about 3 ``clk`` plus 3 ``pclk`` cycles after the reset ends.
+
+12.2 APB reset alone
+--------------------
+
+An APB reset leaves the traffic, the registers, the counters and the
+interrupt untouched. An access in flight is abandoned and gets no ``pready``.
+It is carried out exactly once or not at all. The first access after the
+reset works, with extra wait states until the old handshake has finished.
