@@ -1,0 +1,964 @@
+================================
+Jiuhua-XBAR Microarchitecture
+================================
+
+Jiuhua-XBAR is built as the two-stage multicast switch of "Achieving 100%
+Throughput in a Two-Stage Multicast Switch" (section II.B), extended with two
+classes, overload control, order restoration, ECC and exact slot timing. The
+first stage is a copy crossbar. Every scheduling cycle (SC) the copy selector
+picks at most one cell per input, largest fanout cardinal number (FCN) first,
+and the allocator writes the copies of the picked cells into consecutive
+middle buffers. The second stage is a combined input-output queued crossbar.
+Every SC the matcher computes a maximal match between middle buffers and
+outputs, and the delivery crossbar moves one copy per matched pair into the
+output buffer, where the resequencer restores the order of each input.
+
+The ports and registers are specified in the Jiuhua-XBAR Interface
+Specification. Section numbers of that document are written as "interface
+section N" below.
+
+
+1. Overview
+===========
+
+1.1 Block diagram
+-----------------
+
+The data path and the main control paths are shown below. Double lines carry
+cell words, and single lines carry control.
+
+::
+
+               +---------+    +--------+    +-----------+    +--------+    +-------------+    +--------+
+   s_axis ---->| ingress |===>| input  |===>| allocator |===>| middle |===>| output      |===>| egress |---> m_axis
+               |   x16   |    | buffer |    | and copy  |    | buffer |    | resequencer |    |  x16   |
+               +---------+    |  x16   |    | crossbar  |    |  x16   |    | and buffer  |    +--------+
+                 |     ^      +--------+    +-----------+    +--------+    |  x16        |        ^
+          lookup |     | mask   |    ^            ^            ^   ^       +-------------+        |
+                 v     |        |    |            |            |   |   bc_*  |         |     credit_return
+            +-------+  +------+ |    | dec_*      | dec_*      |   +---------+         | cr_*
+            | group |  | cong | |    |            |            | reserve_ok,           |
+            | table |  +------+ |    |            |            | gnt_*                 |
+            +-------+     ^     v    |            |            v                       v
+                          |   +--------------------------+   +-------------------------------+
+                          |   | copy selector            |<--| matcher                       |
+                          |   +--------------------------+   +-------------------------------+
+                          |                                     mb_release        |
+                          +---------------------- out_* --------------------------+
+
+The input buffers report every enqueue and every aged queue head to the copy
+selector, whose decision dequeues the cells and drives the allocator. The
+congestion monitor counts copies admitted at ingress and copies delivered by
+the matcher, and masks congested outputs at admission.
+
+1.2 Units
+---------
+
+The units are listed in the table below. Every array over 4,096 bits, except
+the flop arrays of section 15, is a single-port RAM behind the ``jx_sp_ram``
+wrapper. Every cell store holds 128 cells in four banks of 128 x 576 bits, one
+bank per 512-bit word of the cell.
+
+=====================  =====  ==================  ====================================================================
+Unit                   Count  Module              Job
+=====================  =====  ==================  ====================================================================
+ingress port           16     ``jx_ingress``      AXI sink, header check, class and fanout, admission, XOFF
+group table            1      ``jx_group_table``  4,096 fanout bitmaps, lookups for all ports, shadow and commit
+congestion monitor     1      ``jx_cong``         admitted copies per (output, class), dynamic threshold
+input buffer manager   16     ``jx_ibm``          cell store, free list, 32 linked queues, head age stamps
+copy selector          1      ``jx_copy_sel``     one copy decision per SC
+allocator              1      ``jx_alloc``        buffer mapping, sequence stamps, 16 x 16 replicating crossbar
+middle buffer          16     ``jx_mid_buf``      cell store, 32 VOQs, one write and one read per SC, head flags
+matcher                1      ``jx_matcher``      maximal match per SC, class priority, output-buffer credits
+output                 16     ``jx_output``       delivery leg, resequencer, output buffer, loss timer
+egress port            16     ``jx_egress``       class scheduling, downstream credits, AXI source
+slot timer             1      ``jx_slot_timer``   slot and SC grid, slot-sync lock and realignment
+control                1      ``jx_ctrl``         APB slave, clock crossing, registers, counters, ECC log, interrupt
+=====================  =====  ==================  ====================================================================
+
+The leaf modules are the RAM wrapper (``jx_sp_ram``), the SEC-DED encoder and
+decoder (``jx_secded_enc``, ``jx_secded_dec``), the 576-bit word encoder and
+decoder (``jx_word_enc``, ``jx_word_dec``), the flop FIFO (``jx_fifo``), the
+bit synchronizer (``jx_sync_bit``) and the reset synchronizer
+(``jx_reset_sync``). A RAM read returns its data in the cycle after the read
+and holds it until the next read.
+
+
+2. Timing
+=========
+
+2.1 Grid
+--------
+
+One slot is 12 cycles and holds two SCs of 6 cycles. The slot timer drives
+``sc_start`` in the first cycle of every SC and ``sc_phase`` (0 to 5) in every
+cycle. ``sc_second`` is 1 in the second SC of a slot, ``slot_start`` is
+``sc_start`` of the first SC, and ``sc_count`` counts SCs and wraps. A stretched
+SC (interface section 7.3) adds idle cycles after phase 5 with ``sc_phase`` =
+6, in which no unit does phase work. No unit assumes that the next
+``sc_start`` comes exactly 6 cycles after the last one.
+
+A value "updated at ``sc_start`` and held for SC k" is a register that takes
+its new value on the clock edge that begins SC k, so it is valid in the cycle
+where ``sc_start`` is 1, and keeps it to the end of SC k.
+
+2.2 Cell path
+-------------
+
+The table below follows one decision ``D_n``, made in SC ``n``, through the
+switch. The match that moves its copies is ``M_g`` with ``g = n + 3``.
+
+=======  =========================================================================================================
+SC       Work
+=======  =========================================================================================================
+n        The copy selector computes ``D_n``.
+n+1      ``dec_*`` holds ``D_n``. Each selected input buffer dequeues that queue head and presents its pruned fanout
+         on ``head_fanout`` in phases 2 to 5. The allocator maps copies to buffers and stamps sequence numbers.
+n+2      ``cp_*`` and ``alloc_unused`` hold the copies. Input buffer ``i`` reads word ``b`` of the cell from bank
+         ``b`` in phase ``b`` and presents it corrected in phase ``b+1``. The allocator registers the crossbar, so
+         word ``b`` reaches middle buffer ``m`` in phase ``b+2``, where it is written into bank ``b``. The copy is
+         linked into its VOQ by the end of the SC.
+g        The matcher computes ``M_g``, counting the copies that ``cp_*`` held in SC ``g-1``.
+g+1      ``gnt_*`` and ``out_*`` hold ``M_g``. A granted middle buffer reads word ``b`` of its VOQ head from bank
+         ``b`` in phase ``b`` and drives ``dl_word`` in phase ``b+1``, with ``dl_valid`` and the descriptor in
+         phases 1 to 5. The output writes word ``b`` into its bank ``b`` in phase ``b+2`` and files the copy at the
+         end of the SC.
+g+2      ``eg_avail`` shows released cells from phase 0. The egress requests one cell with ``ob_req`` in phase 5.
+g+3      The output reads word ``b`` of that cell in phase ``b`` and presents it in phase ``b+1``. The egress sends
+         beats ``2b`` and ``2b+1``, the first beat as early as phase 2.
+=======  =========================================================================================================
+
+Every stage has a fixed latency, so the latency of an uncontended unicast
+cell is constant. The budget from the start of SC ``n`` to the first egress
+beat is listed in the table below.
+
+====================================  ======
+Stage                                 Cycles
+====================================  ======
+decision, SC n                        6
+allocation, SC n+1                    6
+copy, SC n+2                          6
+match, SC n+3                         6
+delivery, SC n+4                      6
+release and egress request, SC n+5    6
+read to first beat, SC n+6            3
+total (specified limit 48)            39
+====================================  ======
+
+The copies of an uncontended broadcast cell sit in 16 different middle
+buffers for 16 different outputs, so one match grants them all and every copy
+starts egress in the same cycle.
+
+2.3 Bank phases
+---------------
+
+Every cell store is built from single-port banks, and the phases in the table
+below keep every bank to one access per cycle. Each store asserts that no
+bank sees two accesses in one cycle.
+
+==============  ====================================  =================================================
+Store           Write of word b                       Read of word b
+==============  ====================================  =================================================
+input buffer    free cycles of bank b, through a      phase b (copy path)
+                small skid per bank
+middle buffer   phase b+2                             phase b
+output buffer   phase b+2                             phase b
+==============  ====================================  =================================================
+
+
+3. Unit Boundaries
+==================
+
+The signals between the units are listed below in the groups of ``jx_top``.
+Widths use ``P`` = ``NUM_PORTS``, ``NQ`` = 2P, ``PW`` = log2(P), ``FW`` =
+``QW`` = log2(P) + 1, ``SW`` = 12, ``CW`` = 7 and ``WW`` = 576. A per-port bus
+of element width ``W`` is written ``P x W``. A queue index is
+``{class, fcn-1}``, and a class-indexed vector of outputs uses bit
+``class*P + output``.
+
+3.1 Timing grid
+---------------
+
+The slot timer drives the signals in the table below.
+
+=======================  =====  ===============  ========================================================
+Signal                   Width  To               Meaning
+=======================  =====  ===============  ========================================================
+``sc_start``             1      all units        first cycle of an SC
+``sc_phase``             3      path units       0 to 5, 6 in the idle cycles of a stretch
+``sc_second``            1      unused           second SC of a slot
+``slot_start``           1      group table      ``sc_start`` of the first SC of a slot
+``sc_count``             16     input buffers    SC count, wraps
+``slot_locked``          1      control          slot grid locked
+``slot_evt_misaligned``  1      control          one-cycle pulse per misaligned edge
+``slot_evt_stretch``     1      control          one-cycle pulse in the first idle cycle of a stretch
+=======================  =====  ===============  ========================================================
+
+3.2 Configuration
+-----------------
+
+The control unit drives the configuration signals in the table below from
+its registers. Pulses are one ``clk`` cycle long.
+
+=========================  =======  ==============  ==========================================
+Signal                     Width    To              Register field
+=========================  =======  ==============  ==========================================
+``cfg_port_enable``        P        ingress         ``PORT_CFG.enable``
+``cfg_class_map``          P x 8    ingress         ``PORT_CFG.class_map``
+``cfg_port_limit``         P x 8    ingress         ``PORT_LIMIT.port``
+``cfg_class_limit``        P x 16   ingress         ``PORT_LIMIT`` {low, high}
+``cfg_xoff_on``            P x 16   ingress         ``XOFF_THRESH`` {low_on, high_on}
+``cfg_xoff_off``           P x 16   ingress         ``XOFF_THRESH`` {low_off, high_off}
+``cfg_eg_weight``          P x 8    egress          ``EG_WEIGHT``
+``cfg_credit_load``        P        egress          pulse on a write of ``EG_CREDIT``
+``cfg_credit_value``       P x 16   egress          ``EG_CREDIT`` {low, high}
+``cfg_age_enable``         1        copy selector   ``CTRL.age_enable``
+``cfg_age_limit``          12       input buffers   ``AGE.age_limit``
+``cfg_hold_limit``         12       copy selector   ``AGE.hold_limit``
+``cfg_cong_shift``         3        congestion      ``CTRL.cong_shift``
+``cfg_out_class_limit``    14       matcher         ``OUT_LIMIT`` {low, high}, 7 bits each
+``cfg_loss_timeout``       16       outputs         ``LOSS_TIMEOUT``
+``cfg_lock_req``           1        slot timer      pulse on a write of ``SLOT_CTRL.lock_req``
+``cfg_auto_realign``       1        slot timer      ``SLOT_CTRL.auto_realign``
+``cfg_realign_count``      4        slot timer      ``SLOT_CTRL.realign_count``
+=========================  =======  ==============  ==========================================
+
+3.3 Group table
+---------------
+
+The group-table signals are listed in the table below. Lookups use a
+valid-ready handshake per port. A software request is held until its
+one-cycle acknowledge.
+
+=====================  ===========  ================  ===============================================================
+Signal                 Width        From, to          Meaning
+=====================  ===========  ================  ===============================================================
+``lk_valid``           P            ingress, table    lookup request
+``lk_ready``           P            table, ingress    lookup accepted
+``lk_group``           P x 12       ingress, table    group number
+``lk_rsp_valid``       P            table, ingress    response valid
+``lk_rsp_fanout``      P x P        table, ingress    corrected bitmap
+``lk_rsp_uncorr``      P            table, ingress    entry uncorrectable
+``gt_req``             1            control, table    software request, held until ``gt_ack``
+``gt_write``           1            control, table    1 = write the shadow bank
+``gt_active``          1            control, table    read the active bank instead of the shadow
+``gt_group``           12           control, table    group number
+``gt_wdata``           P            control, table    bitmap to write
+``gt_ack``             1            table, control    request done, one cycle
+``gt_err``             1            table, control    request refused
+``gt_rdata``           P            table, control    bitmap read, valid with ``gt_ack``
+``gt_commit``          1            control, table    commit pulse
+``gt_commit_busy``     1            table, control    commit copy in progress
+``gt_init_busy``       1            table, all ports  initialization after reset in progress
+``gt_ecc_corr``        1            table, control    corrected error event
+``gt_ecc_uncorr``      1            table, control    uncorrectable error event
+=====================  ===========  ================  ===============================================================
+
+3.4 Ingress to input buffer
+---------------------------
+
+The signals between an ingress port and the input buffer of its port are
+listed in the table below, together with the congestion mask.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``ib_free_valid``      P x 1        buffer, ingress     a free cell slot is offered
+``ib_free_cell``       P x CW       buffer, ingress     offered slot
+``ib_free_take``       P x 1        ingress, buffer     slot taken at the first beat of a cell
+``ibw_valid``          P x 1        ingress, buffer     word write request
+``ibw_ready``          P x 1        buffer, ingress     word write accepted
+``ibw_cell``           P x CW       ingress, buffer     cell slot
+``ibw_word``           P x 2        ingress, buffer     word index, two AXI beats per word
+``ibw_data``           P x WW       ingress, buffer     encoded word
+``ib_enq_valid``       P x 1        ingress, buffer     admit the cell, one-cycle pulse
+``ib_enq_cell``        P x CW       ingress, buffer     cell slot
+``ib_enq_class``       P x 1        ingress, buffer     class
+``ib_enq_fcn``         P x FW       ingress, buffer     FCN of the unpruned fanout
+``ib_enq_fanout``      P x P        ingress, buffer     pruned fanout (also to congestion)
+``ib_rel_valid``       P x 1        ingress, buffer     free the slot of a dropped cell
+``ib_rel_cell``        P x CW       ingress, buffer     slot to free
+``ib_count``           P x 16       buffer, ingress     stored cells {low, high}, 8 bits each
+``cong_mask``          NQ           congestion, all     (output, class) pairs to prune
+=====================  ===========  ==================  ==========================================================
+
+3.5 Input buffer to selector and allocator
+------------------------------------------
+
+The input buffers report to the copy selector and feed the allocator through
+the signals in the table below.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``sel_enq_valid``      P x 1        buffer, selector    one enqueue, reported exactly once
+``sel_enq_queue``      P x QW       buffer, selector    queue of that enqueue
+``queue_aged``         P x NQ       buffer, selector    queue head has waited ``age_limit`` SCs
+``head_fanout``        P x P        buffer, allocator   pruned fanout of the dequeued head, phases 2 to 5
+``ib_rd_valid``        P x 1        buffer, allocator   word of the dequeued cell, phase b+1
+``ib_rd_word``         P x WW       buffer, allocator   corrected word
+``ib_rd_poison``       P x 1        buffer, allocator   word had an uncorrectable error
+=====================  ===========  ==================  ==========================================================
+
+3.6 Copy decision
+-----------------
+
+The copy selector drives the decision signals in the table below, updated at
+``sc_start`` of SC n+1 and held for that SC.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``dec_valid``          P            selector, buffers   input selected (dequeue at the input buffer)
+``dec_queue``          P x QW       selector, buffers   queue selected at that input
+``dec_offset``         P x FW       selector, alloc     FCN sum of the cells selected before this input
+``dec_ptr``            PW           selector, alloc     allocation pointer used by the decision
+``dec_avail``          P            selector, alloc     available middle buffers
+``dec_total``          FW           selector, alloc     reserved middle buffers, sum of selected FCNs
+``sel_evt_hold``       1            selector, control   age hold event
+``alloc_unused``       P            alloc, selector     reserved buffers left without a copy, held in SC n+2
+=====================  ===========  ==================  ==========================================================
+
+3.7 Copies into the middle buffers
+----------------------------------
+
+The allocator drives one copy per middle buffer through the signals in the
+table below. The descriptor fields are held for SC n+2.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``cp_valid``           P            alloc, MB, matcher  a copy for this middle buffer
+``cp_output``          P x PW       alloc, MB, matcher  its output
+``cp_class``           P            alloc, MB, matcher  its class
+``cp_input``           P x PW       alloc, MB           its input
+``cp_seq``             P x SW       alloc, MB           its sequence number
+``cp_word_valid``      P            alloc, MB           word b in phase b+2
+``cp_word``            P x WW       alloc, MB           encoded word
+``cp_word_poison``     P            alloc, MB           the cell was poisoned at the input buffer read
+=====================  ===========  ==================  ==========================================================
+
+3.8 Match
+---------
+
+The matcher drives the match through the signals in the table below, updated
+at ``sc_start`` of SC g+1 and held for that SC.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``gnt_valid``          P            matcher, MB, sel    middle buffer granted (also ``mb_release`` of the selector)
+``gnt_output``         P x PW       matcher, MB         granted output
+``gnt_class``          P            matcher, MB         granted class
+``out_valid``          P            matcher, out, cong  output receives a copy
+``out_src``            P x PW       matcher, outputs    source middle buffer
+``out_class``          P            matcher, out, cong  class of the copy
+=====================  ===========  ==================  ==========================================================
+
+3.9 Delivery
+------------
+
+Every middle buffer drives the delivery signals in the table below to every
+output, and the output named by ``out_src`` takes them.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``dl_valid``           P            MB, outputs         descriptor valid, phases 1 to 5
+``dl_input``           P x PW       MB, outputs         input of the copy
+``dl_class``           P            MB, outputs         class of the copy
+``dl_seq``             P x SW       MB, outputs         sequence number, don't care when ``dl_anon``
+``dl_anon``            P            MB, outputs         descriptor uncorrectable
+``dl_word_valid``      P            MB, outputs         word b in phase b+1
+``dl_word``            P x WW       MB, outputs         corrected word
+``dl_word_kill``       P            MB, outputs         word uncorrectable or cell poisoned
+=====================  ===========  ==================  ==========================================================
+
+3.10 Ordering and credits
+-------------------------
+
+The signals of the in-order check and the credit loop are listed in the table
+below. ``head_ok_any`` and ``head_ahead_any`` are ORs over all middle
+buffers, formed in ``jx_top``.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``bc_valid``           P            outputs, MB         broadcast valid, every cycle
+``bc_input``           P x PW       outputs, MB         input of the broadcast pair
+``bc_class``           P            outputs, MB         class of the broadcast pair
+``bc_expected``        P x SW       outputs, MB         expected number of that pair
+``reserve_ok``         P x NQ       MB, matcher         VOQ head may use the reserved slot
+``head_ahead``         P x P        MB, outputs         VOQ head of the last broadcast pair is ahead, registered
+``head_ahead_any``     P            top, outputs        OR of ``head_ahead`` per output
+``head_ok_any``        NQ           top, outputs        OR of ``reserve_ok`` per (output, class)
+``cr_valid``           P            outputs, matcher    one output-buffer slot freed
+``cr_class``           P            outputs, matcher    class of the freed slot
+=====================  ===========  ==================  ==========================================================
+
+3.11 Output buffer to egress
+----------------------------
+
+Each output serves its egress port through the signals in the table below.
+Inside ``jx_output`` they are named ``eg_avail``, ``eg_req``, ``eg_word`` and
+so on.
+
+=====================  ===========  ==================  ==========================================================
+Signal                 Width        From, to            Meaning
+=====================  ===========  ==================  ==========================================================
+``ob_avail``           P x 2        output, egress      class queue nonempty
+``ob_req``             P            egress, output      request one cell, phase 5 only
+``ob_req_class``       P            egress, output      class of the request
+``ob_word_valid``      P            output, egress      word b in phase b+1 of the next SC
+``ob_word``            P x 512      output, egress      corrected data
+``ob_word_bad``        P            output, egress      word uncorrectable
+=====================  ===========  ==================  ==========================================================
+
+3.12 Events and ECC injection
+-----------------------------
+
+The units report events to the control unit as one-cycle pulses, listed in
+the table below. The control unit arms error injection with one-cycle pulses
+per target.
+
+=================================================  ===========  ======================================================
+Signal                                             Width        Meaning
+=================================================  ===========  ======================================================
+``ing_evt_valid``, ``_class``, ``_drop``           P each       cell admitted or dropped, with its class
+``ing_evt_reason``                                 P x 3        drop reason
+``ing_evt_pruned``                                 P            admitted with some outputs pruned
+``eg_evt_valid``, ``_class``, ``_bad``             P each       cell sent, with class and bad mark
+``out_evt_kill``, ``_loss``, ``_late``             P each       kill token, loss skip, late copy discarded
+``ib_``, ``mb_``, ``ob_ecc_corr``                  P each       corrected error per store
+``ib_``, ``mb_``, ``ob_ecc_uncorr``                P each       uncorrectable error per store
+``ib_``, ``mb_``, ``ob_fatal``                     P each       fatal error per store
+``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
+``inj_gt_single``, ``inj_gt_double``               1 each       arm the group table
+``inj_ib_``, ``inj_mb_``, ``inj_ob_single``        P each       arm one store, one bit
+``inj_ib_``, ``inj_mb_``, ``inj_ob_double``        P each       arm one store, two bits
+=================================================  ===========  ======================================================
+
+
+4. Ingress and Group Table
+==========================
+
+4.1 Ingress port
+----------------
+
+The ingress port takes beats into a small FIFO, takes an input-buffer slot at
+the first beat and writes the cell as four encoded words while the header is
+checked and the fanout resolved. At the last beat the port either enqueues the
+cell (``ib_enq_*``) or frees its slot (``ib_rel_*``) and reports the drop
+reason.
+The enqueue carries the FCN of the unpruned fanout and the pruned fanout, so
+the selector reserves buffers for the whole fanout and the allocator copies
+only to the remaining outputs (section 7). XOFF is computed from
+``ib_count``.
+
+4.2 Group table
+---------------
+
+The table has an active and a shadow bank. Each bank has two replicas of
+4,096 entries of 16 data and 6 check bits, and each replica is a single-port
+RAM that serves eight ports (ports 0 to 7 and 8 to 15, or 0 to 1 and 2 to 3 in
+the reduced build). A port gets at most one lookup per slot, granted round
+robin inside its replica. Eight lookups per slot leave four cycles in twelve
+for software access and the commit copy.
+
+Software reads select the bank with ``gt_active``, and writes always go to the
+shadow bank, both replicas. A commit pulse swaps the banks at the next
+``sc_start``. The new active bank is then copied into the new shadow bank in
+replica cycles that no lookup uses, with ``commit_busy`` high. After reset both
+banks are written to 0 with ``init_busy`` high, which holds ``tready`` of every
+ingress port low. A write or commit that arrives during the copy or the
+initialization is refused with ``gt_err``.
+
+
+5. Input Buffer Manager
+=======================
+
+Each input buffer holds 128 cells in four banks, with a free list and 32
+linked queues indexed ``{class, fcn-1}``. Each queue records the SC at which
+its head became head. ``queue_aged`` is 1 for a queue whose head has waited
+``age_limit`` SCs, so a dequeue clears it and the new head starts its own
+wait. Every enqueue is reported once on ``sel_enq_*``.
+
+On ``dec_valid`` the buffer unlinks the head of ``dec_queue`` in SC n+1 and
+drives its pruned fanout on ``head_fanout``. In SC n+2 it reads the four
+words of that cell in phases 0 to 3 and frees the slot. A word with an
+uncorrectable error poisons the cell, so all its copies are killed (section
+8.3). Ingress writes use the cycles in which a bank is not read.
+
+
+6. Copy Selector
+================
+
+6.1 State and visibility
+------------------------
+
+The selector keeps all its state in flops: an 8-bit occupancy count per
+(input, queue), an 8-bit occupancy count per middle buffer, a rotation pointer
+per (FCN level, class), the aged pointer, the allocation pointer, the decision
+counter and the hold counter. Decision ``D_n`` sees exactly the following.
+
+- An enqueue reported in any cycle of SC n-1 is counted in ``D_n``. An
+  enqueue reported during SC n counts from ``D_{n+1}``.
+- ``D_n`` sees the dequeues and buffer reservations of ``D_{n-1}``.
+- A grant (``mb_release``) or an ``alloc_unused`` bit held during SC k
+  lowers the count of that middle buffer by one from ``D_{k+1}``.
+- ``queue_aged`` is sampled in phase 0 of SC n. It is ignored for the queue
+  that ``D_{n-1}`` dequeued at that input and for queues whose count is 0.
+
+6.2 Decision
+------------
+
+A decision takes the following steps.
+
+1. A middle buffer is available when its count is at most 126, which leaves
+   room for a copy that the previous decision may still be placing. ``C`` is
+   the number of available buffers and the remaining capacity ``R`` starts at
+   ``C``.
+2. With ``age_enable`` set, the age override looks for an input with an aged
+   queue, starting at the aged pointer in rotation. The first such input is
+   picked at its largest aged FCN, high class first at equal FCN, and the aged
+   pointer moves past it in every case. If that FCN is at most ``C``, the cell
+   is selected first and ``R = C - FCN``. Otherwise the decision selects
+   nothing (an age hold, ``sel_evt_hold``), so the middle buffers drain until
+   the cell fits.
+3. The walk of "Achieving 100% Throughput in a Two-Stage Multicast Switch"
+   (section II.B, Figure 2) runs over the inputs not yet selected, from level
+   ``P`` down to 1. At level ``f`` an input is a candidate if it has a
+   nonempty queue of FCN ``f``, and its high-class queue is taken before its
+   low-class one. The high-class candidates are visited in rotation from the
+   (f, high) pointer, then the low-class candidates from the (f, low) pointer.
+   A visited candidate is selected if ``f <= R``, and then ``R`` drops by
+   ``f``. An input whose cell did not fit stays a candidate at lower levels.
+   The pointer of a (level, class) moves to one past the last input selected
+   at it and stays put if none was.
+
+The hold counter counts age holds of the same input in consecutive SCs. It
+returns to 0 on any SC without a hold and restarts at 1 when a different
+input holds. When an SC would hold while the counter equals ``hold_limit``,
+that SC passes over the input instead: it makes no age pick, the walk runs
+over all inputs with ``R = C``, and the counter returns to 0. A hold limit of
+0 therefore never holds. The age pick moves no (level, class) pointer, and the
+age-picked input takes no part in the walk.
+
+The selection order is the visiting order, with the age pick first.
+``dec_offset[i]`` is the sum of the FCNs selected before input ``i`` in that
+order, and ``dec_total`` is the sum of all selected FCNs.
+
+6.3 Segmented walk
+------------------
+
+The walk of section 6.2 cannot run level by level in six cycles, but it is
+computed exactly in at most four segments. A segment starts with a remaining
+capacity ``R``, and nothing above level ``R`` can fit.
+
+1. Every unselected input offers its largest nonempty FCN not above ``R``,
+   high class first at that FCN.
+2. The demand of a level is the level times the number of inputs offering
+   it. Going down from ``R``, inputs are selected at their offered level
+   until the first level ``b`` at which the cumulative demand exceeds ``R``.
+   Every input offering a level above ``b`` is selected.
+3. At the binding level ``b`` the capacity left is ``R_left``, and the first
+   ``floor(R_left / b)`` candidates in visiting order are selected (high class
+   in rotation, then low class in rotation).
+4. The next segment starts with ``R' = R_left - b * floor(R_left / b)``, which
+   is below ``b``, so the inputs not selected re-offer below ``b``. If no
+   level binds, every offer is selected and the walk ends.
+
+The result equals the level-by-level walk, because levels between ``R'`` and
+``b`` can select nothing and every level falls in exactly one segment, so the
+pointer of each (level, class) moves once. A segment that selects at ``b``
+leaves ``R' = R_left mod b < R_left / 2``, and one that selects nothing at
+``b`` had more than ``R_left`` selected above it, so ``R_left < R / 2``. Either
+way ``R' < R / 2``, and from 16 the capacity falls to at most 7, 3, 1 and 0.
+A segment is a priority encoder per input, a demand sum per level, a compare
+against ``R`` and a rotated prefix count at ``b``. The segments are computed
+by ``jx_copy_sel_seg``.
+
+6.4 Buffer reservation
+----------------------
+
+The ``k``-th reserved buffer (``k`` = 0 to ``dec_total - 1``) is the ``k``-th
+available buffer at or after ``dec_ptr`` in ascending order, with wrap. The
+selector adds one to the count of every reserved buffer. The new pointer is
+one past the last reserved buffer, or unchanged if none was reserved. Then the
+decision counter steps. When it wraps from ``P - 1`` to 0, that is after
+``D_{P-1}``, ``D_{2P-1}`` and so on, the pointer moves one extra place (mod
+``P``) whether or not anything was selected, which spreads the copies for a
+stalled output over all buffers. One decision is made every SC and none is
+skipped.
+
+6.5 Worked example
+------------------
+
+With 2 inputs and 4 outputs, ageing off, empty middle buffers and pointer 0,
+the example of "Achieving 100% Throughput in a Two-Stage Multicast Switch"
+(section II.B, Figure 4) gives the decisions in the table below. The paper
+numbers inputs, outputs and buffers from 1, and this table from 0.
+
+========  ==============================================  ===============  =======
+Decision  Cell                                            Buffers          Pointer
+========  ==============================================  ===============  =======
+D_0       input 0, FCN 3, outputs {0, 2, 3}               0, 1, 2          3
+D_1       input 0, FCN 2, outputs {0, 1}                  3, 0             3
+D_1       input 1, FCN 2, outputs {0, 2}                  1, 2             3
+========  ==============================================  ===============  =======
+
+
+7. Allocator and Copy Crossbar
+==============================
+
+The copies of a selected cell go to the outputs of its pruned fanout in
+ascending order. Copy ``t`` of input ``i`` goes to reserved buffer number
+``dec_offset[i] + t``. Reserved buffers ``dec_offset[i] + popcount(pruned)``
+to ``dec_offset[i] + fcn - 1`` receive no copy and are flagged in
+``alloc_unused``, which returns them to the selector.
+
+Each copy is stamped with the sequence number held by the counter of its
+(input, output, class). The counters are 12 bits, reset to 0, and step by one
+per copy. Every input sends at most one cell per decision, so each counter
+steps at most once per SC. The allocator registers the crossbar, so word ``b``
+of each copy reaches its middle buffer in phase ``b+2``, with the poison flag
+of the input-buffer read. The bound checkers assert that no middle buffer
+receives two copies in one SC and that the selected FCNs sum to at most
+``P``.
+
+
+8. Middle Buffer
+================
+
+8.1 Storage and VOQs
+--------------------
+
+Each middle buffer holds 128 cells in four banks of ``jx_sp_ram``, with a
+free list and 32 VOQs (index ``class*P + output``) kept as linked lists. Each
+cell has a descriptor {input, sequence number, poisoned} and a link, and a
+second copy of its input number is kept in a separate small array. The
+descriptor, the link, the input copy and the free list each have their own
+SEC-DED, so a destroyed descriptor leaves the lists intact. The head
+descriptor of every VOQ is also kept in flops for the in-order check. A copy
+is written in phases 2 to 5 of SC n+2 and linked into its VOQ by the end of
+that SC.
+
+8.2 Head flags
+--------------
+
+Every cycle each output ``o`` broadcasts one pair (``bc_input``,
+``bc_class``) with its expected number ``bc_expected``, cycling through all
+``2P`` pairs. Every middle buffer compares the broadcast with the head of VOQ
+(``bc_class``, ``o``) if that head is not granted and comes from
+``bc_input``. With ``d = (seq - expected) mod 4096``:
+
+- ``d = 0`` sets the in-order flag of the head,
+- ``d`` in 2,048 to 4,095 sets its behind flag,
+- ``d`` in 1 to 2,047 makes the head ahead, which sets ``head_ahead[o]`` in
+  the next cycle.
+
+The flags clear when the head changes or is granted. A sequence number is
+unique within the window and stays in order until it is delivered, so a stale
+broadcast cannot set a wrong flag. ``reserve_ok[class*P + o]`` is 1 when the
+VOQ has an ungranted head that is in order, behind, or has an uncorrectable
+descriptor.
+
+8.3 Delivery and errors
+-----------------------
+
+A granted middle buffer reads the head of VOQ (``gnt_output``,
+``gnt_class``) in SC g+1 and unlinks it. A poisoned cell, or a data word that
+is uncorrectable at this read, is delivered with ``dl_word_kill`` on the
+affected words, which turns the copy into a kill token. An uncorrectable
+descriptor sets ``dl_anon``, and ``dl_input`` then comes from the second input
+array, so the output knows which pair lost the copy. If the input copy is
+uncorrectable as well, the buffer raises ``evt_fatal`` and delivers the token
+with ``dl_anon`` = 1 and ``dl_input`` = 0, which the output counts as a loss of
+input 0 so that it does not wait on it. An uncorrectable link or free-list
+entry raises ``evt_fatal``.
+
+
+9. Stage-Two Matcher
+====================
+
+9.1 Requests
+------------
+
+The matcher keeps its own VOQ count per (middle buffer, output, class). It
+adds one for each copy held on ``cp_*`` during SC g-1, sampled once per SC,
+and subtracts one per grant. A granted copy is read only in the next SC, so
+counting net of grants keeps it from being requested twice.
+
+A request (m, o, c) exists when the count is above 0 and either a shared slot
+of output ``o`` is free and class ``c`` holds fewer shared slots than its
+limit, or the reserved slot of class ``c`` is free and
+``reserve_ok[m*NQ + c*P + o]`` was 1 in phase 0 of SC g.
+
+9.2 Credits
+-----------
+
+Each output buffer has 128 slots, and the matcher holds them as credits: a
+shared pool of 126 and one reserved slot per class. The shared slots held by
+class ``c`` are limited by its ``OUT_LIMIT`` field. A grant takes a shared slot
+if the request qualifies for one, and the reserved slot otherwise. Only a VOQ
+head that is in order, behind its expected number, or has an uncorrectable
+descriptor may take the reserved slot. Such a copy is released to egress,
+freed as a token or discarded as late on arrival, so the reserved slot
+always comes back.
+
+Each ``cr_valid`` pulse returns one slot of class ``cr_class``. It refills the
+reserved slot of that class first if that slot is in use, and the shared pool
+otherwise. A return in any cycle of SC g-1 is usable by ``M_g``.
+
+9.3 Wavefront
+-------------
+
+The match is a wrapped wavefront. Diagonal ``d`` pairs buffer ``m`` with
+output ``(m + d) mod P``. The high class runs over the ``P`` diagonals in
+order from the start diagonal ``s`` and grants every requesting pair whose
+buffer and output are still free. A diagonal holds each buffer and each output
+once, so no arbiter is needed. The low class then runs the same way over the
+buffers and outputs left free. Match ``M_j`` starts at diagonal ``j mod P``,
+counting SC 0 as the first SC after reset, so every pair has first priority
+once in ``P`` SCs. Each class pass is maximal, which the matcher asserts.
+Iterative round-robin matching would need up to 16 iterations of about one
+cycle each to be maximal, which does not fit in six cycles.
+
+
+10. Output Resequencer and Buffer
+=================================
+
+10.1 Arrival
+------------
+
+The output buffer holds 128 cells in four banks, with a free list and one
+linked queue per class. A held-tag array of 128 entries {valid, input, class,
+sequence number, slot, token} and an expected number per (input, class), 12
+bits and reset to 0, are kept in flops. A copy from (input ``i``, class ``c``,
+number ``s``) is filed at the end of its delivery SC with ``d = (s -
+expected[i][c]) mod 4096``.
+
+- ``d = 0``: the copy is appended to class queue ``c``, the expected number
+  steps, and held tags of (i, c) with the next number are released one per
+  cycle in a chain.
+- ``d`` in 1 to 2,047 (ahead): the copy is held with its tag.
+- ``d`` in 2,048 to 4,095 (behind): the copy is discarded, its slot freed and
+  ``evt_late`` raised, and ``lost[i][c]`` gains one (section 10.3).
+
+10.2 Tokens
+-----------
+
+A copy with any ``dl_word_kill`` is a kill token. Its data is dropped, but its
+number is still consumed and ``evt_kill`` is raised, also when the token is
+late. An in-order kill token steps the expected number and frees its slot at
+once. An early kill token is held as a token tag and keeps its slot, and its
+credit, until its number is reached. It then frees the slot and steps the
+expected number like a released cell. Keeping the slot bounds the held tags by
+the credits, so the tag array cannot overflow.
+
+A copy with ``dl_anon`` is an anonymous token. Its slot is freed and
+``lost[dl_input][class]`` gains one.
+
+10.3 Loss timer
+---------------
+
+Each (input, class) pair of an output has a lost-copy count ``lost[i][c]``
+and a loss timer. The pair is waiting when it holds a tag and none of its held
+tags carries the expected number, or when ``head_ahead_any`` reported a head
+of the pair ahead of the expected number. The timer of pair (i, c) runs only
+while all of the following hold.
+
+- ``lost[i][c]`` is above 0.
+- The pair is waiting.
+- ``head_ok_any[c*P + o]`` is 0, so no VOQ head of this output and class can
+  move on the reserved slot.
+- No copy of class ``c`` arrives at this output in the current SC.
+
+The timer restarts whenever the expected number of the pair steps and
+whenever the run condition drops. It expires after ``LOSS_TIMEOUT`` cycles, or
+after ``8 * P`` cycles if the register is smaller. The minimum is four
+broadcast rounds, so every VOQ head has been compared with the current
+expected number before a skip. On expiry the expected number steps by one,
+``lost[i][c]`` drops by one, ``evt_loss`` is raised, and held tags chain out
+as after an in-order arrival. A late copy always adds one back to
+``lost[i][c]``, without a cap, because the real loss is still outstanding.
+Without a recorded loss the timer never runs, so ordinary reordering, however
+slow, never causes a skip.
+
+10.4 Slots and credits
+----------------------
+
+``eg_avail[c]`` is 1 while class queue ``c`` is nonempty. A released cell
+frees its slot after the egress has read its last word. A word that is
+uncorrectable at that read sets ``eg_word_bad``. Every freed slot gives one
+``cr_valid`` pulse with its class. Frees that meet in one cycle are queued, so
+at most one pulse leaves per cycle.
+
+
+11. Egress
+==========
+
+The egress port picks a class with the rules of interface section 5.2, checks
+its downstream credit, and requests one cell with ``ob_req`` in phase 5 of an
+SC in which ``eg_avail`` of that class is 1. Requests are at least 12 cycles
+apart. It sends the two beats of word ``b`` as the word arrives and sets
+``tuser`` on the last beat if any word was bad. The closing beat after reset
+is sent before the first request is served.
+
+
+12. Congestion Control
+======================
+
+``jx_cong`` keeps the admitted copies not yet delivered per (output, class).
+A count steps up by one per pruned-fanout bit at each ``ib_enq`` and down by
+one for each ``out_valid`` of its output and class, counted once per SC at
+``sc_start``. The counts include copies still in the input buffers, because a
+copy admitted there will need a middle-buffer cell. The threshold and mask
+follow interface section 4.4.
+
+The threshold shrinks as the middle buffers fill, so stalled outputs cannot
+take all of them. With two stalled (output, class) pairs and a factor of 1/2,
+each settles at 512 copies, and about half of the middle-buffer cells stay
+free for the other outputs. The cap of 1,024 plus the admissions in flight
+while the mask updates keeps the copies of one (input, output, class) well
+inside the 2,047-number sequence window, so numbers always compare without
+ambiguity.
+
+
+13. Slot Timer and Control
+==========================
+
+The slot timer holds phase 0 with ``sc_start`` = 1 during reset, and the first
+cycle after reset starts SC 0, the first SC of a slot, with ``sc_count`` 0. Its
+lock and realignment rules are those of interface section 7.
+
+The control unit has an APB side in the ``pclk`` domain (``jx_ctrl_apb``), a
+register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the
+core domain. An access crosses as a four-phase request and acknowledge
+handshake with synchronized flags. The core side holds its reset state towards
+the APB side until the APB side has echoed it, so that even a short core
+reset is seen there and no request from before it is replayed. Events reach
+the counters, the ECC log and the interrupt logic with the lags of interface
+section 9.7.
+
+
+14. ECC
+=======
+
+Every RAM carries SEC-DED, and every error is counted per source. The cell
+words of all stores use eight (72,64) lanes per 576-bit word, where lane
+``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
+below lists what an error does in each array.
+
+==============================  ========================  =================================================
+Array                           Corrected                 Uncorrectable
+==============================  ========================  =================================================
+group table entry               corrected bitmap used     cell dropped (GROUP_ECC)
+input buffer cell word          corrected word copied     cell poisoned, every copy a kill token
+input buffer links, free list   corrected                 fatal
+middle buffer cell word         corrected word sent       kill token
+middle buffer descriptor        corrected                 anonymous token, input from the second array
+middle buffer input copy        corrected                 fatal if the descriptor is also uncorrectable
+middle buffer links, free list  corrected                 fatal
+output buffer cell word         corrected word sent       ``tuser`` on the last beat
+output buffer links, free list  corrected                 fatal
+==============================  ========================  =================================================
+
+A fatal error leaves a list that cannot be trusted, so the switch needs a
+core reset. Injection (``inj_*``) flips one or two bits of the code word at
+the next RAM write of the armed store. State kept in flops (section 15) has no
+ECC.
+
+
+15. State Kept in Flops
+=======================
+
+State that many requesters read or update in one cycle is kept in flops, even
+where it exceeds the 4,096-bit RAM threshold, because one single-port RAM
+cannot serve it. Every such array is listed with its reason in the table
+below.
+
+===========================================  =============================  =====================================================
+Array                                        Size                           Reason
+===========================================  =============================  =====================================================
+sequence counters (allocator)                16 x 16 x 2 x 12 = 6,144 bits  16 read-modify-writes per SC
+queue counts (selector)                      16 x 32 x 8 = 4,096 bits       read in every cycle of the decision
+middle-buffer counts (selector)              16 x 8 = 128 bits              read in every cycle of the decision
+expected numbers (outputs)                   16 x 32 x 12 = 6,144 bits      broadcast and compared every cycle
+held-tag arrays (outputs)                    16 x 128 x 26 = 53,248 bits    searched in parallel
+VOQ counts (matcher)                         16 x 16 x 2 x 8 = 4,096 bits   all read every SC
+output credits (matcher)                     16 outputs                     all read every SC
+congestion counters                          16 x 2 x 12 = 384 bits         up to 16 updates per cycle
+VOQ head descriptors (middle buffers)        16 x 32 entries                compared with the broadcast every cycle
+===========================================  =============================  =====================================================
+
+
+16. Deadlock Freedom
+====================
+
+The switch cannot deadlock, for the reasons below.
+
+1. For each (output, class), the oldest copy still in a middle buffer is at
+   the head of its VOQ, because every VOQ is first in, first out and copies
+   enter in decision order.
+2. That copy is in order for its resequencer, because every earlier copy of
+   its (input, output, class) is older and so has already arrived, as a cell
+   or as a kill token that keeps its number.
+3. The only exception follows a destroyed descriptor. The anonymous token
+   names its input, so ``lost[i][c]`` of the right pair is set, and the loss
+   timer of that pair skips the missing number once no head of the class can
+   move (section 10.3). A copy that a wrong skip made late is behind, may use
+   the reserved slot and is discarded on arrival.
+4. The in-order head may use the reserved slot of its class. That slot is
+   held only by a copy that was in order, behind or anonymous when granted,
+   and such a copy leaves the output buffer or is freed on arrival, so the
+   slot returns and refills the reserve first.
+5. Released cells drain, because the egress serves the low class with a
+   minimum share and downstream returns its credits.
+6. The wavefront gives every requesting pair first priority once in ``P``
+   SCs, and a high-class pair then wins its buffer and output. A low-class
+   pair can be held back by high-class traffic on its buffer or output, which
+   is class priority and ends with the high-class load.
+
+So the oldest copy of every (output, class) always moves, and no cycle of
+waits can form. On the copy side the age hold ends after ``hold_limit`` SCs,
+and the dynamic threshold keeps stalled outputs from filling the middle
+buffers, so the capacity ``C`` recovers.
+
+
+17. Ordering Protocol Model
+===========================
+
+The ordering and credit protocol of sections 8 to 10 is checked by a Murphi
+model at message level (``dv/formal/murphi/jx_order_msg.m``), run by ``make
+model`` with Rumur and deadlock detection. Every step of the model is one
+message or one local action, taken in any order. Its size is listed in the
+table below.
+
+===========================  =====================================================
+Item                         Size
+===========================  =====================================================
+inputs                       2
+middle buffers               2, VOQs 2 deep
+outputs                      1
+classes                      2
+output buffer                1 shared slot and 1 reserved slot per class
+copies, high class           3 from input 0, 2 from input 1
+copies, low class            1 from each input
+destroyed copies             at most 1, data (kill token) or descriptor (anonymous)
+===========================  =====================================================
+
+The model checks that the credits always equal the occupied output-buffer
+slots, that the output buffer and its tag array never overflow, that no copy
+is delivered twice or out of order, that the loss timer never skips a good
+copy, that no good copy is discarded as late, that every credit returned was
+taken, and that from every state all copies can be delivered or accounted for
+(no deadlock).
+
+The model leaves out the timing inside an SC (its interleavings cover every
+order of the messages), more than one destroyed copy, sequence-number wrap
+(numbers run from 0 to 2), more than three copies per (input, class), the
+copy selector, admission and congestion. The rules of sections 8.2, 8.3, 10.2
+and 10.3 are those under which the model passes, and each counterexample
+that the model gives without them is a directed test of the reference model
+(``dv/model``).

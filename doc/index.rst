@@ -1,0 +1,10 @@
+=============
+Jiuhua-XBAR
+=============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   design_review
