@@ -43,16 +43,15 @@ module jx_cong (
   // ==========================================================================
   // Admission and delivery inputs
   // ==========================================================================
-  reg [P-1:0] adm_valid_reg;
-  reg [P-1:0] adm_class_reg;
+  reg [  P-1:0] adm_valid_reg;
+  reg [  P-1:0] adm_class_reg;
   reg [P*P-1:0] adm_fanout_reg;
-  reg [NQ-1:0] dec_reg;
+  reg [ NQ-1:0] dec_reg;
 
-  integer o;
-  integer c;
-  integer i;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : deliveries
+    integer o;
+    integer c;
     if (rst) begin
       adm_valid_reg <= {P{1'b0}};
       dec_reg       <= {NQ{1'b0}};
@@ -95,7 +94,10 @@ module jx_cong (
   reg [      NQ-1:0] dec_apply_reg;
   reg [       P-1:0] hit;
 
-  always @* begin
+  always @* begin : increments
+    integer o;
+    integer c;
+    integer i;
     inc_next = {(NQ * INC_W) {1'b0}};
     hit      = {P{1'b0}};
     for (o = 0; o < P; o = o + 1) begin
@@ -123,7 +125,8 @@ module jx_cong (
   // ==========================================================================
   reg [NQ*CNT_W-1:0] count_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : counters
+    integer i;
     if (rst) begin
       count_reg <= {(NQ * CNT_W) {1'b0}};
     end else begin
@@ -167,7 +170,8 @@ module jx_cong (
   end
 
   // Group sums
-  always @* begin
+  always @* begin : group_sums
+    integer i;
     part_next = {(NGROUPS * PART_W) {1'b0}};
     for (i = 0; i < NQ; i = i + 1) begin
       part_next[(i/GROUP)*PART_W+:PART_W] = part_next[(i/GROUP)*PART_W+:PART_W]
@@ -176,7 +180,8 @@ module jx_cong (
   end
 
   // Total
-  always @* begin
+  always @* begin : total
+    integer i;
     total_next = {TOTAL_W{1'b0}};
     for (i = 0; i < NGROUPS; i = i + 1) begin
       total_next = total_next + {{(TOTAL_W - PART_W) {1'b0}}, part_reg[i*PART_W+:PART_W]};
@@ -195,7 +200,8 @@ module jx_cong (
     else thresh_next = scaled[THR_W-1:0];
   end
 
-  always @* begin
+  always @* begin : compare
+    integer i;
     for (i = 0; i < NQ; i = i + 1) begin
       mask_next[i] = (snap_reg[i*CNT_W+:CNT_W] >= thresh_reg);
     end

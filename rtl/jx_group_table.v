@@ -58,25 +58,22 @@ module jx_group_table (
   localparam [1:0] SW_ACK = 2'd2;
   localparam [1:0] SW_GAP = 2'd3;
 
-  integer              r;
-  integer              b;
-  integer              j;
-  reg     [       1:0] k;
+  reg  [       1:0] k;
 
   // ==========================================================================
   // Bank state, init and commit
   // ==========================================================================
-  reg                  active_reg;
-  reg                  init_busy_reg;
-  reg     [ADDR_W-1:0] init_addr_reg;
-  reg                  pending_reg;
-  reg                  copy_active_reg;
-  reg     [COPY_W-1:0] copy_rd_addr_reg                      [0:1];
-  reg     [       1:0] copy_wr_valid_reg;
-  reg     [ADDR_W-1:0] copy_wr_addr_reg                      [0:1];
-  reg     [       1:0] copy_rd_issue;
-  wire                 busy = pending_reg || copy_active_reg;
-  wire    [       1:0] copy_done;
+  reg               active_reg;
+  reg               init_busy_reg;
+  reg  [ADDR_W-1:0] init_addr_reg;
+  reg               pending_reg;
+  reg               copy_active_reg;
+  reg  [COPY_W-1:0] copy_rd_addr_reg                      [0:1];
+  reg  [       1:0] copy_wr_valid_reg;
+  reg  [ADDR_W-1:0] copy_wr_addr_reg                      [0:1];
+  reg  [       1:0] copy_rd_issue;
+  wire              busy = pending_reg || copy_active_reg;
+  wire [       1:0] copy_done;
 
   assign copy_done[0] = copy_rd_addr_reg[0][GW];
   assign copy_done[1] = copy_rd_addr_reg[1][GW];
@@ -94,7 +91,9 @@ module jx_group_table (
   reg [ H-1:0] upper;
   reg          found;
 
-  always @* begin
+  always @* begin : arbiter
+    integer r;
+    integer j;
     grant = {P{1'b0}};
     for (r = 0; r < 2; r = r + 1) begin
       for (j = 0; j < H; j = j + 1) begin
@@ -120,7 +119,8 @@ module jx_group_table (
 
   assign lk_ready = grant;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : pointers
+    integer r;
     if (rst) begin
       used_reg      <= {P{1'b0}};
       rr_ptr_reg[0] <= {HW{1'b0}};
@@ -156,7 +156,8 @@ module jx_group_table (
   reg           sw_rd_issue;
   reg           sw_rd_rep;
 
-  always @* begin
+  always @* begin : replica_free
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       rep_free[r] = sw_active ? !lk_issue[r] : !copy_wr_valid_reg[r];
     end
@@ -199,7 +200,8 @@ module jx_group_table (
   // ==========================================================================
   // Copy reads, lowest priority on the active bank
   // ==========================================================================
-  always @* begin
+  always @* begin : copy_issue
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       copy_rd_issue[r] = copy_active_reg && !copy_done[r] && !lk_issue[r]
           && !(sw_rd_issue && sw_active && (sw_rd_rep == r[0]));
@@ -234,7 +236,9 @@ module jx_group_table (
       .check_out(zero_check)
   );
 
-  always @* begin
+  always @* begin : ram_ports
+    integer b;
+    integer r;
     for (b = 0; b < 2; b = b + 1) begin
       for (r = 0; r < 2; r = r + 1) begin
         k                 = {b[0], r[0]};
@@ -335,7 +339,8 @@ module jx_group_table (
     else lk_rd_valid_reg <= lk_issue & {2{!init_busy_reg}};
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : read_tags
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       lk_rd_pick_reg[r] <= lk_pick[r];
       if (lk_issue[r]) lk_bank_reg[r] <= active_reg;
@@ -353,7 +358,8 @@ module jx_group_table (
   reg [DW-1:0] rsp_data_reg   [0:1];
   reg [   1:0] rsp_uncorr_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : responses
+    integer r;
     if (rst) begin
       rsp_valid_reg <= {P{1'b0}};
     end else begin
@@ -364,7 +370,8 @@ module jx_group_table (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : response_data
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       if (lk_rd_valid_reg[r]) begin
         rsp_data_reg[r]   <= dec_data[r];
@@ -419,7 +426,8 @@ module jx_group_table (
   // ==========================================================================
   // Init, commit and copy
   // ==========================================================================
-  always @(posedge clk) begin
+  always @(posedge clk) begin : commit
+    integer r;
     if (rst) begin
       active_reg          <= 1'b0;
       init_busy_reg       <= 1'b1;
@@ -456,7 +464,8 @@ module jx_group_table (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : copy_address
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       if (copy_rd_issue[r]) copy_wr_addr_reg[r] <= copy_rd_addr_reg[r][GW-1:0];
     end
@@ -475,7 +484,8 @@ module jx_group_table (
   reg [       2:0] new_corr;
   reg [       2:0] new_uncorr;
 
-  always @* begin
+  always @* begin : ecc_sources
+    integer r;
     for (r = 0; r < 2; r = r + 1) begin
       new_corr[r]   = lk_rd_valid_reg[r] && dec_corr[r];
       new_uncorr[r] = lk_rd_valid_reg[r] && dec_uncorr[r];
