@@ -496,7 +496,7 @@ uncorrectable error poisons the cell, so all its copies are killed (section
 6.1 State and visibility
 ------------------------
 
-The selector keeps all its state in flops: an 8-bit occupancy count per
+The selector keeps all its state in flops. It holds an 8-bit occupancy count per
 (input, queue), an 8-bit occupancy count per middle buffer, a rotation pointer
 per (FCN level, class), the aged pointer, the allocation pointer, the decision
 counter and the hold counter. Decision ``D_n`` sees exactly the following.
@@ -539,7 +539,7 @@ A decision takes the following steps.
 The hold counter counts age holds of the same input in consecutive SCs. It
 returns to 0 on any SC without a hold and restarts at 1 when a different
 input holds. When an SC would hold while the counter equals ``hold_limit``,
-that SC passes over the input instead: it makes no age pick, the walk runs
+that SC passes over the input instead. It makes no age pick, the walk runs
 over all inputs with ``R = C``, and the counter returns to 0. A hold limit of
 0 therefore never holds. The age pick moves no (level, class) pointer, and the
 age-picked input takes no part in the walk.
@@ -650,10 +650,11 @@ Every cycle each output ``o`` broadcasts one pair (``bc_input``,
 ``bc_class``) with its expected number ``bc_expected``, cycling through all
 ``2P`` pairs. Every middle buffer compares the broadcast with the head of VOQ
 (``bc_class``, ``o``) if that head is not granted and comes from
-``bc_input``. With ``d = (seq - expected) mod 4096``:
+``bc_input``. The result depends on ``d = (seq - expected) mod 4096`` as
+follows.
 
-- ``d = 0`` sets the in-order flag of the head,
-- ``d`` in 2,048 to 4,095 sets its behind flag,
+- ``d = 0`` sets the in-order flag of the head.
+- ``d`` in 2,048 to 4,095 sets its behind flag.
 - ``d`` in 1 to 2,047 makes the head ahead, which sets ``head_ahead[o]`` in
   the next cycle.
 
@@ -697,8 +698,8 @@ limit, or the reserved slot of class ``c`` is free and
 9.2 Credits
 -----------
 
-Each output buffer has 128 slots, and the matcher holds them as credits: a
-shared pool of 126 and one reserved slot per class. The shared slots held by
+Each output buffer has 128 slots, which the matcher holds as credits. They
+form a shared pool of 126 and one reserved slot per class. The shared slots held by
 class ``c`` are limited by its ``OUT_LIMIT`` field. A grant takes a shared slot
 if the request qualifies for one, and the reserved slot otherwise. Only a VOQ
 head that is in order, behind its expected number, or has an uncorrectable
@@ -738,12 +739,12 @@ bits and reset to 0, are kept in flops. A copy from (input ``i``, class ``c``,
 number ``s``) is filed at the end of its delivery SC with ``d = (s -
 expected[i][c]) mod 4096``.
 
-- ``d = 0``: the copy is appended to class queue ``c``, the expected number
-  steps, and held tags of (i, c) with the next number are released one per
-  cycle in a chain.
-- ``d`` in 1 to 2,047 (ahead): the copy is held with its tag.
-- ``d`` in 2,048 to 4,095 (behind): the copy is discarded, its slot freed and
-  ``evt_late`` raised, and ``lost[i][c]`` gains one (section 10.3).
+- With ``d = 0`` (in order) the copy is appended to class queue ``c``, the
+  expected number steps, and held tags of (i, c) with the next number are
+  released one per cycle in a chain.
+- With ``d`` in 1 to 2,047 (ahead) the copy is held with its tag.
+- With ``d`` in 2,048 to 4,095 (behind) the copy is discarded, its slot is
+  freed, ``evt_late`` is raised and ``lost[i][c]`` gains one (section 10.3).
 
 10.2 Tokens
 -----------

@@ -51,7 +51,8 @@ handshake, so ``pclk`` and ``clk`` may be unrelated.
 
 Both resets are active low and asynchronous at the pins. Each is synchronized
 into its own domain, so assertion and release take effect a few cycles of that
-domain later. Either reset may be applied alone; section 12 gives the outcome.
+domain later. Either reset may be applied alone, with the outcome given in
+section 12.
 
 
 2. Ports
@@ -61,7 +62,7 @@ The top-level ports of ``jx_top`` are listed in the table below. Per-port
 buses are packed, so element ``k`` of a bus of width ``W`` is
 ``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
 core-domain ports are synchronous to the rising edge of ``clk``, and all APB
-ports to the rising edge of ``pclk``.
+ports to the rising edge of ``pclk``. Widths are given for 16 ports.
 
 ==================  =====  =========  ======  ===============  ===================================================
 Port                Dir    Width      Domain  Timing           Description
@@ -104,7 +105,7 @@ Port                Dir    Width      Domain  Timing           Description
 A cell is 256 bytes and crosses an AXI4-Stream port as 8 beats of 32 bytes.
 Byte ``k`` of a beat is ``tdata[8k+7:8k]``. The 16-byte header is bytes 0 to
 15 of beat 0 (``tdata[127:0]``). The payload is the rest of beat 0 and beats 1
-to 7. The switch never alters a cell, so the egress port sends the same 256
+to 7. The switch does not modify a cell, so the egress port sends the same 256
 bytes that the ingress port received, header included.
 
 3.2 Header
@@ -119,8 +120,8 @@ Bits       Byte     Field         Rule
 2:0        0        priority      0 to 7, mapped to a class by ``PORT_CFG.class_map``
 3          0        multicast     1 = multicast (group), 0 = unicast (port)
 7:4        0        version       must be 1
-19:8       1, 2     destination   unicast: egress port, must be below ``NUM_PORTS``;
-                                  multicast: group number 0 to 4,095
+19:8       1, 2     destination   egress port (unicast), must be below ``NUM_PORTS``,
+                                  or group number 0 to 4,095 (multicast)
 23:20      2        reserved      must be 0
 111:24     3 to 13  opaque        carried unchanged
 119:112    14       reserved      must be 0
@@ -228,7 +229,7 @@ the outputs can carry, no output is pruned.
 ``p``. It rises when the cells of that class held in the input buffer of port
 ``p`` reach the on threshold of ``XOFF_THRESH`` and falls when they drop to the
 off threshold. Either edge appears within two slots (24 cycles) of the
-admission or departure that crosses the threshold. XOFF is advisory: cells
+admission or departure that crosses the threshold. XOFF is advisory, so cells
 that arrive while it is high are still admitted under the rules of section
 4.2. ``PORT_STATUS[1:0]`` shows the two bits.
 
@@ -414,9 +415,9 @@ An access that fails completes with ``pslverr`` 1 and ``prdata`` 0 and changes
 nothing. ``pslverr`` is returned in the cases below.
 
 - The core domain is in reset (section 12.1).
-- The address is not mapped: not word aligned, 0x044 to 0x0FC, offsets 0x18
-  and 0x1C of a port block, port blocks at or above ``NUM_PORTS`` up to 0x3FFC,
-  and 0xC000 and above.
+- The address is not mapped. The unmapped addresses are those not word
+  aligned, 0x044 to 0x0FC, offsets 0x18 and 0x1C of a port block, the port
+  blocks at or above ``NUM_PORTS`` up to 0x3FFC, and 0xC000 and above.
 - A write to a read-only register or to the active group-table window.
 - A write of ``ECC_INJECT`` with an unknown target.
 - A write of ``GT_COMMIT`` while the commit is busy (``STATUS[1]``) or the
