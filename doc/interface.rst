@@ -259,8 +259,8 @@ scheduling below.
 The high class has strict priority over the low class, except that the low
 class goes first while its token count is at least 256 and it has a cell
 ready. The token count gains ``EG_WEIGHT`` at every slot, is capped at 512, and
-loses 256 (not below 0) whenever a low-class cell starts. A weight ``w`` so
-gives the low class at least ``w/256`` of the cell starts while it has cells
+loses 256 (not below 0) whenever a low-class cell starts. With a weight ``w``
+the low class gets at least ``w/256`` of the cell starts while it has cells
 and credits. A weight of 0 gives strict priority.
 
 5.3 Downstream credits
