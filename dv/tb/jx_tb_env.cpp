@@ -1,0 +1,1294 @@
+// ============================================================================
+// jx_tb_env.cpp : drivers, monitors and scoreboard of the top-level testbench
+// ============================================================================
+
+#include "jx_tb_env.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <sstream>
+
+#include "Vjx_top__Dpi.h"
+#include "svdpi.h"
+
+namespace tb {
+
+static Env* g_env = nullptr;
+
+// ----------------------------------------------------------------------------
+// Construction
+// ----------------------------------------------------------------------------
+Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
+    : rng(seed), ctx_(new VerilatedContext), name_(name) {
+  ctx_->commandArgs(argc, argv);
+  ctx_->fatalOnError(false);
+  ctx_->assertOn(false);
+  top_.reset(new Vjx_top(ctx_.get(), "top"));
+  g_env = this;
+  voq_.assign(kPorts * kPorts * 2, 0);
+  cr_this_sc_.assign(kPorts * 2, 0);
+  xoff_thresh.assign(kPorts, 0);
+  next_clk_ = kClkHalf;
+  next_pclk_ = kPclkHalf + 211;
+  top_->clk = 0;
+  top_->pclk = 0;
+  top_->rst_n = 0;
+  top_->presetn = 0;
+  top_->s_axis_tvalid = 0;
+  top_->s_axis_tlast = 0;
+  top_->s_axis_tuser = 0;
+  top_->m_axis_tready = 0;
+  top_->credit_return = 0;
+  top_->slot_sync = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->pwrite = 0;
+  top_->paddr = 0;
+  top_->pwdata = 0;
+  top_->eval();
+#ifdef JX_HAVE_SEL_MODEL
+  sel_model_.reset(new jx::SelectorModel(kPorts));
+#endif
+}
+
+Env::~Env() {
+  top_->final();
+  g_env = nullptr;
+}
+
+bool Env::model_linked() const {
+#ifdef JX_HAVE_SEL_MODEL
+  return true;
+#else
+  return false;
+#endif
+}
+
+void Env::error(const std::string& what) {
+  ++errors_;
+  if (errors_ <= 30) {
+    std::printf("[%s] ERROR at cycle %" PRIu64 ": %s\n", name_.c_str(), cycle_, what.c_str());
+  }
+  if (errors_ == 200) throw TestFail("too many errors");
+}
+
+// ----------------------------------------------------------------------------
+// Time wheel
+// ----------------------------------------------------------------------------
+void Env::step_edge() {
+  if (next_clk_ <= next_pclk_) {
+    time_ps_ = next_clk_;
+    next_clk_ += kClkHalf;
+    if (!clk_level_) {
+      clk_rise();
+    } else {
+      clk_fall();
+    }
+  } else {
+    time_ps_ = next_pclk_;
+    next_pclk_ += kPclkHalf;
+    if (!pclk_level_) {
+      pclk_rise();
+    } else {
+      pclk_fall();
+    }
+  }
+  if (ctx_->gotError()) {
+    ctx_->gotError(false);
+    ctx_->gotFinish(false);
+    error("assertion failed in the RTL or a bound checker");
+  }
+  if (ctx_->gotFinish()) throw TestFail("$finish or $stop in the RTL");
+}
+
+void Env::run(uint64_t cycles) {
+  uint64_t end = cycle_ + cycles;
+  while (cycle_ < end) step_edge();
+}
+
+void Env::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  uint64_t end = cycle_ + limit;
+  while (!done()) {
+    if (cycle_ >= end) throw TestFail(std::string("timeout waiting for ") + what);
+    step_edge();
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Core clock edges
+// ----------------------------------------------------------------------------
+void Env::clk_rise() {
+  ingress_pre();
+  egress_pre();
+
+  clk_level_ = true;
+  top_->clk = 1;
+  ++cycle_;
+  top_->eval();
+
+  ingress_post();
+  egress_post();
+  downstream_post();
+
+  if (slot_sync_left_ > 0) {
+    --slot_sync_left_;
+    top_->slot_sync = slot_sync_left_ > 0;
+  }
+
+  // Watchdog
+  if (outstanding_ == 0) last_progress_ = cycle_;
+  if (outstanding_ > 0 && cycle_ - last_progress_ > opt.watchdog) {
+    std::ostringstream os;
+    os << "watchdog: no cell delivered or resolved for " << opt.watchdog << " cycles with "
+       << outstanding_ << " cells outstanding";
+    last_progress_ = cycle_;
+    throw TestFail(os.str());
+  }
+  top_->eval();
+}
+
+void Env::clk_fall() {
+  clk_level_ = false;
+  top_->clk = 0;
+  top_->eval();
+}
+
+// ----------------------------------------------------------------------------
+// APB clock edges
+// ----------------------------------------------------------------------------
+void Env::pclk_rise() {
+  bool pready = top_->pready;
+  bool pslverr = top_->pslverr;
+  uint32_t prdata = top_->prdata;
+
+  pclk_level_ = true;
+  top_->pclk = 1;
+  ++pcycle_;
+  top_->eval();
+
+  if (apb_state_ == 1) {
+    top_->penable = 1;
+    apb_state_ = 2;
+    apb_cycles_ = 1;
+  } else if (apb_state_ == 2) {
+    if (pready) {
+      apb_err_ = pslverr;
+      apb_rdata_ = prdata;
+      apb_done_ = true;
+      apb_state_ = 0;
+      top_->psel = 0;
+      top_->penable = 0;
+      top_->pwrite = 0;
+    } else {
+      ++apb_cycles_;
+    }
+  }
+  if (apb_state_ == 0 && apb_pending_) {
+    apb_pending_ = false;
+    apb_done_ = false;
+    top_->psel = 1;
+    top_->penable = 0;
+    top_->pwrite = apb_req_write_;
+    top_->paddr = apb_req_addr_;
+    top_->pwdata = apb_req_data_;
+    apb_state_ = 1;
+  }
+  top_->eval();
+}
+
+void Env::pclk_fall() {
+  pclk_level_ = false;
+  top_->pclk = 0;
+  top_->eval();
+}
+
+void Env::apb_start(bool write, uint32_t addr, uint32_t data) {
+  apb_pending_ = true;
+  apb_done_ = false;
+  apb_req_write_ = write;
+  apb_req_addr_ = addr;
+  apb_req_data_ = data;
+}
+
+void Env::apb_wait(uint64_t limit_pclk, const char* what) {
+  uint64_t end = pcycle_ + limit_pclk;
+  while (!apb_done_ || apb_pending_ || apb_state_ != 0) {
+    if (pcycle_ >= end) {
+      std::ostringstream os;
+      os << "APB " << what << " at 0x" << std::hex << apb_req_addr_ << " got no PREADY";
+      top_->psel = 0;
+      top_->penable = 0;
+      apb_state_ = 0;
+      apb_pending_ = false;
+      throw TestFail(os.str());
+    }
+    step_edge();
+  }
+}
+
+uint32_t Env::apb_read(uint32_t addr, bool* err) {
+  apb_start(false, addr, 0);
+  apb_wait(400, "read");
+  if (err) {
+    *err = apb_err_;
+  } else if (apb_err_) {
+    std::ostringstream os;
+    os << "APB read of 0x" << std::hex << addr << " returned PSLVERR";
+    error(os.str());
+  }
+  return apb_rdata_;
+}
+
+void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
+  apb_start(true, addr, data);
+  apb_wait(400, "write");
+  if (err) {
+    *err = apb_err_;
+  } else if (apb_err_) {
+    std::ostringstream os;
+    os << "APB write of 0x" << std::hex << addr << " returned PSLVERR";
+    error(os.str());
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Resets
+// ----------------------------------------------------------------------------
+void Env::core_reset_assert() {
+  rst_n_ = false;
+  top_->rst_n = 0;
+  top_->eval();
+  drivers_abort();
+}
+
+// The line card abandons the cell on the wire and its queued cells
+void Env::drivers_abort() {
+  for (int p = 0; p < kPorts; ++p) {
+    Driver& d = drivers_[p];
+    for (Cell* cell : d.queue) {
+      cell->state = CellState::kLost;
+      --outstanding_;
+    }
+    d.queue.clear();
+    if (d.current) {
+      d.current->state = CellState::kLost;
+      --outstanding_;
+    }
+    d.current = nullptr;
+    d.valid = false;
+  }
+  s_valid_ = 0;
+  top_->s_axis_tvalid = 0;
+}
+
+void Env::core_reset_release() {
+  rst_n_ = true;
+  top_->rst_n = 1;
+  top_->eval();
+}
+
+void Env::apb_reset_assert() {
+  presetn_ = false;
+  top_->presetn = 0;
+  top_->eval();
+}
+
+void Env::apb_reset_release() {
+  presetn_ = true;
+  top_->presetn = 1;
+  top_->eval();
+}
+
+void Env::power_on_reset() {
+  core_reset_assert();
+  apb_reset_assert();
+  run(40);
+
+  // Checkers start once both synchronized resets are known to be high
+  ctx_->assertOn(true);
+  apb_reset_release();
+  core_reset_release();
+  run(8);
+}
+
+// Everything inside the switch is gone: cells in flight are lost, counters
+// and the scheduling state start again.
+void Env::core_state_lost() {
+  drivers_abort();
+  for (auto& entry : cells_) {
+    Cell* cell = entry.second.get();
+    if (cell->state == CellState::kSent || cell->state == CellState::kAdmitted) {
+      if (cell->state == CellState::kAdmitted && cell->delivered != 0 &&
+          (cell->delivered & cell->pruned) != cell->pruned) {
+        ++cells_cut_by_reset;
+      }
+      cell->state = CellState::kLost;
+      --outstanding_;
+    }
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    Driver& d = drivers_[p];
+    d.sent.clear();
+    d.admitted.clear();
+    d.enq.clear();
+    Sink& s = sinks_[p];
+    s.expect_close = true;
+    s.returns.clear();
+    s.allowance[0] = 0;
+    s.allowance[1] = 0;
+    for (int c = 0; c < 2; ++c) {
+      exp_admit_[p][c] = 0;
+      exp_drop_[p][c] = 0;
+      exp_tx_[p][c] = 0;
+      credit_shared_[p][c] = 0;
+      credit_reserve_[p][c] = 0;
+    }
+    exp_drop_err_[p] = 0;
+  }
+  top_->credit_return = 0;
+  credit_now_ = 0;
+  std::fill(voq_.begin(), voq_.end(), 0);
+  std::fill(cr_this_sc_.begin(), cr_this_sc_.end(), 0);
+  recent_sc_.clear();
+  latency_probe_.clear();
+  have_prev_sc_ = false;
+  match_primed_ = false;
+  sc_since_reset_ = 0;
+  last_progress_ = cycle_;
+#ifdef JX_HAVE_SEL_MODEL
+  sel_model_->reset();
+  have_prediction_ = false;
+  release_prev_ = 0;
+  std::fill(std::begin(release_prev_count_), std::end(release_prev_count_), 0);
+#endif
+  sel_enq_sc_.clear();
+}
+
+// ----------------------------------------------------------------------------
+// Configuration
+// ----------------------------------------------------------------------------
+uint32_t Env::group(int group) const {
+  auto it = groups_.find(group);
+  return it == groups_.end() ? 0u : it->second;
+}
+
+void Env::load_credits(int port, int high, int low) {
+  apb_write(port_reg(port, kPortCredit),
+            static_cast<uint32_t>(high & 0xFF) | (static_cast<uint32_t>(low & 0xFF) << 8));
+  sinks_[port].allowance[0] = high;
+  sinks_[port].allowance[1] = low;
+}
+
+void Env::configure() {
+  // Wait for the core to leave reset and the group table to initialize
+  run_until([this] { return !mon_in_reset_; }, 2000, "core reset release");
+  uint64_t end = cycle_ + 40000;
+  for (;;) {
+    bool err = false;
+    uint32_t status = apb_read(kRegStatus, &err);
+    if (!err && (status & 0x6u) == 0) break;
+    if (cycle_ > end) throw TestFail("group table init stays busy");
+    run(64);
+  }
+
+  uint32_t id = apb_read(kRegId);
+  expect(id == kIdBase + kPorts, "ID register reads wrong value");
+
+  apb_write(kRegCtrl, (cfg_age_enable ? 1u : 0u) | (2u << 4));
+  apb_write(kRegAge, 256u | (static_cast<uint32_t>(cfg_hold_limit) << 16));
+  apb_write(kRegOutLimit, static_cast<uint32_t>(cfg_out_limit_h) |
+                              (static_cast<uint32_t>(cfg_out_limit_l) << 8));
+  for (int p = 0; p < kPorts; ++p) {
+    apb_write(port_reg(p, kPortCfg),
+              ((cfg_port_enable >> p) & 1u) | ((cfg_class_map & 0xFFu) << 8));
+    apb_write(port_reg(p, kPortLimit), static_cast<uint32_t>(cfg_port_limit) |
+                                           (static_cast<uint32_t>(cfg_class_limit_h) << 8) |
+                                           (static_cast<uint32_t>(cfg_class_limit_l) << 16));
+    if (xoff_thresh[p] != 0) apb_write(port_reg(p, kPortXoff), xoff_thresh[p]);
+    load_credits(p, opt.credit_load, opt.credit_load);
+  }
+
+  // Group table
+  if (!groups_.empty()) {
+    for (const auto& g : groups_) apb_write(kGroupShadow + 4u * g.first, g.second);
+    apb_write(kRegGtCommit, 1);
+    uint64_t limit = cycle_ + 200000;
+    for (;;) {
+      run(200);
+      bool err = false;
+      uint32_t status = apb_read(kRegStatus, &err);
+      if (!err && (status & 0x2u) == 0) break;
+      if (cycle_ > limit) throw TestFail("group table commit stays busy");
+    }
+    int checked = 0;
+    for (const auto& g : groups_) {
+      if (checked++ >= 8) break;
+      uint32_t v = apb_read(kGroupActive + 4u * g.first);
+      expect(v == g.second, "active group entry differs from the committed shadow");
+    }
+  }
+  last_progress_ = cycle_;
+}
+
+// ----------------------------------------------------------------------------
+// Cells
+// ----------------------------------------------------------------------------
+Cell* Env::new_cell(int input, int prio, bool mcast, int dest, Fault fault) {
+  std::unique_ptr<Cell> cell(new Cell);
+  cell->input = input;
+  cell->serial = ++serial_[input];
+  cell->prio = prio & 7;
+  cell->cls = (cfg_class_map >> cell->prio) & 1;
+  cell->mcast = mcast;
+  cell->dest = dest;
+  cell->fault = fault;
+  cell->may_drop = opt.allow_admission_drops;
+
+  uint8_t* h = cell->header;
+  h[0] = static_cast<uint8_t>((1u << 4) | (mcast ? 8u : 0u) | static_cast<uint32_t>(cell->prio));
+  h[1] = static_cast<uint8_t>(dest & 0xFF);
+  h[2] = static_cast<uint8_t>((dest >> 8) & 0x0F);
+  h[3] = static_cast<uint8_t>(input);
+  h[4] = static_cast<uint8_t>(cell->serial);
+  h[5] = static_cast<uint8_t>(cell->serial >> 8);
+  h[6] = static_cast<uint8_t>(cell->serial >> 16);
+  h[7] = static_cast<uint8_t>(cell->serial >> 24);
+  for (int k = 8; k < 14; ++k) h[k] = static_cast<uint8_t>(payload_word(input, cell->serial, 1000 + k));
+  h[14] = 0;
+  switch (fault) {
+    case Fault::kVersion: h[0] = static_cast<uint8_t>((h[0] & 0x0F) | 0x20); break;
+    case Fault::kReserved0: h[2] |= 0x40; break;
+    case Fault::kReserved1: h[14] = 0x01; break;
+    default: break;
+  }
+  h[15] = crc8(h, 15);
+  if (fault == Fault::kCrc) h[15] ^= 0x10;
+
+  // Expected outcome
+  if (mcast) {
+    cell->fanout = group(dest);
+  } else {
+    cell->fanout = dest < kPorts ? (1u << dest) : 0u;
+  }
+  bool header_bad = fault == Fault::kVersion || fault == Fault::kCrc ||
+                    fault == Fault::kReserved0 || fault == Fault::kReserved1 ||
+                    fault == Fault::kDest || (!mcast && dest >= kPorts);
+  if (fault == Fault::kDest) {
+    cell->dest = kPorts + (dest % (4096 - kPorts));
+    h[1] = static_cast<uint8_t>(cell->dest & 0xFF);
+    h[2] = static_cast<uint8_t>((cell->dest >> 8) & 0x0F);
+    h[15] = crc8(h, 15);
+    cell->fanout = 0;
+  }
+  if (fault == Fault::kShort) cell->beats = 5;
+  if (fault == Fault::kLong) cell->beats = 10;
+
+  if (!((cfg_port_enable >> input) & 1u)) {
+    cell->expect_drop = kDropDisabled;
+  } else if (fault == Fault::kShort || fault == Fault::kLong) {
+    cell->expect_drop = kDropLength;
+  } else if (fault == Fault::kTuser) {
+    cell->expect_drop = kDropTuser;
+  } else if (header_bad) {
+    cell->expect_drop = kDropHeader;
+  } else if (cell->fanout == 0) {
+    cell->expect_drop = kDropEmpty;
+  }
+
+  Cell* raw = cell.get();
+  cells_[(static_cast<uint64_t>(input) << 32) | cell->serial] = std::move(cell);
+  return raw;
+}
+
+void Env::send(Cell* cell) {
+  drivers_[cell->input].queue.push_back(cell);
+  ++outstanding_;
+}
+
+void Env::pulse_slot_sync(int width) {
+  slot_sync_left_ = width + 1;
+  top_->slot_sync = 1;
+}
+
+// ----------------------------------------------------------------------------
+// Ingress drivers
+// ----------------------------------------------------------------------------
+void Env::ingress_pre() {
+  uint32_t ready = static_cast<uint32_t>(top_->s_axis_tready);
+  s_fire_ = s_valid_ & ready;
+}
+
+void Env::ingress_post() {
+  uint32_t valid = 0;
+  uint32_t last = 0;
+  uint32_t user = 0;
+  for (int p = 0; p < kPorts; ++p) {
+    Driver& d = drivers_[p];
+    if ((s_fire_ >> p) & 1u) {
+      ++d.beat;
+      if (d.beat == d.nbeats) {
+        d.current->state = CellState::kSent;
+        d.sent.push_back(d.current);
+        d.current = nullptr;
+        last_progress_ = cycle_;
+      }
+    }
+    if (!rst_n_) continue;
+
+    // Hold a beat that was not taken
+    if (d.current && d.valid && !((s_fire_ >> p) & 1u)) {
+      valid |= 1u << p;
+    } else {
+      d.valid = false;
+      if (!d.current && !d.queue.empty()) {
+        Cell* next = d.queue.front();
+        bool blocked = opt.honor_xoff && ((xoff_now_ >> (2 * p + next->cls)) & 1u);
+        if (!blocked) {
+          d.queue.pop_front();
+          d.current = next;
+          d.current->state = CellState::kSending;
+          d.image = cell_image(*next);
+          d.nbeats = next->beats;
+          d.beat = 0;
+        }
+      }
+      if (d.current && uniform() >= opt.gap_prob) {
+        d.valid = true;
+        valid |= 1u << p;
+      }
+    }
+    if ((valid >> p) & 1u) {
+      const Beat& beat = d.image[static_cast<size_t>(std::min(d.beat, kBeats - 1))];
+      for (int w = 0; w < kBeatWords; ++w) top_->s_axis_tdata[p * kBeatWords + w] = beat[w];
+      if (d.beat == d.nbeats - 1) {
+        last |= 1u << p;
+        if (d.current->fault == Fault::kTuser) user |= 1u << p;
+      }
+    }
+  }
+  s_valid_ = valid;
+  top_->s_axis_tvalid = valid;
+  top_->s_axis_tlast = last;
+  top_->s_axis_tuser = user;
+}
+
+// ----------------------------------------------------------------------------
+// Egress monitors
+// ----------------------------------------------------------------------------
+void Env::egress_pre() {
+  uint32_t valid = static_cast<uint32_t>(top_->m_axis_tvalid);
+  m_fire_ = valid & m_ready_;
+  m_last_ = static_cast<uint32_t>(top_->m_axis_tlast);
+  m_user_ = static_cast<uint32_t>(top_->m_axis_tuser);
+  for (int p = 0; p < kPorts; ++p) {
+    if ((m_fire_ >> p) & 1u) {
+      for (int w = 0; w < kBeatWords; ++w) m_data_[p][w] = top_->m_axis_tdata[p * kBeatWords + w];
+    }
+  }
+}
+
+void Env::egress_post() {
+  for (int p = 0; p < kPorts; ++p) {
+    if (!((m_fire_ >> p) & 1u)) continue;
+    Sink& s = sinks_[p];
+    if (s.beats.empty()) s.first_cycle = cycle_;
+    s.beats.push_back(m_data_[p]);
+    s.tuser.push_back((m_user_ >> p) & 1);
+    s.tlast.push_back((m_last_ >> p) & 1);
+    if ((m_last_ >> p) & 1u) {
+      frame_done(p, s.beats, s.tuser, s.tlast, s.first_cycle);
+      s.beats.clear();
+      s.tuser.clear();
+      s.tlast.clear();
+    } else if (s.beats.size() > static_cast<size_t>(kBeats)) {
+      error("egress port " + std::to_string(p) + " frame runs past 8 beats");
+      s.beats.clear();
+      s.tuser.clear();
+      s.tlast.clear();
+    }
+  }
+  uint32_t ready = 0;
+  for (int p = 0; p < kPorts; ++p) {
+    if (opt.tready_prob >= 1.0 || uniform() < opt.tready_prob) ready |= 1u << p;
+  }
+  m_ready_ = ready;
+  top_->m_axis_tready = ready;
+}
+
+void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser,
+                     std::vector<int>& tlast, uint64_t first_cycle) {
+  (void)tlast;
+  Sink& s = sinks_[port];
+  std::string where = "egress port " + std::to_string(port) + ": ";
+
+  // Closing beat after a core reset
+  if (s.expect_close) {
+    const Beat& last = beats.back();
+    bool zero = std::all_of(last.begin(), last.end(), [](uint32_t w) { return w == 0; });
+    if (tuser.back() && zero) {
+      s.expect_close = false;
+      s.closed_once = true;
+      return;
+    }
+    error(where + "first frame after reset is not the closing beat (tlast, tuser, zero data)");
+    s.expect_close = false;
+  }
+
+  if (beats.size() != static_cast<size_t>(kBeats)) {
+    error(where + "frame of " + std::to_string(beats.size()) + " beats");
+    return;
+  }
+  for (int b = 0; b < kBeats; ++b) {
+    if (tuser[b]) error(where + "tuser set on a cell without injected errors");
+  }
+
+  // Tag
+  const Beat& b0 = beats[0];
+  uint32_t magic = b0[4] >> 16;
+  int input = static_cast<int>((b0[4] >> 8) & 0xFF);
+  uint32_t serial = b0[5];
+  if (magic != kTagMagic || input >= kPorts) {
+    error(where + "cell without a valid tag");
+    return;
+  }
+  auto it = cells_.find((static_cast<uint64_t>(input) << 32) | serial);
+  if (it == cells_.end()) {
+    error(where + "cell with an unknown tag");
+    return;
+  }
+  Cell* cell = it->second.get();
+  std::string id = "cell " + std::to_string(input) + "/" + std::to_string(serial) + " at " + where;
+
+  // Data
+  std::vector<Beat> image = cell_image(*cell);
+  if (image_checksum(beats) != beats[kBeats - 1][kBeatWords - 1]) error(id + "checksum mismatch");
+  for (int b = 0; b < kBeats; ++b) {
+    if (beats[b] != image[b]) {
+      error(id + "data differs in beat " + std::to_string(b));
+      break;
+    }
+  }
+
+  // Exactly once, within the admitted fanout
+  if (cell->state == CellState::kLost) {
+    error(id + "delivered after a core reset cleared it");
+    return;
+  }
+  if (cell->state != CellState::kAdmitted) {
+    error(id + "delivered but not admitted");
+    return;
+  }
+  if (!((cell->pruned >> port) & 1u)) error(id + "output outside the admitted fanout");
+  if ((cell->delivered >> port) & 1u) error(id + "delivered twice");
+  cell->delivered |= 1u << port;
+  cell->first_beat[port] = first_cycle;
+
+  // Order per (input, output, class)
+  auto key = std::make_tuple(input, port, cell->cls);
+  auto last = last_serial_.find(key);
+  if (last != last_serial_.end() && static_cast<int64_t>(serial) <= last->second) {
+    error(id + "out of order after serial " + std::to_string(last->second));
+  }
+  last_serial_[key] = serial;
+
+  // Downstream credits
+  if (s.allowance[cell->cls] <= 0) error(where + "cell sent without a downstream credit");
+  --s.allowance[cell->cls];
+  int delay = randint(opt.credit_delay_min, opt.credit_delay_max);
+  s.returns.push_back(std::make_pair(cycle_ + static_cast<uint64_t>(delay), cell->cls));
+
+  ++exp_tx_[port][cell->cls];
+  ++copies_delivered;
+  if (measure_window) ++window_copies_delivered;
+  last_progress_ = cycle_;
+  if ((cell->delivered & cell->pruned) == cell->pruned) {
+    cell->state = CellState::kDone;
+    --outstanding_;
+    ++cells_delivered;
+    if (popcount(cell->pruned) == kPorts) {
+      uint64_t lo = UINT64_MAX;
+      uint64_t hi = 0;
+      for (int o = 0; o < kPorts; ++o) {
+        lo = std::min(lo, cell->first_beat[o]);
+        hi = std::max(hi, cell->first_beat[o]);
+      }
+      skews.push_back(hi - lo);
+    }
+    if (popcount(cell->fanout) == 1 && cell->first_sc_cycle != 0) {
+      latencies.push_back(first_cycle - cell->first_sc_cycle);
+    }
+  }
+}
+
+// Credit returns: one pulse per (port, class) and cycle at most
+void Env::downstream_post() {
+  uint32_t pulses = 0;
+  if (rst_n_) {
+    for (int p = 0; p < kPorts; ++p) {
+      if (hold_returns[p]) continue;
+      Sink& s = sinks_[p];
+      bool used[2] = {false, false};
+      for (auto it = s.returns.begin(); it != s.returns.end();) {
+        if (it->first <= cycle_ && !used[it->second]) {
+          used[it->second] = true;
+          pulses |= 1u << (2 * p + it->second);
+          ++s.allowance[it->second];
+          it = s.returns.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+  }
+  credit_now_ = pulses;
+  top_->credit_return = pulses;
+}
+
+// ----------------------------------------------------------------------------
+// Ingress results and enqueues
+// ----------------------------------------------------------------------------
+void Env::pair_enq(int port) {
+  Driver& d = drivers_[port];
+  while (!d.admitted.empty() && !d.enq.empty()) {
+    Cell* cell = d.admitted.front();
+    EnqReport rep = d.enq.front();
+    d.admitted.pop_front();
+    d.enq.pop_front();
+    std::string id = "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) + ": ";
+    expect(rep.cls == cell->cls, id + "enqueued in the wrong class");
+    expect(rep.fcn == popcount(cell->fanout), id + "enqueued with the wrong FCN");
+    expect((rep.fanout & ~cell->fanout) == 0, id + "enqueued fanout outside the group");
+    expect(rep.fanout != 0, id + "enqueued with an empty fanout");
+    cell->pruned = rep.fanout;
+    cell->enq_cycle = rep.cycle;
+    cell->state = CellState::kAdmitted;
+    if (rep.fanout != cell->fanout) cong_pruned[port] += popcount(cell->fanout & ~rep.fanout);
+    if (rep.fanout == 0) {
+      cell->state = CellState::kDone;
+      --outstanding_;
+    } else {
+      for (uint64_t sc : recent_sc_) {
+        if (sc > cell->enq_cycle) {
+          cell->first_sc_cycle = sc;
+          break;
+        }
+      }
+      if (cell->first_sc_cycle == 0) latency_probe_.push_back(cell);
+    }
+    ++exp_admit_[port][cell->cls];
+  }
+}
+
+void Env::resolve_cell(Cell* cell) { (void)cell; }
+
+void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::vector<EnqReport>& enq,
+                   const std::vector<int>& enq_port, const std::vector<std::pair<int, int>>& sel_enq,
+                   const std::vector<std::pair<int, IngEvent>>& ing, uint32_t cr_valid,
+                   uint32_t cr_class) {
+  (void)phase;
+  (void)hold;
+  if (in_reset) seen_reset_ = true;
+  if (!seen_reset_) return;
+  if (slot && !in_reset) last_slot_cycle_ = cycle_;
+  if (in_reset) {
+    if (!mon_in_reset_) core_state_lost();
+    mon_in_reset_ = true;
+    return;
+  }
+  mon_in_reset_ = false;
+
+  for (const auto& ev : ing) {
+    int p = ev.first;
+    Driver& d = drivers_[p];
+    if (d.sent.empty()) {
+      error("ingress port " + std::to_string(p) + " reports a cell that was not sent");
+      continue;
+    }
+    Cell* cell = d.sent.front();
+    d.sent.pop_front();
+    last_progress_ = cycle_;
+    std::string id = "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) + ": ";
+    const IngEvent& e = ev.second;
+    if (e.drop) {
+      ++drops_seen;
+      cell->state = CellState::kDropped;
+      --outstanding_;
+      bool ok = false;
+      if (cell->expect_drop >= 0) {
+        ok = e.reason == cell->expect_drop;
+      } else if (cell->may_drop) {
+        ok = e.reason == kDropAdmit || e.reason == kDropNoSlot;
+      }
+      if (!ok) {
+        error(id + "dropped with reason " + std::to_string(e.reason) + ", expected " +
+              (cell->expect_drop >= 0 ? std::to_string(cell->expect_drop) : std::string("no drop")));
+      }
+      bool header_valid = e.reason == kDropAdmit || e.reason == kDropEmpty ||
+                          e.reason == kDropGroupEcc;
+      if (header_valid) {
+        ++exp_drop_[p][cell->cls];
+      } else {
+        ++exp_drop_err_[p];
+      }
+    } else {
+      if (cell->expect_drop >= 0) {
+        error(id + "admitted, expected drop reason " + std::to_string(cell->expect_drop));
+      }
+      d.admitted.push_back(cell);
+      pair_enq(p);
+    }
+  }
+
+  for (size_t k = 0; k < enq.size(); ++k) {
+    int p = enq_port[k];
+    drivers_[p].enq.push_back(enq[k]);
+    pair_enq(p);
+  }
+
+  for (const auto& s : sel_enq) sel_enq_sc_.push_back(s);
+
+  for (int o = 0; o < kPorts; ++o) {
+    if ((cr_valid >> o) & 1u) ++cr_this_sc_[o * 2 + ((cr_class >> o) & 1)];
+  }
+}
+
+// XOFF follows the stored cells of its class within two slots. The stored
+// count is read from ib_count, byte c of port p's 16-bit field.
+void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
+  if (mon_in_reset_ || !seen_reset_) {
+    xoff_now_ = 0;
+    return;
+  }
+  const uint64_t window = 2 * kSlot;
+  for (int p = 0; p < kPorts; ++p) {
+    uint32_t thresh = xoff_thresh[p] != 0 ? xoff_thresh[p] : 0x40604060u;
+    for (int c = 0; c < 2; ++c) {
+      int bit = 16 * p + 8 * c;
+      int count = 0;
+      for (int k = 0; k < 8; ++k) count |= static_cast<int>((stored[(bit + k) >> 5] >> ((bit + k) & 31)) & 1u) << k;
+      int on = static_cast<int>((thresh >> (16 * c)) & 0xFF);
+      int off = static_cast<int>((thresh >> (16 * c + 8)) & 0xFF);
+      if (count >= on) stored_above_[p][c] = cycle_;
+      if (count <= off) stored_below_[p][c] = cycle_;
+      bool was = (xoff_now_ >> (2 * p + c)) & 1u;
+      bool now = (xoff >> (2 * p + c)) & 1u;
+      std::string id = "port " + std::to_string(p) + " class " + std::to_string(c) + ": ";
+      if (!was && now) {
+        ++xoff_rises[p];
+        if (stored_above_[p][c] == 0 || cycle_ - stored_above_[p][c] > window) {
+          error(id + "XOFF raised without the stored count reaching the on threshold");
+        }
+      }
+      if (was && !now) {
+        ++xoff_falls[p];
+        if (stored_below_[p][c] == 0 || cycle_ - stored_below_[p][c] > window) {
+          error(id + "XOFF dropped without the stored count reaching the off threshold");
+        }
+      }
+      bool late = (!now && count >= on) || (now && count <= off);
+      if (!late) {
+        xoff_late_since_[p][c] = 0;
+      } else if (xoff_late_since_[p][c] == 0) {
+        xoff_late_since_[p][c] = cycle_;
+      } else if (cycle_ - xoff_late_since_[p][c] > window) {
+        error(id + (now ? "XOFF not dropped" : "XOFF not raised") + " within two slots");
+        xoff_late_since_[p][c] = cycle_;
+      }
+    }
+  }
+  xoff_now_ = xoff;
+}
+
+// ----------------------------------------------------------------------------
+// Per-SC checks
+// ----------------------------------------------------------------------------
+void Env::on_sc(const ScRecord& rec) {
+  if (!seen_reset_) return;
+  ++sc_seen;
+  ++sc_since_reset_;
+  if (have_prev_sc_) {
+    uint64_t period = rec.cycle - prev_sc_.cycle;
+    if (period != kSc) {
+      if (period > kSc) {
+        ++sc_stretched;
+      } else {
+        ++sc_bad_period;
+        error("SC of " + std::to_string(period) + " cycles");
+      }
+    }
+  }
+  last_sc_cycle_ = rec.cycle;
+
+  // First SC boundary after each enqueue, for the latency figure
+  recent_sc_.push_back(rec.cycle);
+  if (recent_sc_.size() > 16) recent_sc_.pop_front();
+  for (auto it = latency_probe_.begin(); it != latency_probe_.end();) {
+    Cell* cell = *it;
+    for (uint64_t sc : recent_sc_) {
+      if (sc > cell->enq_cycle) {
+        cell->first_sc_cycle = sc;
+        break;
+      }
+    }
+    if (cell->first_sc_cycle != 0) {
+      it = latency_probe_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  // Allocation pointer wrapping inside one cell's copies
+  for (int i = 0; i < kPorts; ++i) {
+    if ((rec.dec_valid >> i) & 1u) {
+      ++decisions_nonempty;
+      int fcn = (rec.dec_queue[i] & (kPorts - 1)) + 1;
+      int first = rec.dec_offset[i];
+      int seen = 0;
+      int start = -1;
+      int end = -1;
+      for (int k = 0; k < kPorts && seen < first + fcn; ++k) {
+        int mb = (rec.dec_ptr + k) % kPorts;
+        if (!((rec.dec_avail >> mb) & 1u)) continue;
+        if (seen == first) start = mb;
+        if (seen == first + fcn - 1) end = mb;
+        ++seen;
+      }
+      if (start >= 0 && end >= 0 && end < start) ++pointer_wraps;
+    }
+  }
+
+  if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
+  if (opt.check_decisions) model_sc(rec);
+
+  prev_sc_ = rec;
+  have_prev_sc_ = true;
+}
+
+// Match M_(k-1) is held on gnt_* in SC k. It counts the copies held in SC k-2
+// and earlier, the returns of SC k-2 and earlier, and reserve_ok of phase 0 of
+// SC k-1. A return during SC k-1 may or may not count, so it only widens what
+// is allowed.
+void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
+  auto apply_return = [this](int o, int c) {
+    if (credit_reserve_[o][c] > 0) {
+      credit_reserve_[o][c] = 0;
+    } else if (credit_shared_[o][c] > 0) {
+      --credit_shared_[o][c];
+    } else {
+      error("credit return at output " + std::to_string(o) + " class " + std::to_string(c) +
+            " without a slot held");
+    }
+  };
+  auto apply_returns = [this, &apply_return]() {
+    for (int o = 0; o < kPorts; ++o) {
+      for (int c = 0; c < 2; ++c) {
+        for (int n = 0; n < cr_this_sc_[o * 2 + c]; ++n) apply_return(o, c);
+      }
+    }
+    std::fill(cr_this_sc_.begin(), cr_this_sc_.end(), 0);
+  };
+  auto add_copies = [this](const ScRecord& r) {
+    for (int m = 0; m < kPorts; ++m) {
+      if ((r.cp_valid >> m) & 1u) ++voq_[(m * kPorts + r.cp_output[m]) * 2 + r.cp_class[m]];
+    }
+  };
+  if (sc_since_reset_ < 3) {
+    apply_returns();
+    if (sc_since_reset_ == 2) add_copies(prev);
+    return;
+  }
+  ++matches_checked;
+
+  auto limit = [this](int c) { return c == 0 ? cfg_out_limit_h : cfg_out_limit_l; };
+  auto shared_free = [this, &limit](int o, int c) {
+    int used = credit_shared_[o][0] + credit_shared_[o][1];
+    return used < 126 && credit_shared_[o][c] < limit(c);
+  };
+  auto granted_pair = [&rec](int m, int o, int c) {
+    if (!((rec.gnt_valid >> m) & 1u)) return false;
+    return rec.gnt_output[m] == o && rec.gnt_class[m] == c;
+  };
+
+  // Maximality per class pass: every request has its buffer or its output
+  // taken, by the high pass for a high request and by either pass for a low
+  // one. The credit view holds the returns up to SC k-2.
+  for (int c = 0; c < 2; ++c) {
+    for (int m = 0; m < kPorts; ++m) {
+      for (int o = 0; o < kPorts; ++o) {
+        if (voq_[(m * kPorts + o) * 2 + c] <= 0) continue;
+        bool shared = shared_free(o, c);
+        bool reserve = credit_reserve_[o][c] == 0 &&
+                       prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)];
+        if (!shared && !reserve) continue;
+        bool taken = false;
+        for (int mm = 0; mm < kPorts; ++mm) {
+          if (!((rec.gnt_valid >> mm) & 1u)) continue;
+          if (c == 0 && rec.gnt_class[mm] != 0) continue;
+          if (mm == m || rec.gnt_output[mm] == o) taken = true;
+        }
+        if (!taken && !granted_pair(m, o, c)) {
+          error("match not maximal: buffer " + std::to_string(m) + " output " + std::to_string(o) +
+                " class " + std::to_string(c) + " requests and both are free");
+        }
+      }
+    }
+  }
+
+  // Legality: an ungranted copy and a credit, returns of SC k-1 allowed
+  apply_returns();
+  uint32_t o_used = 0;
+  for (int m = 0; m < kPorts; ++m) {
+    if (!((rec.gnt_valid >> m) & 1u)) continue;
+    int o = rec.gnt_output[m];
+    int c = rec.gnt_class[m];
+    std::string id = "grant of buffer " + std::to_string(m) + " to output " + std::to_string(o) +
+                     " class " + std::to_string(c);
+    if ((o_used >> o) & 1u) error("output " + std::to_string(o) + " granted twice");
+    o_used |= 1u << o;
+    int& count = voq_[(m * kPorts + o) * 2 + c];
+    if (count <= 0) error(id + " with no ungranted copy");
+    --count;
+    if (shared_free(o, c)) {
+      ++credit_shared_[o][c];
+    } else if (credit_reserve_[o][c] == 0) {
+      credit_reserve_[o][c] = 1;
+      if (!prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]) {
+        error(id + " takes the reserved slot without reserve_ok");
+      }
+    } else {
+      error(id + " without an output-buffer credit");
+    }
+  }
+
+  // Copies held in SC k-1 join the counts for M_k
+  add_copies(prev);
+}
+
+// Decision D_(k-1) is held on dec_* in SC k and is compared with the model's
+// prediction made one SC earlier. Then D_k is predicted from the enqueues and
+// releases of SC k-1 and the aged flags of phase 0 of SC k.
+void Env::model_sc(const ScRecord& rec) {
+#ifdef JX_HAVE_SEL_MODEL
+  if (have_prediction_) {
+    const jx::SelDecision& d = prediction_;
+    ++decisions_compared;
+    bool same = true;
+    std::ostringstream os;
+    for (int i = 0; i < kPorts; ++i) {
+      bool v = (rec.dec_valid >> i) & 1u;
+      bool mv = d.valid.size() > static_cast<size_t>(i) && d.valid[static_cast<size_t>(i)];
+      if (v != mv) {
+        same = false;
+        os << " valid[" << i << "] " << v << "/" << mv;
+        continue;
+      }
+      if (!v) continue;
+      int q = d.cls[static_cast<size_t>(i)] * kPorts + d.fcn[static_cast<size_t>(i)] - 1;
+      if (rec.dec_queue[i] != q) {
+        same = false;
+        os << " queue[" << i << "] " << rec.dec_queue[i] << "/" << q;
+      }
+      if (rec.dec_offset[i] != d.offset[static_cast<size_t>(i)]) {
+        same = false;
+        os << " offset[" << i << "] " << rec.dec_offset[i] << "/" << d.offset[static_cast<size_t>(i)];
+      }
+    }
+    if (rec.dec_ptr != d.ptr) {
+      same = false;
+      os << " ptr " << rec.dec_ptr << "/" << d.ptr;
+    }
+    if (rec.dec_avail != d.avail) {
+      same = false;
+      os << " avail " << std::hex << rec.dec_avail << "/" << d.avail << std::dec;
+    }
+    if (rec.dec_total != d.total) {
+      same = false;
+      os << " total " << rec.dec_total << "/" << d.total;
+    }
+    if (!same) {
+      ++decisions_skipped;
+      error("copy decision differs from the model (rtl/model):" + os.str());
+    }
+  }
+
+  // Inputs of the next decision
+  for (const auto& e : sel_enq_sc_) {
+    int cls = e.second / kPorts;
+    int fcn = (e.second % kPorts) + 1;
+    sel_model_->enqueue(e.first, cls, fcn);
+  }
+  for (int m = 0; m < kPorts; ++m) {
+    for (int n = 0; n < release_prev_count_[m]; ++n) sel_model_->release(m);
+  }
+  for (int i = 0; i < kPorts; ++i) {
+    for (int q = 0; q < kQueues; ++q) {
+      sel_model_->set_aged(i, q / kPorts, (q % kPorts) + 1,
+                           rec.aged[static_cast<size_t>(i * kQueues + q)] != 0);
+    }
+  }
+  prediction_ = sel_model_->decide(cfg_age_enable, cfg_hold_limit);
+  have_prediction_ = true;
+  if (sel_model_->errors() != 0) error("selector model reports an internal error");
+
+  // Releases held in this SC count from D_(k+1)
+  sel_enq_sc_.clear();
+  for (int m = 0; m < kPorts; ++m) {
+    release_prev_count_[m] = static_cast<int>((rec.gnt_valid >> m) & 1u) +
+                             static_cast<int>((rec.unused >> m) & 1u);
+  }
+#else
+  (void)rec;
+  sel_enq_sc_.clear();
+#endif
+}
+
+// ----------------------------------------------------------------------------
+// End of test
+// ----------------------------------------------------------------------------
+void Env::drain(uint64_t limit) {
+  uint64_t end = cycle_ + limit;
+  while (outstanding_ > 0) {
+    if (cycle_ >= end) {
+      throw TestFail("drain: " + std::to_string(outstanding_) + " cells still outstanding");
+    }
+    step_edge();
+  }
+  run(200);
+}
+
+void Env::check_counters() {
+  for (int p = 0; p < kPorts; ++p) {
+    struct Item {
+      uint32_t offset;
+      uint64_t expected;
+      const char* name;
+    } items[] = {
+        {kCntAdmitH, exp_admit_[p][0], "CNT_ADMIT_H"}, {kCntAdmitL, exp_admit_[p][1], "CNT_ADMIT_L"},
+        {kCntDropH, exp_drop_[p][0], "CNT_DROP_H"},    {kCntDropL, exp_drop_[p][1], "CNT_DROP_L"},
+        {kCntDropErr, exp_drop_err_[p], "CNT_DROP_ERR"}, {kCntTxH, exp_tx_[p][0], "CNT_TX_H"},
+        {kCntTxL, exp_tx_[p][1], "CNT_TX_L"},
+    };
+    for (const Item& item : items) {
+      uint32_t v = apb_read(port_reg(p, item.offset));
+      if (v != static_cast<uint32_t>(item.expected)) {
+        error("port " + std::to_string(p) + " " + item.name + " reads " + std::to_string(v) +
+              ", expected " + std::to_string(item.expected));
+      }
+    }
+  }
+}
+
+void Env::final_checks() {
+  for (int p = 0; p < kPorts; ++p) {
+    const Driver& d = drivers_[p];
+    if (!d.sent.empty()) error("port " + std::to_string(p) + " has cells without an ingress result");
+    if (!d.admitted.empty() || !d.enq.empty()) {
+      error("port " + std::to_string(p) + " has unpaired admissions and enqueue reports");
+    }
+    if (sinks_[p].beats.size() != 0) error("egress port " + std::to_string(p) + " ends mid-frame");
+  }
+}
+
+}  // namespace tb
+
+// ----------------------------------------------------------------------------
+// DPI entry points
+// ----------------------------------------------------------------------------
+namespace {
+
+inline uint32_t field(const svBitVecVal* v, int lsb, int width) {
+  uint32_t out = 0;
+  for (int k = 0; k < width; ++k) {
+    int bit = lsb + k;
+    out |= ((v[bit >> 5] >> (bit & 31)) & 1u) << k;
+  }
+  return out;
+}
+
+}  // namespace
+
+extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVecVal* d_valid,
+                          const svBitVecVal* d_queue, const svBitVecVal* d_offset,
+                          const svBitVecVal* d_ptr, const svBitVecVal* d_avail,
+                          const svBitVecVal* d_total, const svBitVecVal* unused,
+                          const svBitVecVal* c_valid, const svBitVecVal* c_output,
+                          const svBitVecVal* c_class, const svBitVecVal* c_input,
+                          const svBitVecVal* c_seq, const svBitVecVal* g_valid,
+                          const svBitVecVal* g_output, const svBitVecVal* g_class,
+                          const svBitVecVal* r_ok, const svBitVecVal* aged) {
+  using namespace tb;
+  if (!g_env) return;
+  ScRecord rec;
+  rec.cycle = g_env->cycle();
+  rec.count = static_cast<int>(field(count, 0, 16));
+  rec.second = second;
+  rec.dec_valid = field(d_valid, 0, kPorts);
+  for (int i = 0; i < kPorts; ++i) {
+    rec.dec_queue[i] = static_cast<int>(field(d_queue, i * kQueueW, kQueueW));
+    rec.dec_offset[i] = static_cast<int>(field(d_offset, i * kFcnW, kFcnW));
+    rec.cp_output[i] = static_cast<int>(field(c_output, i * kPortW, kPortW));
+    rec.cp_input[i] = static_cast<int>(field(c_input, i * kPortW, kPortW));
+    rec.cp_seq[i] = static_cast<int>(field(c_seq, i * kSeqW, kSeqW));
+    rec.gnt_output[i] = static_cast<int>(field(g_output, i * kPortW, kPortW));
+    rec.cp_class[i] = static_cast<int>(field(c_class, i, 1));
+    rec.gnt_class[i] = static_cast<int>(field(g_class, i, 1));
+  }
+  rec.dec_ptr = static_cast<int>(field(d_ptr, 0, kPortW));
+  rec.dec_avail = field(d_avail, 0, kPorts);
+  rec.dec_total = static_cast<int>(field(d_total, 0, kFcnW));
+  rec.unused = field(unused, 0, kPorts);
+  rec.cp_valid = field(c_valid, 0, kPorts);
+  rec.gnt_valid = field(g_valid, 0, kPorts);
+  rec.reserve_ok.resize(static_cast<size_t>(kPorts * kQueues));
+  rec.aged.resize(static_cast<size_t>(kPorts * kQueues));
+  for (int k = 0; k < kPorts * kQueues; ++k) {
+    rec.reserve_ok[static_cast<size_t>(k)] = static_cast<uint8_t>(field(r_ok, k, 1));
+    rec.aged[static_cast<size_t>(k)] = static_cast<uint8_t>(field(aged, k, 1));
+  }
+  g_env->on_sc(rec);
+}
+
+extern "C" void jx_mon_cycle(svBit in_reset, const svBitVecVal* phase, svBit slot, svBit hold,
+                             const svBitVecVal* e_valid, const svBitVecVal* e_class,
+                             const svBitVecVal* e_fcn, const svBitVecVal* e_fanout,
+                             const svBitVecVal* s_valid, const svBitVecVal* s_queue,
+                             const svBitVecVal* i_valid, const svBitVecVal* i_class,
+                             const svBitVecVal* i_drop, const svBitVecVal* i_reason,
+                             const svBitVecVal* i_pruned, const svBitVecVal* r_valid,
+                             const svBitVecVal* r_class, const svBitVecVal* stored,
+                             const svBitVecVal* xoff_now) {
+  using namespace tb;
+  if (!g_env) return;
+  std::vector<EnqReport> enq;
+  std::vector<int> enq_port;
+  std::vector<std::pair<int, int>> sel_enq;
+  std::vector<std::pair<int, IngEvent>> ing;
+  uint32_t ev = field(e_valid, 0, kPorts);
+  uint32_t sv = field(s_valid, 0, kPorts);
+  uint32_t iv = field(i_valid, 0, kPorts);
+  for (int p = 0; p < kPorts; ++p) {
+    if ((iv >> p) & 1u) {
+      IngEvent e;
+      e.cls = static_cast<int>(field(i_class, p, 1));
+      e.drop = field(i_drop, p, 1) != 0;
+      e.reason = static_cast<int>(field(i_reason, p * kDropW, kDropW));
+      e.pruned = field(i_pruned, p, 1) != 0;
+      ing.push_back(std::make_pair(p, e));
+    }
+    if ((ev >> p) & 1u) {
+      EnqReport r;
+      r.cls = static_cast<int>(field(e_class, p, 1));
+      r.fcn = static_cast<int>(field(e_fcn, p * kFcnW, kFcnW));
+      r.fanout = field(e_fanout, p * kPorts, kPorts);
+      r.cycle = g_env->cycle();
+      enq.push_back(r);
+      enq_port.push_back(p);
+    }
+    if ((sv >> p) & 1u) {
+      sel_enq.push_back(std::make_pair(p, static_cast<int>(field(s_queue, p * kQueueW, kQueueW))));
+    }
+  }
+  g_env->on_cycle(in_reset, static_cast<int>(field(phase, 0, 3)), slot, hold, enq, enq_port,
+                  sel_enq, ing, field(r_valid, 0, kPorts), field(r_class, 0, kPorts));
+  g_env->on_stored(field(xoff_now, 0, 2 * kPorts), stored);
+}

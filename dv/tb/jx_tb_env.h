@@ -1,0 +1,496 @@
+// ============================================================================
+// jx_tb_env.h : top-level testbench environment
+// ============================================================================
+
+#ifndef JX_TB_ENV_H
+#define JX_TB_ENV_H
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vjx_top.h"
+#include "verilated.h"
+
+#ifdef JX_HAVE_SEL_MODEL
+#include "jx_sel_model.h"
+#endif
+
+#ifndef JX_PORTS
+#define JX_PORTS 16
+#endif
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+constexpr int kPorts     = JX_PORTS;
+constexpr int kPortW     = (kPorts <= 4) ? 2 : 4;
+constexpr int kFcnW      = kPortW + 1;
+constexpr int kQueueW    = kPortW + 1;
+constexpr int kQueues    = 2 * kPorts;
+constexpr int kSeqW      = 12;
+constexpr int kDropW     = 3;
+constexpr int kBeats     = 8;
+constexpr int kBeatWords = 8;  // 32-bit words per 256-bit beat
+constexpr int kSlot      = 12;
+constexpr int kSc        = 6;
+constexpr uint32_t kAllPorts = (kPorts == 32) ? 0xFFFFFFFFu : ((1u << kPorts) - 1u);
+
+constexpr int kDropHeader   = 0;
+constexpr int kDropLength   = 1;
+constexpr int kDropTuser    = 2;
+constexpr int kDropNoSlot   = 3;
+constexpr int kDropAdmit    = 4;
+constexpr int kDropEmpty    = 5;
+constexpr int kDropGroupEcc = 6;
+constexpr int kDropDisabled = 7;
+
+// Register map
+constexpr uint32_t kRegId          = 0x000;
+constexpr uint32_t kRegCtrl        = 0x004;
+constexpr uint32_t kRegAge         = 0x008;
+constexpr uint32_t kRegOutLimit    = 0x00C;
+constexpr uint32_t kRegLossTimeout = 0x010;
+constexpr uint32_t kRegSlotCtrl    = 0x014;
+constexpr uint32_t kRegStatus      = 0x018;
+constexpr uint32_t kRegGtCommit    = 0x01C;
+constexpr uint32_t kRegIntStatus   = 0x020;
+constexpr uint32_t kRegIntEnable   = 0x024;
+constexpr uint32_t kRegCntMisalign = 0x030;
+constexpr uint32_t kRegCntStretch  = 0x034;
+constexpr uint32_t kRegCntHold     = 0x038;
+constexpr uint32_t kPortBase       = 0x100;
+constexpr uint32_t kPortStride     = 0x40;
+constexpr uint32_t kPortCfg        = 0x00;
+constexpr uint32_t kPortLimit      = 0x04;
+constexpr uint32_t kPortXoff       = 0x08;
+constexpr uint32_t kPortWeight     = 0x0C;
+constexpr uint32_t kPortCredit     = 0x10;
+constexpr uint32_t kPortStatus     = 0x14;
+constexpr uint32_t kCntAdmitH      = 0x20;
+constexpr uint32_t kCntAdmitL      = 0x24;
+constexpr uint32_t kCntDropH       = 0x28;
+constexpr uint32_t kCntDropL       = 0x2C;
+constexpr uint32_t kCntDropErr     = 0x30;
+constexpr uint32_t kCntTxH         = 0x34;
+constexpr uint32_t kCntTxL         = 0x38;
+constexpr uint32_t kGroupShadow    = 0x4000;
+constexpr uint32_t kGroupActive    = 0x8000;
+constexpr uint32_t kIdBase         = 0x4A580100u;
+
+inline uint32_t port_reg(int port, uint32_t offset) {
+  return kPortBase + kPortStride * static_cast<uint32_t>(port) + offset;
+}
+
+inline int popcount(uint32_t v) { return __builtin_popcount(v); }
+
+struct TestFail : std::runtime_error {
+  explicit TestFail(const std::string& what) : std::runtime_error(what) {}
+};
+
+// ----------------------------------------------------------------------------
+// Cell header CRC-8, polynomial 0x07, MSB first
+// ----------------------------------------------------------------------------
+inline uint8_t crc8(const uint8_t* bytes, int count) {
+  uint8_t crc = 0;
+  for (int k = 0; k < count; ++k) {
+    crc ^= bytes[k];
+    for (int bit = 0; bit < 8; ++bit) {
+      crc = (crc & 0x80) ? static_cast<uint8_t>((crc << 1) ^ 0x07) : static_cast<uint8_t>(crc << 1);
+    }
+  }
+  return crc;
+}
+
+// ----------------------------------------------------------------------------
+// Cells
+// ----------------------------------------------------------------------------
+enum class Fault {
+  kNone,
+  kVersion,
+  kCrc,
+  kReserved0,
+  kReserved1,
+  kDest,
+  kShort,
+  kLong,
+  kTuser,
+};
+
+enum class CellState { kQueued, kSending, kSent, kAdmitted, kDone, kDropped, kLost };
+
+struct Cell {
+  int input = 0;
+  uint32_t serial = 0;
+  int prio = 0;
+  int cls = 0;
+  bool mcast = false;
+  int dest = 0;
+  uint32_t fanout = 0;  // unpruned fanout the testbench expects
+  Fault fault = Fault::kNone;
+  int expect_drop = -1;   // reason that must be reported, -1 if none
+  bool may_drop = false;  // admission and no-slot drops allowed
+  uint8_t header[16] = {};
+  CellState state = CellState::kQueued;
+  uint32_t pruned = 0;     // fanout as enqueued
+  uint32_t delivered = 0;  // outputs seen at egress
+  uint64_t enq_cycle = 0;
+  uint64_t first_sc_cycle = 0;  // first SC boundary after the enqueue
+  std::array<uint64_t, 32> first_beat{};
+  int beats = kBeats;
+};
+
+using Beat = std::array<uint32_t, kBeatWords>;
+
+// Payload word generator keyed by the cell tag
+inline uint32_t payload_word(int input, uint32_t serial, int index) {
+  uint64_t x = (static_cast<uint64_t>(input) << 40) ^ (static_cast<uint64_t>(serial) << 8) ^
+               static_cast<uint64_t>(index);
+  x += 0x9E3779B97F4A7C15ull;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  x ^= x >> 31;
+  return static_cast<uint32_t>(x);
+}
+
+constexpr uint32_t kTagMagic = 0x4A58u;
+
+// The full 8-beat image of a cell: header, tag, payload and checksum
+inline std::vector<Beat> cell_image(const Cell& cell) {
+  std::vector<Beat> beats(kBeats);
+  for (int w = 0; w < 4; ++w) {
+    beats[0][w] = static_cast<uint32_t>(cell.header[4 * w]) |
+                  (static_cast<uint32_t>(cell.header[4 * w + 1]) << 8) |
+                  (static_cast<uint32_t>(cell.header[4 * w + 2]) << 16) |
+                  (static_cast<uint32_t>(cell.header[4 * w + 3]) << 24);
+  }
+  beats[0][4] = (kTagMagic << 16) | (static_cast<uint32_t>(cell.input) << 8) |
+                static_cast<uint32_t>(cell.prio);
+  beats[0][5] = cell.serial;
+  int index = 0;
+  for (int w = 6; w < kBeatWords; ++w) beats[0][w] = payload_word(cell.input, cell.serial, index++);
+  for (int b = 1; b < kBeats; ++b) {
+    for (int w = 0; w < kBeatWords; ++w) beats[b][w] = payload_word(cell.input, cell.serial, index++);
+  }
+  uint32_t sum = 0;
+  for (int b = 0; b < kBeats; ++b) {
+    for (int w = (b == 0 ? 4 : 0); w < kBeatWords; ++w) {
+      if (b == kBeats - 1 && w == kBeatWords - 1) continue;
+      sum = sum * 31u + beats[b][w];
+    }
+  }
+  beats[kBeats - 1][kBeatWords - 1] = sum;
+  return beats;
+}
+
+inline uint32_t image_checksum(const std::vector<Beat>& beats) {
+  uint32_t sum = 0;
+  for (int b = 0; b < kBeats; ++b) {
+    for (int w = (b == 0 ? 4 : 0); w < kBeatWords; ++w) {
+      if (b == kBeats - 1 && w == kBeatWords - 1) continue;
+      sum = sum * 31u + beats[b][w];
+    }
+  }
+  return sum;
+}
+
+// ----------------------------------------------------------------------------
+// Per-SC record of the scheduling observer
+// ----------------------------------------------------------------------------
+struct ScRecord {
+  uint64_t cycle = 0;
+  int count = 0;
+  bool second = false;
+  uint32_t dec_valid = 0;
+  std::array<int, 32> dec_queue{};
+  std::array<int, 32> dec_offset{};
+  int dec_ptr = 0;
+  uint32_t dec_avail = 0;
+  int dec_total = 0;
+  uint32_t unused = 0;
+  uint32_t cp_valid = 0;
+  std::array<int, 32> cp_output{}, cp_class{}, cp_input{}, cp_seq{};
+  uint32_t gnt_valid = 0;
+  std::array<int, 32> gnt_output{}, gnt_class{};
+  std::vector<uint8_t> reserve_ok;  // [m * kQueues + c * kPorts + o]
+  std::vector<uint8_t> aged;        // [i * kQueues + q]
+};
+
+struct EnqReport {
+  int cls;
+  int fcn;
+  uint32_t fanout;
+  uint64_t cycle;
+};
+
+struct IngEvent {
+  int cls;
+  bool drop;
+  int reason;
+  bool pruned;
+};
+
+// ----------------------------------------------------------------------------
+// Test options
+// ----------------------------------------------------------------------------
+struct Options {
+  double tready_prob = 1.0;      // egress ready probability per cycle
+  double gap_prob = 0.0;         // ingress idle probability per cycle
+  int credit_load = 255;         // downstream credits per class
+  int credit_delay_min = 4;      // credit return delay in cycles
+  int credit_delay_max = 16;
+  uint64_t watchdog = 20000;     // cycles without progress while cells are outstanding
+  bool allow_admission_drops = false;
+  bool honor_xoff = false;       // line card stops new cells of a class while XOFF
+  bool check_match = true;       // maximal and legal match every SC
+  bool check_decisions = true;   // compare decisions with the selector model
+};
+
+// ----------------------------------------------------------------------------
+// Environment
+// ----------------------------------------------------------------------------
+class Env {
+ public:
+  Env(const std::string& name, uint64_t seed, int argc, char** argv);
+  ~Env();
+
+  // Time
+  void step_edge();
+  void run(uint64_t cycles);
+  void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  uint64_t cycle() const { return cycle_; }
+
+  // Resets
+  void core_reset_assert();
+  void core_reset_release();
+  void apb_reset_assert();
+  void apb_reset_release();
+  void power_on_reset();
+  bool core_in_reset() const { return mon_in_reset_; }
+
+  // APB
+  uint32_t apb_read(uint32_t addr, bool* err = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, bool* err = nullptr);
+  void apb_start(bool write, uint32_t addr, uint32_t data);
+  bool apb_busy() const { return apb_state_ != 0 || apb_pending_; }
+  bool apb_last_err() const { return apb_err_; }
+  uint32_t apb_last_rdata() const { return apb_rdata_; }
+  int apb_last_cycles() const { return apb_cycles_; }
+  void apb_wait(uint64_t limit_pclk, const char* what);
+
+  // Configuration
+  void configure();
+  void set_group(int group, uint32_t fanout) { groups_[group] = fanout; }
+  uint32_t group(int group) const;
+  void load_credits(int port, int high, int low);
+
+  // Traffic
+  Cell* new_cell(int input, int prio, bool mcast, int dest, Fault fault = Fault::kNone);
+  void send(Cell* cell);
+  size_t queued(int port) const { return drivers_[port].queue.size(); }
+  uint64_t outstanding() const { return outstanding_; }
+  void drain(uint64_t limit);
+  void pulse_slot_sync(int width);
+
+  // Checks
+  void error(const std::string& what);
+  void expect(bool cond, const std::string& what) {
+    if (!cond) error(what);
+  }
+  int errors() const { return errors_; }
+  void check_counters();
+  void final_checks();
+
+  // Monitor reports
+  void on_sc(const ScRecord& rec);
+  void on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::vector<EnqReport>& enq,
+                const std::vector<int>& enq_port, const std::vector<std::pair<int, int>>& sel_enq,
+                const std::vector<std::pair<int, IngEvent>>& ing, uint32_t cr_valid,
+                uint32_t cr_class);
+  void on_stored(uint32_t xoff, const uint32_t* stored);
+
+  Options opt;
+  std::mt19937_64 rng;
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  int randint(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+
+  // Statistics
+  uint64_t sc_seen = 0;
+  uint64_t sc_bad_period = 0;
+  uint64_t sc_stretched = 0;
+  uint64_t decisions_compared = 0;
+  uint64_t decisions_skipped = 0;
+  uint64_t matches_checked = 0;
+  uint64_t copies_delivered = 0;
+  uint64_t cells_delivered = 0;
+  uint64_t drops_seen = 0;
+  uint64_t pointer_wraps = 0;
+  uint64_t decisions_nonempty = 0;
+  uint64_t cells_cut_by_reset = 0;
+  std::vector<uint64_t> latencies;
+  std::vector<uint64_t> skews;
+  std::array<uint64_t, 32> xoff_rises{}, xoff_falls{};
+  bool measure_window = false;
+  uint64_t window_copies_delivered = 0;
+  uint64_t window_copies_offered = 0;
+  std::array<uint32_t, 32> cong_pruned{};
+  std::vector<uint32_t> xoff_thresh;  // XOFF_THRESH per port, 0 keeps the reset value
+  int cfg_port_limit = 128;
+  int cfg_class_limit_h = 128;
+  int cfg_class_limit_l = 128;
+  uint32_t cfg_class_map = 0x0F;
+  uint32_t cfg_port_enable = kAllPorts;
+  bool cfg_age_enable = false;
+  int cfg_hold_limit = 64;
+  int cfg_out_limit_h = 126;
+  int cfg_out_limit_l = 126;
+  bool model_linked() const;
+  uint32_t xoff_state() const { return xoff_now_; }
+  uint64_t last_sc_cycle() const { return last_sc_cycle_; }
+  uint64_t last_slot_cycle() const { return last_slot_cycle_; }
+  uint64_t tx(int port, int cls) const { return exp_tx_[port][cls]; }
+  bool closed_after_reset(int port) const { return !sinks_[port].expect_close; }
+  std::array<bool, 32> hold_returns{};
+
+ private:
+  void clk_rise();
+  void clk_fall();
+  void pclk_rise();
+  void pclk_fall();
+  void ingress_pre();
+  void ingress_post();
+  void egress_pre();
+  void egress_post();
+  void downstream_post();
+  void frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser,
+                  std::vector<int>& tlast, uint64_t first_cycle);
+  void resolve_cell(Cell* cell);
+  void pair_enq(int port);
+  void check_match(const ScRecord& prev, const ScRecord& rec);
+  void model_sc(const ScRecord& rec);
+  void core_state_lost();
+  void drivers_abort();
+  void check_xoff();
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vjx_top> top_;
+  std::string name_;
+  int errors_ = 0;
+
+  // Clocks, picoseconds
+  uint64_t time_ps_ = 0;
+  uint64_t next_clk_ = 0;
+  uint64_t next_pclk_ = 0;
+  bool clk_level_ = false;
+  bool pclk_level_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t pcycle_ = 0;
+  static constexpr uint64_t kClkHalf  = 833;   // 600 MHz core
+  static constexpr uint64_t kPclkHalf = 5003;  // about 100 MHz APB, unrelated to the core
+
+  // Resets
+  bool rst_n_ = false;
+  bool presetn_ = false;
+  bool mon_in_reset_ = true;
+  bool seen_reset_ = false;
+
+  // Ingress drivers
+  struct Driver {
+    std::deque<Cell*> queue;
+    Cell* current = nullptr;
+    std::vector<Beat> image;
+    int beat = 0;
+    int nbeats = kBeats;
+    bool valid = false;
+    std::deque<Cell*> sent;         // waiting for the ingress result
+    std::deque<Cell*> admitted;     // waiting for the enqueue report
+    std::deque<EnqReport> enq;      // enqueue reports not yet paired
+  };
+  std::array<Driver, 32> drivers_;
+  uint32_t s_valid_ = 0;
+  uint32_t s_fire_ = 0;
+
+  // Egress monitors and downstream
+  struct Sink {
+    std::vector<Beat> beats;
+    std::vector<int> tuser;
+    std::vector<int> tlast;
+    uint64_t first_cycle = 0;
+    bool expect_close = true;
+    bool closed_once = false;
+    int allowance[2] = {0, 0};
+    std::deque<std::pair<uint64_t, int>> returns;  // (cycle, class)
+  };
+  std::array<Sink, 32> sinks_;
+  uint32_t m_ready_ = 0;
+  uint32_t m_fire_ = 0;
+  std::array<Beat, 32> m_data_{};
+  uint32_t m_last_ = 0;
+  uint32_t m_user_ = 0;
+  uint32_t credit_now_ = 0;
+
+  // Slot sync
+  int slot_sync_left_ = 0;
+
+  // APB
+  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
+  bool apb_pending_ = false;
+  bool apb_req_write_ = false;
+  uint32_t apb_req_addr_ = 0;
+  uint32_t apb_req_data_ = 0;
+  bool apb_err_ = false;
+  uint32_t apb_rdata_ = 0;
+  int apb_cycles_ = 0;
+  bool apb_done_ = false;
+
+  // Scoreboard
+  std::unordered_map<uint64_t, std::unique_ptr<Cell>> cells_;
+  std::array<uint32_t, 32> serial_{};
+  std::map<std::tuple<int, int, int>, int64_t> last_serial_;  // (input, output, class)
+  std::map<int, uint32_t> groups_;
+  uint64_t outstanding_ = 0;
+  uint64_t last_progress_ = 0;
+  std::array<std::array<uint64_t, 2>, 32> exp_admit_{}, exp_drop_{}, exp_tx_{};
+  std::array<uint64_t, 32> exp_drop_err_{};
+  std::vector<Cell*> latency_probe_;
+
+  // Scheduling observer state
+  bool have_prev_sc_ = false;
+  ScRecord prev_sc_;
+  uint64_t last_sc_cycle_ = 0;
+  std::vector<std::pair<int, int>> sel_enq_sc_;  // enqueues of the current SC
+  uint32_t cr_sc_valid_[2][32] = {};             // returns per SC bucket count [bucket][o*2+c]
+  std::array<std::array<int, 2>, 32> credit_shared_{};   // shared slots held per output, class
+  std::array<std::array<int, 2>, 32> credit_reserve_{};  // reserve in use per output, class
+  std::vector<int> voq_;                                 // (mb, output, class)
+  std::vector<int> cr_this_sc_;                          // (output, class) returns in this SC
+  std::deque<uint64_t> recent_sc_;
+  bool match_primed_ = false;
+  int sc_since_reset_ = 0;
+  uint32_t xoff_now_ = 0;
+  uint64_t last_slot_cycle_ = 0;
+  std::array<std::array<uint64_t, 2>, 32> stored_above_{}, stored_below_{};
+  std::array<std::array<uint64_t, 2>, 32> xoff_late_since_{};
+#ifdef JX_HAVE_SEL_MODEL
+  std::unique_ptr<jx::SelectorModel> sel_model_;
+  bool have_prediction_ = false;
+  jx::SelDecision prediction_;
+  uint32_t release_prev_ = 0;
+  int release_prev_count_[32] = {};
+#endif
+};
+
+}  // namespace tb
+
+#endif

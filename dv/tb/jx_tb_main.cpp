@@ -1,0 +1,667 @@
+// ============================================================================
+// jx_tb_main.cpp : top-level tests of jx_top
+// ============================================================================
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdlib>
+#include <cstring>
+#include <numeric>
+
+#include "jx_tb_env.h"
+
+using namespace tb;
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+constexpr int kGroupAll = 4095;
+
+void setup(Env& env) {
+  env.power_on_reset();
+  env.configure();
+}
+
+int random_prio(Env& env) { return env.randint(0, 7); }
+
+Cell* unicast(Env& env, int input, int dest) {
+  return env.new_cell(input, random_prio(env), false, dest);
+}
+
+Cell* multicast(Env& env, int input, int group) {
+  return env.new_cell(input, random_prio(env), true, group);
+}
+
+// Groups 1..16*15: for each FCN f in 1..NUM_PORTS-1, sixteen groups that
+// cover every output exactly f times, so the load stays balanced.
+std::vector<std::vector<int>> balanced_groups(Env& env) {
+  std::vector<std::vector<int>> by_fcn(kPorts + 1);
+  int group = 1;
+  for (int f = 1; f < kPorts; ++f) {
+    std::vector<int> perm(kPorts);
+    std::iota(perm.begin(), perm.end(), 0);
+    std::shuffle(perm.begin(), perm.end(), env.rng);
+    for (int k = 0; k < kPorts; ++k) {
+      uint32_t fanout = 0;
+      for (int j = 0; j < f; ++j) fanout |= 1u << perm[(k + j) % kPorts];
+      env.set_group(group, fanout);
+      by_fcn[f].push_back(group);
+      ++group;
+    }
+  }
+  env.set_group(kGroupAll, kAllPorts);
+  by_fcn[kPorts].push_back(kGroupAll);
+  return by_fcn;
+}
+
+void finish_traffic(Env& env, uint64_t limit = 200000) {
+  env.drain(limit);
+  env.final_checks();
+  env.check_counters();
+}
+
+void report_sched(Env& env) {
+  std::printf("  SCs %" PRIu64 ", stretched %" PRIu64 ", decisions compared %" PRIu64
+              ", differing %" PRIu64 ", matches checked %" PRIu64 "\n",
+              env.sc_seen, env.sc_stretched, env.decisions_compared, env.decisions_skipped,
+              env.matches_checked);
+}
+
+// Every test that runs traffic must see the scheduler at work, or it has not
+// really run.
+void expect_traffic(Env& env, uint64_t cells) {
+  env.expect(env.cells_delivered >= cells,
+             "only " + std::to_string(env.cells_delivered) + " cells delivered, expected at least " +
+                 std::to_string(cells));
+}
+
+// ----------------------------------------------------------------------------
+// Smoke tests
+// ----------------------------------------------------------------------------
+void test_unicast(Env& env) {
+  setup(env);
+  for (int round = 0; round < 4; ++round) {
+    for (int i = 0; i < kPorts; ++i) env.send(unicast(env, i, (i + round * 5 + 1) % kPorts));
+    env.run(60);
+  }
+  finish_traffic(env);
+  expect_traffic(env, 4 * kPorts);
+  report_sched(env);
+}
+
+void test_multicast(Env& env) {
+  auto groups = balanced_groups(env);
+  setup(env);
+  for (int round = 0; round < 6; ++round) {
+    for (int i = 0; i < kPorts; ++i) {
+      int f = env.randint(2, kPorts - 1);
+      env.send(multicast(env, i, groups[f][env.randint(0, kPorts - 1)]));
+    }
+    env.run(120);
+  }
+  finish_traffic(env);
+  expect_traffic(env, 6 * kPorts);
+  report_sched(env);
+}
+
+void test_broadcast(Env& env) {
+  env.set_group(kGroupAll, kAllPorts);
+  setup(env);
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < kPorts; ++i) {
+      env.send(multicast(env, i, kGroupAll));
+      env.run(24);
+    }
+  }
+  finish_traffic(env);
+  expect_traffic(env, 3 * kPorts);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
+// Allocation pointer wrapping inside a cell's copies
+// ----------------------------------------------------------------------------
+void test_ptr_wrap(Env& env) {
+  auto groups = balanced_groups(env);
+  setup(env);
+  const int fcns[] = {3, 5, 7, 11};
+  for (int round = 0; round < 40; ++round) {
+    for (int i = 0; i < 4; ++i) {
+      int f = fcns[env.randint(0, 3)];
+      env.send(multicast(env, (round + i) % kPorts, groups[f][env.randint(0, kPorts - 1)]));
+    }
+    env.run(24);
+  }
+  finish_traffic(env);
+  std::printf("  decisions with a reservation wrapping past buffer %d: %" PRIu64 "\n", kPorts - 1,
+              env.pointer_wraps);
+  env.expect(env.pointer_wraps > 0, "no decision wrapped the allocation pointer inside a cell");
+  expect_traffic(env, 160);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
+// A broadcast cell against 15 unicast cells in the same slot
+// ----------------------------------------------------------------------------
+void test_bcast_vs_unicast(Env& env) {
+  env.set_group(kGroupAll, kAllPorts);
+  setup(env);
+  for (int round = 0; round < 20; ++round) {
+    int b = env.randint(0, kPorts - 1);
+    for (int i = 0; i < kPorts; ++i) {
+      if (i == b) {
+        env.send(multicast(env, i, kGroupAll));
+      } else {
+        env.send(unicast(env, i, env.randint(0, kPorts - 1)));
+      }
+    }
+    env.run(48);
+  }
+  finish_traffic(env);
+  expect_traffic(env, 20 * kPorts);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
+// Header errors and admission drops, read back through the counters
+// ----------------------------------------------------------------------------
+void test_errors(Env& env) {
+  const int disabled = 5 % kPorts;
+  const int no_room = 6 % kPorts;
+  const int no_low = 7 % kPorts;
+  const int empty_group = 9;
+  env.set_group(empty_group, 0);
+  env.set_group(10, 0x3u & kAllPorts);
+  env.power_on_reset();
+  env.configure();
+
+  // Per-port limits
+  env.apb_write(port_reg(disabled, kPortCfg), 0x0F00u);
+  env.apb_write(port_reg(no_room, kPortLimit), 0u | (128u << 8) | (128u << 16));
+  env.apb_write(port_reg(no_low, kPortLimit), 128u | (128u << 8) | (0u << 16));
+  env.cfg_port_enable = kAllPorts & ~(1u << disabled);
+
+  const Fault faults[] = {Fault::kVersion, Fault::kCrc,  Fault::kReserved0, Fault::kReserved1,
+                          Fault::kDest,    Fault::kShort, Fault::kLong,     Fault::kTuser};
+  for (int round = 0; round < 3; ++round) {
+    for (Fault f : faults) {
+      for (int i = 0; i < 4; ++i) {
+        env.send(env.new_cell(i, random_prio(env), false, env.randint(0, kPorts - 1), f));
+        env.send(unicast(env, i, env.randint(0, kPorts - 1)));
+      }
+      env.run(30);
+    }
+    env.send(unicast(env, disabled, 1));
+    Cell* c = unicast(env, no_room, 2);
+    c->expect_drop = kDropAdmit;
+    env.send(c);
+    Cell* low = env.new_cell(no_low, 0, false, 3);
+    low->expect_drop = kDropAdmit;
+    env.send(low);
+    env.send(env.new_cell(no_low, 7, false, 3));
+    env.send(env.new_cell(8 % kPorts, random_prio(env), true, empty_group));
+    env.send(env.new_cell(8 % kPorts, random_prio(env), true, 10));
+    env.run(60);
+  }
+  finish_traffic(env);
+  std::printf("  cells dropped at ingress: %" PRIu64 "\n", env.drops_seen);
+  env.expect(env.drops_seen == 3u * (8u * 4u + 4u), "wrong number of ingress drops");
+  uint32_t irq = env.apb_read(kRegIntStatus);
+  env.expect(((irq >> 9) & 1u) != 0, "INT_STATUS ingress drop bit not set");
+  env.apb_write(kRegIntStatus, 1u << 9);
+  env.expect(((env.apb_read(kRegIntStatus) >> 9) & 1u) == 0, "INT_STATUS bit 9 does not clear");
+  bool err = false;
+  env.apb_read(0x0FFC, &err);
+  env.expect(err, "read of an unmapped address returns no PSLVERR");
+  env.apb_write(kRegId, 0, &err);
+  env.expect(err, "write of a read-only register returns no PSLVERR");
+}
+
+// ----------------------------------------------------------------------------
+// XOFF raised and dropped within two slots
+// ----------------------------------------------------------------------------
+void test_xoff(Env& env) {
+  env.set_group(kGroupAll, kAllPorts);
+  for (int p = 0; p < kPorts; ++p) env.xoff_thresh[p] = 0x02060206u;
+  env.opt.honor_xoff = true;
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  for (int slot = 0; slot < 250; ++slot) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.queued(i) < 2) env.send(multicast(env, i, kGroupAll));
+    }
+    env.run(kSlot);
+  }
+  finish_traffic(env);
+  int ports_seen = 0;
+  for (int p = 0; p < kPorts; ++p) {
+    if (env.xoff_rises[p] > 0 && env.xoff_falls[p] > 0) ++ports_seen;
+  }
+  std::printf("  ports with XOFF raised and dropped: %d of %d, ingress drops %" PRIu64 "\n",
+              ports_seen, kPorts, env.drops_seen);
+  env.expect(ports_seen == kPorts, "XOFF did not rise and fall on every port");
+  env.expect(env.xoff_state() == 0, "XOFF still raised after the traffic drained");
+  for (int p = 0; p < kPorts; ++p) {
+    env.expect(env.apb_read(port_reg(p, kPortStatus)) == 0, "PORT_STATUS shows XOFF after drain");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Random fanouts and classes with egress backpressure and scarce credits
+// ----------------------------------------------------------------------------
+void random_traffic(Env& env, const std::vector<std::vector<int>>& groups, double load,
+                    uint64_t cycles) {
+  // Mean FCN of the mix below is about (1 + 8.5) / 2
+  const double mean_fcn = (1.0 + (kPorts + 1) / 2.0) / 2.0;
+  const double p_cell = load / mean_fcn;
+  for (uint64_t t = 0; t < cycles; t += kSlot) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= p_cell) continue;
+      if (env.uniform() < 0.5) {
+        env.send(unicast(env, i, env.randint(0, kPorts - 1)));
+      } else {
+        int f = env.randint(1, kPorts);
+        const auto& set = groups[static_cast<size_t>(f)];
+        env.send(multicast(env, i, set[static_cast<size_t>(env.randint(0, static_cast<int>(set.size()) - 1))]));
+      }
+    }
+    env.run(kSlot);
+  }
+}
+
+void test_random_mixed(Env& env) {
+  auto groups = balanced_groups(env);
+  env.opt.tready_prob = 0.7;
+  env.opt.gap_prob = 0.2;
+  env.opt.credit_load = 2;
+  env.opt.credit_delay_min = 20;
+  env.opt.credit_delay_max = 120;
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  random_traffic(env, groups, 0.4, 30000);
+  finish_traffic(env, 400000);
+  std::printf("  cells delivered %" PRIu64 ", copies %" PRIu64 ", ingress drops %" PRIu64 "\n",
+              env.cells_delivered, env.copies_delivered, env.drops_seen);
+  expect_traffic(env, 1000);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
+// Output credit exhaustion
+// ----------------------------------------------------------------------------
+void test_credit_exhaust(Env& env) {
+  const int port = 2;
+  setup(env);
+  env.hold_returns[port] = true;
+  env.load_credits(port, 3, 3);
+  for (int k = 0; k < 10; ++k) {
+    for (int i = 0; i < kPorts; i += 3) {
+      env.send(env.new_cell(i, 7, false, port));  // high class
+      env.send(env.new_cell(i, 0, false, port));  // low class
+      env.send(unicast(env, i, (port + 1 + env.randint(0, kPorts - 2)) % kPorts));
+    }
+    env.run(kSlot);
+  }
+  env.run(4000);
+  std::printf("  port %d sent %" PRIu64 " high and %" PRIu64 " low cells on 3 + 3 credits\n", port,
+              env.tx(port, 0), env.tx(port, 1));
+  env.expect(env.tx(port, 0) == 3 && env.tx(port, 1) == 3,
+             "egress did not stop exactly at its downstream credits");
+  for (int o = 0; o < kPorts; ++o) {
+    if (o != port) env.expect(env.tx(o, 0) + env.tx(o, 1) > 0, "other outputs stalled");
+  }
+  env.hold_returns[port] = false;
+  finish_traffic(env);
+  expect_traffic(env, 60);
+}
+
+// ----------------------------------------------------------------------------
+// Core reset in mid-traffic
+// ----------------------------------------------------------------------------
+void test_core_reset(Env& env) {
+  auto groups = balanced_groups(env);
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  random_traffic(env, groups, 0.5, 2400);
+
+  // Reset in mid-traffic, with an access while the core is in reset
+  env.core_reset_assert();
+  env.run(10);
+  env.apb_start(false, kRegId, 0);
+  env.apb_wait(400, "read during core reset");
+  std::printf("  access during core reset: PSLVERR %d after %d access cycles\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_cycles());
+  env.expect(env.apb_last_err(), "access during core reset has no PSLVERR");
+  env.expect(env.apb_last_cycles() <= 2, "access during core reset does not complete at once");
+  env.run(20);
+
+  // Release between two APB clock edges, then access in the next APB cycle
+  env.core_reset_release();
+  env.apb_start(false, kRegId, 0);
+  env.apb_wait(400, "read right after core reset");
+  bool err = env.apb_last_err();
+  uint32_t id = env.apb_last_rdata();
+  std::printf("  first access after core reset: PSLVERR %d, data 0x%08x\n", err ? 1 : 0, id);
+  env.expect(err || id == kIdBase + kPorts, "first access after core reset returns wrong data");
+
+  env.configure();
+  random_traffic(env, groups, 0.5, 2400);
+  finish_traffic(env);
+  int closed = 0;
+  for (int p = 0; p < kPorts; ++p) closed += env.closed_after_reset(p) ? 1 : 0;
+  std::printf("  egress ports that closed the cut frame: %d of %d, cells cut by the reset %" PRIu64
+              "\n",
+              closed, kPorts, env.cells_cut_by_reset);
+  env.expect(closed == kPorts, "not every egress port sent its closing beat after the reset");
+  expect_traffic(env, 200);
+}
+
+// ----------------------------------------------------------------------------
+// APB reset alone in mid-traffic
+// ----------------------------------------------------------------------------
+void test_apb_reset(Env& env) {
+  auto groups = balanced_groups(env);
+  setup(env);
+  env.apb_write(kRegAge, 300u | (50u << 16));
+  env.apb_write(port_reg(3 % kPorts, kPortWeight), 77);
+  random_traffic(env, groups, 0.4, 2400);
+
+  env.apb_reset_assert();
+  random_traffic(env, groups, 0.4, 120);
+  env.apb_reset_release();
+  env.apb_start(false, kRegAge, 0);
+  env.apb_wait(400, "read right after APB reset");
+  std::printf("  first access after APB reset: PSLVERR %d, data 0x%08x\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_rdata());
+  env.expect(env.apb_last_err() || env.apb_last_rdata() == (300u | (50u << 16)),
+             "first access after APB reset returns wrong data");
+  env.expect(env.apb_read(kRegAge) == (300u | (50u << 16)), "APB reset changed AGE");
+  env.expect(env.apb_read(port_reg(3 % kPorts, kPortWeight)) == 77, "APB reset changed EG_WEIGHT");
+  random_traffic(env, groups, 0.4, 2400);
+  finish_traffic(env);
+  env.expect(env.drops_seen == 0, "cells dropped around an APB reset");
+  expect_traffic(env, 200);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
+// Slot sync arriving mid-slot
+// ----------------------------------------------------------------------------
+void test_slot_sync(Env& env) {
+  auto groups = balanced_groups(env);
+  setup(env);
+  auto traffic = [&](uint64_t cycles) { random_traffic(env, groups, 0.4, cycles); };
+
+  // Lock: the first pulse aligns the grid with one stretched SC
+  traffic(600);
+  env.apb_write(kRegSlotCtrl, 1u);
+  uint64_t before = env.sc_stretched;
+  env.run_until([&] { return env.cycle() == env.last_slot_cycle() + kSlot / 2; }, 100,
+                "mid-slot position");
+  env.pulse_slot_sync(2);
+  uint64_t lock_cycle = env.cycle();
+  traffic(240);
+  env.expect(env.sc_stretched == before + 1, "lock did not stretch exactly one SC");
+  env.expect((env.apb_read(kRegStatus) & 1u) != 0, "STATUS does not show lock");
+
+  // Aligned pulses: same position in the slot
+  auto pulse_at = [&](uint64_t offset) {
+    uint64_t now = env.cycle();
+    uint64_t phase = (now - lock_cycle) % kSlot;
+    uint64_t wait = (offset + kSlot - phase) % kSlot;
+    traffic(0);
+    env.run(wait);
+    env.pulse_slot_sync(2);
+    env.run(kSlot * 6);
+  };
+  for (int k = 0; k < 3; ++k) pulse_at(0);
+  uint32_t mis0 = env.apb_read(kRegCntMisalign);
+  uint32_t str0 = env.apb_read(kRegCntStretch);
+  env.expect(mis0 == 0, "aligned pulses counted as misaligned");
+  env.expect(str0 == 1, "CNT_STRETCH is not 1 after the lock");
+
+  // A pulse mid-slot is counted and the grid stays
+  before = env.sc_stretched;
+  pulse_at(5);
+  traffic(240);
+  env.expect(env.apb_read(kRegCntMisalign) == mis0 + 1, "mid-slot pulse not counted");
+  env.expect(env.sc_stretched == before, "mid-slot pulse moved the grid without auto realign");
+  env.expect(((env.apb_read(kRegIntStatus) >> 6) & 1u) != 0, "misaligned interrupt cause not set");
+
+  // Auto realign after two misaligned pulses
+  env.apb_write(kRegSlotCtrl, (1u << 1) | (2u << 4));
+  pulse_at(5);
+  env.expect(env.sc_stretched == before, "realigned after one pulse with a count of two");
+  pulse_at(5);
+  traffic(240);
+  env.expect(env.sc_stretched == before + 1, "two misaligned pulses did not realign once");
+  env.expect(env.apb_read(kRegCntStretch) == str0 + 1, "CNT_STRETCH did not step");
+
+  finish_traffic(env);
+  std::printf("  stretched SCs %" PRIu64 ", misaligned pulses %u\n", env.sc_stretched,
+              env.apb_read(kRegCntMisalign));
+  expect_traffic(env, 200);
+}
+
+// ----------------------------------------------------------------------------
+// Throughput and decision timing
+// ----------------------------------------------------------------------------
+enum class Pattern { kUniform, kTwoPorts };
+
+void throughput_run(Env& env, Pattern pattern, uint64_t cycles, bool report_rate) {
+  const double load = 0.95;
+  auto groups = balanced_groups(env);
+  env.opt.tready_prob = 1.0;
+  env.opt.credit_load = 255;
+  env.opt.watchdog = 5000;
+  setup(env);
+
+  // Uniform: FCN uniform on 1..NUM_PORTS-1 (mean NUM_PORTS/2) at every input.
+  // Two Ports: input 0 unicast, input 1 broadcast, each with rate load*N/(N+1).
+  const double p_uniform = load / (kPorts / 2.0);
+  const double p_two = load * kPorts / (kPorts + 1.0);
+  env.measure_window = true;
+  uint64_t offered = 0;
+  uint64_t slots = 0;
+  for (uint64_t t = 0; t < cycles; t += kSlot) {
+    ++slots;
+    if (pattern == Pattern::kUniform) {
+      for (int i = 0; i < kPorts; ++i) {
+        if (env.uniform() >= p_uniform) continue;
+        int f = env.randint(1, kPorts - 1);
+        Cell* c;
+        if (f == 1) {
+          c = unicast(env, i, env.randint(0, kPorts - 1));
+        } else {
+          c = multicast(env, i, groups[f][static_cast<size_t>(env.randint(0, kPorts - 1))]);
+        }
+        offered += static_cast<uint64_t>(popcount(c->fanout));
+        env.send(c);
+      }
+    } else {
+      if (env.uniform() < p_two) {
+        Cell* c = unicast(env, 0, env.randint(0, kPorts - 1));
+        offered += 1;
+        env.send(c);
+      }
+      if (env.uniform() < p_two) {
+        Cell* c = multicast(env, 1, kGroupAll);
+        offered += kPorts;
+        env.send(c);
+      }
+    }
+    env.run(kSlot);
+  }
+  env.measure_window = false;
+  uint64_t delivered = env.window_copies_delivered;
+  double offered_load = static_cast<double>(offered) / (static_cast<double>(slots) * kPorts);
+  double ratio = offered ? static_cast<double>(delivered) / static_cast<double>(offered) : 0.0;
+  finish_traffic(env, 100000);
+
+  if (report_rate) {
+    std::printf("  %s: offered output load %.4f, copies offered %" PRIu64 ", delivered in window %" PRIu64
+                ", delivered/offered %.4f, ingress drops %" PRIu64 "\n",
+                pattern == Pattern::kUniform ? "Uniform" : "Two Ports", offered_load, offered,
+                delivered, ratio, env.drops_seen);
+    env.expect(ratio >= 0.99, "delivered rate more than 1% below the offered rate");
+  }
+  uint32_t pruned = 0;
+  for (int p = 0; p < kPorts; ++p) pruned += env.cong_pruned[p];
+  env.expect(env.drops_seen == 0, "cells dropped at 0.95 load");
+  env.expect(pruned == 0, "copies pruned by congestion at 0.95 load");
+}
+
+void check_decision_timing(Env& env) {
+  std::printf("  decision timing: %" PRIu64 " SCs, %" PRIu64 " not 6 cycles, %" PRIu64
+              " stretched, %" PRIu64 " decisions compared with the model, %" PRIu64
+              " differing, %" PRIu64 " matches checked\n",
+              env.sc_seen, env.sc_bad_period, env.sc_stretched, env.decisions_compared,
+              env.decisions_skipped, env.matches_checked);
+  env.expect(env.sc_bad_period == 0 && env.sc_stretched == 0, "SC grid not 6 cycles throughout");
+  if (!env.model_linked()) {
+    env.error("decision check cannot run: the selector model is not linked");
+    return;
+  }
+  env.expect(env.decisions_compared + 2 >= env.sc_seen, "decisions not compared every SC");
+  env.expect(env.decisions_skipped == 0, "decisions differ from the model");
+  env.expect(env.matches_checked + 3 >= env.sc_seen, "matches not checked every SC");
+}
+
+uint64_t long_cycles() {
+  const char* arg = Verilated::commandArgsPlusMatch("cycles=");
+  if (arg && std::strlen(arg) > 8) return std::strtoull(arg + 8, nullptr, 10);
+  return 200000;
+}
+
+void test_tput_uniform(Env& env) {
+  throughput_run(env, Pattern::kUniform, long_cycles(), true);
+  check_decision_timing(env);
+}
+
+void test_tput_two_ports(Env& env) {
+  throughput_run(env, Pattern::kTwoPorts, long_cycles(), true);
+  check_decision_timing(env);
+}
+
+// ----------------------------------------------------------------------------
+// Fixed latency of uncontended unicast cells
+// ----------------------------------------------------------------------------
+void test_latency(Env& env) {
+  setup(env);
+  for (int k = 0; k < 200; ++k) {
+    env.send(unicast(env, env.randint(0, kPorts - 1), env.randint(0, kPorts - 1)));
+    env.drain(2000);
+    env.run(env.randint(0, 20));
+  }
+  env.final_checks();
+  env.check_counters();
+  if (env.latencies.empty()) {
+    env.error("no latency measured");
+    return;
+  }
+  auto mm = std::minmax_element(env.latencies.begin(), env.latencies.end());
+  std::printf("  unicast latency from SC boundary to first egress beat: min %" PRIu64 " max %" PRIu64
+              " cycles over %zu cells (limit 48)\n",
+              *mm.first, *mm.second, env.latencies.size());
+  env.expect(*mm.first == *mm.second, "latency of uncontended unicast cells is not constant");
+  env.expect(*mm.second <= 48, "latency above 48 cycles");
+  env.expect(env.latencies.size() == 200, "latency not measured for every cell");
+}
+
+// ----------------------------------------------------------------------------
+// Broadcast skew
+// ----------------------------------------------------------------------------
+void test_bcast_skew(Env& env) {
+  env.set_group(kGroupAll, kAllPorts);
+  setup(env);
+  for (int k = 0; k < 40; ++k) {
+    env.send(multicast(env, env.randint(0, kPorts - 1), kGroupAll));
+    env.drain(4000);
+    env.run(env.randint(0, 20));
+  }
+  env.final_checks();
+  env.check_counters();
+  if (env.skews.empty()) {
+    env.error("no broadcast skew measured");
+    return;
+  }
+  uint64_t worst = *std::max_element(env.skews.begin(), env.skews.end());
+  std::printf("  broadcast skew of first egress beats: max %" PRIu64 " cycles over %zu cells (limit 12)\n",
+              worst, env.skews.size());
+  env.expect(worst <= 12, "broadcast copies start more than 12 cycles apart");
+  env.expect(env.skews.size() == 40, "skew not measured for every cell");
+}
+
+// ----------------------------------------------------------------------------
+// Test table
+// ----------------------------------------------------------------------------
+struct TestEntry {
+  const char* name;
+  void (*run)(Env&);
+  uint64_t seed;
+};
+
+const TestEntry kTests[] = {
+    {"unicast", test_unicast, 101},
+    {"multicast", test_multicast, 102},
+    {"broadcast", test_broadcast, 103},
+    {"ptr_wrap", test_ptr_wrap, 104},
+    {"bcast_vs_unicast", test_bcast_vs_unicast, 105},
+    {"errors", test_errors, 106},
+    {"xoff", test_xoff, 107},
+    {"random_mixed", test_random_mixed, 108},
+    {"credit_exhaust", test_credit_exhaust, 109},
+    {"core_reset", test_core_reset, 110},
+    {"apb_reset", test_apb_reset, 111},
+    {"slot_sync", test_slot_sync, 112},
+    {"tput_uniform", test_tput_uniform, 113},
+    {"tput_two_ports", test_tput_two_ports, 114},
+    {"latency", test_latency, 115},
+    {"bcast_skew", test_bcast_skew, 116},
+};
+
+}  // namespace
+
+double sc_time_stamp() { return 0; }
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const char* arg = Verilated::commandArgsPlusMatch("test=");
+  if (!arg || std::strlen(arg) <= 6) {
+    std::printf("usage: +test=NAME [+seed=N] [+cycles=N]; tests:");
+    for (const TestEntry& t : kTests) std::printf(" %s", t.name);
+    std::printf("\n0 passed, 1 failed\n");
+    return 2;
+  }
+  std::string name(arg + 6);
+  const TestEntry* entry = nullptr;
+  for (const TestEntry& t : kTests) {
+    if (name == t.name) entry = &t;
+  }
+  if (!entry) {
+    std::printf("unknown test %s\n0 passed, 1 failed\n", name.c_str());
+    return 2;
+  }
+  uint64_t seed = entry->seed;
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  if (seed_arg && std::strlen(seed_arg) > 6) seed = std::strtoull(seed_arg + 6, nullptr, 10);
+
+  bool pass = false;
+  {
+    Env env(name, seed, argc, argv);
+    std::printf("[%s] seed %" PRIu64 ", %d ports, selector model %s\n", name.c_str(), seed, kPorts,
+                env.model_linked() ? "linked" : "not linked");
+    try {
+      entry->run(env);
+    } catch (const TestFail& e) {
+      env.error(e.what());
+    }
+    pass = env.errors() == 0;
+    std::printf("[%s] %s after %" PRIu64 " cycles, %d errors\n", name.c_str(), pass ? "PASS" : "FAIL",
+                env.cycle(), env.errors());
+  }
+  std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
+  return pass ? 0 : 1;
+}

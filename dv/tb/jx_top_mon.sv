@@ -1,0 +1,215 @@
+// ============================================================================
+// jx_top_mon.sv : scheduling observer bound into jx_top
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_top_mon #(
+    parameter integer P  = `JX_NUM_PORTS,
+    parameter integer PW = `JX_PORT_W,
+    parameter integer FW = `JX_FCN_W,
+    parameter integer QW = `JX_QUEUE_W,
+    parameter integer NQ = `JX_NUM_QUEUES,
+    parameter integer SW = `JX_SEQ_W
+) (
+    input wire clk,
+    input wire rst,
+
+    // Timing grid
+    input wire                      sc_start,
+    input wire [   `JX_PHASE_W-1:0] sc_phase,
+    input wire                      sc_second,
+    input wire                      slot_start,
+    input wire [`JX_SC_COUNT_W-1:0] sc_count,
+
+    // Enqueues
+    input wire [   P-1:0] ib_enq_valid,
+    input wire [   P-1:0] ib_enq_class,
+    input wire [P*FW-1:0] ib_enq_fcn,
+    input wire [ P*P-1:0] ib_enq_fanout,
+    input wire [   P-1:0] sel_enq_valid,
+    input wire [P*QW-1:0] sel_enq_queue,
+    input wire [P*NQ-1:0] queue_aged,
+    input wire [P*16-1:0] ib_count,
+    input wire [ P*2-1:0] xoff,
+
+    // Ingress events
+    input wire [             P-1:0] ing_evt_valid,
+    input wire [             P-1:0] ing_evt_class,
+    input wire [             P-1:0] ing_evt_drop,
+    input wire [P*`JX_DROP_W-1:0]   ing_evt_reason,
+    input wire [             P-1:0] ing_evt_pruned,
+
+    // Copy decision
+    input wire [   P-1:0] dec_valid,
+    input wire [P*QW-1:0] dec_queue,
+    input wire [P*FW-1:0] dec_offset,
+    input wire [  PW-1:0] dec_ptr,
+    input wire [   P-1:0] dec_avail,
+    input wire [  FW-1:0] dec_total,
+    input wire            sel_evt_hold,
+    input wire [   P-1:0] alloc_unused,
+
+    // Copies
+    input wire [   P-1:0] cp_valid,
+    input wire [P*PW-1:0] cp_output,
+    input wire [   P-1:0] cp_class,
+    input wire [P*PW-1:0] cp_input,
+    input wire [P*SW-1:0] cp_seq,
+
+    // Match and credits
+    input wire [   P-1:0] gnt_valid,
+    input wire [P*PW-1:0] gnt_output,
+    input wire [   P-1:0] gnt_class,
+    input wire [P*NQ-1:0] reserve_ok,
+    input wire [   P-1:0] cr_valid,
+    input wire [   P-1:0] cr_class
+);
+
+  // --------------------------------------------------------------------------
+  // DPI reports
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void jx_mon_sc(
+    input bit [`JX_SC_COUNT_W-1:0] count,
+    input bit second,
+    input bit [P-1:0] d_valid,
+    input bit [P*QW-1:0] d_queue,
+    input bit [P*FW-1:0] d_offset,
+    input bit [PW-1:0] d_ptr,
+    input bit [P-1:0] d_avail,
+    input bit [FW-1:0] d_total,
+    input bit [P-1:0] unused,
+    input bit [P-1:0] c_valid,
+    input bit [P*PW-1:0] c_output,
+    input bit [P-1:0] c_class,
+    input bit [P*PW-1:0] c_input,
+    input bit [P*SW-1:0] c_seq,
+    input bit [P-1:0] g_valid,
+    input bit [P*PW-1:0] g_output,
+    input bit [P-1:0] g_class,
+    input bit [P*NQ-1:0] r_ok,
+    input bit [P*NQ-1:0] aged
+  );
+
+  import "DPI-C" function void jx_mon_cycle(
+    input bit in_reset,
+    input bit [`JX_PHASE_W-1:0] phase,
+    input bit slot,
+    input bit hold,
+    input bit [P-1:0] e_valid,
+    input bit [P-1:0] e_class,
+    input bit [P*FW-1:0] e_fcn,
+    input bit [P*P-1:0] e_fanout,
+    input bit [P-1:0] s_valid,
+    input bit [P*QW-1:0] s_queue,
+    input bit [P-1:0] i_valid,
+    input bit [P-1:0] i_class,
+    input bit [P-1:0] i_drop,
+    input bit [P*`JX_DROP_W-1:0] i_reason,
+    input bit [P-1:0] i_pruned,
+    input bit [P-1:0] r_valid,
+    input bit [P-1:0] r_class,
+    input bit [P*16-1:0] stored,
+    input bit [P*2-1:0] xoff_now
+  );
+
+  // The scheduling-cycle report goes first, so that events of the first
+  // cycle of an SC are filed under that SC.
+  always @(posedge clk) begin
+    if (!rst && sc_start) begin
+      jx_mon_sc(sc_count, sc_second, dec_valid, dec_queue, dec_offset, dec_ptr, dec_avail,
+                dec_total, alloc_unused, cp_valid, cp_output, cp_class, cp_input, cp_seq,
+                gnt_valid, gnt_output, gnt_class, reserve_ok, queue_aged);
+    end
+    jx_mon_cycle(rst, sc_phase, slot_start, sel_evt_hold, ib_enq_valid, ib_enq_class, ib_enq_fcn,
+                 ib_enq_fanout, sel_enq_valid, sel_enq_queue, ing_evt_valid, ing_evt_class,
+                 ing_evt_drop, ing_evt_reason, ing_evt_pruned, cr_valid, cr_class, ib_count, xoff);
+  end
+
+  // --------------------------------------------------------------------------
+  // Grid and match invariants
+  // --------------------------------------------------------------------------
+  function automatic integer popcount(input [P-1:0] v);
+    integer k;
+    popcount = 0;
+    for (k = 0; k < P; k = k + 1) popcount = popcount + v[k];
+  endfunction
+
+  function automatic bit output_granted_twice(input [P-1:0] g_valid, input [P*PW-1:0] g_output,
+                                              input [P-1:0] g_class);
+    integer a;
+    integer b;
+    output_granted_twice = 1'b0;
+    for (a = 0; a < P; a = a + 1) begin
+      for (b = a + 1; b < P; b = b + 1) begin
+        if (g_valid[a] && g_valid[b] && g_output[a*PW+:PW] == g_output[b*PW+:PW]) begin
+          output_granted_twice = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  mon_phase_step :
+  assert property (@(posedge clk) disable iff (rst)
+    (sc_phase < 3'd5) |=> (sc_phase == $past(sc_phase) + 3'd1) && !sc_start);
+
+  mon_phase_wrap :
+  assert property (@(posedge clk) disable iff (rst)
+    sc_start |-> (sc_phase == 3'd0));
+
+  mon_fanout_sum :
+  assert property (@(posedge clk) disable iff (rst)
+    sc_start |-> (dec_total <= P));
+
+  mon_one_grant_per_output :
+  assert property (@(posedge clk) disable iff (rst)
+    sc_start |-> !output_granted_twice(gnt_valid, gnt_output, gnt_class));
+
+  mon_copies_within_total :
+  assert property (@(posedge clk) disable iff (rst)
+    sc_start |-> (popcount(cp_valid) <= P));
+
+endmodule
+
+bind jx_top jx_top_mon u_top_mon (
+    .clk           (clk),
+    .rst           (rst),
+    .sc_start      (sc_start),
+    .sc_phase      (sc_phase),
+    .sc_second     (sc_second),
+    .slot_start    (slot_start),
+    .sc_count      (sc_count),
+    .ib_enq_valid  (ib_enq_valid),
+    .ib_enq_class  (ib_enq_class),
+    .ib_enq_fcn    (ib_enq_fcn),
+    .ib_enq_fanout (ib_enq_fanout),
+    .sel_enq_valid (sel_enq_valid),
+    .sel_enq_queue (sel_enq_queue),
+    .queue_aged    (queue_aged),
+    .ib_count      (ib_count),
+    .xoff          (xoff),
+    .ing_evt_valid (ing_evt_valid),
+    .ing_evt_class (ing_evt_class),
+    .ing_evt_drop  (ing_evt_drop),
+    .ing_evt_reason(ing_evt_reason),
+    .ing_evt_pruned(ing_evt_pruned),
+    .dec_valid     (dec_valid),
+    .dec_queue     (dec_queue),
+    .dec_offset    (dec_offset),
+    .dec_ptr       (dec_ptr),
+    .dec_avail     (dec_avail),
+    .dec_total     (dec_total),
+    .sel_evt_hold  (sel_evt_hold),
+    .alloc_unused  (alloc_unused),
+    .cp_valid      (cp_valid),
+    .cp_output     (cp_output),
+    .cp_class      (cp_class),
+    .cp_input      (cp_input),
+    .cp_seq        (cp_seq),
+    .gnt_valid     (gnt_valid),
+    .gnt_output    (gnt_output),
+    .gnt_class     (gnt_class),
+    .reserve_ok    (reserve_ok),
+    .cr_valid      (cr_valid),
+    .cr_class      (cr_class)
+);
