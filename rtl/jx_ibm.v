@@ -447,12 +447,16 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Cell store
   // --------------------------------------------------------------------------
-  // Bank b is read in phase b of the copy cycle. Ingress words wait in a
-  // small skid per bank and are written in any other cycle.
+  // Bank b is read one cycle ahead of phase b of the copy cycle (bank 0 in
+  // phase 5 of the allocation cycle), so word b is corrected in phase b and
+  // leaves from a register in phase b+1. The SEC-DED correction then stays
+  // off the crossbar path. Ingress words wait in a small skid per bank and
+  // are written in any other cycle.
   reg                 inj_single_reg;
   reg                 inj_double_reg;
   reg                 rd_valid_reg;
-  reg  [     WIW-1:0] rd_bank_reg;
+  reg  [      WW-1:0] rd_word_reg;
+  reg                 rd_poison_reg;
 
   wire [   WORDS-1:0] skid_ready;
   wire [   WORDS-1:0] skid_valid;
@@ -473,6 +477,7 @@ module jx_ibm (
       wire [SKID_W-1:0] skid_data;
       wire [SKID_CNT_W-1:0] skid_count_unused;
       reg [WW-1:0] flip;
+      wire [CW-1:0] bank_addr;
 
       jx_fifo #(
           .WIDTH(SKID_W),
@@ -489,7 +494,14 @@ module jx_ibm (
           .count  (skid_count_unused)
       );
 
-      assign bank_read[gb]  = copy_valid_reg && (sc_phase == gb);
+      if (gb == 0) begin : g_first
+        assign bank_read[gb] = alloc_valid_reg && (sc_phase == PHASE_LAST);
+        assign bank_addr = alloc_cell_reg;
+      end else begin : g_next
+        assign bank_read[gb] = copy_valid_reg && (sc_phase == gb - 1);
+        assign bank_addr = copy_cell_reg;
+      end
+
       assign bank_write[gb] = skid_valid[gb] && !bank_read[gb];
 
       always @* begin
@@ -507,7 +519,7 @@ module jx_ibm (
           .clk  (clk),
           .ce   (bank_read[gb] || bank_write[gb]),
           .we   (!bank_read[gb]),
-          .addr (bank_read[gb] ? copy_cell_reg : skid_data[SKID_W-1:WW]),
+          .addr (bank_read[gb] ? bank_addr : skid_data[SKID_W-1:WW]),
           .wdata(skid_data[WW-1:0] ^ flip),
           .rdata(bank_rdata[gb*WW+:WW])
       );
@@ -527,28 +539,36 @@ module jx_ibm (
     end
   end
 
-  // Read data, one cycle after the bank read
-  always @(posedge clk) begin
-    if (rst) rd_valid_reg <= 1'b0;
-    else rd_valid_reg <= |bank_read;
-  end
-
-  always @(posedge clk) begin
-    rd_bank_reg <= sc_phase[WIW-1:0];
-  end
-
-  wire data_corr;
-  wire data_uncorr;
+  // Correction in phase b, word out in phase b+1
+  wire          word_due = copy_valid_reg && (sc_phase <= PHASE_LAST_READ);
+  wire [WW-1:0] word_fixed;
+  wire          data_corr;
+  wire          data_uncorr;
 
   jx_word_dec u_word_dec (
-      .word_in   (bank_rdata[rd_bank_reg*WW+:WW]),
-      .word_out  (rd_word),
+      .word_in   (bank_rdata[sc_phase[WIW-1:0]*WW+:WW]),
+      .word_out  (word_fixed),
       .err_corr  (data_corr),
       .err_uncorr(data_uncorr)
   );
 
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_valid_reg  <= 1'b0;
+      rd_poison_reg <= 1'b0;
+    end else begin
+      rd_valid_reg  <= word_due;
+      rd_poison_reg <= word_due && data_uncorr;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_word_reg <= word_fixed;
+  end
+
   assign rd_word_valid  = rd_valid_reg;
-  assign rd_word_poison = rd_valid_reg && data_uncorr;
+  assign rd_word        = rd_word_reg;
+  assign rd_word_poison = rd_poison_reg;
 
   // --------------------------------------------------------------------------
   // Events
@@ -565,9 +585,9 @@ module jx_ibm (
       evt_uncorr_reg <= 1'b0;
       evt_fatal_reg  <= 1'b0;
     end else begin
-      evt_corr_reg <= (rd_valid_reg && data_corr) || (deq_step && desc_corr) ||
+      evt_corr_reg <= (word_due && data_corr) || (deq_step && desc_corr) ||
           (link_used && link_corr) || (pop && ring_corr);
-      evt_uncorr_reg <= (rd_valid_reg && data_uncorr) || (deq_step && desc_uncorr);
+      evt_uncorr_reg <= (word_due && data_uncorr) || (deq_step && desc_uncorr);
       evt_fatal_reg <= (link_used && link_uncorr) || (pop && ring_uncorr);
     end
   end

@@ -78,10 +78,11 @@ module jx_ibm_sva (
   a_bank_exclusive :
   assert property (@(posedge clk) disable iff (rst) (bank_read & bank_write) == '0);
 
+  // Bank 0 is read in phase 5, bank b in phase b-1
   a_bank_read_phase :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
-      bank_read
-  ) && ((bank_read == '0) || (bank_read[sc_phase[1:0]] && sc_phase < 3'd4)));
+  assert property (@(posedge clk) disable iff (rst)
+      (bank_read == '0) || ((sc_phase == 3'd5) && (bank_read == 4'b0001)) ||
+      ((sc_phase <= 3'd2) && (bank_read == (4'b0010 << sc_phase))));
 
   a_poison_valid :
   assert property (@(posedge clk) disable iff (rst) rd_word_poison |-> rd_word_valid);
