@@ -53,7 +53,7 @@ module jx_group_table_sva #(
 
       a_request_stable :
       assert property (@(posedge clk) disable iff (rst)
-          lk_valid[gp] && !lk_ready[gp] |=> lk_valid[gp]
+          lk_valid[gp] && !lk_ready[gp] ##1 !rst |-> lk_valid[gp]
           && $stable(
           lk_group[gp*GW+:GW]
       ));
@@ -107,7 +107,7 @@ module jx_group_table_sva #(
   // Software handshake
   // ==========================================================================
   a_ack_one_cycle :
-  assert property (@(posedge clk) disable iff (rst) sw_ack |=> !sw_ack);
+  assert property (@(posedge clk) disable iff (rst) sw_ack ##1 !rst |-> !sw_ack);
 
   a_ack_needs_request :
   assert property (@(posedge clk) disable iff (rst) sw_ack |-> sw_req);
@@ -133,7 +133,7 @@ module jx_group_table_sva #(
 
   a_commit_sets_busy :
   assert property (@(posedge clk) disable iff (rst)
-      sw_commit && !commit_busy && !init_busy |=> commit_busy);
+      sw_commit && !commit_busy && !init_busy ##1 !rst |-> commit_busy);
 
 endmodule
 

@@ -58,7 +58,7 @@ module jx_ingress_sva #(
   // ==========================================================================
   a_axis_hold :
   assert property (@(posedge clk) disable iff (rst)
-      s_axis_tvalid && !s_axis_tready && !init_busy |=> s_axis_tvalid
+      s_axis_tvalid && !s_axis_tready && !init_busy ##1 !rst |-> s_axis_tvalid
       && $stable(
       s_axis_tdata
   ) && $stable(
@@ -76,7 +76,7 @@ module jx_ingress_sva #(
   // ==========================================================================
   a_ibw_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_ibw_valid && !m_ibw_ready |=> m_ibw_valid && $stable(
+      m_ibw_valid && !m_ibw_ready ##1 !rst |-> m_ibw_valid && $stable(
       m_ibw_cell
   ) && $stable(
       m_ibw_word
@@ -86,7 +86,7 @@ module jx_ingress_sva #(
 
   a_lookup_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_lookup_valid && !m_lookup_ready |=> m_lookup_valid && $stable(
+      m_lookup_valid && !m_lookup_ready ##1 !rst |-> m_lookup_valid && $stable(
       m_lookup_group
   ));
 
