@@ -20,7 +20,7 @@ module jx_secded_dec #(
   // --------------------------------------------------------------------------
   // Code geometry
   // --------------------------------------------------------------------------
-  function integer data_pos;
+  function integer code_pos;
     input integer index;
     integer pos;
     integer seen;
@@ -31,7 +31,7 @@ module jx_secded_dec #(
         pos = pos + 1;
         if ((pos & (pos - 1)) != 0) seen = seen + 1;
       end
-      data_pos = pos;
+      code_pos = pos;
     end
   endfunction
 
@@ -60,7 +60,7 @@ module jx_secded_dec #(
   genvar gi;
   generate
     for (gi = 0; gi < DATA_W; gi = gi + 1) begin : g_flip
-      localparam integer POS = data_pos(gi);
+      localparam integer POS = code_pos(gi);
       assign flip[gi] = (syndrome == POS[HAM_W-1:0]);
     end
   endgenerate
@@ -68,7 +68,6 @@ module jx_secded_dec #(
   // --------------------------------------------------------------------------
   // Correction
   // --------------------------------------------------------------------------
-  integer i;
   always @* begin
     data_out   = data_in;
     check_out  = check_in;
@@ -82,10 +81,8 @@ module jx_secded_dec #(
     end else if (!parity_err) begin
       err_uncorr = 1'b1;
     end else if (syndrome_one_hot) begin
-      for (i = 0; i < HAM_W; i = i + 1) begin
-        if (syndrome[i]) check_out[i] = ~check_in[i];
-      end
-      err_corr = 1'b1;
+      check_out[HAM_W-1:0] = check_in[HAM_W-1:0] ^ syndrome;
+      err_corr             = 1'b1;
     end else if (|flip) begin
       data_out = data_in ^ flip;
       err_corr = 1'b1;
