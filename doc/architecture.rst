@@ -945,7 +945,7 @@ outputs                      1
 classes                      2
 output buffer                1 shared slot and 1 reserved slot per class
 copies, high class           3 from input 0, 2 from input 1
-copies, low class            1 from each input
+copies, low class            1 from input 1
 destroyed copies             at most 1, data (kill token) or descriptor (anonymous)
 ===========================  =====================================================
 
