@@ -38,6 +38,7 @@ module jx_copy_sel_seg #(
   reg     [    NP*LV-1:0] level;
   reg     [       NP-1:0] item;
   reg     [       NP-1:0] item_low;
+  reg     [       NP-1:0] item_rot;
   reg     [ NP*SUM_W-1:0] item_fcn;
 
   integer                 i;
@@ -50,6 +51,7 @@ module jx_copy_sel_seg #(
     level       = {(NP * LV) {1'b0}};
     item        = {NP{1'b0}};
     item_low    = {NP{1'b0}};
+    item_rot    = {NP{1'b0}};
     item_fcn    = {(NP * SUM_W) {1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
       for (f = LV; f >= 1; f = f - 1) begin
@@ -59,6 +61,8 @@ module jx_copy_sel_seg #(
         if (level[i*LV+f-1]) begin
           item_fcn[i*SUM_W+:SUM_W] = f[SUM_W-1:0];
           item_low[i] = ~offer_high[i*NP+f-1];
+          if (offer_high[i*NP+f-1]) item_rot[i] = rot_high[(f-1)*NP+i];
+          else item_rot[i] = rot_low[(f-1)*NP+i];
         end
       end
       item[i] = at_or_above[i*(LV+1)];
@@ -70,34 +74,27 @@ module jx_copy_sel_seg #(
   // --------------------------------------------------------------------------
   // Item j comes before item i when its FCN is larger, or at the same FCN when
   // it is high class against low, or of the same class and earlier in the
-  // rotation of that level and class.
+  // rotation of that level and class. Items of one FCN share the level, so
+  // the rotation bit each item took at its own level decides between them.
   reg [NP*NP-1:0] ahead;
-  reg             high_j;
-  reg             high_i;
-  reg             first_high;
-  reg             first_low;
+  reg             same_fcn;
+  reg             more_fcn;
+  reg             first_turn;
 
   always @* begin
     ahead      = {(NP * NP) {1'b0}};
-    high_j     = 1'b0;
-    high_i     = 1'b0;
-    first_high = 1'b0;
-    first_low  = 1'b0;
+    same_fcn   = 1'b0;
+    more_fcn   = 1'b0;
+    first_turn = 1'b0;
     for (i = 0; i < NP; i = i + 1) begin
       for (j = 0; j < NP; j = j + 1) begin
         if (j != i) begin
-          for (f = 1; f <= LV; f = f + 1) begin
-            high_j = offer_high[j*NP+f-1];
-            high_i = offer_high[i*NP+f-1];
-            if (rot_high[(f-1)*NP+j] == rot_high[(f-1)*NP+i]) first_high = (j < i);
-            else first_high = rot_high[(f-1)*NP+j];
-            if (rot_low[(f-1)*NP+j] == rot_low[(f-1)*NP+i]) first_low = (j < i);
-            else first_low = rot_low[(f-1)*NP+j];
-            ahead[j*NP+i] = ahead[j*NP+i] | (level[i*LV+f-1] &
-                (at_or_above[j*(LV+1)+f] | (level[j*LV+f-1] &
-                ((high_j & ~high_i) | (high_j & high_i & first_high) |
-                 (~high_j & ~high_i & first_low)))));
-          end
+          same_fcn = item_fcn[j*SUM_W+:SUM_W] == item_fcn[i*SUM_W+:SUM_W];
+          more_fcn = item_fcn[j*SUM_W+:SUM_W] > item_fcn[i*SUM_W+:SUM_W];
+          if (item_rot[j] == item_rot[i]) first_turn = j < i;
+          else first_turn = item_rot[j];
+          ahead[j*NP+i] = item[j] & item[i] & (more_fcn | (same_fcn &
+              ((~item_low[j] & item_low[i]) | ((item_low[j] == item_low[i]) & first_turn))));
         end
       end
     end
@@ -148,18 +145,28 @@ module jx_copy_sel_seg #(
     end
   end
 
+  // The capacity after each item is formed beside the compare, so that only a
+  // one-hot pick of the last selected item remains after it.
+  reg [NP*CAP_W-1:0] left_after;
+
   always @* begin
-    last = {NP{1'b0}};
-    used = {CAP_W{1'b0}};
+    last       = {NP{1'b0}};
+    used       = {CAP_W{1'b0}};
+    cap_left   = {CAP_W{1'b0}};
+    left_after = {(NP * CAP_W) {1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
+      left_after[i*CAP_W+:CAP_W] = cap - through[i*SUM_W+:CAP_W];
       last[i] = sel[i];
       for (j = 0; j < NP; j = j + 1) begin
         if (j != i && sel[j] && ahead[i*NP+j]) last[i] = 1'b0;
       end
-      if (last[i]) used = through[i*SUM_W+:CAP_W];
+      if (last[i]) begin
+        used     = through[i*SUM_W+:CAP_W];
+        cap_left = left_after[i*CAP_W+:CAP_W];
+      end
     end
     // Without a miss nothing open fits any more, so the next segment is empty
-    cap_left = miss ? cap - used : {CAP_W{1'b0}};
+    if (!miss) cap_left = {CAP_W{1'b0}};
   end
 
 endmodule
