@@ -67,6 +67,7 @@ struct Step {
   StepKind kind;
   Copy copy;
   int count = 0;
+  const char* name = "";
 };
 
 class Bench {
@@ -114,7 +115,7 @@ class Bench {
   void script_deliver(const Copy& c) { script_.push_back({StepKind::kDeliver, c, 0}); }
   void script_wait(int sc) { script_.push_back({StepKind::kWait, Copy(), sc}); }
   void script_reads(int on) { script_.push_back({StepKind::kReads, Copy(), on}); }
-  void script_quiet() { script_.push_back({StepKind::kQuiet, Copy(), 0}); }
+  void script_quiet(const char* name) { script_.push_back({StepKind::kQuiet, Copy(), 0, name}); }
   void script_random(int sc) { script_.push_back({StepKind::kRandom, Copy(), sc}); }
   void script_reset() { script_.push_back({StepKind::kReset, Copy(), 0}); }
   void reset_all(int cycles);
@@ -222,7 +223,7 @@ void Bench::build_script() {
   for (int r = 0; r < 3; r++)
     for (int cls = 0; cls < 2; cls++)
       for (int i = 0; i < kPorts; i++) script_deliver(take(i, cls, issue(i, cls)));
-  script_quiet();
+  script_quiet("in-order");
 
   // Chain of 30 held cells, delivered in reverse
   {
@@ -233,7 +234,7 @@ void Bench::build_script() {
     script_wait(4);
     script_reads(1);
     script_deliver(take(1, 0, s[0]));
-    script_quiet();
+    script_quiet("chain");
   }
 
   // Kill tokens, in order and early
@@ -255,7 +256,7 @@ void Bench::build_script() {
     c.kill_word = 1;
     script_deliver(c);
     script_deliver(take(i, 1, s[1]));
-    script_quiet();
+    script_quiet("kill");
   }
 
   // Anonymous token, then the loss timeout skips the missing number
@@ -269,7 +270,7 @@ void Bench::build_script() {
     script_deliver(c);
     script_deliver(take(i, 0, b));
     script_deliver(take(i, 0, a));
-    script_quiet();
+    script_quiet("anon-loss");
   }
 
   // Without a head report the timer skips a slow copy, which then arrives
@@ -285,7 +286,7 @@ void Bench::build_script() {
     script_deliver(take(i, 0, held));
     script_wait(40);
     script_deliver(take(i, 0, slow));
-    script_quiet();
+    script_quiet("late");
   }
 
   // Full output buffer with the reserve in use
@@ -301,14 +302,30 @@ void Bench::build_script() {
     script_wait(6);
     script_reads(1);
     script_deliver(take(i6, 1, s[0]));
-    script_quiet();
+    script_quiet("full");
+  }
+
+  // Both ends of the sequence window: 2047 ahead is held, 2048 behind is late
+  {
+    int i = 9 % kPorts;
+    std::vector<int> s;
+    for (int k = 0; k < 2048; k++) s.push_back(issue(i, 1));
+    script_deliver(take(i, 1, s[2047]));
+    for (int k = 0; k < 2047; k++) script_deliver(take(i, 1, s[k]));
+    Copy c;
+    c.input = i;
+    c.cls = 1;
+    c.seq = s[0];
+    c.uid = ++uid_;
+    script_deliver(c);
+    script_quiet("window");
   }
 
   // Random traffic with a reset in the middle of it
   script_random(3000);
   script_reset();
   script_random(3000);
-  script_quiet();
+  script_quiet("random");
 }
 
 // A copy may take a shared slot, or a reserved slot when it is in order or
@@ -729,6 +746,12 @@ void Bench::check_quiet(const char* where) {
   }
   if (model_.errors() != 0) fail(std::string(where) + ": model reports a duplicate or an unexpected loss");
 
+  // Held cells and held kill tokens keep their slots, everything else is free
+  if (kCells - credits_ != model_.held()) {
+    std::snprintf(buf, sizeof buf, "%s: %d slots in use, model holds %d", where, kCells - credits_, model_.held());
+    fail(buf);
+  }
+
   // Every pair broadcast once with its expected number
   for (int k = 0; k < kPorts * 2 + 2; k++) {
     cycle();
@@ -786,8 +809,6 @@ int Bench::run() {
 
   reset_all(8);
 
-  int sections = 0;
-  const char* names[] = {"in-order", "chain", "kill", "anon-loss", "late", "full", "random"};
   uint64_t limit = 400000;
   while (!script_.empty() && cycle_count_ < limit) {
     if (script_.front().kind == StepKind::kReset && random_left_ == 0) {
@@ -801,7 +822,7 @@ int Bench::run() {
       bool left = false;
       for (auto& pend : pending_)
         if (!pend.empty()) left = true;
-      if (left && sections == 6) {
+      if (left && std::strcmp(script_.front().name, "random") == 0) {
         int p = 0;
         while (p < kPorts * 2 && pending_[p].empty()) p++;
         if (p < kPorts * 2) {
@@ -815,10 +836,9 @@ int Bench::run() {
       for (int k = 0; k < 120 * 6; k++) cycle();
       while (rd_pending_ || t->eg_avail) cycle();
       for (int k = 0; k < 12; k++) cycle();
-      check_quiet(names[sections < 7 ? sections : 6]);
+      check_quiet(script_.front().name);
       hold_ = false;
       script_.pop_front();
-      sections++;
       continue;
     }
     cycle();
