@@ -329,6 +329,8 @@ void Env::core_state_lost() {
   for (int p = 0; p < kPorts; ++p) {
     Driver& d = drivers_[p];
     d.sent.clear();
+    d.sel_cycles.clear();
+    d.sel_wait.clear();
     d.admitted.clear();
     d.enq.clear();
     Sink& s = sinks_[p];
@@ -683,8 +685,9 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   cell->delivered |= 1u << port;
   cell->first_beat[port] = first_cycle;
 
-  // Order per (input, output, class)
-  auto key = std::make_tuple(input, port, cell->cls);
+  // Order per (input, output, class) within one FCN queue: the selector may
+  // take a larger FCN ahead of an older cell of a smaller one
+  auto key = std::make_tuple(input, port, cell->cls * 64 + popcount(cell->fanout));
   auto last = last_serial_.find(key);
   if (last != last_serial_.end() && static_cast<int64_t>(serial) <= last->second) {
     error(id + "out of order after serial " + std::to_string(last->second));
@@ -716,6 +719,14 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
     }
     if (popcount(cell->fanout) == 1 && cell->first_sc_cycle != 0) {
       latencies.push_back(first_cycle - cell->first_sc_cycle);
+      uint64_t sel_sc = 0;
+      for (uint64_t t = cell->sel_cycle + 1; t <= first_cycle; ++t) {
+        if ((t - last_sc_cycle_) % kSc == 0) {
+          sel_sc = t;
+          break;
+        }
+      }
+      if (cell->sel_cycle != 0 && sel_sc != 0) sel_latencies.push_back(first_cycle - sel_sc);
     }
   }
 }
@@ -761,6 +772,12 @@ void Env::pair_enq(int port) {
     expect(rep.fanout != 0, id + "enqueued with an empty fanout");
     cell->pruned = rep.fanout;
     cell->enq_cycle = rep.cycle;
+    if (!d.sel_cycles.empty()) {
+      cell->sel_cycle = d.sel_cycles.front();
+      d.sel_cycles.pop_front();
+    } else {
+      d.sel_wait.push_back(cell);
+    }
     cell->state = CellState::kAdmitted;
     if (rep.fanout != cell->fanout) cong_pruned[port] += popcount(cell->fanout & ~rep.fanout);
     if (rep.fanout == 0) {
@@ -845,7 +862,16 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     pair_enq(p);
   }
 
-  for (const auto& s : sel_enq) sel_enq_sc_.push_back(s);
+  for (const auto& s : sel_enq) {
+    sel_enq_sc_.push_back(s);
+    Driver& d = drivers_[s.first];
+    if (!d.sel_wait.empty()) {
+      d.sel_wait.front()->sel_cycle = cycle_;
+      d.sel_wait.pop_front();
+    } else {
+      d.sel_cycles.push_back(cycle_);
+    }
+  }
 
   for (int o = 0; o < kPorts; ++o) {
     if ((cr_valid >> o) & 1u) ++cr_this_sc_[o * 2 + ((cr_class >> o) & 1)];

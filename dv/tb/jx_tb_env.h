@@ -147,6 +147,7 @@ struct Cell {
   uint32_t delivered = 0;  // outputs seen at egress
   uint64_t enq_cycle = 0;
   uint64_t first_sc_cycle = 0;  // first SC boundary after the enqueue
+  uint64_t sel_cycle = 0;       // cycle of the enqueue report to the selector
   std::array<uint64_t, 32> first_beat{};
   int beats = kBeats;
 };
@@ -166,6 +167,17 @@ inline uint32_t payload_word(int input, uint32_t serial, int index) {
 
 constexpr uint32_t kTagMagic = 0x4A58u;
 
+inline uint32_t image_checksum(const std::vector<Beat>& beats) {
+  uint32_t sum = 0;
+  for (int b = 0; b < kBeats; ++b) {
+    for (int w = (b == 0 ? 4 : 0); w < kBeatWords; ++w) {
+      if (b == kBeats - 1 && w == kBeatWords - 1) continue;
+      sum = sum * 31u + beats[b][w];
+    }
+  }
+  return sum;
+}
+
 // The full 8-beat image of a cell: header, tag, payload and checksum
 inline std::vector<Beat> cell_image(const Cell& cell) {
   std::vector<Beat> beats(kBeats);
@@ -183,27 +195,10 @@ inline std::vector<Beat> cell_image(const Cell& cell) {
   for (int b = 1; b < kBeats; ++b) {
     for (int w = 0; w < kBeatWords; ++w) beats[b][w] = payload_word(cell.input, cell.serial, index++);
   }
-  uint32_t sum = 0;
-  for (int b = 0; b < kBeats; ++b) {
-    for (int w = (b == 0 ? 4 : 0); w < kBeatWords; ++w) {
-      if (b == kBeats - 1 && w == kBeatWords - 1) continue;
-      sum = sum * 31u + beats[b][w];
-    }
-  }
-  beats[kBeats - 1][kBeatWords - 1] = sum;
+  beats[kBeats - 1][kBeatWords - 1] = image_checksum(beats);
   return beats;
 }
 
-inline uint32_t image_checksum(const std::vector<Beat>& beats) {
-  uint32_t sum = 0;
-  for (int b = 0; b < kBeats; ++b) {
-    for (int w = (b == 0 ? 4 : 0); w < kBeatWords; ++w) {
-      if (b == kBeats - 1 && w == kBeatWords - 1) continue;
-      sum = sum * 31u + beats[b][w];
-    }
-  }
-  return sum;
-}
 
 // ----------------------------------------------------------------------------
 // Per-SC record of the scheduling observer
@@ -339,6 +334,7 @@ class Env {
   uint64_t decisions_nonempty = 0;
   uint64_t cells_cut_by_reset = 0;
   std::vector<uint64_t> latencies;
+  std::vector<uint64_t> sel_latencies;
   std::vector<uint64_t> skews;
   std::array<uint64_t, 32> xoff_rises{}, xoff_falls{};
   bool measure_window = false;
@@ -416,6 +412,8 @@ class Env {
     std::deque<Cell*> sent;         // waiting for the ingress result
     std::deque<Cell*> admitted;     // waiting for the enqueue report
     std::deque<EnqReport> enq;      // enqueue reports not yet paired
+    std::deque<uint64_t> sel_cycles;  // selector enqueue reports not yet paired
+    std::deque<Cell*> sel_wait;       // admitted cells waiting for that report
   };
   std::array<Driver, 32> drivers_;
   uint32_t s_valid_ = 0;

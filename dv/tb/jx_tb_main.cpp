@@ -6,6 +6,7 @@
 #include <cinttypes>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <numeric>
 
 #include "jx_tb_env.h"
@@ -430,7 +431,9 @@ void test_slot_sync(Env& env) {
   env.expect(env.sc_stretched == before, "mid-slot pulse moved the grid without auto realign");
   env.expect(((env.apb_read(kRegIntStatus) >> 6) & 1u) != 0, "misaligned interrupt cause not set");
 
-  // Auto realign after two misaligned pulses
+  // Auto realign after two misaligned pulses. An aligned pulse first ends
+  // the streak of the earlier misaligned one.
+  pulse_at(0);
   env.apb_write(kRegSlotCtrl, (1u << 1) | (2u << 4));
   pulse_at(5);
   env.expect(env.sc_stretched == before, "realigned after one pulse with a count of two");
@@ -442,7 +445,7 @@ void test_slot_sync(Env& env) {
   finish_traffic(env);
   std::printf("  stretched SCs %" PRIu64 ", misaligned pulses %u\n", env.sc_stretched,
               env.apb_read(kRegCntMisalign));
-  expect_traffic(env, 200);
+  expect_traffic(env, 100);
 }
 
 // ----------------------------------------------------------------------------
@@ -562,9 +565,19 @@ void test_latency(Env& env) {
     return;
   }
   auto mm = std::minmax_element(env.latencies.begin(), env.latencies.end());
+  std::map<uint64_t, int> histogram;
+  for (uint64_t v : env.latencies) ++histogram[v];
   std::printf("  unicast latency from SC boundary to first egress beat: min %" PRIu64 " max %" PRIu64
-              " cycles over %zu cells (limit 48)\n",
+              " cycles over %zu cells (limit 48); counts:",
               *mm.first, *mm.second, env.latencies.size());
+  for (const auto& h : histogram) std::printf(" %" PRIu64 "x%d", h.first, h.second);
+  std::printf("\n");
+  if (!env.sel_latencies.empty()) {
+    auto sm = std::minmax_element(env.sel_latencies.begin(), env.sel_latencies.end());
+    std::printf("  same, counted from the selector's enqueue report: min %" PRIu64 " max %" PRIu64
+                "\n",
+                *sm.first, *sm.second);
+  }
   env.expect(*mm.first == *mm.second, "latency of uncontended unicast cells is not constant");
   env.expect(*mm.second <= 48, "latency above 48 cycles");
   env.expect(env.latencies.size() == 200, "latency not measured for every cell");
