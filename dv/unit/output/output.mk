@@ -9,14 +9,16 @@ OUTPUT_TB_SEED  ?= 1
 OUTPUT_RTL      := rtl/jx_secded_enc.v rtl/jx_secded_dec.v rtl/jx_word_enc.v rtl/jx_word_dec.v \
                    rtl/jx_sp_ram.v rtl/jx_output.v
 OUTPUT_SVA      := dv/sva/jx_output_sva.sv
-OUTPUT_VFLAGS   := --cc --exe --build -O2 --assert --x-initial unique --x-assign unique \
+OUTPUT_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique \
                    --public-flat-rw -Wno-fatal -Irtl -I$(OUTPUT_TB_DIR) \
                    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model" \
                    --top-module tb_output_top -Mdir $(OUTPUT_BUILD)
 
-.PHONY: output-tb output-test
+.PHONY: output-tb output-test output-reseq-test
 
 output-tb: $(OUTPUT_BUILD)/Vtb_output_top
+
+output-test: output-reseq-test egress-test
 
 $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
                                 $(OUTPUT_TB_DIR)/tb_output.cpp dv/model/jx_reseq_model.cpp
@@ -24,11 +26,11 @@ $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_
 	    $(CURDIR)/$(OUTPUT_TB_DIR)/tb_output.cpp $(CURDIR)/dv/model/jx_reseq_model.cpp \
 	    $(CURDIR)/dv/model/jx_alloc_model.cpp
 
-output-test: output-tb
+output-reseq-test: output-tb
 	$(OUTPUT_BUILD)/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)
 
 EGRESS_BUILD    := build/output/egress
-EGRESS_VFLAGS   := --cc --exe --build -O2 --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
+EGRESS_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
                    -Irtl -CFLAGS "-std=c++17 -O2" --top-module jx_egress -Mdir $(EGRESS_BUILD)
 
 .PHONY: egress-tb egress-test

@@ -130,7 +130,6 @@ class Bench {
   void check_quiet(const char* where);
   void fail(const std::string& msg);
 
-  // The design counts lost copies per pair, the model per class
   int lost_sum(int cls) {
     int n = 0;
     for (int i = 0; i < kPorts; i++) n += top_->rootp->tb_output_top__DOT__u_dut__DOT__lost_reg[pair(i, cls)];
@@ -586,13 +585,15 @@ void Bench::observe() {
   auto* root = t->rootp;
 
   // Lost-copy counts follow the model cycle by cycle
-  for (int cls = 0; cls < 2; cls++) {
-    int lost = lost_sum(cls);
-    if (lost != model_.lost_count(cls) && !lost_diverged_) {
+  for (int p = 0; p < kPorts * 2 && !lost_diverged_; p++) {
+    int lost = root->tb_output_top__DOT__u_dut__DOT__lost_reg[p];
+    if (lost != model_.lost_count(p % kPorts, p / kPorts)) {
       lost_diverged_ = true;
       char buf[200];
-      std::snprintf(buf, sizeof buf, "lost count class %d is %d, model %d (last delivery input %d class %d seq %d kill %d anon %d)",
-                    cls, lost, model_.lost_count(cls), last_.input, last_.cls, last_.seq, last_.kill, last_.anon);
+      std::snprintf(buf, sizeof buf,
+                    "lost count input %d class %d is %d, model %d (last delivery input %d class %d seq %d kill %d anon %d)",
+                    p % kPorts, p / kPorts, lost, model_.lost_count(p % kPorts, p / kPorts), last_.input, last_.cls,
+                    last_.seq, last_.kill, last_.anon);
       fail(buf);
     }
   }
@@ -633,7 +634,7 @@ void Bench::observe() {
     int input = idx % kPorts;
     int cls = idx / kPorts;
     loss_fires_++;
-    if (!model_.loss_possible(input, cls) && !ahead_seen_[pair(input, cls)]) {
+    if (!model_.loss_possible(input, cls, ahead_seen_[pair(input, cls)])) {
       char buf[160];
       std::snprintf(buf, sizeof buf, "loss timeout on input %d class %d, model lost %d held %d", input, cls,
                     model_.lost_count(cls), model_.held(input, cls));
