@@ -1,0 +1,631 @@
+-- ============================================================================
+-- jx_order_pipe.m : stage-two pipeline, one rule per scheduling cycle
+-- ============================================================================
+-- Two inputs, two middle buffers of two cells, one output, two classes, an
+-- output buffer of one shared slot and one reserved slot per class, two
+-- high-class copies and one low-class copy per input, and at most one
+-- destroyed copy. One rule is one SC of the whole stage two: the match M_g,
+-- the read and filing of M_(g-1), the head flags, the egress, the loss timer,
+-- the credit returns and the copy writes, all with their SC offsets.
+--
+-- Left out: the copy selector and its lagging buffer counts (a copy may go
+-- to any buffer with a free cell at the start of the SC), the cycle order
+-- inside an SC (a chain release completes in the SC of its arrival), the
+-- egress priority and line rate (any class, at most one cell per SC), class
+-- limits below the shared pool, sequence wrap, a descriptor destroyed after
+-- its copy was written, more than one destroyed copy, and destroyed copies of
+-- input 1 (the inputs are symmetric, so input 0 stands for both).
+
+-- ----------------------------------------------------------------------------
+-- Sizes
+-- ----------------------------------------------------------------------------
+const
+  NUM_IN      : 2;
+  NUM_MB      : 2;
+  NUM_CLASS   : 2;
+  MB_CELLS    : 2;
+  TOTAL_HIGH  : 2;
+  TOTAL_LOW   : 1;
+  SHARED      : 1;
+  CLASS_LIMIT : 1;
+  OB_SLOTS    : 3;
+  LOST_MAX    : 2;
+
+type
+  in_t    : 0..NUM_IN-1;
+  mb_t    : 0..NUM_MB-1;
+  class_t : 0..NUM_CLASS-1;
+  seq_t   : 0..TOTAL_HIGH-1;
+  cnt_t   : 0..TOTAL_HIGH;
+  pos_t   : 0..MB_CELLS-1;
+  len_t   : 0..MB_CELLS;
+  slot_t  : 0..OB_SLOTS-1;
+
+  copy_t : record
+    inp  : in_t;
+    seq  : seq_t;
+    kill : boolean;
+    anon : boolean;
+  end;
+
+  -- Head flags: ok is in order, behind or anonymous; fresh means compared
+  -- with the current expected number of its pair
+  voq_t : record
+    len   : len_t;
+    entry : array [pos_t] of copy_t;
+    ok    : boolean;
+    ahead : boolean;
+    fresh : boolean;
+  end;
+
+  tag_t : record
+    valid : boolean;
+    inp   : in_t;
+    cls   : class_t;
+    seq   : seq_t;
+    token : boolean;
+  end;
+
+var
+  -- Middle buffers
+  voq          : array [mb_t] of array [class_t] of voq_t;
+
+  -- Matcher
+  count        : array [mb_t] of array [class_t] of len_t;
+  diag         : mb_t;
+  gnt_valid    : boolean;
+  gnt_mb       : mb_t;
+  gnt_class    : class_t;
+  shared_used  : 0..SHARED;
+  shared_class : array [class_t] of 0..SHARED;
+  reserve_used : array [class_t] of boolean;
+
+  -- Output
+  expected     : array [in_t] of array [class_t] of cnt_t;
+  held         : array [slot_t] of tag_t;
+  released     : array [class_t] of 0..OB_SLOTS;
+  lost         : array [in_t] of array [class_t] of 0..LOST_MAX;
+  young        : array [in_t] of array [class_t] of array [mb_t] of boolean;
+
+  -- Stimulus and checker
+  created      : array [in_t] of array [class_t] of cnt_t;
+  last_out     : array [in_t] of array [class_t] of cnt_t;
+  killed       : boolean;
+  kill_class   : class_t;
+  kill_seq     : seq_t;
+  kill_anon    : boolean;
+
+-- ----------------------------------------------------------------------------
+-- Helpers
+-- ----------------------------------------------------------------------------
+function pair_total(c : class_t) : cnt_t;
+begin
+  if c = 0 then return TOTAL_HIGH; endif;
+  return TOTAL_LOW;
+end;
+
+function mb_cells(m : mb_t) : 0..MB_CELLS * NUM_CLASS;
+begin
+  return voq[m][0].len + voq[m][1].len;
+end;
+
+function granted(m : mb_t; c : class_t) : boolean;
+begin
+  return gnt_valid & gnt_mb = m & gnt_class = c;
+end;
+
+function held_tags() : 0..OB_SLOTS;
+var n : 0..OB_SLOTS;
+begin
+  n := 0;
+  for s : slot_t do
+    if held[s].valid then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function occupied() : 0..OB_SLOTS * 3;
+begin
+  return held_tags() + released[0] + released[1];
+end;
+
+function held_credits() : 0..OB_SLOTS;
+var n : 0..OB_SLOTS;
+begin
+  n := shared_used;
+  for c : class_t do
+    if reserve_used[c] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function reserve_ok(m : mb_t; c : class_t) : boolean;
+begin
+  return voq[m][c].len > 0 & !granted(m, c) & voq[m][c].ok;
+end;
+
+function is_destroyed(i : in_t; c : class_t; q : seq_t) : boolean;
+begin
+  return killed & i = 0 & kill_class = c & kill_seq = q;
+end;
+
+-- New head after a link into an empty VOQ or an unlink
+procedure new_head(m : mb_t; c : class_t);
+begin
+  voq[m][c].ok    := false;
+  voq[m][c].ahead := false;
+  voq[m][c].fresh := false;
+  if voq[m][c].len > 0 then
+    if voq[m][c].entry[0].anon then
+      voq[m][c].ok    := true;
+      voq[m][c].fresh := true;
+    endif;
+  endif;
+end;
+
+procedure unlink(m : mb_t; c : class_t);
+begin
+  for k := 0 to MB_CELLS-2 do
+    voq[m][c].entry[k] := voq[m][c].entry[k+1];
+  endfor;
+  undefine voq[m][c].entry[MB_CELLS-1];
+  voq[m][c].len := voq[m][c].len - 1;
+  new_head(m, c);
+end;
+
+-- Broadcast of one pair's expected number reaches every head of the pair
+procedure compare_pair(i : in_t; c : class_t; e : cnt_t);
+begin
+  for m : mb_t do
+    if voq[m][c].len > 0 & !granted(m, c) then
+      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
+        if voq[m][c].entry[0].seq <= e then voq[m][c].ok := true; endif;
+        voq[m][c].ahead := voq[m][c].entry[0].seq > e;
+        voq[m][c].fresh := true;
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure return_credit(c : class_t);
+begin
+  if reserve_used[c] then
+    reserve_used[c] := false;
+  else
+    assert shared_class[c] > 0 "credit returned that was never taken";
+    shared_class[c] := shared_class[c] - 1;
+    shared_used := shared_used - 1;
+  endif;
+end;
+
+-- Every consumed number is the next one of its pair
+procedure consume(i : in_t; c : class_t; q : seq_t);
+begin
+  assert q = last_out[i][c] "copy consumed twice or out of order";
+  last_out[i][c] := q + 1;
+end;
+
+procedure clear_tag(t : slot_t);
+begin
+  held[t].valid := false;
+  undefine held[t].inp;
+  undefine held[t].cls;
+  undefine held[t].seq;
+  undefine held[t].token;
+end;
+
+-- Expected step and chain release of the held tags that follow
+procedure step_expected(i : in_t; c : class_t);
+var more : boolean;
+begin
+  more := true;
+  while more do
+    expected[i][c] := expected[i][c] + 1;
+    for m : mb_t do
+      if voq[m][c].len > 0 then
+        if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
+          voq[m][c].fresh := false;
+        endif;
+      endif;
+    endfor;
+    more := false;
+    for t : slot_t do
+      if !more & held[t].valid then
+        if held[t].inp = i & held[t].cls = c & held[t].seq = expected[i][c] then
+          consume(i, c, held[t].seq);
+          if held[t].token then
+            return_credit(c);
+          else
+            released[c] := released[c] + 1;
+          endif;
+          clear_tag(t);
+          more := true;
+        endif;
+      endif;
+    endfor;
+  endwhile;
+end;
+
+-- Arrival at the end of the delivery SC
+procedure file_copy(cp : copy_t; c : class_t);
+var i : in_t;
+var placed : boolean;
+begin
+  i := cp.inp;
+  if cp.anon then
+    assert lost[i][c] < LOST_MAX "lost-copy count overflow";
+    lost[i][c] := lost[i][c] + 1;
+    return_credit(c);
+  elsif cp.seq = expected[i][c] then
+    consume(i, c, cp.seq);
+    if cp.kill then
+      return_credit(c);
+    else
+      released[c] := released[c] + 1;
+    endif;
+    step_expected(i, c);
+  elsif cp.seq > expected[i][c] then
+    placed := false;
+    for t : slot_t do
+      if !placed & !held[t].valid then
+        held[t].valid := true;
+        held[t].inp   := i;
+        held[t].cls   := c;
+        held[t].seq   := cp.seq;
+        held[t].token := cp.kill;
+        placed := true;
+      endif;
+    endfor;
+    assert placed "held-tag array overflow";
+  else
+    error "good copy discarded as late";
+  endif;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Loss timer
+-- ----------------------------------------------------------------------------
+function pair_waiting(i : in_t; c : class_t) : boolean;
+var tags : boolean;
+begin
+  tags := false;
+  for t : slot_t do
+    if held[t].valid then
+      if held[t].inp = i & held[t].cls = c then
+        if held[t].seq = expected[i][c] then return false; endif;
+        tags := true;
+      endif;
+    endif;
+  endfor;
+  if tags then return true; endif;
+  for m : mb_t do
+    if voq[m][c].len > 0 & !granted(m, c) then
+      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i & voq[m][c].ahead then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Run condition over the SC that starts in this state
+function timer_runs(i : in_t; c : class_t) : boolean;
+begin
+  if lost[i][c] = 0 then return false; endif;
+  if gnt_valid & gnt_class = c then return false; endif;
+  for m : mb_t do
+    if reserve_ok(m, c) then return false; endif;
+  endfor;
+  return pair_waiting(i, c);
+end;
+
+-- The timeout spans four broadcast rounds after its last restart, so every
+-- head that was present at the restart has been compared. A head linked into
+-- an empty VOQ since then may still be stale.
+function timer_expires(i : in_t; c : class_t) : boolean;
+begin
+  if !timer_runs(i, c) then return false; endif;
+  for m : mb_t do
+    if voq[m][c].len > 0 & !granted(m, c) then
+      if !voq[m][c].fresh & !young[i][c][m] then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Choices of one SC
+-- ----------------------------------------------------------------------------
+-- Write code w: 0 none, else class (w-1)/2 into buffer (w-1)%2
+function write_ok(i : in_t; w : 0..4) : boolean;
+var c : class_t;
+var m : mb_t;
+begin
+  if w = 0 then return true; endif;
+  c := (w - 1) / 2;
+  m := (w - 1) % 2;
+  return created[i][c] < pair_total(c) & mb_cells(m) < MB_CELLS;
+end;
+
+function any_expires() : boolean;
+begin
+  for i : in_t do
+    for c : class_t do
+      if timer_expires(i, c) then return true; endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Canonical order of the held-tag array
+-- ----------------------------------------------------------------------------
+function tag_key(t : tag_t) : 0..255;
+begin
+  if !t.valid then return 255; endif;
+  return t.cls * 64 + t.inp * 16 + t.seq * 4 + (t.token ? 1 : 0);
+end;
+
+procedure canon();
+var t : tag_t;
+begin
+  for pass : slot_t do
+    for k := 0 to OB_SLOTS-2 do
+      if tag_key(held[k]) > tag_key(held[k+1]) then
+        t := held[k]; held[k] := held[k+1]; held[k+1] := t;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- ----------------------------------------------------------------------------
+-- One scheduling cycle g
+-- ----------------------------------------------------------------------------
+-- w0, w1 : copy written by input 0 and 1
+-- kl     : 0 none, 1 input 0's copy loses its data, 2 its descriptor
+-- eg     : 0 egress stalls, else it reads a cell of class eg-1
+-- fire   : loss timer expires
+ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
+  rule "scheduling cycle"
+    write_ok(0, w0) & write_ok(1, w1) &
+    (w0 = 0 | w1 = 0 | (w0 - 1) % 2 != (w1 - 1) % 2) &
+    (kl = 0 | (w0 != 0 & !killed)) &
+    (eg = 0 | released[eg - 1] > 0) &
+    (fire = 0 | any_expires())
+  ==>
+  var runs     : array [in_t] of array [class_t] of boolean;
+  var expires  : array [in_t] of array [class_t] of boolean;
+  var old_exp  : array [in_t] of array [class_t] of cnt_t;
+  var linked   : array [mb_t] of array [class_t] of boolean;
+  var new_req  : boolean;
+  var new_mb   : mb_t;
+  var new_cls  : class_t;
+  var rd       : copy_t;
+  var rd_cls   : class_t;
+  var rd_valid : boolean;
+  var c        : class_t;
+  var m        : mb_t;
+  var i        : in_t;
+  var w        : 0..4;
+  begin
+    for i2 : in_t do
+      for c2 : class_t do
+        runs[i2][c2]    := timer_runs(i2, c2);
+        expires[i2][c2] := fire = 1 & timer_expires(i2, c2);
+        old_exp[i2][c2] := expected[i2][c2];
+      endfor;
+    endfor;
+    for m2 : mb_t do
+      for c2 : class_t do
+        linked[m2][c2] := false;
+      endfor;
+    endfor;
+
+    -- Match M_g: high class over the diagonals from diag, then low class
+    new_req := false;
+    for c2 : class_t do
+      for d : mb_t do
+        m := (diag + d) % NUM_MB;
+        if !new_req & count[m][c2] > 0 &
+           ((shared_used < SHARED & shared_class[c2] < CLASS_LIMIT) |
+            (!reserve_used[c2] & reserve_ok(m, c2))) then
+          new_req := true;
+          new_mb  := m;
+          new_cls := c2;
+        endif;
+      endfor;
+    endfor;
+    if new_req then
+      assert voq[new_mb][new_cls].len > (granted(new_mb, new_cls) ? 1 : 0)
+        "VOQ granted for a cell that an earlier match already granted";
+      if shared_used < SHARED & shared_class[new_cls] < CLASS_LIMIT then
+        shared_used := shared_used + 1;
+        shared_class[new_cls] := shared_class[new_cls] + 1;
+      else
+        reserve_used[new_cls] := true;
+      endif;
+      count[new_mb][new_cls] := count[new_mb][new_cls] - 1;
+    endif;
+
+    -- Delivery of M_(g-1): read and unlink the head
+    rd_valid := gnt_valid;
+    if gnt_valid then
+      assert voq[gnt_mb][gnt_class].len > 0 "grant of an empty VOQ";
+      rd     := voq[gnt_mb][gnt_class].entry[0];
+      rd_cls := gnt_class;
+      unlink(gnt_mb, gnt_class);
+    endif;
+
+    -- Broadcast round during the SC, against the expected numbers of the SC
+    for i2 : in_t do
+      for c2 : class_t do
+        compare_pair(i2, c2, old_exp[i2][c2]);
+      endfor;
+    endfor;
+
+    -- Egress read of a released cell frees its slot
+    if eg != 0 then
+      released[eg - 1] := released[eg - 1] - 1;
+      return_credit(eg - 1);
+    endif;
+
+    -- Filing at the end of the SC
+    if rd_valid then
+      file_copy(rd, rd_cls);
+    endif;
+
+    -- Loss timer expiry
+    for i2 : in_t do
+      for c2 : class_t do
+        if expires[i2][c2] then
+          assert is_destroyed(i2, c2, expected[i2][c2]) & kill_anon
+            "loss timer skipped a good copy";
+          consume(i2, c2, expected[i2][c2]);
+          lost[i2][c2] := lost[i2][c2] - 1;
+          step_expected(i2, c2);
+        endif;
+      endfor;
+    endfor;
+
+    -- Copy writes, linked by the end of the SC
+    for i2 : in_t do
+      w := (i2 = 0 ? w0 : w1);
+      if w != 0 then
+        c := (w - 1) / 2;
+        m := (w - 1) % 2;
+        voq[m][c].entry[voq[m][c].len].inp  := i2;
+        voq[m][c].entry[voq[m][c].len].seq  := created[i2][c];
+        voq[m][c].entry[voq[m][c].len].kill := (i2 = 0 & kl != 0);
+        voq[m][c].entry[voq[m][c].len].anon := (i2 = 0 & kl = 2);
+        if i2 = 0 & kl != 0 then
+          killed     := true;
+          kill_class := c;
+          kill_seq   := created[i2][c];
+          kill_anon  := (kl = 2);
+        endif;
+        voq[m][c].len := voq[m][c].len + 1;
+        if voq[m][c].len = 1 then
+          new_head(m, c);
+          linked[m][c] := true;
+        endif;
+        created[i2][c] := created[i2][c] + 1;
+        count[m][c] := count[m][c] + 1;
+      endif;
+    endfor;
+
+    -- Grant of M_g is held in SC g+1 and clears the head flags
+    gnt_valid := new_req;
+    if new_req then
+      gnt_mb    := new_mb;
+      gnt_class := new_cls;
+      assert voq[new_mb][new_cls].len > 0 "granted cell missing";
+      voq[new_mb][new_cls].ok    := false;
+      voq[new_mb][new_cls].ahead := false;
+      voq[new_mb][new_cls].fresh := false;
+    else
+      undefine gnt_mb;
+      undefine gnt_class;
+    endif;
+    diag := (diag + 1) % NUM_MB;
+
+    -- Timer restarts: heads linked while it runs may be stale at expiry
+    for i2 : in_t do
+      for c2 : class_t do
+        for m2 : mb_t do
+          if !runs[i2][c2] | expected[i2][c2] != old_exp[i2][c2] then
+            young[i2][c2][m2] := false;
+          elsif linked[m2][c2] then
+            young[i2][c2][m2] := true;
+          endif;
+        endfor;
+      endfor;
+    endfor;
+
+    -- Idle flags of empty VOQs
+    for m2 : mb_t do
+      for c2 : class_t do
+        if voq[m2][c2].len = 0 then
+          voq[m2][c2].ok    := false;
+          voq[m2][c2].ahead := false;
+          voq[m2][c2].fresh := false;
+        endif;
+      endfor;
+    endfor;
+
+    canon();
+  end;
+endruleset;
+
+-- ----------------------------------------------------------------------------
+-- Start state
+-- ----------------------------------------------------------------------------
+startstate "reset"
+begin
+  for m : mb_t do
+    for c : class_t do
+      voq[m][c].len := 0;
+      undefine voq[m][c].entry;
+      voq[m][c].ok    := false;
+      voq[m][c].ahead := false;
+      voq[m][c].fresh := false;
+      count[m][c] := 0;
+    endfor;
+  endfor;
+  diag := 0;
+  gnt_valid := false;
+  undefine gnt_mb;
+  undefine gnt_class;
+  shared_used := 0;
+  for c : class_t do
+    shared_class[c] := 0;
+    reserve_used[c] := false;
+    released[c]     := 0;
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      expected[i][c] := 0;
+      lost[i][c]     := 0;
+      created[i][c]  := 0;
+      last_out[i][c] := 0;
+      for m : mb_t do
+        young[i][c][m] := false;
+      endfor;
+    endfor;
+  endfor;
+  for s : slot_t do
+    clear_tag(s);
+  endfor;
+  killed := false;
+  undefine kill_class;
+  undefine kill_seq;
+  undefine kill_anon;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Properties
+-- ----------------------------------------------------------------------------
+invariant "credits equal occupied slots plus copies in flight"
+  held_credits() = occupied() + (gnt_valid ? 1 : 0);
+
+invariant "output buffer never overflows"
+  occupied() + (gnt_valid ? 1 : 0) <= OB_SLOTS;
+
+-- A destroyed last copy leaves nothing waiting, so its loss stays recorded
+function all_done() : boolean;
+begin
+  if gnt_valid | occupied() != 0 then return false; endif;
+  for i : in_t do
+    for c : class_t do
+      if created[i][c] < pair_total(c) then return false; endif;
+      if last_out[i][c] < pair_total(c) &
+         !(last_out[i][c] = pair_total(c) - 1 & is_destroyed(i, c, last_out[i][c]) &
+           kill_anon & lost[i][c] > 0) then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
+liveness "every copy can still be delivered"
+  all_done();
