@@ -64,6 +64,16 @@ bool Env::model_linked() const {
 #endif
 }
 
+// Match errors repeat every SC once they start, so only the first few are
+// printed and the rest are counted.
+void Env::match_error(const std::string& what) {
+  if (++match_errors_ <= 20) {
+    error(what);
+  } else {
+    ++errors_;
+  }
+}
+
 void Env::error(const std::string& what) {
   ++errors_;
   if (errors_ <= 30) {
@@ -719,6 +729,7 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
     }
     if (popcount(cell->fanout) == 1 && cell->first_sc_cycle != 0) {
       latencies.push_back(first_cycle - cell->first_sc_cycle);
+      latency_cells.push_back(cell);
       uint64_t sel_sc = 0;
       for (uint64_t t = cell->sel_cycle + 1; t <= first_cycle; ++t) {
         if ((t - last_sc_cycle_) % kSc == 0) {
@@ -1001,7 +1012,7 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     } else if (credit_shared_[o][c] > 0) {
       --credit_shared_[o][c];
     } else {
-      error("credit return at output " + std::to_string(o) + " class " + std::to_string(c) +
+      match_error("credit return at output " + std::to_string(o) + " class " + std::to_string(c) +
             " without a slot held");
     }
   };
@@ -1053,7 +1064,7 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
           if (mm == m || rec.gnt_output[mm] == o) taken = true;
         }
         if (!taken && !granted_pair(m, o, c)) {
-          error("match not maximal: buffer " + std::to_string(m) + " output " + std::to_string(o) +
+          match_error("match not maximal: buffer " + std::to_string(m) + " output " + std::to_string(o) +
                 " class " + std::to_string(c) + " requests and both are free");
         }
       }
@@ -1069,20 +1080,22 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     int c = rec.gnt_class[m];
     std::string id = "grant of buffer " + std::to_string(m) + " to output " + std::to_string(o) +
                      " class " + std::to_string(c);
-    if ((o_used >> o) & 1u) error("output " + std::to_string(o) + " granted twice");
+    if ((o_used >> o) & 1u) match_error("output " + std::to_string(o) + " granted twice");
     o_used |= 1u << o;
     int& count = voq_[(m * kPorts + o) * 2 + c];
-    if (count <= 0) error(id + " with no ungranted copy");
+    if (count <= 0) match_error(id + " with no ungranted copy");
     --count;
     if (shared_free(o, c)) {
       ++credit_shared_[o][c];
     } else if (credit_reserve_[o][c] == 0) {
       credit_reserve_[o][c] = 1;
       if (!prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]) {
-        error(id + " takes the reserved slot without reserve_ok");
+        match_error(id + " takes the reserved slot without reserve_ok (shared slots held " +
+                    std::to_string(credit_shared_[o][0]) + " high, " +
+                    std::to_string(credit_shared_[o][1]) + " low)");
       }
     } else {
-      error(id + " without an output-buffer credit");
+      match_error(id + " without an output-buffer credit");
     }
   }
 

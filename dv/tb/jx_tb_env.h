@@ -300,6 +300,7 @@ class Env {
 
   // Checks
   void error(const std::string& what);
+  void match_error(const std::string& what);
   void expect(bool cond, const std::string& what) {
     if (!cond) error(what);
   }
@@ -335,6 +336,7 @@ class Env {
   uint64_t cells_cut_by_reset = 0;
   std::vector<uint64_t> latencies;
   std::vector<uint64_t> sel_latencies;
+  std::vector<const Cell*> latency_cells;
   std::vector<uint64_t> skews;
   std::array<uint64_t, 32> xoff_rises{}, xoff_falls{};
   bool measure_window = false;
@@ -383,6 +385,7 @@ class Env {
   std::unique_ptr<Vjx_top> top_;
   std::string name_;
   int errors_ = 0;
+  int match_errors_ = 0;
 
   // Clocks, picoseconds
   uint64_t time_ps_ = 0;

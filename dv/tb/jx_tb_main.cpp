@@ -578,6 +578,16 @@ void test_latency(Env& env) {
                 "\n",
                 *sm.first, *sm.second);
   }
+  int listed = 0;
+  for (size_t k = 0; k < env.latencies.size() && listed < 8; ++k) {
+    if (env.latencies[k] == *mm.first) continue;
+    const Cell* c = env.latency_cells[k];
+    std::printf("  cell %d/%u to output %d class %d: %" PRIu64 " cycles, enqueue report %" PRIu64
+                " cycles before its SC boundary\n",
+                c->input, c->serial, c->dest, c->cls, env.latencies[k],
+                c->first_sc_cycle - c->enq_cycle);
+    ++listed;
+  }
   env.expect(*mm.first == *mm.second, "latency of uncontended unicast cells is not constant");
   env.expect(*mm.second <= 48, "latency above 48 cycles");
   env.expect(env.latencies.size() == 200, "latency not measured for every cell");

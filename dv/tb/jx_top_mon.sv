@@ -34,11 +34,11 @@ module jx_top_mon #(
     input wire [ P*2-1:0] xoff,
 
     // Ingress events
-    input wire [             P-1:0] ing_evt_valid,
-    input wire [             P-1:0] ing_evt_class,
-    input wire [             P-1:0] ing_evt_drop,
-    input wire [P*`JX_DROP_W-1:0]   ing_evt_reason,
-    input wire [             P-1:0] ing_evt_pruned,
+    input wire [           P-1:0] ing_evt_valid,
+    input wire [           P-1:0] ing_evt_class,
+    input wire [           P-1:0] ing_evt_drop,
+    input wire [P*`JX_DROP_W-1:0] ing_evt_reason,
+    input wire [           P-1:0] ing_evt_pruned,
 
     // Copy decision
     input wire [   P-1:0] dec_valid,
@@ -118,8 +118,8 @@ module jx_top_mon #(
   always @(posedge clk) begin
     if (!rst && sc_start) begin
       jx_mon_sc(sc_count, sc_second, dec_valid, dec_queue, dec_offset, dec_ptr, dec_avail,
-                dec_total, alloc_unused, cp_valid, cp_output, cp_class, cp_input, cp_seq,
-                gnt_valid, gnt_output, gnt_class, reserve_ok, queue_aged);
+                dec_total, alloc_unused, cp_valid, cp_output, cp_class, cp_input, cp_seq, gnt_valid,
+                gnt_output, gnt_class, reserve_ok, queue_aged);
     end
     jx_mon_cycle(rst, sc_phase, slot_start, sel_evt_hold, ib_enq_valid, ib_enq_class, ib_enq_fcn,
                  ib_enq_fanout, sel_enq_valid, sel_enq_queue, ing_evt_valid, ing_evt_class,
@@ -150,24 +150,23 @@ module jx_top_mon #(
   endfunction
 
   mon_phase_step :
-  assert property (@(posedge clk) disable iff (rst)
-    (sc_phase < 3'd5) |=> (sc_phase == $past(sc_phase) + 3'd1) && !sc_start);
+  assert property (@(posedge clk) disable iff (rst) (sc_phase < 3'd5) |=> (sc_phase == $past(
+      sc_phase
+  ) + 3'd1) && !sc_start);
 
   mon_phase_wrap :
-  assert property (@(posedge clk) disable iff (rst)
-    sc_start |-> (sc_phase == 3'd0));
+  assert property (@(posedge clk) disable iff (rst) sc_start |-> (sc_phase == 3'd0));
 
   mon_fanout_sum :
-  assert property (@(posedge clk) disable iff (rst)
-    sc_start |-> (dec_total <= P));
+  assert property (@(posedge clk) disable iff (rst) sc_start |-> (dec_total <= P));
 
   mon_one_grant_per_output :
-  assert property (@(posedge clk) disable iff (rst)
-    sc_start |-> !output_granted_twice(gnt_valid, gnt_output, gnt_class));
+  assert property (@(posedge clk) disable iff (rst) sc_start |-> !output_granted_twice(
+      gnt_valid, gnt_output, gnt_class
+  ));
 
   mon_copies_within_total :
-  assert property (@(posedge clk) disable iff (rst)
-    sc_start |-> (popcount(cp_valid) <= P));
+  assert property (@(posedge clk) disable iff (rst) sc_start |-> (popcount(cp_valid) <= P));
 
 endmodule
 
