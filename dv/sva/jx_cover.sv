@@ -8,22 +8,24 @@
 // Copy selector
 // ============================================================================
 module jx_cover_copy_sel (
-    input wire                                 clk,
-    input wire                                 rst,
-    input wire                                 sc_start,
-    input wire [             `JX_NUM_PORTS-1:0] dec_valid,
-    input wire [`JX_NUM_PORTS*`JX_QUEUE_W-1:0] dec_queue,
-    input wire [  `JX_NUM_PORTS*`JX_FCN_W-1:0] dec_offset,
-    input wire [               `JX_PORT_W-1:0] dec_ptr,
-    input wire [             `JX_NUM_PORTS-1:0] dec_avail,
-    input wire [                `JX_FCN_W-1:0] dec_total,
-    input wire                                 evt_hold
+    input wire                                    clk,
+    input wire                                    rst,
+    input wire                                    sc_start,
+    input wire [               `JX_NUM_PORTS-1:0] dec_valid,
+    input wire [   `JX_NUM_PORTS*`JX_QUEUE_W-1:0] dec_queue,
+    input wire [     `JX_NUM_PORTS*`JX_FCN_W-1:0] dec_offset,
+    input wire [                  `JX_PORT_W-1:0] dec_ptr,
+    input wire [               `JX_NUM_PORTS-1:0] dec_avail,
+    input wire [                   `JX_FCN_W-1:0] dec_total,
+    input wire [`JX_NUM_PORTS*`JX_CELL_CNT_W-1:0] mb_count,
+    input wire                                    evt_hold
 );
 
   localparam integer P = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
   localparam integer QW = `JX_QUEUE_W;
   localparam integer FW = `JX_FCN_W;
+  localparam integer CNT_W = `JX_CELL_CNT_W;
 
   // Reserved buffers before the wrap, and the cells that straddle it
   logic [FW-1:0] before_wrap;
@@ -32,8 +34,16 @@ module jx_cover_copy_sel (
   logic [FW-1:0] unicast;
   logic [FW-1:0] fcn;
   logic [FW-1:0] offset;
+  logic          count_126;
+  logic          count_127;
 
   always_comb begin
+    count_126 = 1'b0;
+    count_127 = 1'b0;
+    for (int m = 0; m < P; m++) begin
+      if (mb_count[m*CNT_W+:CNT_W] == 126) count_126 = 1'b1;
+      if (mb_count[m*CNT_W+:CNT_W] == 127) count_127 = 1'b1;
+    end
     before_wrap = '0;
     for (int m = 0; m < P; m++) if (m >= dec_ptr && dec_avail[m]) before_wrap = before_wrap + 1'b1;
     straddle = 1'b0;
@@ -81,6 +91,13 @@ module jx_cover_copy_sel (
   cp_age_hold :
   cover property (@(posedge clk) disable iff (rst) evt_hold);
 
+  // Counts as the selector sees them, reservations included
+  cp_sel_mb_126 :
+  cover property (@(posedge clk) disable iff (rst) sc_start && count_126);
+
+  cp_sel_mb_127 :
+  cover property (@(posedge clk) disable iff (rst) sc_start && count_127);
+
 endmodule
 
 bind jx_copy_sel jx_cover_copy_sel u_cover (
@@ -93,6 +110,7 @@ bind jx_copy_sel jx_cover_copy_sel u_cover (
     .dec_ptr   (dec_ptr),
     .dec_avail (dec_avail),
     .dec_total (dec_total),
+    .mb_count  (mbcnt_reg),
     .evt_hold  (evt_hold)
 );
 
@@ -123,22 +141,22 @@ bind jx_mid_buf jx_cover_mid_buf u_cover (
 // Matcher
 // ============================================================================
 module jx_cover_matcher (
-    input wire                                 clk,
-    input wire                                 rst,
-    input wire                                 sc_start,
-    input wire [             `JX_NUM_PORTS-1:0] gnt_valid,
+    input wire                                clk,
+    input wire                                rst,
+    input wire                                sc_start,
+    input wire [           `JX_NUM_PORTS-1:0] gnt_valid,
     input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0] gnt_output,
-    input wire [             `JX_NUM_PORTS-1:0] gnt_class,
-    input wire [           2*`JX_NUM_PORTS-1:0] grant_reserve
+    input wire [           `JX_NUM_PORTS-1:0] gnt_class,
+    input wire [         2*`JX_NUM_PORTS-1:0] grant_reserve
 );
 
   localparam integer P = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
 
-  logic [     P-1:0] last_valid_reg;
+  logic [   P-1:0] last_valid_reg;
   logic [P*PW-1:0] last_output_reg;
-  logic [     P-1:0] last_class_reg;
-  logic              repeat_gnt;
+  logic [   P-1:0] last_class_reg;
+  logic            repeat_gnt;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -153,9 +171,9 @@ module jx_cover_matcher (
   always_comb begin
     repeat_gnt = 1'b0;
     for (int m = 0; m < P; m++)
-      if (gnt_valid[m] && last_valid_reg[m] && gnt_class[m] == last_class_reg[m] &&
+    if (gnt_valid[m] && last_valid_reg[m] && gnt_class[m] == last_class_reg[m] &&
           gnt_output[m*PW+:PW] == last_output_reg[m*PW+:PW])
-        repeat_gnt = 1'b1;
+      repeat_gnt = 1'b1;
   end
 
   cp_voq_granted_twice :
@@ -343,15 +361,15 @@ bind jx_slot_timer jx_cover_slot_timer u_cover (
 // Top level
 // ============================================================================
 module jx_cover_top (
-    input wire                                   clk,
-    input wire                                   rst,
-    input wire [              16*`JX_NUM_PORTS-1:0] ib_count,
+    input wire                                    clk,
+    input wire                                    rst,
+    input wire [            16*`JX_NUM_PORTS-1:0] ib_count,
     input wire [`JX_NUM_PORTS*`JX_CELL_CNT_W-1:0] mb_occupancy,
-    input wire                                   gt_req,
-    input wire                                   gt_write,
-    input wire                                   gt_ack,
-    input wire                                   gt_err,
-    input wire                                   gt_commit
+    input wire                                    gt_req,
+    input wire                                    gt_write,
+    input wire                                    gt_ack,
+    input wire                                    gt_err,
+    input wire                                    gt_commit
 );
 
   logic rst_last_reg;
