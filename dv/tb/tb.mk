@@ -23,6 +23,9 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
                 tput_uniform tput_two_ports latency bcast_skew
 
+# Tests whose failure is a known issue: reported, not failing the target
+TB_KNOWN_FAIL ?=
+
 TB_VFLAGS    := --cc --exe --build -j 0 -O2 --assert --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style --top-module jx_top
 TB_CFLAGS    := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) $(TB_DEFS)
@@ -44,14 +47,22 @@ $(TB_BUILD)/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_SVA) $(TB_MODEL_CPP) \
 tb-run-%: $(TB_BUILD)/Vjx_top
 	$(TB_BUILD)/Vjx_top +test=$* $(TB_RUNFLAGS)
 
-# All tests, TB_JOBS at a time, one log per test
+# All tests, TB_JOBS at a time, one log per test. A failing test listed in
+# TB_KNOWN_FAIL is counted as a known issue and does not fail the target.
 tb-test: $(TB_BUILD)/Vjx_top
 	@printf '%s\n' $(TB_TESTS) | xargs -P $(TB_JOBS) -I{} sh -c \
-	  '$(TB_BUILD)/Vjx_top +test={} $(TB_RUNFLAGS) > $(TB_BUILD)/{}.log 2>&1; \
-	   if [ $$? -eq 0 ]; then echo "PASS {}"; else echo "FAIL {}"; fi' | tee $(TB_BUILD)/summary.txt
+	  '$(TB_BUILD)/Vjx_top +test={} $(TB_RUNFLAGS) > $(TB_BUILD)/{}.log 2>&1; rc=$$?; \
+	   case " $(TB_KNOWN_FAIL) " in *" {} "*) known=1 ;; *) known=0 ;; esac; \
+	   if [ $$rc -eq 0 ] && [ $$known -eq 1 ]; then echo "PASS {} (listed as known)"; \
+	   elif [ $$rc -eq 0 ]; then echo "PASS {}"; \
+	   elif [ $$known -eq 1 ]; then echo "KNOWN {}"; \
+	   else echo "FAIL {}"; fi' | tee $(TB_BUILD)/summary.txt
 	@pass=$$(grep -c '^PASS' $(TB_BUILD)/summary.txt); \
 	 fail=$$(grep -c '^FAIL' $(TB_BUILD)/summary.txt); \
-	 echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	 known=$$(grep -c '^KNOWN' $(TB_BUILD)/summary.txt); \
+	 echo "$$pass passed, $$fail failed"; \
+	 echo "known issues: $$known"; \
+	 test $$fail -eq 0
 
 tb-list:
 	@echo $(TB_TESTS)
