@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# ============================================================================
+
+JX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design and size
+# ----------------------------------------------------------------------------
+# JX_SIZE selects the file list (full: 16 ports, reduced: 4 ports).
+# DESIGN_NAME may name a single unit to synthesize it on its own.
+JX_SIZE                ?= reduced
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= jx_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(JX_SIZE)
+
+JX_FILELIST             = $(JX_ROOT)/rtl/jx_$(JX_SIZE).f
+export VERILOG_FILES    = $(addprefix $(JX_ROOT)/,$(filter rtl/%.v,$(shell cat $(JX_FILELIST))))
+export VERILOG_INCLUDE_DIRS = $(JX_ROOT)/rtl
+export VERILOG_DEFINES  = -D JX_ASAP7_MACROS \
+                          $(patsubst +define+%,-D %,$(filter +define+%,$(shell cat $(JX_FILELIST))))
+export SDC_FILE         = $(JX_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# The platform adder map is left out, so adders stay with the generic map
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+JX_MACROS               = fakeram7_128x64 fakeram7_2048x39
+export ADDITIONAL_LEFS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
