@@ -21,12 +21,12 @@ COVER_EG_BIN  := $(COVER_BUILD)/egress/Vjx_egress
 
 .PHONY: coverage cover-build cover-run cover-report
 
+COVER_MAKE    = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
 coverage:
 	@start=$$(date +%s); \
-	 $(MAKE) --no-print-directory -j 4 cover-build && \
-	 $(MAKE) --no-print-directory cover-run && \
-	 $(MAKE) --no-print-directory cover-report; status=$$?; \
-	 echo "coverage took $$(( $$(date +%s) - start )) s"; exit $$status
+	 $(COVER_MAKE) -j 4 cover-build && $(COVER_MAKE) cover-run && $(COVER_MAKE) cover-report; \
+	 status=$$?; echo "coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
 cover-build: $(COVER_TB_BIN) $(COVER_SEL_BIN) $(COVER_OUT_BIN) $(COVER_EG_BIN)
 

@@ -144,8 +144,12 @@ def main():
         print("%-28s %10d  %s" % (name, cover_hits[name], " ".join(sorted(cover_runs[name])) or "gap"))
 
     failed_runs = []
+    silent_runs = []
     if args.results and os.path.exists(args.results):
-        failed_runs = [text.split()[1] for text in open(args.results) if text.startswith("FAIL")]
+        results = [text.split() for text in open(args.results) if text.strip()]
+        failed_runs = [run for verdict, run in results if verdict == "FAIL"]
+        silent_runs = [run for _, run in results
+                       if not glob.glob(os.path.join(args.runs, run + "_*.dat"))]
 
     print()
     status = 0
@@ -160,6 +164,9 @@ def main():
         status = 1
     if failed_runs:
         print("runs that failed their own checks (data still counted): %s" % " ".join(failed_runs))
+    if silent_runs:
+        print("runs that left no coverage data: %s" % " ".join(silent_runs))
+        status = 1
     print("coverage check %s" % ("passed" if status == 0 else "FAILED"))
     return status
 
