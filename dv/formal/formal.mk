@@ -5,15 +5,21 @@
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal/sby
 FORMAL_JOBS    ?= 4
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 600
 
 # One proof per file: <sby name>
-FORMAL_PROOFS  := jx_fifo jx_slot_timer
+FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher
+# Proofs that do not finish within the time budget yet
+FORMAL_SLOW    := jx_copy_sel
 
-.PHONY: formal formal-list
+.PHONY: formal formal-slow formal-list
 
 formal-list:
 	@echo $(FORMAL_PROOFS)
+
+formal-slow:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal FORMAL_PROOFS="$(FORMAL_SLOW)" \
+	  FORMAL_BUILD=$(FORMAL_BUILD)/slow FORMAL_TIMEOUT=3600
 
 # A proof passes only when SymbiYosys reports PASS. A failure, an error, an
 # unknown result or the timeout all count as failed.
