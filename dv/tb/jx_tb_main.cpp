@@ -13,6 +13,15 @@
 
 using namespace tb;
 
+// Tests of jx_tb_test_fault.cpp
+namespace tb {
+void test_group_commit(Env& env);
+void test_ecc_kill(Env& env);
+void test_anon_timeout(Env& env);
+void test_stall_output(Env& env);
+void test_prune_order(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -643,6 +652,11 @@ const TestEntry kTests[] = {
     {"tput_two_ports", test_tput_two_ports, 114},
     {"latency", test_latency, 115},
     {"bcast_skew", test_bcast_skew, 116},
+    {"group_commit", tb::test_group_commit, 117},
+    {"ecc_kill", tb::test_ecc_kill, 118},
+    {"anon_timeout", tb::test_anon_timeout, 119},
+    {"stall_output", tb::test_stall_output, 120},
+    {"prune_order", tb::test_prune_order, 121},
 };
 
 }  // namespace

@@ -10,9 +10,10 @@ TB_JOBS      ?= 4
 TB_SVA       ?= $(wildcard dv/sva/*.sv)
 TB_MODEL_DIR ?= dv/model
 
-TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp
+TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp dv/tb/jx_tb_test_fault.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h
 TB_MON       := dv/tb/jx_top_mon.sv
+TB_VLT       := dv/tb/jx_tb_fault.vlt
 TB_MODEL_CPP := $(wildcard $(TB_MODEL_DIR)/jx_sel_model.cpp)
 TB_DEFS      := -DJX_PORTS=$(TB_PORTS)
 ifneq ($(TB_MODEL_CPP),)
@@ -21,7 +22,8 @@ endif
 
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
-                tput_uniform tput_two_ports latency bcast_skew
+                tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
+                anon_timeout stall_output prune_order
 
 # Tests whose failure is a known issue: reported, not failing the target
 TB_KNOWN_FAIL ?=
@@ -35,10 +37,10 @@ TB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
 tb-build: $(TB_BUILD)/Vjx_top
 
-$(TB_BUILD)/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_SVA) $(TB_MODEL_CPP) \
+$(TB_BUILD)/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) \
                      $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F)
 	mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) -f $(TB_RTL_F) $(TB_MON) $(TB_SVA) \
+	verilator $(TB_VFLAGS) $(TB_VLT) -f $(TB_RTL_F) $(TB_MON) $(TB_SVA) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_BUILD)/obj -o $(CURDIR)/$(TB_BUILD)/Vjx_top \
 	  > $(TB_BUILD)/build.log 2>&1 || (tail -40 $(TB_BUILD)/build.log; exit 1)

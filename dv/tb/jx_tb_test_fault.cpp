@@ -1,0 +1,776 @@
+// ============================================================================
+// jx_tb_test_fault.cpp : group commit, ECC, loss and stall tests
+// ============================================================================
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstring>
+#include <numeric>
+#include <string>
+#include <vector>
+
+#include "jx_tb_env.h"
+#include "verilated_syms.h"
+#include "verilated_sym_props.h"
+
+namespace tb {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Registers the environment does not name
+// ----------------------------------------------------------------------------
+constexpr uint32_t kRegEccLog       = 0x028;
+constexpr uint32_t kRegEccInject    = 0x02C;
+constexpr uint32_t kRegCntEccCorr   = 0x03C;
+constexpr uint32_t kRegCntEccUncorr = 0x040;
+constexpr uint32_t kCntLoss         = 0x3C;
+
+constexpr uint32_t kIntCorr     = 1u << 0;
+constexpr uint32_t kIntUncorr   = 1u << 1;
+constexpr uint32_t kIntFatal    = 1u << 2;
+constexpr uint32_t kIntKill     = 1u << 3;
+constexpr uint32_t kIntTimeout  = 1u << 4;
+constexpr uint32_t kIntLate     = 1u << 5;
+constexpr uint32_t kIntAll      = 0x3FFu;
+
+constexpr uint32_t kInjectDouble = 1u << 8;
+constexpr uint32_t kTargetInput  = 0x10;
+constexpr uint32_t kTargetMid    = 0x20;
+constexpr uint32_t kTargetOutput = 0x30;
+
+constexpr uint64_t kNoWatchdog = 1ull << 40;
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+void start(Env& env) {
+  env.power_on_reset();
+  env.configure();
+}
+
+std::string hex(uint32_t v) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "0x%x", v);
+  return text;
+}
+
+std::string cell_name(const Cell* cell) {
+  return "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial);
+}
+
+bool resolved(const Cell* cell) {
+  return cell->state == CellState::kDone || cell->state == CellState::kDropped;
+}
+
+// Copies of admitted cells that have not reached their output
+uint32_t missing_of(const Cell* cell) {
+  if (cell->state != CellState::kAdmitted) return 0;
+  return cell->pruned & ~cell->delivered;
+}
+
+struct Tracker {
+  std::vector<Cell*> cells;
+
+  Cell* send(Env& env, Cell* cell) {
+    env.send(cell);
+    cells.push_back(cell);
+    return cell;
+  }
+
+  std::array<int, 32> missing_per_port() const {
+    std::array<int, 32> count{};
+    for (const Cell* cell : cells) {
+      uint32_t m = missing_of(cell);
+      for (int o = 0; o < kPorts; ++o) count[o] += (m >> o) & 1u;
+    }
+    return count;
+  }
+
+  int missing() const {
+    int total = 0;
+    for (const Cell* cell : cells) total += popcount(missing_of(cell));
+    return total;
+  }
+
+  bool all_resolved() const {
+    return std::all_of(cells.begin(), cells.end(), [](const Cell* c) { return resolved(c); });
+  }
+};
+
+// Runs until every tracked cell is resolved, or until no copy has left the
+// switch for quiet cycles. Lost copies keep their cells open, so the
+// environment's drain cannot be used once a loss is expected.
+void settle(Env& env, const Tracker& tracker, uint64_t quiet, uint64_t limit) {
+  uint64_t end = env.cycle() + limit;
+  uint64_t last = env.copies_delivered;
+  uint64_t since = env.cycle();
+  for (;;) {
+    env.run(64);
+    bool idle = true;
+    for (int p = 0; p < kPorts; ++p) idle = idle && env.queued(p) == 0;
+    if (idle && tracker.all_resolved()) break;
+    if (env.copies_delivered != last) {
+      last = env.copies_delivered;
+      since = env.cycle();
+    } else if (env.cycle() - since > quiet) {
+      break;
+    }
+    if (env.cycle() > end) break;
+  }
+  env.run(200);
+}
+
+std::array<uint32_t, 32> read_loss(Env& env) {
+  std::array<uint32_t, 32> loss{};
+  for (int p = 0; p < kPorts; ++p) loss[p] = env.apb_read(port_reg(p, kCntLoss));
+  return loss;
+}
+
+uint32_t sum_of(const std::array<uint32_t, 32>& v) {
+  uint32_t total = 0;
+  for (int p = 0; p < kPorts; ++p) total += v[p];
+  return total;
+}
+
+// Compares the copies the scoreboard misses with CNT_LOSS, port by port
+void check_loss_counts(Env& env, const Tracker& tracker, const std::array<uint32_t, 32>& base,
+                       const char* phase) {
+  std::array<uint32_t, 32> now = read_loss(env);
+  std::array<int, 32> missing = tracker.missing_per_port();
+  for (int p = 0; p < kPorts; ++p) {
+    uint32_t counted = now[p] - base[p];
+    if (counted != static_cast<uint32_t>(missing[p])) {
+      env.error(std::string(phase) + ": port " + std::to_string(p) + " CNT_LOSS rose by " +
+                std::to_string(counted) + ", copies missing " + std::to_string(missing[p]));
+    }
+  }
+}
+
+uint32_t int_take(Env& env) {
+  uint32_t status = env.apb_read(kRegIntStatus);
+  env.apb_write(kRegIntStatus, kIntAll);
+  return status;
+}
+
+// Random FCN 1..NUM_PORTS groups, numbered from 1
+std::vector<int> random_groups(Env& env, int count) {
+  std::vector<int> ids;
+  for (int g = 1; g <= count; ++g) {
+    int fcn = env.randint(2, kPorts);
+    std::vector<int> perm(kPorts);
+    std::iota(perm.begin(), perm.end(), 0);
+    std::shuffle(perm.begin(), perm.end(), env.rng);
+    uint32_t fanout = 0;
+    for (int k = 0; k < fcn; ++k) fanout |= 1u << perm[k];
+    env.set_group(g, fanout);
+    ids.push_back(g);
+  }
+  return ids;
+}
+
+// Mixed traffic, load in cells per input per slot
+void mixed_traffic(Env& env, Tracker& tracker, const std::vector<int>& groups, double load,
+                   uint64_t cycles) {
+  for (uint64_t t = 0; t < cycles; t += kSlot) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= load) continue;
+      if (env.uniform() < 0.5 || groups.empty()) {
+        tracker.send(env, env.new_cell(i, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
+      } else {
+        int g = groups[static_cast<size_t>(env.randint(0, static_cast<int>(groups.size()) - 1))];
+        tracker.send(env, env.new_cell(i, env.randint(0, 7), true, g));
+      }
+    }
+    env.run(kSlot);
+  }
+}
+
+void stall_output(Env& env, int port) {
+  env.hold_returns[port] = true;
+  env.load_credits(port, 0, 0);
+}
+
+void release_output(Env& env, int port, int credits) {
+  env.load_credits(port, credits, credits);
+  env.hold_returns[port] = false;
+}
+
+void expect_delivered(Env& env, uint64_t cells) {
+  env.expect(env.cells_delivered >= cells, "only " + std::to_string(env.cells_delivered) +
+                                               " cells delivered, expected at least " +
+                                               std::to_string(cells));
+}
+
+// ----------------------------------------------------------------------------
+// Descriptor corruption through the simulator
+// ----------------------------------------------------------------------------
+constexpr int kDescDataW = 1 + kPortW + kSeqW;
+
+// Flips two data bits of every descriptor of one middle buffer; returns the
+// number of entries changed
+int destroy_descriptors(Env& env, int mid) {
+  std::string scope_name = "jx_top.g_mid[" + std::to_string(mid) + "].u_mid_buf";
+  const VerilatedScope* scope = nullptr;
+  for (const char* prefix : {"TOP.", ""}) {
+    scope = Verilated::threadContextp()->scopeFind((prefix + scope_name).c_str());
+    if (scope) break;
+  }
+  if (!scope) {
+    env.error("scope " + scope_name + " not found; is dv/tb/jx_tb_fault.vlt in the build?");
+    return 0;
+  }
+  const VerilatedVar* var = scope->varFind("desc_mem");
+  if (!var) {
+    env.error("desc_mem of " + scope_name + " is not public");
+    return 0;
+  }
+  if (var->vltype() != VLVT_UINT32 || var->udims() != 1 || var->elements(1) <= 0) {
+    env.error("desc_mem of " + scope_name + " has an unexpected layout");
+    return 0;
+  }
+  uint32_t* words = static_cast<uint32_t*>(var->datap());
+  int entries = var->elements(1);
+  uint32_t flip = (1u << 0) | (1u << (kDescDataW - 3));
+  for (int k = 0; k < entries; ++k) words[k] ^= flip;
+  return entries;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Group table commit under traffic
+// ----------------------------------------------------------------------------
+void test_group_commit(Env& env) {
+  const int group_a = 10;
+  const int group_b = 11;
+  const int group_probe = 4000;
+  const uint32_t old_a = 0x000Fu;
+  const uint32_t new_a = 0x1F00u;
+  const uint32_t fanout_b = 0x00F0u;
+  env.set_group(group_a, old_a);
+  env.set_group(group_b, fanout_b);
+  env.set_group(group_probe, 0x0003u);
+  env.opt.watchdog = 400000;
+  start(env);
+  Tracker tracker;
+
+  // Shadow writes while traffic to the same groups runs
+  const uint32_t shadow_b = 0x8001u;
+  for (int round = 0; round < 40; ++round) {
+    for (int i = 0; i < kPorts; i += 2) {
+      tracker.send(env, env.new_cell(i, env.randint(0, 7), true, round % 2 ? group_a : group_b));
+    }
+    if (round == 10) env.apb_write(kGroupShadow + 4u * group_b, shadow_b);
+    if (round == 20) env.apb_write(kGroupShadow + 4u * group_b, fanout_b);
+    env.run(kSlot);
+  }
+  env.expect(env.apb_read(kGroupActive + 4u * group_b) == fanout_b,
+             "active entry follows a shadow write before any commit");
+
+  // Commit with a shadow write and a second commit during the copy
+  env.apb_write(kGroupShadow + 4u * group_probe, 0x0007u);
+  env.apb_write(kRegGtCommit, 1);
+  uint32_t status = env.apb_read(kRegStatus);
+  bool busy = (status & 0x2u) != 0;
+  env.expect(busy, "STATUS shows no commit in progress right after GT_COMMIT");
+  bool err_write = false;
+  bool err_commit = false;
+  env.apb_write(kGroupShadow + 4u * group_probe, 0x0200u, &err_write);
+  env.apb_write(kRegGtCommit, 1, &err_commit);
+  bool still_busy = (env.apb_read(kRegStatus) & 0x2u) != 0;
+  std::printf("  commit busy %d, shadow write during copy PSLVERR %d, commit during copy PSLVERR %d\n",
+              busy ? 1 : 0, err_write ? 1 : 0, err_commit ? 1 : 0);
+  env.expect(still_busy, "commit copy ended before the refused accesses were checked");
+  env.expect(err_write, "shadow write during the commit copy completed without PSLVERR");
+  env.expect(err_commit, "commit during the commit copy completed without PSLVERR");
+  uint64_t commit_start = env.cycle();
+  env.run_until([&env] { return (env.apb_read(kRegStatus) & 0x2u) == 0; }, 400000, "commit copy");
+  std::printf("  commit copy took about %" PRIu64 " cycles\n", env.cycle() - commit_start);
+  uint32_t probe_shadow = env.apb_read(kGroupShadow + 4u * group_probe);
+  uint32_t probe_active = env.apb_read(kGroupActive + 4u * group_probe);
+  env.expect(probe_shadow == 0x0007u,
+             "refused shadow write changed the shadow entry (" + hex(probe_shadow) + ")");
+  env.expect(probe_active == 0x0007u,
+             "active entry after the commit is " + hex(probe_active) + ", expected 0x7");
+  env.set_group(group_probe, 0x0007u);
+
+  // Rewrite group A while its cells are held in the switch by a stopped egress
+  env.opt.tready_prob = 0.0;
+  Tracker old_cells;
+  for (int round = 0; round < 12; ++round) {
+    for (int i = 0; i < kPorts; i += 3) {
+      old_cells.send(env, env.new_cell(i, env.randint(0, 7), true, group_a));
+    }
+    env.run(kSlot);
+  }
+  env.run_until(
+      [&] {
+        for (const Cell* c : old_cells.cells) {
+          if (c->state != CellState::kAdmitted && c->state != CellState::kDropped) return false;
+        }
+        return true;
+      },
+      20000, "admission of the cells of the old group entry");
+  env.apb_write(kGroupShadow + 4u * group_a, new_a);
+  env.apb_write(kRegGtCommit, 1);
+  env.run_until([&env] { return (env.apb_read(kRegStatus) & 0x2u) == 0; }, 400000, "second commit");
+  env.expect(env.apb_read(kGroupActive + 4u * group_a) == new_a, "second commit did not take");
+  env.set_group(group_a, new_a);
+  int undelivered = 0;
+  for (const Cell* c : old_cells.cells) undelivered += c->delivered != c->pruned;
+  Tracker new_cells;
+  for (int round = 0; round < 12; ++round) {
+    for (int i = 1; i < kPorts; i += 3) {
+      new_cells.send(env, env.new_cell(i, env.randint(0, 7), true, group_a));
+    }
+    env.run(kSlot);
+  }
+  env.opt.tready_prob = 1.0;
+  env.drain(200000);
+
+  int old_ok = 0;
+  int new_ok = 0;
+  for (const Cell* c : old_cells.cells) {
+    if (c->state == CellState::kDropped) continue;
+    if (c->pruned == old_a && c->delivered == old_a) {
+      ++old_ok;
+    } else {
+      env.error(cell_name(c) + " admitted before the rewrite went to " + hex(c->delivered) +
+                ", expected " + hex(old_a));
+    }
+  }
+  for (const Cell* c : new_cells.cells) {
+    if (c->state == CellState::kDropped) continue;
+    if (c->pruned == new_a && c->delivered == new_a) {
+      ++new_ok;
+    } else {
+      env.error(cell_name(c) + " admitted after the rewrite went to " + hex(c->delivered) +
+                ", expected " + hex(new_a));
+    }
+  }
+  std::printf("  cells held at the rewrite %d (still undelivered %d), old fanout kept %d of %zu, "
+              "new fanout used %d of %zu\n",
+              static_cast<int>(old_cells.cells.size()), undelivered, old_ok, old_cells.cells.size(),
+              new_ok, new_cells.cells.size());
+  env.expect(undelivered > 0, "no cell of the group was still queued at the rewrite");
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 200);
+}
+
+// ----------------------------------------------------------------------------
+// ECC injection under traffic
+// ----------------------------------------------------------------------------
+void test_ecc_kill(Env& env) {
+  auto groups = random_groups(env, 48);
+  env.opt.watchdog = kNoWatchdog;
+  start(env);
+
+  // The loss timer must play no part in skipping a killed copy
+  env.apb_write(kRegLossTimeout, 0xFFFF);
+  int_take(env);
+  Tracker tracker;
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  uint32_t corr_base = env.apb_read(kRegCntEccCorr);
+  uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
+
+  // Single-bit errors are corrected
+  const uint32_t single_targets[] = {kTargetInput + 5, kTargetMid + 3, kTargetOutput + 2};
+  for (uint32_t target : single_targets) {
+    env.apb_write(kRegEccInject, target);
+    mixed_traffic(env, tracker, groups, 0.3, 1200);
+  }
+  settle(env, tracker, 4000, 100000);
+  uint32_t corr = env.apb_read(kRegCntEccCorr) - corr_base;
+  uint32_t uncorr = env.apb_read(kRegCntEccUncorr) - uncorr_base;
+  uint32_t status = int_take(env);
+  std::printf("  single-bit: corrected %u, uncorrectable %u, INT_STATUS %s, copies missing %d\n", corr,
+              uncorr, hex(status).c_str(), tracker.missing());
+  env.expect(corr == 3, "CNT_ECC_CORR rose by " + std::to_string(corr) + ", expected 3");
+  env.expect(uncorr == 0, "single-bit injections counted as uncorrectable");
+  env.expect((status & kIntCorr) != 0, "INT_STATUS bit 0 not set by corrected errors");
+  env.expect((status & (kIntUncorr | kIntKill | kIntFatal)) == 0,
+             "single-bit injections raised an uncorrectable, kill or fatal cause");
+  env.expect(tracker.missing() == 0, "copies lost after single-bit injections");
+  env.expect(tracker.all_resolved(), "cells outstanding after single-bit injections");
+  check_loss_counts(env, tracker, loss_base, "single-bit");
+
+  // Double-bit errors in a middle buffer and an input buffer kill copies
+  struct Kill {
+    uint32_t target;
+    const char* name;
+  };
+  const Kill kills[] = {{kTargetMid + 6, "middle buffer 6"}, {kTargetInput + 9, "input buffer 9"}};
+  for (const Kill& kill : kills) {
+    int missing_before = tracker.missing();
+    std::vector<uint32_t> missing_mask_before;
+    for (const Cell* c : tracker.cells) missing_mask_before.push_back(missing_of(c));
+    uint32_t log_before = env.apb_read(kRegCntEccUncorr);
+    env.apb_write(kRegEccInject, kill.target | kInjectDouble);
+    uint64_t inject_cycle = env.cycle();
+    mixed_traffic(env, tracker, groups, 0.3, 1200);
+
+    // Every other copy leaves without waiting for the loss timer
+    settle(env, tracker, 3000, 60000);
+    uint64_t settle_cycles = env.cycle() - inject_cycle;
+    uint32_t log = env.apb_read(kRegEccLog);
+    uint32_t uncorr_now = env.apb_read(kRegCntEccUncorr) - log_before;
+    status = int_take(env);
+    int killed = tracker.missing() - missing_before;
+    std::vector<const Cell*> hit;
+    for (size_t k = 0; k < tracker.cells.size(); ++k) {
+      uint32_t before = k < missing_mask_before.size() ? missing_mask_before[k] : 0;
+      if (missing_of(tracker.cells[k]) != before) hit.push_back(tracker.cells[k]);
+    }
+    std::printf("  %s: copies killed %d in %zu cells, ECC_LOG %s, uncorrectable %u, INT_STATUS %s, "
+                "settled in %" PRIu64 " cycles\n",
+                kill.name, killed, hit.size(), hex(log).c_str(), uncorr_now, hex(status).c_str(),
+                settle_cycles);
+    env.expect(killed >= 1, std::string(kill.name) + ": no copy was killed");
+    env.expect(hit.size() == 1, std::string(kill.name) + ": copies missing in " +
+                                    std::to_string(hit.size()) + " cells, expected one cell");
+    for (const Cell* c : hit) {
+      int lost = popcount(missing_of(c));
+      std::printf("    %s fanout %s delivered %s\n", cell_name(c).c_str(), hex(c->pruned).c_str(),
+                  hex(c->delivered).c_str());
+      if (kill.target == kTargetInput + 9) {
+        env.expect(c->input == 9, cell_name(c) + " lost copies after an input buffer 9 error");
+        env.expect(c->delivered == 0, cell_name(c) + " sent some copies after its input-buffer word failed");
+      } else {
+        env.expect(lost == 1, cell_name(c) + " lost " + std::to_string(lost) +
+                                  " copies after one middle-buffer word failed");
+      }
+    }
+    env.expect(uncorr_now >= 1, std::string(kill.name) + ": CNT_ECC_UNCORR did not rise");
+    env.expect((log & 0x80000000u) && (log & 0x100u) && (log & 0xFFu) == kill.target,
+               std::string(kill.name) + ": ECC_LOG reads " + hex(log));
+    env.expect((status & kIntUncorr) && (status & kIntKill),
+               std::string(kill.name) + ": INT_STATUS bits 1 and 3 not both set");
+    env.expect((status & (kIntTimeout | kIntLate | kIntFatal)) == 0,
+               std::string(kill.name) + ": loss timeout, late discard or fatal cause raised");
+    env.expect(settle_cycles < 20000, std::string(kill.name) + ": remaining copies waited " +
+                                          std::to_string(settle_cycles) + " cycles");
+    std::vector<const Cell*> open;
+    for (const Cell* c : tracker.cells) {
+      if (!resolved(c) && missing_of(c) == 0) open.push_back(c);
+    }
+    env.expect(open.empty(), std::string(kill.name) + ": " + std::to_string(open.size()) +
+                                 " cells still outstanding without a loss");
+    check_loss_counts(env, tracker, loss_base, kill.name);
+  }
+
+  // Every output's credits came back: a full burst to every output drains
+  Tracker burst;
+  for (int round = 0; round < 24; ++round) {
+    for (int i = 0; i < kPorts; ++i) {
+      burst.send(env, env.new_cell(i, env.randint(0, 7), false, (i + round) % kPorts));
+      tracker.cells.push_back(burst.cells.back());
+    }
+    env.run(kSlot);
+  }
+  settle(env, burst, 3000, 60000);
+  env.expect(burst.all_resolved() && burst.missing() == 0,
+             "a burst after the kills did not drain: " + std::to_string(burst.missing()) +
+                 " copies missing");
+  std::printf("  burst after the kills: %zu cells, all delivered %d\n", burst.cells.size(),
+              burst.all_resolved() ? 1 : 0);
+
+  // An uncorrectable output-buffer word leaves with tuser on its last beat.
+  // The scoreboard has no expected-tuser facility, so that frame is reported
+  // by the environment as well.
+  uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
+  int missing_before = tracker.missing();
+  env.apb_write(kRegEccInject, (kTargetOutput + 4) | kInjectDouble);
+  for (int round = 0; round < 8; ++round) {
+    tracker.send(env, env.new_cell(round % kPorts, 7, false, 4));
+    env.run(kSlot);
+  }
+  settle(env, tracker, 3000, 60000);
+  uint32_t log = env.apb_read(kRegEccLog);
+  status = int_take(env);
+  uint32_t uncorr_out = env.apb_read(kRegCntEccUncorr) - uncorr_before;
+  std::printf("  output buffer 4: ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies missing %d\n",
+              hex(log).c_str(), uncorr_out, hex(status).c_str(), tracker.missing() - missing_before);
+  env.expect(uncorr_out >= 1, "output buffer 4: CNT_ECC_UNCORR did not rise");
+  env.expect((log & 0xFFu) == kTargetOutput + 4 && (log & 0x100u),
+             "output buffer 4: ECC_LOG reads " + hex(log));
+  env.expect(tracker.missing() == missing_before, "output buffer 4: a copy was lost");
+  env.expect((status & (kIntKill | kIntTimeout | kIntLate | kIntFatal)) == 0,
+             "output buffer 4: a kill, timeout, late or fatal cause was raised");
+  check_loss_counts(env, tracker, loss_base, "output buffer 4");
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 1000);
+}
+
+// ----------------------------------------------------------------------------
+// Loss timeout after destroyed descriptors
+// ----------------------------------------------------------------------------
+void test_anon_timeout(Env& env) {
+  auto groups = random_groups(env, 48);
+  env.opt.watchdog = kNoWatchdog;
+  env.opt.credit_load = 32;
+  env.opt.allow_admission_drops = true;
+  start(env);
+  const uint32_t timeout = 256;
+  env.apb_write(kRegLossTimeout, timeout);
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  Tracker tracker;
+
+  // Traffic, then a stopped egress so cells queue in the middle buffers
+  mixed_traffic(env, tracker, groups, 0.3, 2400);
+  env.opt.tready_prob = 0.0;
+  mixed_traffic(env, tracker, groups, 0.3, 3000);
+  const int mid = 3;
+  int entries = destroy_descriptors(env, mid);
+  uint64_t flip_cycle = env.cycle();
+  size_t cells_at_flip = tracker.cells.size();
+  std::vector<uint8_t> admitted_at_flip(cells_at_flip, 0);
+  for (size_t k = 0; k < cells_at_flip; ++k) {
+    admitted_at_flip[k] = tracker.cells[k]->state == CellState::kAdmitted ||
+                          tracker.cells[k]->state == CellState::kDone;
+  }
+  env.opt.tready_prob = 1.0;
+  mixed_traffic(env, tracker, groups, 0.3, 2400);
+  settle(env, tracker, 4 * timeout + 3000, 100000);
+  uint32_t status = int_take(env);
+  uint32_t log = env.apb_read(kRegEccLog);
+  int lost = tracker.missing();
+  std::printf("  descriptors destroyed %d in middle buffer %d at cycle %" PRIu64
+              ", copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
+              entries, mid, flip_cycle, lost, hex(log).c_str(), hex(status).c_str());
+  env.expect(lost >= 1, "no copy was lost after the descriptors were destroyed");
+  env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
+  env.expect((status & kIntLate) == 0, "a copy was discarded late (bit 5)");
+  env.expect((status & kIntFatal) == 0, "fatal cause raised with intact input numbers");
+  for (size_t k = 0; k < tracker.cells.size(); ++k) {
+    const Cell* c = tracker.cells[k];
+    if (missing_of(c) == 0) continue;
+    if (k >= cells_at_flip || !admitted_at_flip[k]) {
+      env.error(cell_name(c) + " admitted after the descriptors were destroyed lost copies " +
+                hex(missing_of(c)));
+    }
+  }
+  std::vector<const Cell*> open;
+  for (const Cell* c : tracker.cells) {
+    if (!resolved(c) && missing_of(c) == 0) open.push_back(c);
+  }
+  env.expect(open.empty(), std::to_string(open.size()) + " cells outstanding without a loss");
+  check_loss_counts(env, tracker, loss_base, "destroyed descriptors");
+
+  // Traffic goes on with no further loss
+  mixed_traffic(env, tracker, groups, 0.4, 6000);
+  settle(env, tracker, 4000, 100000);
+  status = int_take(env);
+  std::printf("  after the loss: copies lost %d in total, INT_STATUS %s\n", tracker.missing(),
+              hex(status).c_str());
+  env.expect(tracker.missing() == lost, "copies lost in the traffic after the destroyed descriptors");
+  env.expect((status & (kIntTimeout | kIntLate)) == 0, "loss timeout or late discard without a loss");
+
+  // A downstream pause longer than the loss timeout loses no good copy
+  const int paused = 6;
+  stall_output(env, paused);
+  Tracker pause_cells;
+  for (int round = 0; round < 40; ++round) {
+    for (int i = 0; i < kPorts; i += 2) {
+      Cell* c = env.new_cell(i, env.randint(0, 7), false, round % 3 ? paused : (i + round) % kPorts);
+      pause_cells.send(env, c);
+      tracker.cells.push_back(c);
+    }
+    env.run(kSlot);
+  }
+  env.run(8 * timeout + 2000);
+  uint64_t held = env.tx(paused, 0) + env.tx(paused, 1);
+  release_output(env, paused, 64);
+  settle(env, tracker, 4000, 100000);
+  status = int_take(env);
+  std::printf("  output %d paused %u cycles: cells %zu, lost %d, INT_STATUS %s\n", paused,
+              8 * timeout + 2000 + 40 * kSlot, pause_cells.cells.size(), pause_cells.missing(),
+              hex(status).c_str());
+  env.expect(env.tx(paused, 0) + env.tx(paused, 1) > held, "paused output never resumed");
+  env.expect(pause_cells.missing() == 0 && pause_cells.all_resolved(),
+             "good copies lost across the downstream pause");
+  env.expect((status & (kIntTimeout | kIntLate)) == 0,
+             "loss timer fired or a copy was discarded during the pause");
+  check_loss_counts(env, tracker, loss_base, "pause");
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 1000);
+}
+
+// ----------------------------------------------------------------------------
+// Stalled outputs
+// ----------------------------------------------------------------------------
+void test_stall_output(Env& env) {
+  const int group_stalled = 100;
+  const int group_all = 4095;
+  env.set_group(group_stalled, 0x000Fu);
+  env.set_group(group_all, kAllPorts);
+  env.opt.allow_admission_drops = true;
+  env.opt.credit_load = 32;
+  start(env);
+  Tracker tracker;
+
+  // (a) outputs 0 to 3 stalled, FCN-4 cells to them from every input
+  for (int o = 0; o < 4; ++o) stall_output(env, o);
+  std::array<uint64_t, 32> tx_start{};
+  std::array<uint64_t, 32> offered{};
+  const uint64_t window = 30000;
+  for (uint64_t t = 0; t < window; t += kSlot) {
+    if (t == 6000) {
+      for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+    }
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= 0.8) continue;
+      if (env.uniform() < 0.5) {
+        tracker.send(env, env.new_cell(i, env.randint(0, 7), true, group_stalled));
+      } else {
+        int o = env.randint(4, kPorts - 1);
+        tracker.send(env, env.new_cell(i, env.randint(0, 7), false, o));
+        if (t >= 6000) ++offered[o];
+      }
+    }
+    env.run(kSlot);
+  }
+  int pruned = 0;
+  int dropped = 0;
+  for (const Cell* c : tracker.cells) {
+    if (!c->mcast) continue;
+    if (c->state == CellState::kDropped) ++dropped;
+    else if (c->state != CellState::kQueued && c->state != CellState::kSending &&
+             c->state != CellState::kSent && c->pruned != c->fanout) ++pruned;
+  }
+  double worst = 1.0;
+  for (int o = 4; o < kPorts; ++o) {
+    uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
+    double rate = offered[o] ? static_cast<double>(sent) / static_cast<double>(offered[o]) : 1.0;
+    worst = std::min(worst, rate);
+    if (rate < 0.97) {
+      env.error("output " + std::to_string(o) + " delivered " + std::to_string(sent) + " of " +
+                std::to_string(offered[o]) + " offered cells while outputs 0 to 3 stalled");
+    }
+  }
+  std::printf("  (a) FCN-4 cells pruned %d, dropped %d, worst delivered/offered at outputs 4-15 %.3f\n",
+              pruned, dropped, worst);
+  env.expect(pruned + dropped > 0, "no FCN-4 cell was pruned or dropped by the threshold");
+  for (int o = 0; o < 4; ++o) release_output(env, o, 64);
+  env.drain(400000);
+
+  // (b) broadcast only with ageing at 0.9 output load, output 5 stalled
+  env.apb_write(kRegCtrl, 1u | (2u << 4));
+  env.apb_write(kRegAge, 64u | (32u << 16));
+  stall_output(env, 5);
+  Tracker bcast;
+  const double bcast_load = 0.9 / kPorts;
+  const uint64_t warmup = 6000;
+  const uint64_t bwindow = 36000;
+  uint64_t offered_bcast = 0;
+  for (uint64_t t = 0; t < bwindow; t += kSlot) {
+    if (t == warmup) {
+      for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+    }
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= bcast_load) continue;
+      bcast.send(env, env.new_cell(i, env.randint(0, 7), true, group_all));
+      if (t >= warmup) ++offered_bcast;
+    }
+    env.run(kSlot);
+  }
+  uint32_t hold_count = env.apb_read(kRegCntHold);
+  uint64_t min_sent = UINT64_MAX;
+  int bdropped = 0;
+  for (const Cell* c : bcast.cells) bdropped += c->state == CellState::kDropped;
+  for (int o = 0; o < kPorts; ++o) {
+    if (o == 5) continue;
+    uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
+    min_sent = std::min(min_sent, sent);
+  }
+  std::printf("  (b) broadcast cells %zu, offered after warm-up %" PRIu64 ", least sent by another "
+              "output %" PRIu64 ", dropped %d, output 5 sent %" PRIu64 ", CNT_HOLD %u\n",
+              bcast.cells.size(), offered_bcast, min_sent, bdropped, env.tx(5, 0) + env.tx(5, 1),
+              hold_count);
+  env.expect(min_sent * 100 >= offered_bcast * 95,
+             "with output 5 stalled another output sent only " + std::to_string(min_sent) + " of " +
+                 std::to_string(offered_bcast) + " offered broadcast cells");
+  release_output(env, 5, 64);
+  env.drain(400000);
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 2000);
+}
+
+// ----------------------------------------------------------------------------
+// Order of a multicast flow under pruning
+// ----------------------------------------------------------------------------
+void test_prune_order(Env& env) {
+  const int group_flow = 200;
+  const int flow_input = 0;
+  const int flow_prio = 7;
+  env.set_group(group_flow, 0x00FFu);
+  env.opt.allow_admission_drops = true;
+  env.opt.credit_load = 32;
+  start(env);
+
+  // A factor of 1/8 lets output 7 reach the threshold with fewer held copies
+  env.apb_write(kRegCtrl, 0u << 4);
+  Tracker flow;
+  Tracker other;
+  for (int phase = 0; phase < 10; ++phase) {
+    bool congest = phase % 2 == 0;
+    if (congest) stall_output(env, 7);
+    double other_load = congest ? 0.6 : 0.03;
+    uint64_t length = congest ? 1500 : 3500;
+    for (uint64_t t = 0; t < length; t += kSlot) {
+      if ((t / kSlot) % 2 == 0) {
+        flow.send(env, env.new_cell(flow_input, flow_prio, true, group_flow));
+      }
+      for (int i = 1; i < kPorts; ++i) {
+        if (env.uniform() < other_load) other.send(env, env.new_cell(i, flow_prio, false, 7));
+      }
+      env.run(kSlot);
+    }
+    if (congest) release_output(env, 7, 64);
+  }
+  env.drain(600000);
+
+  int pruned = 0;
+  int full = 0;
+  int dropped = 0;
+  for (const Cell* c : flow.cells) {
+    if (c->state == CellState::kDropped) {
+      ++dropped;
+      continue;
+    }
+    if (c->pruned == c->fanout) ++full;
+    else ++pruned;
+  }
+  int order_errors = 0;
+  for (int o = 0; o < 7; ++o) {
+    uint64_t last = 0;
+    const Cell* last_cell = nullptr;
+    for (const Cell* c : flow.cells) {
+      if (c->state == CellState::kDropped || !((c->delivered >> o) & 1u)) continue;
+      if (last_cell && c->first_beat[o] <= last) {
+        if (++order_errors <= 10) {
+          env.error("output " + std::to_string(o) + ": " + cell_name(c) + " left before " +
+                    cell_name(last_cell) + " (" + hex(c->pruned) + " after " +
+                    hex(last_cell->pruned) + ")");
+        }
+      }
+      last = c->first_beat[o];
+      last_cell = c;
+    }
+  }
+  std::printf("  flow cells %zu: full fanout %d, pruned %d, dropped %d, out of order %d; "
+              "output 7 cells %zu\n",
+              flow.cells.size(), full, pruned, dropped, order_errors, other.cells.size());
+  env.expect(order_errors == 0, std::to_string(order_errors) + " flow cells out of ingress order");
+  env.expect(pruned > 0 && full > 0, "the flow was not both pruned and unpruned");
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 500);
+}
+
+}  // namespace tb
