@@ -26,6 +26,7 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   top_.reset(new Vjx_top(ctx_.get(), "top"));
   g_env = this;
   voq_.assign(kPorts * kPorts * 2, 0);
+  idle_voq_.assign(kPorts * kPorts * 2, 0);
   cr_this_sc_.assign(kPorts * 2, 0);
   xoff_thresh.assign(kPorts, 0);
   next_clk_ = kClkHalf;
@@ -49,11 +50,23 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
 #ifdef JX_HAVE_SEL_MODEL
   sel_model_.reset(new jx::SelectorModel(kPorts));
 #endif
+#ifdef JX_HAVE_SWITCH_MODEL
+  sw_model_.reset(new jx::SwitchModel(kPorts));
+#endif
+  switch_model_reset();
 }
 
 Env::~Env() {
   top_->final();
   g_env = nullptr;
+}
+
+bool Env::switch_model_linked() const {
+#ifdef JX_HAVE_SWITCH_MODEL
+  return true;
+#else
+  return false;
+#endif
 }
 
 bool Env::model_linked() const {
@@ -374,6 +387,10 @@ void Env::core_state_lost() {
   std::fill(std::begin(release_prev_count_), std::end(release_prev_count_), 0);
 #endif
   sel_enq_sc_.clear();
+  std::fill(idle_voq_.begin(), idle_voq_.end(), 0);
+  for (auto& held : idle_held_) held = {0, 0};
+  idle_have_prev_ = false;
+  switch_model_reset();
 }
 
 // ----------------------------------------------------------------------------
@@ -419,11 +436,37 @@ void Env::configure() {
     if (xoff_thresh[p] != 0) apb_write(port_reg(p, kPortXoff), xoff_thresh[p]);
     load_credits(p, opt.credit_load, opt.credit_load);
   }
+#ifdef JX_HAVE_SWITCH_MODEL
+  {
+    jx::ModelConfig& mc = sw_model_->config();
+    for (int p = 0; p < kPorts; ++p) {
+      mc.port_enable[static_cast<size_t>(p)] = ((cfg_port_enable >> p) & 1u) != 0;
+      mc.class_map[static_cast<size_t>(p)] = static_cast<uint8_t>(cfg_class_map & 0xFFu);
+      mc.port_limit[static_cast<size_t>(p)] = cfg_port_limit;
+      mc.class_limit[static_cast<size_t>(p)] = {cfg_class_limit_h, cfg_class_limit_l};
+      uint32_t thresh = xoff_thresh[p] != 0 ? xoff_thresh[p] : 0x40604060u;
+      for (int c = 0; c < 2; ++c) {
+        mc.xoff_on[static_cast<size_t>(p)][static_cast<size_t>(c)] =
+            static_cast<int>((thresh >> (16 * c)) & 0xFF);
+        mc.xoff_off[static_cast<size_t>(p)][static_cast<size_t>(c)] =
+            static_cast<int>((thresh >> (16 * c + 8)) & 0xFF);
+      }
+    }
+    mc.age_enable = cfg_age_enable;
+    mc.hold_limit = cfg_hold_limit;
+    mc.cong_shift = 2;
+    mc.out_class_limit = {cfg_out_limit_h, cfg_out_limit_l};
+  }
+#endif
 
   // Group table
   if (!groups_.empty()) {
     for (const auto& g : groups_) apb_write(kGroupShadow + 4u * g.first, g.second);
     apb_write(kRegGtCommit, 1);
+#ifdef JX_HAVE_SWITCH_MODEL
+    for (const auto& g : groups_) sw_model_->group_write(g.first, g.second);
+    sw_model_->group_commit();
+#endif
     uint64_t limit = cycle_ + 200000;
     for (;;) {
       run(200);
@@ -729,15 +772,9 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
     }
     if (popcount(cell->fanout) == 1 && cell->first_sc_cycle != 0) {
       latencies.push_back(first_cycle - cell->first_sc_cycle);
+      sel_latencies.push_back(first_cycle - cell->first_sc_cycle);
       latency_cells.push_back(cell);
-      uint64_t sel_sc = 0;
-      for (uint64_t t = cell->sel_cycle + 1; t <= first_cycle; ++t) {
-        if ((t - last_sc_cycle_) % kSc == 0) {
-          sel_sc = t;
-          break;
-        }
-      }
-      if (cell->sel_cycle != 0 && sel_sc != 0) sel_latencies.push_back(first_cycle - sel_sc);
+      if (cell->enq_sc_cycle != 0) enq_latencies.push_back(first_cycle - cell->enq_sc_cycle);
     }
   }
 }
@@ -786,9 +823,36 @@ void Env::pair_enq(int port) {
     if (!d.sel_cycles.empty()) {
       cell->sel_cycle = d.sel_cycles.front();
       d.sel_cycles.pop_front();
+      latency_mark(cell);
     } else {
       d.sel_wait.push_back(cell);
     }
+#ifdef JX_HAVE_SWITCH_MODEL
+    if (sw_started_) {
+      jx::CellIn in;
+      in.port = port;
+      std::copy(std::begin(cell->header), std::end(cell->header), in.header.begin());
+      in.beats = cell->beats;
+      in.tuser_last = cell->fault == Fault::kTuser;
+      in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+      jx::IngressVerdict seen;
+      seen.drop = false;
+      seen.cls = rep.cls;
+      seen.fanout = cell->fanout;
+      seen.pruned = rep.fanout;
+      seen.fcn = rep.fcn;
+      jx::IngressVerdict v = sw_model_->ingress(in, &seen);
+      if (v.mismatch) {
+        model_case("ingress of cell " + std::to_string(cell->input) + "/" +
+                   std::to_string(cell->serial) + ": model class " + std::to_string(v.cls) +
+                   " fcn " + std::to_string(v.fcn) + " pruned " + std::to_string(v.pruned) +
+                   ", observed class " + std::to_string(rep.cls) + " fcn " +
+                   std::to_string(rep.fcn) + " pruned " + std::to_string(rep.fanout));
+      }
+      ++sw_admitted_[port];
+      switch_model_flush(port);
+    }
+#endif
     cell->state = CellState::kAdmitted;
     if (rep.fanout != cell->fanout) cong_pruned[port] += popcount(cell->fanout & ~rep.fanout);
     if (rep.fanout == 0) {
@@ -797,11 +861,14 @@ void Env::pair_enq(int port) {
     } else {
       for (uint64_t sc : recent_sc_) {
         if (sc > cell->enq_cycle) {
-          cell->first_sc_cycle = sc;
+          cell->enq_sc_cycle = sc;
           break;
         }
       }
-      if (cell->first_sc_cycle == 0) latency_probe_.push_back(cell);
+      bool probed = std::find(latency_probe_.begin(), latency_probe_.end(), cell) != latency_probe_.end();
+      if (!probed && (cell->enq_sc_cycle == 0 || cell->first_sc_cycle == 0)) {
+        latency_probe_.push_back(cell);
+      }
     }
     ++exp_admit_[port][cell->cls];
   }
@@ -851,6 +918,34 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
         error(id + "dropped with reason " + std::to_string(e.reason) + ", expected " +
               (cell->expect_drop >= 0 ? std::to_string(cell->expect_drop) : std::string("no drop")));
       }
+#ifdef JX_HAVE_SWITCH_MODEL
+      if (sw_started_) {
+        jx::CellIn in;
+        in.port = p;
+        std::copy(std::begin(cell->header), std::end(cell->header), in.header.begin());
+        in.beats = cell->beats;
+        in.tuser_last = cell->fault == Fault::kTuser;
+        in.no_slot_seen = e.reason == kDropNoSlot;
+        in.group_uncorr = e.reason == kDropGroupEcc;
+        in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+        jx::IngressVerdict seen;
+        seen.drop = true;
+        seen.reason = e.reason;
+        seen.cls = e.cls;
+        seen.fanout = cell->fanout;
+        jx::IngressVerdict v = sw_model_->ingress(in, &seen);
+        if (v.mismatch) {
+          model_case("ingress of cell " + std::to_string(cell->input) + "/" +
+                     std::to_string(cell->serial) + ": model " +
+                     (v.drop ? "drop reason " + std::to_string(v.reason) : std::string("admit")) +
+                     ", observed drop reason " + std::to_string(e.reason));
+        }
+        if (!v.drop) {
+          ++sw_admitted_[p];
+          switch_model_flush(p);
+        }
+      }
+#endif
       bool header_valid = e.reason == kDropAdmit || e.reason == kDropEmpty ||
                           e.reason == kDropGroupEcc;
       if (header_valid) {
@@ -878,14 +973,49 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     Driver& d = drivers_[s.first];
     if (!d.sel_wait.empty()) {
       d.sel_wait.front()->sel_cycle = cycle_;
+      latency_mark(d.sel_wait.front());
       d.sel_wait.pop_front();
     } else {
       d.sel_cycles.push_back(cycle_);
     }
+#ifdef JX_HAVE_SWITCH_MODEL
+    if (sw_started_) {
+      if (sw_admitted_[s.first] == 0) ++model_late_enqueues;
+      sw_sel_pending_[s.first].push_back(s.second);
+      switch_model_flush(s.first);
+    }
+#endif
   }
 
   for (int o = 0; o < kPorts; ++o) {
-    if ((cr_valid >> o) & 1u) ++cr_this_sc_[o * 2 + ((cr_class >> o) & 1)];
+    if (!((cr_valid >> o) & 1u)) continue;
+    int c = static_cast<int>((cr_class >> o) & 1u);
+    ++cr_this_sc_[o * 2 + c];
+    if (--idle_held_[o][c] < 0) {
+      idle_held_[o][c] = 0;
+      if (++idle_errors_ <= 10) {
+        error("DR-01: credit return at output " + std::to_string(o) + " class " + std::to_string(c) +
+              " with no slot granted");
+      }
+    }
+#ifdef JX_HAVE_SWITCH_MODEL
+    if (sw_started_) sw_model_->credit_return(o, c);
+#endif
+  }
+}
+
+// Latency start: the first SC boundary strictly after the selector's
+// enqueue report of the cell
+void Env::latency_mark(Cell* cell) {
+  if (cell->sel_cycle == 0 || cell->first_sc_cycle != 0) return;
+  for (uint64_t sc : recent_sc_) {
+    if (sc > cell->sel_cycle) {
+      cell->first_sc_cycle = sc;
+      return;
+    }
+  }
+  if (std::find(latency_probe_.begin(), latency_probe_.end(), cell) == latency_probe_.end()) {
+    latency_probe_.push_back(cell);
   }
 }
 
@@ -961,13 +1091,13 @@ void Env::on_sc(const ScRecord& rec) {
   if (recent_sc_.size() > 16) recent_sc_.pop_front();
   for (auto it = latency_probe_.begin(); it != latency_probe_.end();) {
     Cell* cell = *it;
-    for (uint64_t sc : recent_sc_) {
-      if (sc > cell->enq_cycle) {
-        cell->first_sc_cycle = sc;
-        break;
-      }
+    if (cell->enq_sc_cycle == 0 && cell->enq_cycle != 0 && rec.cycle > cell->enq_cycle) {
+      cell->enq_sc_cycle = rec.cycle;
     }
-    if (cell->first_sc_cycle != 0) {
+    if (cell->first_sc_cycle == 0 && cell->sel_cycle != 0 && rec.cycle > cell->sel_cycle) {
+      cell->first_sc_cycle = rec.cycle;
+    }
+    if (cell->first_sc_cycle != 0 && (cell->enq_sc_cycle != 0 || cell->enq_cycle == 0)) {
       it = latency_probe_.erase(it);
     } else {
       ++it;
@@ -996,6 +1126,8 @@ void Env::on_sc(const ScRecord& rec) {
 
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
+  idle_sc(rec);
+  switch_model_sc(rec);
 
   prev_sc_ = rec;
   have_prev_sc_ = true;
@@ -1182,6 +1314,294 @@ void Env::model_sc(const ScRecord& rec) {
 }
 
 // ----------------------------------------------------------------------------
+// Idle bookkeeping of copies, grants and output credits
+// ----------------------------------------------------------------------------
+// A grant held in SC k may only take a copy held on cp_* in SC k-2 or
+// earlier, so the copies of a record join the counts one SC later.
+void Env::idle_sc(const ScRecord& rec) {
+  for (int m = 0; m < kPorts; ++m) {
+    if (!((rec.gnt_valid >> m) & 1u)) continue;
+    int o = rec.gnt_output[m];
+    int c = rec.gnt_class[m];
+    int64_t& count = idle_voq_[static_cast<size_t>((m * kPorts + o) * 2 + c)];
+    if (--count < 0) {
+      count = 0;
+      if (++idle_errors_ <= 10) {
+        error("DR-01: VOQ of buffer " + std::to_string(m) + " output " + std::to_string(o) +
+              " class " + std::to_string(c) + " granted more often than it received copies");
+      }
+    }
+    ++idle_held_[o][c];
+  }
+  if (idle_have_prev_) {
+    for (int m = 0; m < kPorts; ++m) {
+      if ((idle_prev_.cp_valid >> m) & 1u) {
+        ++idle_voq_[static_cast<size_t>((m * kPorts + idle_prev_.cp_output[m]) * 2 +
+                                        idle_prev_.cp_class[m])];
+      }
+    }
+  }
+  idle_prev_ = rec;
+  idle_have_prev_ = true;
+}
+
+// Once no copy is left in a middle buffer and every output slot has come
+// back, each output holds 126 shared and both reserved slots free again.
+void Env::idle_check() {
+  auto copies_left = [this]() {
+    int64_t n = 0;
+    for (int64_t v : idle_voq_) n += v;
+    if (idle_have_prev_) n += popcount(idle_prev_.cp_valid);
+    return n;
+  };
+  auto slots_held = [this]() {
+    int64_t n = 0;
+    for (int o = 0; o < kPorts; ++o) n += idle_held_[o][0] + idle_held_[o][1];
+    return n;
+  };
+  run(2 * kSc);
+  uint64_t end = cycle_ + 4000;
+  while (cycle_ < end && !mon_in_reset_ && (copies_left() > 0 || slots_held() > 0)) step_edge();
+  if (mon_in_reset_) return;
+  if (outstanding_ != 0) {
+    error("DR-01: switch not idle at the end of the test, " + std::to_string(outstanding_) +
+          " cells outstanding");
+  }
+  for (int m = 0; m < kPorts; ++m) {
+    for (int o = 0; o < kPorts; ++o) {
+      for (int c = 0; c < 2; ++c) {
+        int64_t n = idle_voq_[static_cast<size_t>((m * kPorts + o) * 2 + c)];
+        if (n != 0) {
+          error("DR-01: VOQ of buffer " + std::to_string(m) + " output " + std::to_string(o) +
+                " class " + std::to_string(c) + " keeps " + std::to_string(n) +
+                " ungranted copies at the end of the test");
+        }
+      }
+    }
+  }
+  for (int o = 0; o < kPorts; ++o) {
+    if (idle_held_[o][0] != 0 || idle_held_[o][1] != 0) {
+      error("DR-01: output " + std::to_string(o) + " credits not back to full at idle: " +
+            std::to_string(idle_held_[o][0]) + " high and " + std::to_string(idle_held_[o][1]) +
+            " low slots granted and never returned");
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Whole-switch model
+// ----------------------------------------------------------------------------
+void Env::model_case(const std::string& what) {
+  ++model_disagreements;
+  if (model_disagreements <= 12) {
+    error("model case: " + what);
+  } else {
+    ++errors_;
+  }
+}
+
+void Env::switch_model_reset() {
+#ifdef JX_HAVE_SWITCH_MODEL
+  sw_model_->reset();
+  sw_started_ = false;
+  sw_offsets_.clear();
+  for (int k = 0; k < kPorts; ++k) sw_offsets_.push_back(k);
+  for (auto& q : sw_sel_pending_) q.clear();
+  sw_admitted_.fill(0);
+#endif
+}
+
+// Enqueue reports wait for the admission of their cell in the model
+void Env::switch_model_flush(int port) {
+#ifdef JX_HAVE_SWITCH_MODEL
+  while (sw_admitted_[port] > 0 && !sw_sel_pending_[port].empty()) {
+    int queue = sw_sel_pending_[port].front();
+    sw_sel_pending_[port].pop_front();
+    --sw_admitted_[port];
+    sw_model_->enqueue_seen(port, queue);
+  }
+#else
+  (void)port;
+#endif
+}
+
+#ifdef JX_HAVE_SWITCH_MODEL
+namespace {
+
+// Wrapped wavefront over the model's requests, high class then low class
+void wavefront(const std::vector<bool>& request, int start, std::vector<int>& gnt_output,
+               std::vector<int>& gnt_class) {
+  gnt_output.assign(kPorts, -1);
+  gnt_class.assign(kPorts, 0);
+  std::vector<bool> out_used(kPorts, false);
+  for (int c = 0; c < 2; ++c) {
+    for (int k = 0; k < kPorts; ++k) {
+      int diagonal = (start + k) % kPorts;
+      for (int m = 0; m < kPorts; ++m) {
+        int o = (m + diagonal) % kPorts;
+        if (gnt_output[static_cast<size_t>(m)] >= 0 || out_used[static_cast<size_t>(o)]) continue;
+        if (!request[static_cast<size_t>((m * 2 + c) * kPorts + o)]) continue;
+        gnt_output[static_cast<size_t>(m)] = o;
+        gnt_class[static_cast<size_t>(m)] = c;
+        out_used[static_cast<size_t>(o)] = true;
+      }
+    }
+  }
+}
+
+std::string copy_text(bool valid, int output, int cls, int input, int seq) {
+  if (!valid) return "none";
+  return "out " + std::to_string(output) + " cls " + std::to_string(cls) + " in " +
+         std::to_string(input) + " seq " + std::to_string(seq);
+}
+
+}  // namespace
+#endif
+
+// The record of SC k closes model SC k-1: D_(k-1), the copies of D_(k-2)
+// and M_(k-1) are held on dec_*, cp_* and gnt_*/out_* in SC k. Then the
+// aged flags and reserve_ok of phase 0 of SC k are passed in for SC k.
+void Env::switch_model_sc(const ScRecord& rec) {
+#ifdef JX_HAVE_SWITCH_MODEL
+  if (!opt.check_model) return;
+  if (sw_started_) {
+    // The start diagonal at reset is not visible, so it is learned from the
+    // matches that only some start diagonals reproduce.
+    if (sw_offsets_.size() > 1) {
+      jx::SwitchModel trial(*sw_model_);
+      jx::ScResult t = trial.end_sc();
+      std::vector<int> keep;
+      for (int offset : sw_offsets_) {
+        std::vector<int> out, cls;
+        wavefront(t.match.request, (t.sc + offset) % kPorts, out, cls);
+        bool same = true;
+        for (int m = 0; m < kPorts && same; ++m) {
+          bool v = (rec.gnt_valid >> m) & 1u;
+          if (v != (out[static_cast<size_t>(m)] >= 0)) same = false;
+          if (v && same) {
+            same = out[static_cast<size_t>(m)] == rec.gnt_output[m] &&
+                   cls[static_cast<size_t>(m)] == rec.gnt_class[m];
+          }
+        }
+        if (same) keep.push_back(offset);
+      }
+      if (!keep.empty()) sw_offsets_ = keep;
+      sw_model_->config().diagonal_offset = sw_offsets_.front();
+    }
+
+    jx::ScResult res = sw_model_->end_sc();
+    ++model_scs_compared;
+    std::string sc_id = "SC " + std::to_string(res.sc) + " (cycle " + std::to_string(rec.cycle) + ")";
+
+    // Copies of D_(j-1)
+    std::ostringstream stim;
+    stim << "decision D" << res.sc - 1 << " ptr " << prev_sc_.dec_ptr << " avail 0x" << std::hex
+         << prev_sc_.dec_avail << std::dec << " cells";
+    for (int i = 0; i < kPorts; ++i) {
+      if ((prev_sc_.dec_valid >> i) & 1u) {
+        stim << " in" << i << ":q" << prev_sc_.dec_queue[i] << "@" << prev_sc_.dec_offset[i];
+      }
+    }
+    for (int m = 0; m < kPorts; ++m) {
+      bool mv = res.copies.valid[static_cast<size_t>(m)];
+      bool rv = (rec.cp_valid >> m) & 1u;
+      std::string mt = copy_text(mv, res.copies.output[static_cast<size_t>(m)],
+                                 res.copies.cls[static_cast<size_t>(m)],
+                                 res.copies.input[static_cast<size_t>(m)],
+                                 res.copies.seq[static_cast<size_t>(m)]);
+      std::string rt = copy_text(rv, rec.cp_output[m], rec.cp_class[m], rec.cp_input[m], rec.cp_seq[m]);
+      if (mt != rt) {
+        model_case(sc_id + " copy into buffer " + std::to_string(m) + ": " + stim.str() +
+                   "; model " + mt + ", observed " + rt);
+      }
+    }
+    if (res.copies.alloc_unused != rec.unused) {
+      std::ostringstream os;
+      os << sc_id << " alloc_unused: " << stim.str() << "; model 0x" << std::hex
+         << res.copies.alloc_unused << ", observed 0x" << rec.unused;
+      model_case(os.str());
+    }
+
+    // Match M_j
+    std::ostringstream req;
+    int listed = 0;
+    for (int m = 0; m < kPorts; ++m) {
+      for (int c = 0; c < 2; ++c) {
+        for (int o = 0; o < kPorts; ++o) {
+          if (!res.match.request[static_cast<size_t>((m * 2 + c) * kPorts + o)]) continue;
+          if (listed++ < 12) req << " " << m << ">" << o << (c ? "L" : "H");
+        }
+      }
+    }
+    if (listed > 12) req << " ...(" << listed << ")";
+    for (int m = 0; m < kPorts; ++m) {
+      bool mv = res.match.gnt_valid[static_cast<size_t>(m)];
+      bool rv = (rec.gnt_valid >> m) & 1u;
+      bool same = mv == rv;
+      if (same && mv) {
+        same = res.match.gnt_output[static_cast<size_t>(m)] == rec.gnt_output[m] &&
+               res.match.gnt_class[static_cast<size_t>(m)] == rec.gnt_class[m];
+      }
+      if (same) continue;
+      int o = mv ? res.match.gnt_output[static_cast<size_t>(m)] : rec.gnt_output[m];
+      int c = mv ? res.match.gnt_class[static_cast<size_t>(m)] : rec.gnt_class[m];
+      std::ostringstream os;
+      os << sc_id << " grant of buffer " << m << ": start diagonal " << res.match.start_diagonal
+         << ", model requests" << req.str() << "; model VOQ(" << m << "," << o << "," << c
+         << ") count after the match " << sw_model_->voq_count(m, o, c) << ", output " << o << " shared used "
+         << sw_model_->shared_used(o) << " reserve " << sw_model_->reserve_used(o, c)
+         << ", reserve_ok " << (prev_sc_.reserve_ok.empty() ? -1 : static_cast<int>(prev_sc_.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]))
+         << "; model " << (mv ? "out " + std::to_string(res.match.gnt_output[static_cast<size_t>(m)]) + " cls " +
+                                    std::to_string(res.match.gnt_class[static_cast<size_t>(m)])
+                              : std::string("none"))
+         << ", observed "
+         << (rv ? "out " + std::to_string(rec.gnt_output[m]) + " cls " + std::to_string(rec.gnt_class[m])
+                : std::string("none"));
+      model_case(os.str());
+    }
+    for (int o = 0; o < kPorts; ++o) {
+      bool mv = res.match.out_valid[static_cast<size_t>(o)];
+      bool rv = (rec.out_valid >> o) & 1u;
+      bool same = mv == rv;
+      if (same && mv) {
+        same = res.match.out_src[static_cast<size_t>(o)] == rec.out_src[o] &&
+               res.match.out_class[static_cast<size_t>(o)] == rec.out_class[o];
+      }
+      if (!same) {
+        model_case(sc_id + " out_* of output " + std::to_string(o) + ": model " +
+                   (mv ? "src " + std::to_string(res.match.out_src[static_cast<size_t>(o)]) + " cls " +
+                             std::to_string(res.match.out_class[static_cast<size_t>(o)])
+                       : std::string("none")) +
+                   ", observed " +
+                   (rv ? "src " + std::to_string(rec.out_src[o]) + " cls " + std::to_string(rec.out_class[o])
+                       : std::string("none")));
+      }
+    }
+    for (const std::string& e : res.errors) model_case("model input check: " + e);
+  }
+  sw_started_ = true;
+
+  // Inputs of SC k sampled in its phase 0
+  for (int i = 0; i < kPorts; ++i) {
+    for (int q = 0; q < kQueues; ++q) {
+      sw_model_->set_aged(i, q / kPorts, (q % kPorts) + 1,
+                          rec.aged[static_cast<size_t>(i * kQueues + q)] != 0);
+    }
+  }
+  for (int m = 0; m < kPorts; ++m) {
+    for (int c = 0; c < 2; ++c) {
+      for (int o = 0; o < kPorts; ++o) {
+        sw_model_->set_reserve_ok(m, c, o,
+                                  rec.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)] != 0);
+      }
+    }
+  }
+#else
+  (void)rec;
+#endif
+}
+
+// ----------------------------------------------------------------------------
 // End of test
 // ----------------------------------------------------------------------------
 void Env::drain(uint64_t limit) {
@@ -1226,6 +1646,14 @@ void Env::final_checks() {
     }
     if (sinks_[p].beats.size() != 0) error("egress port " + std::to_string(p) + " ends mid-frame");
   }
+  if (opt.check_idle_credits) idle_check();
+#ifdef JX_HAVE_SWITCH_MODEL
+  if (opt.check_model) {
+    std::printf("[%s] switch model: %" PRIu64 " SCs compared, %" PRIu64
+                " disagreements, %" PRIu64 " enqueue reports ahead of the admission\n",
+                name_.c_str(), model_scs_compared, model_disagreements, model_late_enqueues);
+  }
+#endif
 }
 
 }  // namespace tb
@@ -1254,7 +1682,9 @@ extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVec
                           const svBitVecVal* c_class, const svBitVecVal* c_input,
                           const svBitVecVal* c_seq, const svBitVecVal* g_valid,
                           const svBitVecVal* g_output, const svBitVecVal* g_class,
-                          const svBitVecVal* r_ok, const svBitVecVal* aged) {
+                          const svBitVecVal* o_valid, const svBitVecVal* o_src,
+                          const svBitVecVal* o_class, const svBitVecVal* r_ok,
+                          const svBitVecVal* aged) {
   using namespace tb;
   if (!g_env) return;
   ScRecord rec;
@@ -1271,7 +1701,10 @@ extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVec
     rec.gnt_output[i] = static_cast<int>(field(g_output, i * kPortW, kPortW));
     rec.cp_class[i] = static_cast<int>(field(c_class, i, 1));
     rec.gnt_class[i] = static_cast<int>(field(g_class, i, 1));
+    rec.out_src[i] = static_cast<int>(field(o_src, i * kPortW, kPortW));
+    rec.out_class[i] = static_cast<int>(field(o_class, i, 1));
   }
+  rec.out_valid = field(o_valid, 0, kPorts);
   rec.dec_ptr = static_cast<int>(field(d_ptr, 0, kPortW));
   rec.dec_avail = field(d_avail, 0, kPorts);
   rec.dec_total = static_cast<int>(field(d_total, 0, kFcnW));

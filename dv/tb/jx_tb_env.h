@@ -25,6 +25,10 @@
 #include "jx_sel_model.h"
 #endif
 
+#ifdef JX_HAVE_SWITCH_MODEL
+#include "jx_model.h"
+#endif
+
 #ifndef JX_PORTS
 #define JX_PORTS 16
 #endif
@@ -146,8 +150,9 @@ struct Cell {
   uint32_t pruned = 0;     // fanout as enqueued
   uint32_t delivered = 0;  // outputs seen at egress
   uint64_t enq_cycle = 0;
-  uint64_t first_sc_cycle = 0;  // first SC boundary after the enqueue
+  uint64_t first_sc_cycle = 0;  // first SC boundary strictly after the selector's enqueue report
   uint64_t sel_cycle = 0;       // cycle of the enqueue report to the selector
+  uint64_t enq_sc_cycle = 0;    // first SC boundary after the input buffer's enqueue report
   std::array<uint64_t, 32> first_beat{};
   int beats = kBeats;
 };
@@ -218,6 +223,8 @@ struct ScRecord {
   std::array<int, 32> cp_output{}, cp_class{}, cp_input{}, cp_seq{};
   uint32_t gnt_valid = 0;
   std::array<int, 32> gnt_output{}, gnt_class{};
+  uint32_t out_valid = 0;
+  std::array<int, 32> out_src{}, out_class{};
   std::vector<uint8_t> reserve_ok;  // [m * kQueues + c * kPorts + o]
   std::vector<uint8_t> aged;        // [i * kQueues + q]
 };
@@ -250,6 +257,8 @@ struct Options {
   bool honor_xoff = false;       // line card stops new cells of a class while XOFF
   bool check_match = true;       // maximal and legal match every SC
   bool check_decisions = true;   // compare decisions with the selector model
+  bool check_model = true;       // compare copies and match with the switch model
+  bool check_idle_credits = true;  // credits and VOQs back to empty at the end of the test
 };
 
 // ----------------------------------------------------------------------------
@@ -336,6 +345,7 @@ class Env {
   uint64_t cells_cut_by_reset = 0;
   std::vector<uint64_t> latencies;
   std::vector<uint64_t> sel_latencies;
+  std::vector<uint64_t> enq_latencies;  // from the SC boundary after the input buffer's report
   std::vector<const Cell*> latency_cells;
   std::vector<uint64_t> skews;
   std::array<uint64_t, 32> xoff_rises{}, xoff_falls{};
@@ -354,6 +364,10 @@ class Env {
   int cfg_out_limit_h = 126;
   int cfg_out_limit_l = 126;
   bool model_linked() const;
+  bool switch_model_linked() const;
+  uint64_t model_scs_compared = 0;
+  uint64_t model_disagreements = 0;
+  uint64_t model_late_enqueues = 0;
   uint32_t xoff_state() const { return xoff_now_; }
   uint64_t last_sc_cycle() const { return last_sc_cycle_; }
   uint64_t last_slot_cycle() const { return last_slot_cycle_; }
@@ -377,6 +391,13 @@ class Env {
   void pair_enq(int port);
   void check_match(const ScRecord& prev, const ScRecord& rec);
   void model_sc(const ScRecord& rec);
+  void switch_model_sc(const ScRecord& rec);
+  void switch_model_reset();
+  void switch_model_flush(int port);
+  void model_case(const std::string& what);
+  void idle_sc(const ScRecord& rec);
+  void idle_check();
+  void latency_mark(Cell* cell);
   void core_state_lost();
   void drivers_abort();
   void check_xoff();
@@ -483,6 +504,20 @@ class Env {
   uint64_t last_slot_cycle_ = 0;
   std::array<std::array<uint64_t, 2>, 32> stored_above_{}, stored_below_{};
   std::array<std::array<uint64_t, 2>, 32> xoff_late_since_{};
+  // Idle bookkeeping of copies, grants and output credits
+  std::vector<int64_t> idle_voq_;                        // (mb, output, class) ungranted copies
+  std::array<std::array<int64_t, 2>, 32> idle_held_{};   // output slots held per output, class
+  bool idle_have_prev_ = false;
+  ScRecord idle_prev_;
+  int idle_errors_ = 0;
+
+#ifdef JX_HAVE_SWITCH_MODEL
+  std::unique_ptr<jx::SwitchModel> sw_model_;
+  bool sw_started_ = false;
+  std::vector<int> sw_offsets_;                          // start diagonal offsets still possible
+  std::array<std::deque<int>, 32> sw_sel_pending_;       // enqueue reports ahead of the admission
+  std::array<int, 32> sw_admitted_{};                    // admitted cells not yet reported enqueued
+#endif
 #ifdef JX_HAVE_SEL_MODEL
   std::unique_ptr<jx::SelectorModel> sel_model_;
   bool have_prediction_ = false;

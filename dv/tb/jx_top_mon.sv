@@ -61,6 +61,9 @@ module jx_top_mon #(
     input wire [   P-1:0] gnt_valid,
     input wire [P*PW-1:0] gnt_output,
     input wire [   P-1:0] gnt_class,
+    input wire [   P-1:0] out_valid,
+    input wire [P*PW-1:0] out_src,
+    input wire [   P-1:0] out_class,
     input wire [P*NQ-1:0] reserve_ok,
     input wire [   P-1:0] cr_valid,
     input wire [   P-1:0] cr_class
@@ -87,6 +90,9 @@ module jx_top_mon #(
     input bit [P-1:0] g_valid,
     input bit [P*PW-1:0] g_output,
     input bit [P-1:0] g_class,
+    input bit [P-1:0] o_valid,
+    input bit [P*PW-1:0] o_src,
+    input bit [P-1:0] o_class,
     input bit [P*NQ-1:0] r_ok,
     input bit [P*NQ-1:0] aged
   );
@@ -119,7 +125,7 @@ module jx_top_mon #(
     if (!rst && sc_start) begin
       jx_mon_sc(sc_count, sc_second, dec_valid, dec_queue, dec_offset, dec_ptr, dec_avail,
                 dec_total, alloc_unused, cp_valid, cp_output, cp_class, cp_input, cp_seq, gnt_valid,
-                gnt_output, gnt_class, reserve_ok, queue_aged);
+                gnt_output, gnt_class, out_valid, out_src, out_class, reserve_ok, queue_aged);
     end
     jx_mon_cycle(rst, sc_phase, slot_start, sel_evt_hold, ib_enq_valid, ib_enq_class, ib_enq_fcn,
                  ib_enq_fanout, sel_enq_valid, sel_enq_queue, ing_evt_valid, ing_evt_class,
@@ -208,6 +214,9 @@ bind jx_top jx_top_mon u_top_mon (
     .gnt_valid     (gnt_valid),
     .gnt_output    (gnt_output),
     .gnt_class     (gnt_class),
+    .out_valid     (out_valid),
+    .out_src       (out_src),
+    .out_class     (out_class),
     .reserve_ok    (reserve_ok),
     .cr_valid      (cr_valid),
     .cr_class      (cr_class)

@@ -19,6 +19,11 @@ TB_DEFS      := -DJX_PORTS=$(TB_PORTS)
 ifneq ($(TB_MODEL_CPP),)
 TB_DEFS      += -DJX_HAVE_SEL_MODEL
 endif
+TB_SWITCH_CPP := $(wildcard $(addprefix $(TB_MODEL_DIR)/,jx_model.cpp jx_alloc_model.cpp jx_reseq_model.cpp))
+ifeq ($(words $(TB_SWITCH_CPP)),3)
+TB_MODEL_CPP += $(TB_SWITCH_CPP)
+TB_DEFS      += -DJX_HAVE_SWITCH_MODEL
+endif
 
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
@@ -38,6 +43,7 @@ TB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 tb-build: $(TB_BUILD)/Vjx_top
 
 $(TB_BUILD)/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) \
+                     $(wildcard $(TB_MODEL_DIR)/jx_*.h) \
                      $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F)
 	mkdir -p $(TB_BUILD)
 	verilator $(TB_VFLAGS) $(TB_VLT) -f $(TB_RTL_F) $(TB_MON) $(TB_SVA) \
