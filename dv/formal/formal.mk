@@ -8,18 +8,12 @@ FORMAL_JOBS    ?= 4
 FORMAL_TIMEOUT ?= 600
 
 # One proof per file: <sby name>
-FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher
-# Proofs that do not finish within the time budget yet
-FORMAL_SLOW    := jx_copy_sel
+FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher jx_copy_sel
 
-.PHONY: formal formal-slow formal-list
+.PHONY: formal formal-list
 
 formal-list:
 	@echo $(FORMAL_PROOFS)
-
-formal-slow:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal FORMAL_PROOFS="$(FORMAL_SLOW)" \
-	  FORMAL_BUILD=$(FORMAL_BUILD)/slow FORMAL_TIMEOUT=3600
 
 # A proof passes only when SymbiYosys reports PASS. A failure, an error, an
 # unknown result or the timeout all count as failed.
