@@ -15,7 +15,9 @@ help:
 	@echo "lint  : Verilator -Wall and slang on the full and reduced builds"
 	@echo "elab  : Yosys structural checks on the full and reduced builds"
 	@echo "test  : model self-tests, unit testbenches and top-level tests"
+	@echo "coverage, formal, mutants : coverage, SymbiYosys proofs and mutant runs"
 	@echo "model : Murphi models of the ordering and credit protocol (not in CI)"
+	@echo "synth, pnr : ASAP7 synthesis and layout (not in CI)"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -53,6 +55,10 @@ include dv/model/model.mk
 include dv/unit/copy_sel/copy_sel.mk
 include dv/unit/output/output.mk
 include dv/tb/tb.mk
+include dv/cover/cover.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
+include syn/syn.mk
 
 test:
 	@status=0; \
