@@ -18,6 +18,7 @@ COPY_SEL_VFLAGS := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-a
 .PHONY: copy-sel-build copy-sel-check
 
 $(COPY_SEL_BUILD)/np%/Vjx_copy_sel: $(COPY_SEL_RTL) $(COPY_SEL_TB) $(COPY_SEL_MODEL)
+	@mkdir -p $(COPY_SEL_BUILD)/np$*
 	verilator $(COPY_SEL_VFLAGS) +define+JX_NUM_PORTS=$* -CFLAGS -DJX_NUM_PORTS=$* \
 	  --Mdir $(COPY_SEL_BUILD)/np$* -o Vjx_copy_sel $(COPY_SEL_RTL) $(COPY_SEL_TB) $(COPY_SEL_MODEL)
 

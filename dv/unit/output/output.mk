@@ -22,6 +22,7 @@ output-test: output-reseq-test egress-test
 
 $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
                                 $(OUTPUT_TB_DIR)/tb_output.cpp dv/model/jx_reseq_model.cpp
+	@mkdir -p $(OUTPUT_BUILD)
 	verilator $(OUTPUT_VFLAGS) $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
 	    $(CURDIR)/$(OUTPUT_TB_DIR)/tb_output.cpp $(CURDIR)/dv/model/jx_reseq_model.cpp \
 	    $(CURDIR)/dv/model/jx_alloc_model.cpp
@@ -38,6 +39,7 @@ EGRESS_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-a
 egress-tb: $(EGRESS_BUILD)/Vjx_egress
 
 $(EGRESS_BUILD)/Vjx_egress: rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp
+	@mkdir -p $(EGRESS_BUILD)
 	verilator $(EGRESS_VFLAGS) rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp
 
 egress-test: egress-tb

@@ -1,0 +1,222 @@
+=====================================
+Jiuhua-XBAR Design Review Record
+=====================================
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets. Every finding below came with a case
+that failed on the plan, and the plan was changed before the RTL was written.
+A second set of cases was worked through the fixed plan later, and the
+ordering and credit protocol was then model-checked (``make model``). This
+record keeps the failing case, its severity, the fix and the test or run that
+covers it. Test names are top-level tests of ``make test`` unless another
+target is named.
+
+
+1. Findings on the Plan
+=======================
+
+The findings on the plan are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A VOQ holding one copy is granted in SC 20, read in SC 21 and requested
+       again at the SC 21 boundary, so it is granted twice and a credit leaks.
+       At 0.95 load the shared credits leak away.
+     - critical
+     - The matcher keeps VOQ counts net of its own grants, and a grant clears
+       the in-order flag of the head.
+     - the end-of-test credit and VOQ-grant check of every top-level
+       test, ``tput_uniform``, the matcher checker, ``make formal``
+       (matcher), ``make model`` (pipeline model)
+   * - DR-02
+     - A queue of two cells is taken twice and then read as nonempty, or a
+       queue of three reads empty after two. The new head's aged flag was taken
+       from the old head.
+     - critical
+     - The selector keeps an occupancy count per queue. The age stamp is the
+       SC at which a cell became head.
+     - ``make copy-sel-check`` (queue-count case), decisions compared with the
+       model in every top-level test
+   * - DR-03
+     - With C = 16, input 0 holding an FCN-10 cell and input 1 holding FCN-10
+       and FCN-6 cells, one candidate per input sends 10 copies where the
+       reference loop sends 16.
+     - major
+     - The full walk with per-input fallback, computed exactly in at most four
+       capacity-halving segments.
+     - ``make copy-sel-check`` (fallback case), ``model-check``
+       (``test_sel_model``)
+   * - DR-04
+     - Group 4,000 gains output 9 in the shadow during the post-commit copy,
+       the copy writes the old bitmap back, and the next commit drops output 9.
+     - major
+     - Shadow writes and commits are refused with PSLVERR while the copy or
+       the post-reset initialization runs.
+     - ``group_commit``
+   * - DR-05
+     - A low-class copy held behind a high-class burst for 360 cycles is
+       skipped by a blind loss timer, then arrives and is discarded.
+     - major
+     - Killed copies arrive as tokens that keep their number. The timer runs
+       only for a pair with a recorded loss (section 2, M-1 to M-3).
+     - ``make output-test``, ``make model``
+   * - DR-06
+     - With outputs 5 and 6 stalled and a static limit of 1,024 per (output,
+       class), stuck copies exceed the 2,048 middle-buffer cells and C falls
+       to 0. One full buffer also starved every FCN-16 cell.
+     - critical
+     - A dynamic admission threshold, and an aged head that does not fit holds
+       the decision until the buffers drain.
+     - ``stall_output``
+   * - DR-07
+     - A poisoned copy discarded at the middle-buffer read took an output
+       credit, possibly the reserved slot, and never returned it.
+     - critical
+     - Every killed copy crosses the delivery crossbar as a token, so its slot
+       and credit come back.
+     - ``ecc_kill``
+   * - DR-08
+     - A core reset alone reloaded the egress credits while downstream still
+       held cells, so downstream overflowed.
+     - critical
+     - Egress credits are zero after a core reset until software loads them.
+       The cell cut off by the reset is closed as a bad frame.
+     - ``core_reset``
+   * - DR-09
+     - A slot-sync edge inside the synchronizer's sampling window is seen at
+       phase 0 or 1, and realignment stretches SCs by 1 and 11 cycles while
+       locked.
+     - major
+     - A pulse within one cycle of the slot start counts as aligned.
+     - ``slot_sync``
+   * - DR-10
+     - Two realignment stretches inside one cell's path take it to 52 cycles.
+     - critical
+     - Once locked the grid runs free. Realignment happens only on a lock
+       request or with automatic realignment, as a counted stretch of one SC.
+     - ``slot_sync``, ``tput_uniform`` (no SC other than 6 cycles)
+   * - DR-11
+     - A buffer at 127 cells takes a copy from decision k, and decision k+1
+       still counts it available and selects a broadcast that cannot be
+       placed.
+     - major
+     - The selector counts middle-buffer occupancy itself, and a buffer is
+       available only at 126 cells or fewer.
+     - ``make copy-sel-check`` (buffers at 126 and 127 cells)
+   * - DR-12
+     - The 512 sequence counters (6,144 bits) fell under the rule that puts
+       every array over 4,096 bits in single-port RAM, and one decision needs
+       16 read-modify-writes.
+     - major
+     - Sequence counters, queue counts and expected numbers are flops on
+       purpose, each listed with its reason in the microarchitecture.
+     - ``make lint``, ``make elab``
+   * - DR-13
+     - At full AXI rate the two group-table replicas were busy with lookups
+       every cycle, so the post-commit copy never ran.
+     - minor
+     - A port gets at most one lookup per slot, which leaves four cycles per
+       slot per replica.
+     - group-table checker (one lookup per port per slot),
+       ``group_commit``
+
+
+2. Cases on the Fixed Plan
+==========================
+
+The cases worked through the fixed plan, and the findings of the protocol
+model, are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - Broadcast-only traffic places output 5's copies in the same middle
+       buffer every decision. Output 5 stalls, that buffer reaches 127 cells,
+       and every aged FCN-16 head holds the decision, so all outputs stop.
+     - critical
+     - The allocation pointer moves one extra place every NUM_PORTS
+       decisions, and the age hold ends after ``hold_limit`` SCs.
+     - ``stall_output`` (broadcast part)
+   * - R2-2
+     - A low-class copy whose descriptor is destroyed waits at a VOQ head while
+       126 later copies from its input fill the shared slots. It is never in
+       order, so it cannot take the reserved slot, and the class hangs.
+     - critical
+     - A head with a destroyed descriptor, or with a number behind the
+       expected one, may take its class's reserved slot.
+     - ``anon_timeout``
+   * - R2-3
+     - With outputs 0 to 3 stalled and a factor of 1/2, 1,024 admitted copies
+       still wait in input buffers when the threshold closes, and they later
+       fill every middle buffer.
+     - critical
+     - The threshold counts every admitted copy not yet delivered, including
+       those in input buffers.
+     - ``stall_output``
+   * - R2-4
+     - One destroyed descriptor keeps a per-class lost count at 1, and every
+       later long pause lets the loss timer skip a good copy on any input.
+     - major
+     - The lost count is kept per (input, class), and the timer runs only
+       while no VOQ head of the class can move in order (M-1).
+     - ``anon_timeout``, ``make model``
+   * - R2-5
+     - Cell A of a flow is pruned to FCN 7 and cell B, one slot later, is not
+       (FCN 8). B is copied first, so healthy outputs 0 to 6 send B before A.
+     - major
+     - A pruned cell is queued at the FCN of its unpruned fanout, the selector
+       counts that FCN, and the unused reserved buffers are returned.
+     - ``prune_order``
+   * - R2-6
+     - An egress port is cut off after 3 beats by a core reset. Its next cell
+       is merged by downstream into one 11-beat frame and lost uncounted.
+     - major
+     - After a core reset each egress port sends one beat with tlast and tuser
+       set before its first cell.
+     - ``core_reset``, ``make output-test`` (egress closing beat)
+   * - M-1
+     - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
+       input 0's copy 1 in one buffer, and input 1's copy 1 is a head of
+       another buffer. With a per-class lost count the timer of input 1 runs
+       and skips its intact copy 0.
+     - critical
+     - An anonymous token still names its input, kept in a second protected
+       array. Lost counts and timers are per (input, class).
+     - ``make model``, ``model-check`` (``test_reseq_model``,
+       ``test_model``)
+   * - M-2
+     - Copy 1 is held, copy 2 arrives as an anonymous token, copy 0 arrives in
+       order. The timer fires before the chain releases copy 1 and skips it.
+     - critical
+     - A pair with a held tag equal to its expected number is not waiting.
+     - ``make model``, ``model-check`` (``test_reseq_model``)
+   * - M-3
+     - A head that became head just before the timer expires has not yet been
+       compared with the current expected number, so the timer sees no
+       in-order head and skips a good copy.
+     - major
+     - The timer restarts on every step of the expected number, and its
+       minimum is 8 x NUM_PORTS cycles, two full broadcast rounds.
+     - ``make model``, ``make output-test``
+   * - M-4
+     - An early kill token that frees its slot on arrival lets held tags
+       outnumber credits, so the tag array overflows.
+     - major
+     - An early token keeps its slot until its number is reached.
+     - ``make model``, ``make output-test``
