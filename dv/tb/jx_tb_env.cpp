@@ -272,6 +272,44 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
     os << "APB write of 0x" << std::hex << addr << " returned PSLVERR";
     error(os.str());
   }
+  if (!apb_err_) model_config_write(addr, data);
+}
+
+// Accepted configuration writes reach the whole-switch model as well
+void Env::model_config_write(uint32_t addr, uint32_t data) {
+#ifdef JX_HAVE_SWITCH_MODEL
+  jx::ModelConfig& mc = sw_model_->config();
+  if (addr == kRegCtrl) {
+    mc.age_enable = (data & 1u) != 0;
+    mc.cong_shift = static_cast<int>((data >> 4) & 7u);
+  } else if (addr == kRegAge) {
+    mc.hold_limit = static_cast<int>((data >> 16) & 0xFFFu);
+  } else if (addr == kRegOutLimit) {
+    mc.out_class_limit = {static_cast<int>(data & 0x7Fu), static_cast<int>((data >> 8) & 0x7Fu)};
+  } else if (addr == kRegGtCommit) {
+    if (data & 1u) sw_model_->group_commit();
+  } else if (addr >= kGroupShadow && addr < kGroupShadow + 4u * 4096u) {
+    sw_model_->group_write(static_cast<int>((addr - kGroupShadow) / 4u), data & ((1u << kPorts) - 1u));
+  } else if (addr >= port_reg(0, 0) && addr < port_reg(kPorts, 0)) {
+    size_t p = (addr - port_reg(0, 0)) / 0x40u;
+    uint32_t off = (addr - port_reg(0, 0)) % 0x40u;
+    if (off == kPortCfg) {
+      mc.port_enable[p] = (data & 1u) != 0;
+      mc.class_map[p] = static_cast<uint8_t>((data >> 8) & 0xFFu);
+    } else if (off == kPortLimit) {
+      mc.port_limit[p] = static_cast<int>(data & 0xFFu);
+      mc.class_limit[p] = {static_cast<int>((data >> 8) & 0xFFu), static_cast<int>((data >> 16) & 0xFFu)};
+    } else if (off == kPortXoff) {
+      for (size_t c = 0; c < 2; ++c) {
+        mc.xoff_on[p][c] = static_cast<int>((data >> (16 * c)) & 0xFFu);
+        mc.xoff_off[p][c] = static_cast<int>((data >> (16 * c + 8)) & 0xFFu);
+      }
+    }
+  }
+#else
+  (void)addr;
+  (void)data;
+#endif
 }
 
 // ----------------------------------------------------------------------------
@@ -463,10 +501,6 @@ void Env::configure() {
   if (!groups_.empty()) {
     for (const auto& g : groups_) apb_write(kGroupShadow + 4u * g.first, g.second);
     apb_write(kRegGtCommit, 1);
-#ifdef JX_HAVE_SWITCH_MODEL
-    for (const auto& g : groups_) sw_model_->group_write(g.first, g.second);
-    sw_model_->group_commit();
-#endif
     uint64_t limit = cycle_ + 200000;
     for (;;) {
       run(200);
@@ -1135,8 +1169,8 @@ void Env::on_sc(const ScRecord& rec) {
 
 // Match M_(k-1) is held on gnt_* in SC k. It counts the copies held in SC k-2
 // and earlier, the returns of SC k-2 and earlier, and reserve_ok of phase 0 of
-// SC k-1. A return during SC k-1 may or may not count, so it only widens what
-// is allowed.
+// SC k-1. Its grants take their slots at the start of SC k, after the returns
+// of SC k-1.
 void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
   auto apply_return = [this](int o, int c) {
     if (credit_reserve_[o][c] > 0) {
@@ -1203,8 +1237,10 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     }
   }
 
-  // Legality: an ungranted copy and a credit, returns of SC k-1 allowed
-  apply_returns();
+  // Legality: an ungranted copy and a credit. The slot kind of each grant was
+  // fixed at the start of SC k-1 from the credit view the maximality check
+  // used; the returns of SC k-1 land before the grants of M_(k-1).
+  std::vector<int> kind(static_cast<size_t>(kPorts), 0);
   uint32_t o_used = 0;
   for (int m = 0; m < kPorts; ++m) {
     if (!((rec.gnt_valid >> m) & 1u)) continue;
@@ -1218,9 +1254,9 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     if (count <= 0) match_error(id + " with no ungranted copy");
     --count;
     if (shared_free(o, c)) {
-      ++credit_shared_[o][c];
+      kind[static_cast<size_t>(m)] = 1;
     } else if (credit_reserve_[o][c] == 0) {
-      credit_reserve_[o][c] = 1;
+      kind[static_cast<size_t>(m)] = 2;
       if (!prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]) {
         match_error(id + " takes the reserved slot without reserve_ok (shared slots held " +
                     std::to_string(credit_shared_[o][0]) + " high, " +
@@ -1229,6 +1265,13 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     } else {
       match_error(id + " without an output-buffer credit");
     }
+  }
+  apply_returns();
+  for (int m = 0; m < kPorts; ++m) {
+    int o = rec.gnt_output[m];
+    int c = rec.gnt_class[m];
+    if (kind[static_cast<size_t>(m)] == 1) ++credit_shared_[o][c];
+    if (kind[static_cast<size_t>(m)] == 2) credit_reserve_[o][c] = 1;
   }
 
   // Copies held in SC k-1 join the counts for M_k

@@ -286,6 +286,7 @@ class Env {
   // APB
   uint32_t apb_read(uint32_t addr, bool* err = nullptr);
   void apb_write(uint32_t addr, uint32_t data, bool* err = nullptr);
+  void model_config_write(uint32_t addr, uint32_t data);
   void apb_start(bool write, uint32_t addr, uint32_t data);
   bool apb_busy() const { return apb_state_ != 0 || apb_pending_; }
   bool apb_last_err() const { return apb_err_; }
