@@ -20,13 +20,13 @@ module jx_fifo #(
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg [  WIDTH-1:0] mem     [0:DEPTH-1];
-  reg [  PTR_W-1:0] rd_ptr_reg;
-  reg [  PTR_W-1:0] wr_ptr_reg;
-  reg [COUNT_W-1:0] count_reg;
+  reg  [  WIDTH-1:0] mem                       [0:DEPTH-1];
+  reg  [  PTR_W-1:0] rd_ptr_reg;
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [COUNT_W-1:0] count_reg;
 
-  wire push = s_valid && s_ready;
-  wire pop  = m_valid && m_ready;
+  wire               push = s_valid && s_ready;
+  wire               pop = m_valid && m_ready;
 
   assign s_ready = (count_reg != DEPTH[COUNT_W-1:0]);
   assign m_valid = (count_reg != {COUNT_W{1'b0}});
@@ -42,8 +42,10 @@ module jx_fifo #(
       wr_ptr_reg <= {PTR_W{1'b0}};
       count_reg  <= {COUNT_W{1'b0}};
     end else begin
-      if (push) wr_ptr_reg <= (wr_ptr_reg == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
-      if (pop) rd_ptr_reg <= (rd_ptr_reg == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+      if (push)
+        wr_ptr_reg <= (wr_ptr_reg == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+      if (pop)
+        rd_ptr_reg <= (rd_ptr_reg == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
       if (push && !pop) count_reg <= count_reg + 1'b1;
       else if (pop && !push) count_reg <= count_reg - 1'b1;
     end

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module jx_secded_dec #(
-    parameter integer DATA_W  = 64,
+    parameter integer DATA_W = 64,
     // Derived from DATA_W, never overridden
     parameter integer CHECK_W = (DATA_W <= 4) ? 4 : (DATA_W <= 11) ? 5 :
                                 (DATA_W <= 26) ? 6 : (DATA_W <= 57) ? 7 :
                                 (DATA_W <= 120) ? 8 : 9
 ) (
-    input  wire [DATA_W-1:0]  data_in,
+    input  wire [ DATA_W-1:0] data_in,
     input  wire [CHECK_W-1:0] check_in,
-    output reg  [DATA_W-1:0]  data_out,
+    output reg  [ DATA_W-1:0] data_out,
     output reg  [CHECK_W-1:0] check_out,
     output reg                err_corr,
     output reg                err_uncorr
@@ -50,9 +50,9 @@ module jx_secded_dec #(
       .check_out({unused_parity, expected})
   );
 
-  wire [HAM_W-1:0] syndrome = expected ^ check_in[HAM_W-1:0];
-  wire             parity_err = (^data_in) ^ (^check_in);
-  wire             syndrome_one_hot = (syndrome & (syndrome - 1'b1)) == {HAM_W{1'b0}};
+  wire [ HAM_W-1:0] syndrome = expected ^ check_in[HAM_W-1:0];
+  wire              parity_err = (^data_in) ^ (^check_in);
+  wire              syndrome_one_hot = (syndrome & (syndrome - 1'b1)) == {HAM_W{1'b0}};
 
   // Per data bit position match
   wire [DATA_W-1:0] flip;

@@ -3,13 +3,13 @@
 // ============================================================================
 
 module jx_secded_enc #(
-    parameter integer DATA_W  = 64,
+    parameter integer DATA_W = 64,
     // Derived from DATA_W, never overridden
     parameter integer CHECK_W = (DATA_W <= 4) ? 4 : (DATA_W <= 11) ? 5 :
                                 (DATA_W <= 26) ? 6 : (DATA_W <= 57) ? 7 :
                                 (DATA_W <= 120) ? 8 : 9
 ) (
-    input  wire [DATA_W-1:0]  data_in,
+    input  wire [ DATA_W-1:0] data_in,
     output wire [CHECK_W-1:0] check_out
 );
 

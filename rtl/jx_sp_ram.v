@@ -20,15 +20,15 @@ module jx_sp_ram #(
   // --------------------------------------------------------------------------
   // ASAP7 fakeram tiling
   // --------------------------------------------------------------------------
-  localparam integer TILE_W     = (DEPTH <= 128) ? 64 : 39;
+  localparam integer TILE_W = (DEPTH <= 128) ? 64 : 39;
   localparam integer TILE_DEPTH = (DEPTH <= 128) ? 128 : 2048;
-  localparam integer COLS       = (WIDTH + TILE_W - 1) / TILE_W;
-  localparam integer ROWS       = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam integer COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam integer TILE_ADDR_W = $clog2(TILE_DEPTH);
 
   wire [COLS*TILE_W-1:0] wdata_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, wdata};
-  wire [COLS*TILE_W-1:0] row_rdata[0:ROWS-1];
-  reg  [ADDR_W-1:0]      addr_reg;
+  wire [COLS*TILE_W-1:0] row_rdata                                             [0:ROWS-1];
+  reg  [     ADDR_W-1:0] addr_reg;
 
   always @(posedge clk) begin
     if (ce && !we) addr_reg <= addr;

@@ -6,47 +6,47 @@
 
 module jx_top (
     // Clocks and resets
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire                                  pclk,
-    input  wire                                  presetn,
+    input wire clk,
+    input wire rst_n,
+    input wire pclk,
+    input wire presetn,
 
     // Ingress AXI4-Stream, one per port
-    input  wire [ `JX_NUM_PORTS*`JX_AXI_W-1:0]   s_axis_tdata,
-    input  wire [             `JX_NUM_PORTS-1:0] s_axis_tvalid,
-    output wire [             `JX_NUM_PORTS-1:0] s_axis_tready,
-    input  wire [             `JX_NUM_PORTS-1:0] s_axis_tlast,
-    input  wire [             `JX_NUM_PORTS-1:0] s_axis_tuser,
+    input  wire [`JX_NUM_PORTS*`JX_AXI_W-1:0] s_axis_tdata,
+    input  wire [          `JX_NUM_PORTS-1:0] s_axis_tvalid,
+    output wire [          `JX_NUM_PORTS-1:0] s_axis_tready,
+    input  wire [          `JX_NUM_PORTS-1:0] s_axis_tlast,
+    input  wire [          `JX_NUM_PORTS-1:0] s_axis_tuser,
 
     // Egress AXI4-Stream, one per port
-    output wire [ `JX_NUM_PORTS*`JX_AXI_W-1:0]   m_axis_tdata,
-    output wire [             `JX_NUM_PORTS-1:0] m_axis_tvalid,
-    input  wire [             `JX_NUM_PORTS-1:0] m_axis_tready,
-    output wire [             `JX_NUM_PORTS-1:0] m_axis_tlast,
-    output wire [             `JX_NUM_PORTS-1:0] m_axis_tuser,
+    output wire [`JX_NUM_PORTS*`JX_AXI_W-1:0] m_axis_tdata,
+    output wire [          `JX_NUM_PORTS-1:0] m_axis_tvalid,
+    input  wire [          `JX_NUM_PORTS-1:0] m_axis_tready,
+    output wire [          `JX_NUM_PORTS-1:0] m_axis_tlast,
+    output wire [          `JX_NUM_PORTS-1:0] m_axis_tuser,
 
     // Flow control, bit port * 2 + class
-    output wire [           `JX_NUM_PORTS*2-1:0] xoff,
-    input  wire [           `JX_NUM_PORTS*2-1:0] credit_return,
+    output wire [`JX_NUM_PORTS*2-1:0] xoff,
+    input  wire [`JX_NUM_PORTS*2-1:0] credit_return,
 
     // Slot sync, asynchronous
-    input  wire                                  slot_sync,
+    input wire slot_sync,
 
     // APB slave, pclk domain
-    input  wire                                  psel,
-    input  wire                                  penable,
-    input  wire                                  pwrite,
-    input  wire [                          15:0] paddr,
-    input  wire [                          31:0] pwdata,
-    output wire [                          31:0] prdata,
-    output wire                                  pready,
-    output wire                                  pslverr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [15:0] paddr,
+    input  wire [31:0] pwdata,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
 
     // Interrupt, core domain
-    output wire                                  irq
+    output wire irq
 );
 
-  localparam integer P  = `JX_NUM_PORTS;
+  localparam integer P = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
   localparam integer FW = `JX_FCN_W;
   localparam integer QW = `JX_QUEUE_W;
@@ -78,174 +78,174 @@ module jx_top (
   // ==========================================================================
 
   // Timing grid
-  wire                      sc_start;
-  wire [   `JX_PHASE_W-1:0] sc_phase;
-  wire                      sc_second;
-  wire                      slot_start;
-  wire [`JX_SC_COUNT_W-1:0] sc_count;
-  wire                      slot_locked;
-  wire                      slot_evt_misaligned;
-  wire                      slot_evt_stretch;
+  wire                        sc_start;
+  wire [     `JX_PHASE_W-1:0] sc_phase;
+  wire                        sc_second;
+  wire                        slot_start;
+  wire [  `JX_SC_COUNT_W-1:0] sc_count;
+  wire                        slot_locked;
+  wire                        slot_evt_misaligned;
+  wire                        slot_evt_stretch;
 
   // Configuration
-  wire [           P-1:0] cfg_port_enable;
-  wire [         P*8-1:0] cfg_class_map;
-  wire [         P*8-1:0] cfg_port_limit;
-  wire [        P*16-1:0] cfg_class_limit;
-  wire [        P*16-1:0] cfg_xoff_on;
-  wire [        P*16-1:0] cfg_xoff_off;
-  wire [         P*8-1:0] cfg_eg_weight;
-  wire [           P-1:0] cfg_credit_load;
-  wire [        P*16-1:0] cfg_credit_value;
-  wire                    cfg_age_enable;
-  wire [            11:0] cfg_age_limit;
-  wire [            11:0] cfg_hold_limit;
-  wire [             2:0] cfg_cong_shift;
-  wire [            13:0] cfg_out_class_limit;
-  wire [            15:0] cfg_loss_timeout;
-  wire                    cfg_lock_req;
-  wire                    cfg_auto_realign;
-  wire [             3:0] cfg_realign_count;
+  wire [               P-1:0] cfg_port_enable;
+  wire [             P*8-1:0] cfg_class_map;
+  wire [             P*8-1:0] cfg_port_limit;
+  wire [            P*16-1:0] cfg_class_limit;
+  wire [            P*16-1:0] cfg_xoff_on;
+  wire [            P*16-1:0] cfg_xoff_off;
+  wire [             P*8-1:0] cfg_eg_weight;
+  wire [               P-1:0] cfg_credit_load;
+  wire [            P*16-1:0] cfg_credit_value;
+  wire                        cfg_age_enable;
+  wire [                11:0] cfg_age_limit;
+  wire [                11:0] cfg_hold_limit;
+  wire [                 2:0] cfg_cong_shift;
+  wire [                13:0] cfg_out_class_limit;
+  wire [                15:0] cfg_loss_timeout;
+  wire                        cfg_lock_req;
+  wire                        cfg_auto_realign;
+  wire [                 3:0] cfg_realign_count;
 
   // Group table
-  wire [             P-1:0] lk_valid;
-  wire [             P-1:0] lk_ready;
-  wire [ P*`JX_GROUP_W-1:0] lk_group;
-  wire [             P-1:0] lk_rsp_valid;
-  wire [           P*P-1:0] lk_rsp_fanout;
-  wire [             P-1:0] lk_rsp_uncorr;
-  wire                      gt_req;
-  wire                      gt_write;
-  wire                      gt_active;
-  wire [   `JX_GROUP_W-1:0] gt_group;
-  wire [             P-1:0] gt_wdata;
-  wire                      gt_ack;
-  wire                      gt_err;
-  wire [             P-1:0] gt_rdata;
-  wire                      gt_commit;
-  wire                      gt_commit_busy;
-  wire                      gt_init_busy;
-  wire                      gt_ecc_corr;
-  wire                      gt_ecc_uncorr;
+  wire [               P-1:0] lk_valid;
+  wire [               P-1:0] lk_ready;
+  wire [   P*`JX_GROUP_W-1:0] lk_group;
+  wire [               P-1:0] lk_rsp_valid;
+  wire [             P*P-1:0] lk_rsp_fanout;
+  wire [               P-1:0] lk_rsp_uncorr;
+  wire                        gt_req;
+  wire                        gt_write;
+  wire                        gt_active;
+  wire [     `JX_GROUP_W-1:0] gt_group;
+  wire [               P-1:0] gt_wdata;
+  wire                        gt_ack;
+  wire                        gt_err;
+  wire [               P-1:0] gt_rdata;
+  wire                        gt_commit;
+  wire                        gt_commit_busy;
+  wire                        gt_init_busy;
+  wire                        gt_ecc_corr;
+  wire                        gt_ecc_uncorr;
 
   // Ingress to input buffer
-  wire [                P-1:0] ib_free_valid;
-  wire [             P*CW-1:0] ib_free_cell;
-  wire [                P-1:0] ib_free_take;
-  wire [                P-1:0] ibw_valid;
-  wire [                P-1:0] ibw_ready;
-  wire [             P*CW-1:0] ibw_cell;
-  wire [P*`JX_WORD_IDX_W-1:0]  ibw_word;
-  wire [             P*WW-1:0] ibw_data;
-  wire [                P-1:0] ib_enq_valid;
-  wire [             P*CW-1:0] ib_enq_cell;
-  wire [                P-1:0] ib_enq_class;
-  wire [             P*FW-1:0] ib_enq_fcn;
-  wire [              P*P-1:0] ib_enq_fanout;
-  wire [                P-1:0] ib_rel_valid;
-  wire [             P*CW-1:0] ib_rel_cell;
-  wire [             P*16-1:0] ib_count;
-  wire [                NQ-1:0] cong_mask;
+  wire [               P-1:0] ib_free_valid;
+  wire [            P*CW-1:0] ib_free_cell;
+  wire [               P-1:0] ib_free_take;
+  wire [               P-1:0] ibw_valid;
+  wire [               P-1:0] ibw_ready;
+  wire [            P*CW-1:0] ibw_cell;
+  wire [P*`JX_WORD_IDX_W-1:0] ibw_word;
+  wire [            P*WW-1:0] ibw_data;
+  wire [               P-1:0] ib_enq_valid;
+  wire [            P*CW-1:0] ib_enq_cell;
+  wire [               P-1:0] ib_enq_class;
+  wire [            P*FW-1:0] ib_enq_fcn;
+  wire [             P*P-1:0] ib_enq_fanout;
+  wire [               P-1:0] ib_rel_valid;
+  wire [            P*CW-1:0] ib_rel_cell;
+  wire [            P*16-1:0] ib_count;
+  wire [              NQ-1:0] cong_mask;
 
   // Input buffer to selector and allocator
-  wire [      P-1:0] sel_enq_valid;
-  wire [   P*QW-1:0] sel_enq_queue;
-  wire [   P*NQ-1:0] queue_aged;
-  wire [    P*P-1:0] head_fanout;
-  wire [      P-1:0] ib_rd_valid;
-  wire [   P*WW-1:0] ib_rd_word;
-  wire [      P-1:0] ib_rd_poison;
+  wire [               P-1:0] sel_enq_valid;
+  wire [            P*QW-1:0] sel_enq_queue;
+  wire [            P*NQ-1:0] queue_aged;
+  wire [             P*P-1:0] head_fanout;
+  wire [               P-1:0] ib_rd_valid;
+  wire [            P*WW-1:0] ib_rd_word;
+  wire [               P-1:0] ib_rd_poison;
 
   // Copy decision
-  wire [      P-1:0] dec_valid;
-  wire [   P*QW-1:0] dec_queue;
-  wire [   P*FW-1:0] dec_offset;
-  wire [     PW-1:0] dec_ptr;
-  wire [      P-1:0] dec_avail;
-  wire [     FW-1:0] dec_total;
-  wire               sel_evt_hold;
-  wire [      P-1:0] alloc_unused;
+  wire [               P-1:0] dec_valid;
+  wire [            P*QW-1:0] dec_queue;
+  wire [            P*FW-1:0] dec_offset;
+  wire [              PW-1:0] dec_ptr;
+  wire [               P-1:0] dec_avail;
+  wire [              FW-1:0] dec_total;
+  wire                        sel_evt_hold;
+  wire [               P-1:0] alloc_unused;
 
   // Copies into the middle buffers
-  wire [      P-1:0] cp_valid;
-  wire [   P*PW-1:0] cp_output;
-  wire [      P-1:0] cp_class;
-  wire [   P*PW-1:0] cp_input;
-  wire [   P*SW-1:0] cp_seq;
-  wire [      P-1:0] cp_word_valid;
-  wire [   P*WW-1:0] cp_word;
-  wire [      P-1:0] cp_word_poison;
+  wire [               P-1:0] cp_valid;
+  wire [            P*PW-1:0] cp_output;
+  wire [               P-1:0] cp_class;
+  wire [            P*PW-1:0] cp_input;
+  wire [            P*SW-1:0] cp_seq;
+  wire [               P-1:0] cp_word_valid;
+  wire [            P*WW-1:0] cp_word;
+  wire [               P-1:0] cp_word_poison;
 
   // Match
-  wire [      P-1:0] gnt_valid;
-  wire [   P*PW-1:0] gnt_output;
-  wire [      P-1:0] gnt_class;
-  wire [      P-1:0] out_valid;
-  wire [   P*PW-1:0] out_src;
-  wire [      P-1:0] out_class;
+  wire [               P-1:0] gnt_valid;
+  wire [            P*PW-1:0] gnt_output;
+  wire [               P-1:0] gnt_class;
+  wire [               P-1:0] out_valid;
+  wire [            P*PW-1:0] out_src;
+  wire [               P-1:0] out_class;
 
   // Delivery
-  wire [      P-1:0] dl_valid;
-  wire [   P*PW-1:0] dl_input;
-  wire [      P-1:0] dl_class;
-  wire [   P*SW-1:0] dl_seq;
-  wire [      P-1:0] dl_anon;
-  wire [      P-1:0] dl_word_valid;
-  wire [   P*WW-1:0] dl_word;
-  wire [      P-1:0] dl_word_kill;
+  wire [               P-1:0] dl_valid;
+  wire [            P*PW-1:0] dl_input;
+  wire [               P-1:0] dl_class;
+  wire [            P*SW-1:0] dl_seq;
+  wire [               P-1:0] dl_anon;
+  wire [               P-1:0] dl_word_valid;
+  wire [            P*WW-1:0] dl_word;
+  wire [               P-1:0] dl_word_kill;
 
   // Ordering and credits
-  wire [      P-1:0] bc_valid;
-  wire [   P*PW-1:0] bc_input;
-  wire [      P-1:0] bc_class;
-  wire [   P*SW-1:0] bc_expected;
-  wire [   P*NQ-1:0] reserve_ok;
-  wire [    P*P-1:0] head_ahead;
-  wire [      P-1:0] head_ahead_any;
-  wire [     NQ-1:0] head_ok_any;
-  wire [      P-1:0] cr_valid;
-  wire [      P-1:0] cr_class;
+  wire [               P-1:0] bc_valid;
+  wire [            P*PW-1:0] bc_input;
+  wire [               P-1:0] bc_class;
+  wire [            P*SW-1:0] bc_expected;
+  wire [            P*NQ-1:0] reserve_ok;
+  wire [             P*P-1:0] head_ahead;
+  wire [               P-1:0] head_ahead_any;
+  wire [              NQ-1:0] head_ok_any;
+  wire [               P-1:0] cr_valid;
+  wire [               P-1:0] cr_class;
 
   // Output buffer to egress
-  wire [         P*2-1:0] ob_avail;
-  wire [           P-1:0] ob_req;
-  wire [           P-1:0] ob_req_class;
-  wire [           P-1:0] ob_word_valid;
-  wire [P*`JX_DATA_W-1:0] ob_word;
-  wire [           P-1:0] ob_word_bad;
+  wire [             P*2-1:0] ob_avail;
+  wire [               P-1:0] ob_req;
+  wire [               P-1:0] ob_req_class;
+  wire [               P-1:0] ob_word_valid;
+  wire [    P*`JX_DATA_W-1:0] ob_word;
+  wire [               P-1:0] ob_word_bad;
 
   // Events
-  wire [             P-1:0] ing_evt_valid;
-  wire [             P-1:0] ing_evt_class;
-  wire [             P-1:0] ing_evt_drop;
-  wire [P*`JX_DROP_W-1:0]   ing_evt_reason;
-  wire [             P-1:0] ing_evt_pruned;
-  wire [             P-1:0] eg_evt_valid;
-  wire [             P-1:0] eg_evt_class;
-  wire [             P-1:0] eg_evt_bad;
-  wire [             P-1:0] out_evt_kill;
-  wire [             P-1:0] out_evt_loss;
-  wire [             P-1:0] out_evt_late;
-  wire [             P-1:0] ib_ecc_corr;
-  wire [             P-1:0] ib_ecc_uncorr;
-  wire [             P-1:0] ib_fatal;
-  wire [             P-1:0] mb_ecc_corr;
-  wire [             P-1:0] mb_ecc_uncorr;
-  wire [             P-1:0] mb_fatal;
-  wire [             P-1:0] ob_ecc_corr;
-  wire [             P-1:0] ob_ecc_uncorr;
-  wire [             P-1:0] ob_fatal;
-  wire [     P*`JX_CELL_CNT_W-1:0] mb_occupancy;
+  wire [               P-1:0] ing_evt_valid;
+  wire [               P-1:0] ing_evt_class;
+  wire [               P-1:0] ing_evt_drop;
+  wire [    P*`JX_DROP_W-1:0] ing_evt_reason;
+  wire [               P-1:0] ing_evt_pruned;
+  wire [               P-1:0] eg_evt_valid;
+  wire [               P-1:0] eg_evt_class;
+  wire [               P-1:0] eg_evt_bad;
+  wire [               P-1:0] out_evt_kill;
+  wire [               P-1:0] out_evt_loss;
+  wire [               P-1:0] out_evt_late;
+  wire [               P-1:0] ib_ecc_corr;
+  wire [               P-1:0] ib_ecc_uncorr;
+  wire [               P-1:0] ib_fatal;
+  wire [               P-1:0] mb_ecc_corr;
+  wire [               P-1:0] mb_ecc_uncorr;
+  wire [               P-1:0] mb_fatal;
+  wire [               P-1:0] ob_ecc_corr;
+  wire [               P-1:0] ob_ecc_uncorr;
+  wire [               P-1:0] ob_fatal;
+  wire [P*`JX_CELL_CNT_W-1:0] mb_occupancy;
 
   // ECC injection
-  wire                inj_gt_single;
-  wire                inj_gt_double;
-  wire [       P-1:0] inj_ib_single;
-  wire [       P-1:0] inj_ib_double;
-  wire [       P-1:0] inj_mb_single;
-  wire [       P-1:0] inj_mb_double;
-  wire [       P-1:0] inj_ob_single;
-  wire [       P-1:0] inj_ob_double;
+  wire                        inj_gt_single;
+  wire                        inj_gt_double;
+  wire [               P-1:0] inj_ib_single;
+  wire [               P-1:0] inj_ib_double;
+  wire [               P-1:0] inj_mb_single;
+  wire [               P-1:0] inj_mb_double;
+  wire [               P-1:0] inj_ob_single;
+  wire [               P-1:0] inj_ob_double;
 
   // ==========================================================================
   // Slot timing and control
@@ -602,9 +602,9 @@ module jx_top (
   // --------------------------------------------------------------------------
   // Head reports gathered per output
   // --------------------------------------------------------------------------
-  reg [ P-1:0] head_ahead_or;
-  reg [NQ-1:0] head_ok_or;
-  integer      mi;
+  reg     [ P-1:0] head_ahead_or;
+  reg     [NQ-1:0] head_ok_or;
+  integer          mi;
   always @* begin
     head_ahead_or = {P{1'b0}};
     head_ok_or    = {NQ{1'b0}};

@@ -13,8 +13,8 @@ module jx_word_dec (
 
   wire [`JX_CHECK_W-1:0] check_fixed;
   wire [ `JX_DATA_W-1:0] data_fixed;
-  wire [   `JX_LANES-1:0] lane_corr;
-  wire [   `JX_LANES-1:0] lane_uncorr;
+  wire [  `JX_LANES-1:0] lane_corr;
+  wire [  `JX_LANES-1:0] lane_uncorr;
 
   genvar gl;
   generate

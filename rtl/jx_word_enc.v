@@ -5,8 +5,8 @@
 `include "jx_defs.vh"
 
 module jx_word_enc (
-    input  wire [  `JX_DATA_W-1:0] data_in,
-    output wire [  `JX_WORD_W-1:0] word_out
+    input  wire [`JX_DATA_W-1:0] data_in,
+    output wire [`JX_WORD_W-1:0] word_out
 );
 
   wire [`JX_CHECK_W-1:0] check;
