@@ -225,13 +225,12 @@ model, are listed in the table below.
 3. Status of the Covering Tests
 ===============================
 
-Every fix above is in the RTL. The tests ``group_commit``, ``ecc_kill``,
-``anon_timeout``, ``stall_output`` and ``prune_order`` run in ``make test`` but
-fail on checks outside the case they cover, and they are listed with their
-reasons among the known issues of the README. Two cases are therefore not yet
+Every fix above is in the RTL. The tests ``ecc_kill``, ``anon_timeout``,
+``stall_output`` and ``prune_order`` run in ``make test`` but fail on checks
+outside the case they cover, and they are listed with their reasons among the
+known issues of the README. Two cases are therefore not yet
 shown at the top level. The descriptor corruption of ``anon_timeout`` does not
 take effect, so R2-2 and R2-4 rest on ``make output-test``, ``model-check`` and
 ``make model``. The broadcast part of ``stall_output`` never reaches an age
 hold, so the stuck-buffer state of R2-1 is not reached. The ordering check of
-``prune_order`` (R2-5) and the refused writes and fixed fanouts of
-``group_commit`` (DR-04) pass.
+``prune_order`` (R2-5) passes, and ``group_commit`` (DR-04) passes in full.

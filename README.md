@@ -101,23 +101,22 @@ not built yet, with its reason. Failing top-level tests are listed in
   Two attempts were made. The next step is a rank-based segment (per-level
   capacity sums instead of the pairwise FCN order and adder tree) with segment
   0 spread over two phases and segments 2 and 3 sharing the last phase.
-- `errors`, `xoff` and `prune_order` fail on the whole-switch model comparison:
-  the model admits cells that the RTL drops with reason ADMIT (and DISABLED in
-  `errors`). The tests' own drop, counter and order checks pass. Whether the
-  model or the RTL is wrong has not been settled.
-- `group_commit` fails on the model comparison: after the commit, cells carry
-  the new fanout in the RTL and the old one in the model. The test's own
-  checks (refused writes during the copy, fanout fixed at admission) pass.
+- `xoff` fails on the whole-switch model comparison: the model admits cells
+  that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
+  has not been settled.
 - `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
   mixed traffic before any error is injected (first case: SC 2525, output 6).
   The harness also cannot yet expect a cell marked bad with tuser, and the
   descriptor corruption of `anon_timeout` does not take effect, so the loss
   timeout after an anonymous kill is exercised only by `make output-test`.
-- `stall_output` reports cells sent without a downstream credit after the
-  test reloads EG_CREDIT while credit returns are still pending; the harness's
-  credit count after a reload has not been checked against the specification.
-  Its broadcast part never reached an age hold, so the stuck-buffer case of
-  the second review is not yet shown at the top level.
+- `stall_output` and `prune_order` report cells sent without a downstream
+  credit after the tests reload EG_CREDIT while credit returns are still
+  pending. The harness's credit count after a reload has not been checked
+  against the specification. `prune_order` also fails the model comparison of
+  the match at a full output (its order check passes: 1,045 flow cells, none
+  out of order). The broadcast part of `stall_output` never reached an age
+  hold, so the stuck-buffer case of the second review is not yet shown at the
+  top level.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
   top-level run in this tree. Coverage was measured on the unit testbenches
   only (98.5% of lines and 98.4% of branches of the seven unit-tested files),
