@@ -964,3 +964,17 @@ copy selector, admission and congestion. The rules of sections 8.2, 8.3, 10.2
 and 10.3 are those under which the model passes, and each counterexample
 that the model gives without them is a directed test of the reference model
 (``dv/model``).
+
+A second model (``dv/formal/murphi/jx_order_pipe.m``) steps the whole of stage
+two one SC at a time: the matcher's counts net of grants, the credit view with
+the returns of the previous SC, ``reserve_ok`` sampled at the start of the SC,
+delivery and filing in the next SC, and the per-pair loss timer. It checks the
+DR-01 rule that no VOQ is granted for a copy that an earlier match already
+granted, the credit balance, no overflow, order and exactly-once delivery, no
+wrong skip, and that every copy can still be delivered. Its size is 2 inputs,
+2 middle buffers, 1 output, two high-class copies and one low-class copy per
+input, and at most one destroyed copy, always on input 0. It leaves out the
+staleness of the expected-number broadcast (every head is compared every SC),
+the copy selector, egress priority and line rate, and the order of cycles
+inside an SC. A run of ``make model`` explored 328,970 states in 192 s on a
+loaded 8-core machine with no error.
