@@ -954,7 +954,7 @@ slots, that the output buffer and its tag array never overflow, that no copy
 is delivered twice or out of order, that the loss timer never skips a good
 copy, that no good copy is discarded as late, that every credit returned was
 taken, and that from every state all copies can be delivered or accounted for
-(no deadlock). A run of ``make model`` on an 8-core machine explored 950,748
+(no deadlock). A run with the commands of ``make model`` on an 8-core machine explored 950,748
 states in 69 s with no error.
 
 The model leaves out the timing inside an SC (its interleavings cover every
@@ -976,5 +976,5 @@ wrong skip, and that every copy can still be delivered. Its size is 2 inputs,
 input, and at most one destroyed copy, always on input 0. It leaves out the
 staleness of the expected-number broadcast (every head is compared every SC),
 the copy selector, egress priority and line rate, and the order of cycles
-inside an SC. A run of ``make model`` explored 328,970 states in 192 s on a
+inside an SC. A run with the commands of ``make model`` explored 328,970 states in 192 s on a
 loaded 8-core machine with no error.
