@@ -118,9 +118,11 @@ not built yet, with its reason. Failing top-level tests are listed in
   hold, so the stuck-buffer case of the second review is not yet shown at the
   top level.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
-  top-level run in this tree. Coverage was measured on the unit testbenches
-  only (98.5% of lines and 98.4% of branches of the seven unit-tested files),
-  and 12 of the 25 cover points have no measurement. Of the 30 mutant rows, m03
+  top-level run in this tree: the last `make coverage` built everything, but
+  its top-level runs left no coverage data, so its report step failed.
+  Coverage was measured on the unit testbenches only (98.5% of lines and 98.4%
+  of branches of the seven unit-tested files), and 12 of the 25 cover points
+  have no measurement. Of the 30 mutant rows, m03
   and m05 were killed, m01 timed out and the other 27 have not run.
 - The matcher and copy selector proofs of `make formal` are bounded at depth
   15. The middle buffer's cell ownership and the resequencer's order are not
