@@ -266,13 +266,31 @@ and credits. A weight of 0 gives strict priority.
 5.3 Downstream credits
 ----------------------
 
-A cell starts only when its class holds a downstream credit. Each port has an
-8-bit credit count per class, and every cell start uses one. A one-cycle pulse
-on ``credit_return[p*2+c]`` adds one. A write of ``EG_CREDIT`` loads both
-counts of its port at once. The counts are 0 after a core reset, so software
-must load them before the port can send a cell, because downstream may still
-hold cells sent before the reset. Downstream must never have more than 255
-credits of one class outstanding.
+Each port has an 8-bit downstream credit count per class. A cell takes one
+credit of its class in the first cycle in which its first beat is presented
+(``m_axis_tvalid`` 1 on beat 0), and its first beat is presented only while
+that count is above 0. A one-cycle pulse on ``credit_return[p*2+c]`` adds one.
+A write of ``EG_CREDIT`` loads both counts of its port at once, in the ``clk``
+cycle after the execute cycle of the write (section 8.1). The counts are 0
+after a core reset, so software must load them before the port can send a
+cell, because downstream may still hold cells sent before the reset.
+
+The count of one class after a ``clk`` cycle is given by the rule below, where
+``base`` is the loaded value in the cycle of a load and the count otherwise.
+
+    ``count' = min(255, base + return) - take``
+
+``return`` is 1 when a pulse arrives in the cycle and ``take`` is 1 when a
+cell of the class presents its first beat in the cycle. A cell presents its
+first beat in the cycle of a load only when the loaded value is above 0, so
+the count never goes below 0. A pulse that finds the count at 255 is lost.
+
+A load replaces the count and does not cancel the returns still owed for
+cells sent before it. Each of them adds one when it arrives, as any other
+pulse does. Software that reloads a port while cells are outstanding must
+therefore load the credits of the empty downstream buffer minus the cells
+outstanding, and a load of 0 stops the port only until the next return. The
+loaded value plus the returns still owed must never exceed 255.
 
 5.4 Closing beat after a core reset
 -----------------------------------
@@ -404,9 +422,15 @@ pclk period  Wait states
 3.6 ns       6
 ===========  =============
 
-A write takes effect at the ``clk`` edge that ends its execute cycle in the
-core domain, at least 2 ``pclk`` cycles before ``pready``. A read returns the
-values of that execute cycle. W1P fields give a pulse of one ``clk`` cycle.
+An access is launched at the ``pclk`` edge that ends its setup cycle, or, when
+the handshake of the previous access has not yet returned to idle, at the
+first later edge at which it has. The handshake is idle again at most 3
+``pclk`` plus 4 ``clk`` cycles after the ``pready`` cycle of the previous
+access. The execute cycle of a register access is the ``clk`` cycle that ends
+at the fourth rising ``clk`` edge after the launch edge, counting only edges
+strictly after it. A write takes effect at the ``clk`` edge that ends its
+execute cycle, at least 2 ``pclk`` cycles before ``pready``. A read returns
+the values of that execute cycle. W1P fields give a pulse of one ``clk`` cycle.
 
 8.2 Error response
 ------------------
@@ -661,8 +685,12 @@ group rewritten and committed while its cells are queued    queued cells keep th
 shadow write during the commit copy or initialization       refused with ``pslverr``, the shadow is unchanged
 commit during the commit copy or initialization             refused with ``pslverr``, no swap
 APB access during a core reset                              completes at once with ``pslverr`` and ``prdata`` 0
-credit pulse in the cycle a cell starts                     both take effect, the count is unchanged
+credit pulse in the cycle a first beat takes a credit       both take effect, the count is unchanged
 credit load and credit pulse in one cycle                   the count becomes the loaded value + 1
+credit load and a first beat in one cycle                   the first beat is presented only if the loaded value
+                                                            is above 0, and the count becomes the loaded value - 1
+credit load while returns are owed                          every later pulse adds one to the loaded count
+                                                            (section 5.3)
 W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
 ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
                                                             event chosen by the rule of section 9.3
@@ -696,17 +724,72 @@ to their reset values. After the reset the following holds.
 - The slot grid restarts at SC 0 and is not locked.
 - Sequence numbers restart at 0 on every (input, output, class).
 
-The APB side sees the core reset 2 ``pclk`` cycles after it asserts. From then
-on every access completes with no wait state, ``pslverr`` 1 and ``prdata`` 0.
-An access in flight at that moment ends with ``pslverr`` within about 3
-``pclk`` cycles. A write in flight can land before the reset, never after it,
-and no request from before a core reset is carried out after it. Accesses keep
-failing for about 3 ``clk`` plus 3 ``pclk`` cycles after the reset ends.
+The APB side follows the core reset through a two-flop synchronizer and a
+handshake that holds the core in its reset state until the APB side has seen
+it. The edges that bound the failing window are given in the table below.
+Edges are rising edges, and each is counted strictly after the event before
+it.
+
+======  ===============================================================================
+Edge    Definition
+======  ===============================================================================
+``A``   first ``clk`` edge at which ``rst_n`` is 0
+``F``   third ``pclk`` edge after ``A``
+``E``   sixth ``clk`` edge at which ``rst_n`` is 1 again
+``L``   second ``pclk`` edge after ``E``
+======  ===============================================================================
+
+An access whose setup cycle ends at ``F``, at ``L`` or at any ``pclk`` edge
+between them completes with no wait state, ``pslverr`` 1 and ``prdata`` 0. An
+access that is still waiting at ``F`` ends the same way at ``F``. A write in
+flight can land before ``A``, never after it, and no request from before a
+core reset is carried out after it. The first access whose setup cycle ends
+after ``L`` is launched normally, with the wait states of section 8.1, and
+fails only for a reason of section 8.2. While the group table initializes,
+that reason can be a shadow write or a commit.
+
+``E`` holds when ``rst_n`` stays 0 for at least 4 ``pclk`` cycles. After a
+shorter pulse the core leaves its reset state 3 ``clk`` cycles after the APB
+side has seen the pulse, so ``E`` can come later. ``E`` lies 5 to 6 ``clk``
+cycles after the release, and the first edge after ``L`` lies 2 to 3
+``pclk`` cycles after ``E``. The time from the release of ``rst_n`` to the
+first ``pclk`` edge at which a setup cycle can end with a working access is
+therefore 5 to 6 ``clk`` plus 2 to 3 ``pclk`` cycles, for any clock ratio. The
+table below gives it for the ratios of section 8.1.
+
+===========  ==================
+pclk period  time after release
+===========  ==================
+10 ns        28.3 to 40 ns
+5 ns         18.3 to 25 ns
+3.6 ns       15.5 to 20.8 ns
+===========  ==================
+
+In a simulation with ideal clocks the rule is exact. In silicon a
+synchronizer that samples an edge within its settling time can resolve one
+cycle late, so an access whose setup cycle ends at the ``pclk`` edge after
+``L`` can still fail, and ``A`` and ``E`` can move by one ``clk`` cycle.
 
 12.2 APB reset alone
 --------------------
 
 An APB reset leaves the traffic, the registers, the counters and the
-interrupt untouched. An access in flight is abandoned and gets no ``pready``.
-It is carried out exactly once or not at all. The first access after the
-reset works, with extra wait states until the old handshake has finished.
+interrupt untouched. While it lasts no access is launched and ``pready``
+stays 0. It ends at the third ``pclk`` edge at which ``presetn`` is 1, so the
+first access can be launched at the fourth.
+
+An access in flight gets no ``pready``. It is carried out exactly once when it
+was launched (section 8.1) before ``presetn`` fell, and not at all otherwise.
+Its launch is certain when its setup cycle ended before ``presetn`` fell and
+started at least 3 ``pclk`` plus 4 ``clk`` cycles after the ``pready`` cycle of
+the access before it. Its launch is excluded when ``presetn`` fell before the
+end of its setup cycle. Between the two, software reads the register back to
+learn the outcome.
+
+The first access after the reset works and fails only for a reason of
+section 8.2. It is launched at the fourth ``pclk`` edge at which ``presetn``
+is 1, or later while the handshake of the abandoned access is still running.
+That handshake is idle at most 6 ``pclk`` plus 8 ``clk`` cycles after
+``presetn`` falls, plus the group-table service time when the abandoned
+access was a group-table access. From its launch the access takes the wait
+states of section 8.1.

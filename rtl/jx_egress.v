@@ -75,16 +75,40 @@ module jx_egress (
   reg [ENTRIES*WORDS-1:0] buf_ready_reg;
   reg [ENTRIES-1:0] buf_bad_reg;
   reg [ENTRIES-1:0] buf_class_reg;
+  reg [ENTRIES-1:0] buf_busy_reg;
+  reg charged_reg;
   reg evt_valid_reg;
   reg evt_class_reg;
   reg evt_bad_reg;
 
   // --------------------------------------------------------------------------
+  // Credits seen this cycle
+  // --------------------------------------------------------------------------
+  // A cell takes its credit when its first beat is first presented, so the
+  // count behind a reload is the one seen at the pins. Cells fetched but not
+  // yet presented are held against the count at the next fetch.
+  reg [CREDIT_W-1:0] credit_base[0:1];
+  reg [1:0] uncharged[0:1];
+  integer cb;
+  integer ce;
+
+  always @(*) begin
+    for (cb = 0; cb < 2; cb = cb + 1) begin
+      credit_base[cb] = cfg_credit_load ? cfg_credit_value[cb*CREDIT_W+:CREDIT_W] : credit_reg[cb];
+      uncharged[cb]   = 2'd0;
+      for (ce = 0; ce < ENTRIES; ce = ce + 1)
+      if (buf_busy_reg[ce] && (buf_class_reg[ce] == cb[0]) &&
+          !(charged_reg && (ce[0] == rd_ptr_reg)))
+        uncharged[cb] = uncharged[cb] + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Class pick
   // --------------------------------------------------------------------------
   wire slot_start = sc_start && !slot_parity_reg;
-  wire high_ok = ob_avail[0] && (credit_reg[0] != {CREDIT_W{1'b0}});
-  wire low_ok = ob_avail[1] && (credit_reg[1] != {CREDIT_W{1'b0}});
+  wire high_ok = ob_avail[0] && (credit_reg[0] > {{(CREDIT_W - 2) {1'b0}}, uncharged[0]});
+  wire low_ok = ob_avail[1] && (credit_reg[1] > {{(CREDIT_W - 2) {1'b0}}, uncharged[1]});
   wire low_share = token_reg >= TOKEN_SHARE;
   wire start_window = (sc_phase == PHASE_REQ) && (gap_reg == GAP_MIN) && (cells_reg != 2'd2);
   wire pick_low = low_ok && (low_share || !high_ok);
@@ -110,35 +134,40 @@ module jx_egress (
   end
 
   // --------------------------------------------------------------------------
-  // Downstream credits
-  // --------------------------------------------------------------------------
-  // A load and a return in one cycle give the load value plus one.
-  integer cc;
-  always @(*) begin
-    for (cc = 0; cc < 2; cc = cc + 1) begin
-      credit_next[cc] = credit_reg[cc];
-      if (cfg_credit_load) credit_next[cc] = cfg_credit_value[cc*CREDIT_W+:CREDIT_W];
-      if (credit_return[cc] && credit_next[cc] != CREDIT_MAX)
-        credit_next[cc] = credit_next[cc] + 1'b1;
-      if (start && (start_class == cc[0])) credit_next[cc] = credit_next[cc] - 1'b1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Beat handshake
   // --------------------------------------------------------------------------
   wire [1:0] beat_word = beat_reg[BEAT_W-1:1];
   wire cell_valid = buf_ready_reg[{rd_ptr_reg, beat_word}];
   wire [`JX_DATA_W-1:0] cell_word = buf_data_reg[{rd_ptr_reg, beat_word}];
-  wire beat_fire = m_axis_tready && !close_reg && cell_valid;
+  wire head_class = buf_class_reg[rd_ptr_reg];
+  wire first_beat = (beat_reg == {BEAT_W{1'b0}});
+  wire head_credit = credit_base[head_class] != {CREDIT_W{1'b0}};
+  wire head_allowed = !first_beat || charged_reg || head_credit;
+  wire charge = !rst && !close_reg && cell_valid && first_beat && !charged_reg && head_credit;
+  wire beat_fire = m_axis_tready && !close_reg && cell_valid && head_allowed;
   wire cell_done = beat_fire && (beat_reg == BEAT_LAST);
   wire close_fire = m_axis_tready && close_reg;
 
-  assign m_axis_tvalid = !rst && (close_reg || cell_valid);
+  assign m_axis_tvalid = !rst && (close_reg || (cell_valid && head_allowed));
   assign m_axis_tdata  = close_reg ? {`JX_AXI_W{1'b0}} :
       (beat_reg[0] ? cell_word[`JX_DATA_W-1:`JX_AXI_W] : cell_word[`JX_AXI_W-1:0]);
   assign m_axis_tlast = close_reg || (beat_reg == BEAT_LAST);
   assign m_axis_tuser = close_reg || ((beat_reg == BEAT_LAST) && buf_bad_reg[rd_ptr_reg]);
+
+  // --------------------------------------------------------------------------
+  // Downstream credits
+  // --------------------------------------------------------------------------
+  // A load, a return and a charge in one cycle give the load value plus one
+  // minus one. A return at the maximum is lost.
+  integer cc;
+  always @(*) begin
+    for (cc = 0; cc < 2; cc = cc + 1) begin
+      credit_next[cc] = credit_base[cc];
+      if (credit_return[cc] && credit_next[cc] != CREDIT_MAX)
+        credit_next[cc] = credit_next[cc] + 1'b1;
+      if (charge && (head_class == cc[0])) credit_next[cc] = credit_next[cc] - 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -160,6 +189,8 @@ module jx_egress (
       buf_ready_reg   <= {ENTRIES * WORDS{1'b0}};
       buf_bad_reg     <= {ENTRIES{1'b0}};
       buf_class_reg   <= {ENTRIES{1'b0}};
+      buf_busy_reg    <= {ENTRIES{1'b0}};
+      charged_reg     <= 1'b0;
       evt_valid_reg   <= 1'b0;
       evt_class_reg   <= 1'b0;
       evt_bad_reg     <= 1'b0;
@@ -179,7 +210,9 @@ module jx_egress (
       if (start) begin
         req_ptr_reg                <= !req_ptr_reg;
         buf_class_reg[req_ptr_reg] <= start_class;
+        buf_busy_reg[req_ptr_reg]  <= 1'b1;
       end
+      if (charge) charged_reg <= 1'b1;
 
       // Word capture
       if (ob_word_valid) begin
@@ -194,6 +227,8 @@ module jx_egress (
       if (beat_fire) beat_reg <= beat_reg + 1'b1;
       if (cell_done) begin
         rd_ptr_reg <= !rd_ptr_reg;
+        charged_reg <= 1'b0;
+        buf_busy_reg[rd_ptr_reg] <= 1'b0;
         buf_ready_reg[{rd_ptr_reg, 2'd0}] <= 1'b0;
         buf_ready_reg[{rd_ptr_reg, 2'd1}] <= 1'b0;
         buf_ready_reg[{rd_ptr_reg, 2'd2}] <= 1'b0;

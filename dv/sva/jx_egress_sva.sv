@@ -19,7 +19,11 @@ module jx_egress_sva (
     input wire [            7:0] credit_high,
     input wire [            7:0] credit_low,
     input wire [            1:0] cells,
-    input wire                   close
+    input wire                   close,
+    input wire                   credit_load,
+    input wire                   charge,
+    input wire                   charged,
+    input wire                   head_class
 );
 
   // ==========================================================================
@@ -97,6 +101,27 @@ module jx_egress_sva (
   assert property (@(posedge clk) disable iff (rst)
       m_axis_tvalid && close |-> m_axis_tlast && m_axis_tuser && m_axis_tdata == '0);
 
+  // ==========================================================================
+  // Downstream credits
+  // ==========================================================================
+  a_first_beat_charged :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axis_tvalid && !close && beat_count == 3'd0 |-> charged || charge);
+
+  a_charge_once :
+  assert property (@(posedge clk) disable iff (rst) charge |-> !charged);
+
+  a_credit_no_wrap :
+  assert property (@(posedge clk) disable iff (rst)
+      !credit_load && charge && !head_class |-> credit_high != 8'd0);
+
+  a_credit_no_wrap_low :
+  assert property (@(posedge clk) disable iff (rst)
+      !credit_load && charge && head_class |-> credit_low != 8'd0);
+
+  c_reload_charge :
+  cover property (@(posedge clk) disable iff (rst) credit_load && charge);
+
   c_low_start :
   cover property (@(posedge clk) disable iff (rst) ob_req && ob_req_class);
 
@@ -120,5 +145,9 @@ bind jx_egress jx_egress_sva u_sva (
     .credit_high  (credit_reg[0]),
     .credit_low   (credit_reg[1]),
     .cells        (cells_reg),
-    .close        (close_reg)
+    .close        (close_reg),
+    .credit_load  (cfg_credit_load),
+    .charge       (charge),
+    .charged      (charged_reg),
+    .head_class   (head_class)
 );

@@ -39,6 +39,8 @@ struct Reference {
   int credit[2] = {0, 0};
   int since_start = kMinGap;
   int cells = 0;
+  int pending[2] = {0, 0};  // fetched, first beat not yet presented
+  bool head_charged = false;
   bool first_sc = true;
 };
 
@@ -182,8 +184,8 @@ void Bench::cycle() {
   }
 
   // Cell start against the reference pick
-  bool high_ok = !queue_[0].empty() && ref_.credit[0] > 0;
-  bool low_ok = !queue_[1].empty() && ref_.credit[1] > 0;
+  bool high_ok = !queue_[0].empty() && ref_.credit[0] > ref_.pending[0];
+  bool low_ok = !queue_[1].empty() && ref_.credit[1] > ref_.pending[1];
   bool window = phase_ == 5 && ref_.since_start >= kMinGap && ref_.cells < 2;
   bool want = window && (high_ok || low_ok);
   int want_cls = (low_ok && (ref_.token >= kTokenShare || !high_ok)) ? 1 : 0;
@@ -192,6 +194,19 @@ void Bench::cycle() {
     std::snprintf(buf, sizeof buf, "start %d class %d, reference %d class %d (token %d credits %d/%d)", t->ob_req,
                   t->ob_req_class, want, want_cls, ref_.token, ref_.credit[0], ref_.credit[1]);
     fail(buf);
+  }
+
+  // A cell takes its credit in the first cycle its first beat is presented,
+  // from the loaded count when a load falls in that cycle
+  int base[2] = {ref_.credit[0], ref_.credit[1]};
+  if (load_now_) {
+    base[0] = load_high_;
+    base[1] = load_low_;
+  }
+  int charge_cls = -1;
+  if (t->m_axis_tvalid && !expect_close_ && beat_ == 0 && !ref_.head_charged && !sent_.empty()) {
+    charge_cls = sent_.front().cls;
+    if (base[charge_cls] == 0) fail("first beat presented without a downstream credit");
   }
 
   // AXI beats
@@ -251,16 +266,19 @@ void Bench::cycle() {
     if (ref_.first_sc) ref_.token = std::min(kTokenCap, ref_.token + weight_);
     ref_.first_sc = !ref_.first_sc;
   }
-  if (load_now_) {
-    ref_.credit[0] = load_high_;
-    ref_.credit[1] = load_low_;
-    load_now_ = false;
-  }
+  load_now_ = false;
   for (int c = 0; c < 2; c++) {
+    ref_.credit[c] = base[c];
     if ((ret >> c) & 1) ref_.credit[c] = std::min(255, ref_.credit[c] + 1);
   }
+  if (charge_cls >= 0) {
+    ref_.credit[charge_cls] = std::max(0, ref_.credit[charge_cls] - 1);
+    ref_.pending[charge_cls]--;
+    ref_.head_charged = true;
+  }
+  if (done) ref_.head_charged = false;
   if (want) {
-    ref_.credit[want_cls]--;
+    ref_.pending[want_cls]++;
     if (want_cls == 1) ref_.token = std::max(0, ref_.token - kTokenShare);
     ref_.since_start = 0;
     ref_.cells++;
@@ -297,7 +315,15 @@ int Bench::run() {
     load_now_ = true;
     load_high_ = 4 + static_cast<int>(rng_() % 8);
     load_low_ = 4 + static_cast<int>(rng_() % 8);
-    for (int k = 0; k < md.cycles; k++) cycle();
+    for (int k = 0; k < md.cycles; k++) {
+      // Reloads in mid-traffic, some to zero, while returns are still coming
+      if (k % 997 == 500) {
+        load_now_ = true;
+        load_high_ = (k % 3 == 0) ? 0 : static_cast<int>(rng_() % 6);
+        load_low_ = (k % 2 == 0) ? 0 : static_cast<int>(rng_() % 6);
+      }
+      cycle();
+    }
     m++;
     if (m == 3) {
       // Reset in mid-traffic: the cell in flight is cut, the close beat follows
@@ -314,12 +340,16 @@ int Bench::run() {
   ready_pct_ = 100;
   arrive_pct_ = 0;
   return_pct_ = 50;
+  int done_before = cells_done_[0] + cells_done_[1];
+  bool backlog = queue_[0].size() + queue_[1].size() >= 250;
   for (int k = 0; k < 3000; k++) cycle();
+  if (backlog && cells_done_[0] + cells_done_[1] - done_before < 200) fail("egress slow to drain after the reloads");
 
   std::printf("starts high %d low %d, cells out high %d low %d, bad %d, events %d/%d bad %d\n", starts_[0],
               starts_[1], cells_done_[0], cells_done_[1], bad_cells_, evt_cells_[0], evt_cells_[1], evt_bad_);
   if (evt_cells_[0] != cells_done_[0] || evt_cells_[1] != cells_done_[1] || evt_bad_ != bad_cells_)
     fail("cell events differ from cells sent");
+  if (sent_.size() > 2) fail("more than two cells fetched ahead of the AXI source");
   if (errors_ || ctx_->gotError()) {
     std::printf("FAIL: %d mismatches\n", errors_);
     return 1;
