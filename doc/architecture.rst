@@ -709,7 +709,17 @@ always comes back.
 
 Each ``cr_valid`` pulse returns one slot of class ``cr_class``. It refills the
 reserved slot of that class first if that slot is in use, and the shared pool
-otherwise. A return in any cycle of SC g-1 is usable by ``M_g``.
+otherwise. A return in any cycle of SC g-1 is usable by ``M_g``, including the
+idle cycles of a stretch, and a return in phase 0 of SC g is not.
+
+``M_g`` sees every credit in one view, taken in phase 0 of SC g. It holds the
+returns up to the last cycle of SC g-1 and every grant of ``M_(g-1)``, which
+takes its slot at the start of SC g. A grant of ``M_g`` takes the reserved
+slot of class ``c`` at output ``o`` only when, in that view, the shared pool
+cannot take it (126 shared slots held, or class ``c`` at its limit), the
+reserved slot of class ``c`` is free, and ``reserve_ok`` of the granted pair
+was 1 in phase 0 of SC g. The slot kind is fixed by that view and does not
+change with returns that arrive while ``M_g`` is computed.
 
 9.3 Wavefront
 -------------
