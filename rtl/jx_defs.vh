@@ -95,4 +95,12 @@
 `define JX_DROP_GROUP_ECC  3'd6
 `define JX_DROP_DISABLED   3'd7
 
+// ----------------------------------------------------------------------------
+// SEC-DED code
+// ----------------------------------------------------------------------------
+// Check bits of the extended Hamming code over data_w bits
+`define JX_SECDED_CHECK_W(data_w) \
+    (((data_w) <= 4) ? 4 : ((data_w) <= 11) ? 5 : ((data_w) <= 26) ? 6 : \
+     ((data_w) <= 57) ? 7 : ((data_w) <= 120) ? 8 : 9)
+
 `endif

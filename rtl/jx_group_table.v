@@ -44,7 +44,7 @@ module jx_group_table (
   localparam integer GW = `JX_GROUP_W;
   localparam integer DEPTH = `JX_GROUPS;
   localparam integer DW = P;
-  localparam integer CW = (DW <= 4) ? 4 : (DW <= 11) ? 5 : (DW <= 26) ? 6 : (DW <= 57) ? 7 : 8;
+  localparam integer CW = `JX_SECDED_CHECK_W(DW);
   localparam integer EW = DW + CW;
   localparam integer ADDR_W = GW;
   localparam integer COPY_W = GW + 1;

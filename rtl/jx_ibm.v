@@ -62,14 +62,6 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  function integer check_width;
-    input integer data_w;
-    begin
-      check_width = (data_w <= 4) ? 4 : (data_w <= 11) ? 5 : (data_w <= 26) ? 6 :
-          (data_w <= 57) ? 7 : (data_w <= 120) ? 8 : 9;
-    end
-  endfunction
-
   localparam integer P = `JX_NUM_PORTS;
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer QW = `JX_QUEUE_W;
@@ -82,9 +74,9 @@ module jx_ibm (
   localparam integer SCW = `JX_SC_COUNT_W;
   localparam integer FCN_W = `JX_FCN_W;
   localparam integer AGE_W = 12;
-  localparam integer FAN_CHECK_W = check_width(P);
+  localparam integer FAN_CHECK_W = `JX_SECDED_CHECK_W(P);
   localparam integer FAN_CODE_W = P + FAN_CHECK_W;
-  localparam integer LINK_CHECK_W = check_width(CW);
+  localparam integer LINK_CHECK_W = `JX_SECDED_CHECK_W(CW);
   localparam integer LINK_CODE_W = CW + LINK_CHECK_W;
   localparam integer SKID_DEPTH = 2;
   localparam integer SKID_W = CW + WW;

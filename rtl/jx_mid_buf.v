@@ -57,14 +57,6 @@ module jx_mid_buf (
   // ==========================================================================
   // Widths
   // ==========================================================================
-  function integer check_width;
-    input integer data_w;
-    begin
-      check_width = (data_w <= 4) ? 4 : (data_w <= 11) ? 5 : (data_w <= 26) ? 6 :
-          (data_w <= 57) ? 7 : (data_w <= 120) ? 8 : 9;
-    end
-  endfunction
-
   localparam integer NP = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
   localparam integer NQ = `JX_NUM_QUEUES;
@@ -78,13 +70,13 @@ module jx_mid_buf (
 
   // Descriptor {poisoned, input, seq}
   localparam integer DESC_W = 1 + PW + SW;
-  localparam integer DESC_CHECK_W = check_width(DESC_W);
+  localparam integer DESC_CHECK_W = `JX_SECDED_CHECK_W(DESC_W);
   localparam integer DESC_CODE_W = DESC_W + DESC_CHECK_W;
-  localparam integer LINK_CHECK_W = check_width(CW);
+  localparam integer LINK_CHECK_W = `JX_SECDED_CHECK_W(CW);
   localparam integer LINK_CODE_W = CW + LINK_CHECK_W;
 
   // Second copy of the input number, kept apart from the descriptor
-  localparam integer INPUT_CHECK_W = check_width(PW);
+  localparam integer INPUT_CHECK_W = `JX_SECDED_CHECK_W(PW);
   localparam integer INPUT_CODE_W = PW + INPUT_CHECK_W;
 
   localparam [`JX_PHASE_W-1:0] PHASE_1 = 3'd1;

@@ -2,12 +2,12 @@
 // jx_secded_enc.v : extended Hamming SEC-DED encoder
 // ============================================================================
 
+`include "jx_defs.vh"
+
 module jx_secded_enc #(
-    parameter integer DATA_W = 64,
+    parameter integer DATA_W  = 64,
     // Derived from DATA_W, never overridden
-    parameter integer CHECK_W = (DATA_W <= 4) ? 4 : (DATA_W <= 11) ? 5 :
-                                (DATA_W <= 26) ? 6 : (DATA_W <= 57) ? 7 :
-                                (DATA_W <= 120) ? 8 : 9
+    parameter integer CHECK_W = `JX_SECDED_CHECK_W(DATA_W)
 ) (
     input  wire [ DATA_W-1:0] data_in,
     output wire [CHECK_W-1:0] check_out
