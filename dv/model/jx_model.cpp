@@ -27,17 +27,23 @@ int seq_key(int input, int cls, int seq) { return (input * 2 + cls) * (kSeqMask 
 }  // namespace
 
 SwitchModel::SwitchModel(int ports) : ports_(ports), sel_(ports), alloc_(ports, ports) {
-  config_.port_enable.assign(ports, true);
-  config_.class_map.assign(ports, 0x0F);
-  config_.port_limit.assign(ports, 128);
-  config_.class_limit.assign(ports, {128, 128});
-  config_.cong_total = kCellsPerStore * ports;
-  config_.xoff_on.assign(ports, {96, 96});
-  config_.xoff_off.assign(ports, {64, 64});
+  reset_config();
   active_.assign(kGroups, 0);
   shadow_.assign(kGroups, 0);
   previous_active_.assign(kGroups, 0);
   reset();
+}
+
+// Register reset values, as after a core reset
+void SwitchModel::reset_config() {
+  config_ = ModelConfig();
+  config_.port_enable.assign(ports_, true);
+  config_.class_map.assign(ports_, 0x0F);
+  config_.port_limit.assign(ports_, 128);
+  config_.class_limit.assign(ports_, {128, 128});
+  config_.cong_total = kCellsPerStore * ports_;
+  config_.xoff_on.assign(ports_, {96, 96});
+  config_.xoff_off.assign(ports_, {64, 64});
 }
 
 void SwitchModel::reset() {
@@ -117,7 +123,8 @@ int SwitchModel::cong_threshold() const {
   int total = 0;
   for (int a : cong_) total += a;
   int free_cells = std::max(0, config_.cong_total - total);
-  int scaled = config_.cong_shift >= 3 ? free_cells << (config_.cong_shift - 3) : free_cells >> (3 - config_.cong_shift);
+  int shift = std::min(config_.cong_shift, 5);
+  int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
   return std::min(kCongCap, scaled);
 }
 
@@ -186,7 +193,8 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   for (int a : cong_) total += a;
   auto threshold_at = [&](int total_shift) {
     int free_cells = std::max(0, config_.cong_total - (total + total_shift));
-    int scaled = config_.cong_shift >= 3 ? free_cells << (config_.cong_shift - 3) : free_cells >> (3 - config_.cong_shift);
+    int shift = std::min(config_.cong_shift, 5);
+    int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
     return std::min(kCongCap, scaled);
   };
   int threshold = threshold_at(0);
@@ -396,20 +404,45 @@ int SwitchModel::voq_count(int mb, int output, int cls) const {
 
 bool SwitchModel::request(int mb, int output, int cls) const {
   if (voq_count(mb, output, cls) == 0) return false;
-  const OutputCredit& cr = out_[output];
-  bool shared = cr.shared_total < kOutSharedSlots && cr.shared[cls] < config_.out_class_limit[cls];
-  bool reserve = !cr.reserve[cls] && reserve_ok_[(mb * 2 + cls) * ports_ + output];
-  return shared || reserve;
+  bool reserve = !out_[output].reserve[cls] && reserve_ok_[(mb * 2 + cls) * ports_ + output];
+  return shared_free(output, cls) || reserve;
 }
 
-void SwitchModel::take_credit(int output, int cls) {
+bool SwitchModel::shared_free(int output, int cls) const {
+  const OutputCredit& cr = out_[output];
+  return cr.shared_total < kOutSharedSlots && cr.shared[cls] < config_.out_class_limit[cls];
+}
+
+void SwitchModel::take_credit(int output, int cls, bool shared) {
   OutputCredit& cr = out_[output];
-  if (cr.shared_total < kOutSharedSlots && cr.shared[cls] < config_.out_class_limit[cls]) {
+  if (shared) {
     cr.shared_total++;
     cr.shared[cls]++;
   } else {
     cr.reserve[cls] = true;
   }
+}
+
+void SwitchModel::apply_credit_returns(int j) {
+  for (const auto& r : credit_pending_) {
+    OutputCredit& cr = out_[r.first];
+    int& returned = returned_[r.first][r.second];
+    returned++;
+    if (returned > reseq_[r.first].credits_due(r.second)) {
+      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) + " class " +
+                        std::to_string(r.second) + " credit return before its slot was freed");
+    }
+    if (cr.reserve[r.second]) {
+      cr.reserve[r.second] = false;
+    } else if (cr.shared[r.second] > 0) {
+      cr.shared[r.second]--;
+      cr.shared_total--;
+    } else {
+      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) +
+                        " credit return with no slot in use");
+    }
+  }
+  credit_pending_.clear();
 }
 
 // ----------------------------------------------------------------------------
@@ -426,6 +459,7 @@ ScResult SwitchModel::end_sc() {
   res.freed.swap(freed_pending_);
   for (const Delivery& d : delivering_) {
     int o = d.output;
+    cong_[o * 2 + d.copy.cls]--;
     bool kill = dl_flags_[o][0];
     bool anon = dl_flags_[o][1];
     const Copy& c = d.copy;
@@ -533,38 +567,24 @@ ScResult SwitchModel::end_sc() {
       }
     }
   }
+  // The slot kind of a grant is fixed with the match, but the grants take
+  // their slots at the next sc_start, after the returns of this SC.
+  std::vector<bool> grant_shared(P, false);
   for (int m = 0; m < P; m++) {
     if (!mt.gnt_valid[m]) continue;
     int o = mt.gnt_output[m];
     int cls = mt.gnt_class[m];
-    take_credit(o, cls);
+    grant_shared[m] = shared_free(o, cls);
     std::deque<Copy>& q = voq_[voq(m, o, cls)];
     delivering_.push_back({o, q.front()});
     q.pop_front();
     releases_[j + 2].push_back(m);
-    cong_[o * 2 + cls]--;
   }
 
   // Credit returns of this SC count from M_j+1
-  for (const auto& r : credit_pending_) {
-    OutputCredit& cr = out_[r.first];
-    int& returned = returned_[r.first][r.second];
-    returned++;
-    if (returned > reseq_[r.first].credits_due(r.second)) {
-      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) + " class " +
-                        std::to_string(r.second) + " credit return before its slot was freed");
-    }
-    if (cr.reserve[r.second]) {
-      cr.reserve[r.second] = false;
-    } else if (cr.shared[r.second] > 0) {
-      cr.shared[r.second]--;
-      cr.shared_total--;
-    } else {
-      errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(r.first) +
-                        " credit return with no slot in use");
-    }
-  }
-  credit_pending_.clear();
+  apply_credit_returns(j);
+  for (int m = 0; m < P; m++)
+    if (mt.gnt_valid[m]) take_credit(mt.gnt_output[m], mt.gnt_class[m], grant_shared[m]);
 
   // Group commit swaps at the next sc_start
   if (commit_pending_) {

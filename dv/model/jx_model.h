@@ -176,6 +176,7 @@ class SwitchModel {
  public:
   explicit SwitchModel(int ports);
   void reset();
+  void reset_config();
 
   ModelConfig& config() { return config_; }
   int ports() const { return ports_; }
@@ -259,7 +260,9 @@ class SwitchModel {
   IngressVerdict classify(const CellIn& cell) const;
   void update_xoff(int port);
   bool request(int mb, int output, int cls) const;
-  void take_credit(int output, int cls);
+  bool shared_free(int output, int cls) const;
+  void take_credit(int output, int cls, bool shared);
+  void apply_credit_returns(int sc);
   int voq(int mb, int output, int cls) const { return (mb * ports_ + output) * 2 + cls; }
   void collect(int output, const std::vector<ReseqOut>& out, const std::array<int, 2>& freed_before,
                std::vector<Released>& released, std::vector<FreedSlot>& freed);

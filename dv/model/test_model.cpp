@@ -601,6 +601,34 @@ void test_kill_slot() {
   check_eq(h.model_errors, 0, "no model errors");
 }
 
+// A reserved-slot grant and a credit return of its output and class in one
+// SC: the return frees a shared slot first, and the grant then holds the
+// reserved slot
+void test_reserve_and_return() {
+  jx::SwitchModel m(2);
+  m.config().out_class_limit = {1, 126};
+  for (uint64_t tag = 1; tag <= 2; tag++) {
+    jx::IngressVerdict v = m.ingress(make_cell(0, false, 1, 7, tag));
+    m.enqueue_seen(0, v.cls * 2 + v.fcn - 1);
+  }
+  int grants = 0;
+  int errors = 0;
+  for (int k = 0; k < 12 && grants < 2; k++) {
+    for (int mb = 0; mb < 2; mb++) m.set_reserve_ok(mb, 0, 1, true);
+    jx::SwitchModel trial = m;
+    jx::ScResult t = trial.end_sc();
+    bool grant = t.match.gnt_valid[0] || t.match.gnt_valid[1];
+    if (grant && grants == 1) m.credit_return(1, 0);
+    jx::ScResult r = m.end_sc();
+    errors += static_cast<int>(r.errors.size());
+    if (grant) grants++;
+  }
+  check_eq(grants, 2, "both copies granted");
+  check_eq(errors, 0, "no model errors");
+  check_eq(m.shared_held(1, 0), 0, "the return freed the shared slot");
+  check(m.reserve_used(1, 0), "the second grant holds the reserved slot");
+}
+
 // Descriptor and input both destroyed: the token is a loss of input 0
 void test_input_lost() {
   jx::SwitchModel m(2);
@@ -681,6 +709,7 @@ int main() {
   test_wait_counterexample();
   test_loss_per_pair();
   test_kill_slot();
+  test_reserve_and_return();
   test_input_lost();
   test_random(4, 3000, 1, 0.4);
   test_random(16, 3000, 2, 0.3);
