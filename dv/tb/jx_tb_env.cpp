@@ -15,6 +15,10 @@ namespace tb {
 
 static Env* g_env = nullptr;
 
+constexpr uint32_t kEccInject     = 0x02C;
+constexpr uint32_t kEccDouble     = 1u << 8;
+constexpr uint32_t kEccOutputBase = 0x30;
+
 // ----------------------------------------------------------------------------
 // Construction
 // ----------------------------------------------------------------------------
@@ -150,6 +154,7 @@ void Env::clk_rise() {
   top_->eval();
 
   ingress_post();
+  credit_post();
   egress_post();
   downstream_post();
 
@@ -193,8 +198,18 @@ void Env::pclk_rise() {
     top_->penable = 1;
     apb_state_ = 2;
     apb_cycles_ = 1;
+
+    // A write of EG_CREDIT launched on an idle handshake has a known load edge
+    const uint64_t idle_after = last_pready_ps_ + 3 * 2 * kPclkHalf + 4 * 2 * kClkHalf;
+    uint32_t offset = (apb_req_addr_ - kPortBase) % kPortStride;
+    if (apb_req_write_ && apb_req_addr_ >= kPortBase && apb_req_addr_ < port_reg(kPorts, 0) &&
+        offset == kPortCredit && time_ps_ >= idle_after && rst_n_ && !mon_in_reset_) {
+      load_check_port_ = static_cast<int>((apb_req_addr_ - kPortBase) / kPortStride);
+      load_check_edges_ = 0;
+    }
   } else if (apb_state_ == 2) {
     if (pready) {
+      last_pready_ps_ = time_ps_;
       apb_err_ = pslverr;
       apb_rdata_ = prdata;
       apb_done_ = true;
@@ -272,7 +287,15 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
     os << "APB write of 0x" << std::hex << addr << " returned PSLVERR";
     error(os.str());
   }
-  if (!apb_err_) model_config_write(addr, data);
+  if (apb_err_) return;
+  model_config_write(addr, data);
+
+  // A double-bit output-buffer injection marks the next cell written there bad
+  uint32_t target = data & 0xFFu;
+  if (addr == kEccInject && (data & kEccDouble) && target >= kEccOutputBase &&
+      target < kEccOutputBase + kPorts) {
+    ++sinks_[target - kEccOutputBase].bad_armed;
+  }
 }
 
 // Accepted configuration writes reach the whole-switch model as well
@@ -286,6 +309,8 @@ void Env::model_config_write(uint32_t addr, uint32_t data) {
     mc.hold_limit = static_cast<int>((data >> 16) & 0xFFFu);
   } else if (addr == kRegOutLimit) {
     mc.out_class_limit = {static_cast<int>(data & 0x7Fu), static_cast<int>((data >> 8) & 0x7Fu)};
+  } else if (addr == kRegLossTimeout) {
+    mc.loss_timeout = static_cast<int>(data & 0xFFFFu);
   } else if (addr == kRegGtCommit) {
     if (data & 1u) sw_model_->group_commit();
   } else if (addr >= kGroupShadow && addr < kGroupShadow + 4u * 4096u) {
@@ -349,6 +374,9 @@ void Env::core_reset_release() {
 }
 
 void Env::apb_reset_assert() {
+  // An abandoned handshake may run on well past the reset
+  last_pready_ps_ = time_ps_ + 6 * 2 * kPclkHalf + 8 * 2 * kClkHalf;
+  load_check_port_ = -1;
   presetn_ = false;
   top_->presetn = 0;
   top_->eval();
@@ -397,17 +425,19 @@ void Env::core_state_lost() {
     Sink& s = sinks_[p];
     s.expect_close = true;
     s.returns.clear();
-    s.allowance[0] = 0;
-    s.allowance[1] = 0;
+    s.bad_armed = 0;
     for (int c = 0; c < 2; ++c) {
       exp_admit_[p][c] = 0;
       exp_drop_[p][c] = 0;
       exp_tx_[p][c] = 0;
+      s.credit[c] = 0;
       credit_shared_[p][c] = 0;
       credit_reserve_[p][c] = 0;
     }
     exp_drop_err_[p] = 0;
+    s.presented = false;
   }
+  load_check_port_ = -1;
   top_->credit_return = 0;
   credit_now_ = 0;
   std::fill(voq_.begin(), voq_.end(), 0);
@@ -439,11 +469,11 @@ uint32_t Env::group(int group) const {
   return it == groups_.end() ? 0u : it->second;
 }
 
+// The write waits for an idle handshake, so its load edge is known
 void Env::load_credits(int port, int high, int low) {
+  while (time_ps_ < last_pready_ps_ + 3 * 2 * kPclkHalf + 4 * 2 * kClkHalf) step_edge();
   apb_write(port_reg(port, kPortCredit),
             static_cast<uint32_t>(high & 0xFF) | (static_cast<uint32_t>(low & 0xFF) << 8));
-  sinks_[port].allowance[0] = high;
-  sinks_[port].allowance[1] = low;
 }
 
 void Env::configure() {
@@ -474,28 +504,6 @@ void Env::configure() {
     if (xoff_thresh[p] != 0) apb_write(port_reg(p, kPortXoff), xoff_thresh[p]);
     load_credits(p, opt.credit_load, opt.credit_load);
   }
-#ifdef JX_HAVE_SWITCH_MODEL
-  {
-    jx::ModelConfig& mc = sw_model_->config();
-    for (int p = 0; p < kPorts; ++p) {
-      mc.port_enable[static_cast<size_t>(p)] = ((cfg_port_enable >> p) & 1u) != 0;
-      mc.class_map[static_cast<size_t>(p)] = static_cast<uint8_t>(cfg_class_map & 0xFFu);
-      mc.port_limit[static_cast<size_t>(p)] = cfg_port_limit;
-      mc.class_limit[static_cast<size_t>(p)] = {cfg_class_limit_h, cfg_class_limit_l};
-      uint32_t thresh = xoff_thresh[p] != 0 ? xoff_thresh[p] : 0x40604060u;
-      for (int c = 0; c < 2; ++c) {
-        mc.xoff_on[static_cast<size_t>(p)][static_cast<size_t>(c)] =
-            static_cast<int>((thresh >> (16 * c)) & 0xFF);
-        mc.xoff_off[static_cast<size_t>(p)][static_cast<size_t>(c)] =
-            static_cast<int>((thresh >> (16 * c + 8)) & 0xFF);
-      }
-    }
-    mc.age_enable = cfg_age_enable;
-    mc.hold_limit = cfg_hold_limit;
-    mc.cong_shift = 2;
-    mc.out_class_limit = {cfg_out_limit_h, cfg_out_limit_l};
-  }
-#endif
 
   // Group table
   if (!groups_.empty()) {
@@ -667,6 +675,22 @@ void Env::ingress_post() {
 void Env::egress_pre() {
   uint32_t valid = static_cast<uint32_t>(top_->m_axis_tvalid);
   m_fire_ = valid & m_ready_;
+
+  // The first cycle of a first beat takes the credit of its cell. The closing
+  // beat after a reset takes none.
+  for (int p = 0; p < kPorts; ++p) {
+    Sink& s = sinks_[p];
+    take_class_[p] = -1;
+    if (!((valid >> p) & 1u) || !s.beats.empty() || s.presented || s.expect_close) continue;
+    uint32_t w0 = top_->m_axis_tdata[p * kBeatWords];
+    uint32_t w4 = top_->m_axis_tdata[p * kBeatWords + 4];
+    uint32_t w5 = top_->m_axis_tdata[p * kBeatWords + 5];
+    int cls = static_cast<int>((cfg_class_map >> (w0 & 7u)) & 1u);
+    auto it = cells_.find((static_cast<uint64_t>((w4 >> 8) & 0xFFu) << 32) | w5);
+    if ((w4 >> 16) == kTagMagic && it != cells_.end()) cls = it->second->cls;
+    take_class_[p] = cls;
+    s.presented = true;
+  }
   m_last_ = static_cast<uint32_t>(top_->m_axis_tlast);
   m_user_ = static_cast<uint32_t>(top_->m_axis_tuser);
   for (int p = 0; p < kPorts; ++p) {
@@ -686,11 +710,13 @@ void Env::egress_post() {
     s.tlast.push_back((m_last_ >> p) & 1);
     if ((m_last_ >> p) & 1u) {
       frame_done(p, s.beats, s.tuser, s.tlast, s.first_cycle);
+      s.presented = false;
       s.beats.clear();
       s.tuser.clear();
       s.tlast.clear();
     } else if (s.beats.size() > static_cast<size_t>(kBeats)) {
       error("egress port " + std::to_string(p) + " frame runs past 8 beats");
+      s.presented = false;
       s.beats.clear();
       s.tuser.clear();
       s.tlast.clear();
@@ -727,35 +753,47 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
     error(where + "frame of " + std::to_string(beats.size()) + " beats");
     return;
   }
-  for (int b = 0; b < kBeats; ++b) {
-    if (tuser[b]) error(where + "tuser set on a cell without injected errors");
+  for (int b = 0; b < kBeats - 1; ++b) {
+    if (tuser[b]) error(where + "tuser set before the last beat");
+  }
+  bool bad = tuser[kBeats - 1] != 0;
+  if (bad && s.bad_armed == 0) error(where + "tuser set on a cell without injected errors");
+  if (bad && s.bad_armed > 0) {
+    --s.bad_armed;
+    ++bad_frames;
   }
 
-  // Tag
+  // Tag. A bad frame may have lost it, so the cell is then found by its data.
   const Beat& b0 = beats[0];
   uint32_t magic = b0[4] >> 16;
   int input = static_cast<int>((b0[4] >> 8) & 0xFF);
   uint32_t serial = b0[5];
-  if (magic != kTagMagic || input >= kPorts) {
-    error(where + "cell without a valid tag");
+  Cell* cell = nullptr;
+  if (magic == kTagMagic && input < kPorts) {
+    auto it = cells_.find((static_cast<uint64_t>(input) << 32) | serial);
+    if (it != cells_.end()) cell = it->second.get();
+  }
+  if (bad && (!cell || cell->state != CellState::kAdmitted)) cell = bad_frame_cell(port, beats);
+  if (!cell) {
+    error(where + (magic == kTagMagic && input < kPorts ? "cell with an unknown tag" : "cell without a valid tag"));
     return;
   }
-  auto it = cells_.find((static_cast<uint64_t>(input) << 32) | serial);
-  if (it == cells_.end()) {
-    error(where + "cell with an unknown tag");
-    return;
-  }
-  Cell* cell = it->second.get();
+  input = cell->input;
+  serial = cell->serial;
   std::string id = "cell " + std::to_string(input) + "/" + std::to_string(serial) + " at " + where;
 
-  // Data
+  // Data. A bad frame may differ in one output-buffer word, two beats.
   std::vector<Beat> image = cell_image(*cell);
-  if (image_checksum(beats) != beats[kBeats - 1][kBeatWords - 1]) error(id + "checksum mismatch");
+  if (!bad && image_checksum(beats) != beats[kBeats - 1][kBeatWords - 1]) error(id + "checksum mismatch");
+  int word_bad = -1;
   for (int b = 0; b < kBeats; ++b) {
-    if (beats[b] != image[b]) {
-      error(id + "data differs in beat " + std::to_string(b));
-      break;
+    if (beats[b] == image[b]) continue;
+    if (bad && (word_bad < 0 || word_bad == b / 2)) {
+      word_bad = b / 2;
+      continue;
     }
+    error(id + "data differs in beat " + std::to_string(b));
+    break;
   }
 
   // Exactly once, within the admitted fanout
@@ -781,9 +819,6 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   }
   last_serial_[key] = serial;
 
-  // Downstream credits
-  if (s.allowance[cell->cls] <= 0) error(where + "cell sent without a downstream credit");
-  --s.allowance[cell->cls];
   int delay = randint(opt.credit_delay_min, opt.credit_delay_max);
   s.returns.push_back(std::make_pair(cycle_ + static_cast<uint64_t>(delay), cell->cls));
 
@@ -813,6 +848,61 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   }
 }
 
+// The admitted cell, not yet seen at this port, whose image the frame matches
+// outside one word
+Cell* Env::bad_frame_cell(int port, const std::vector<Beat>& beats) {
+  for (auto& entry : cells_) {
+    Cell* cell = entry.second.get();
+    if (cell->state != CellState::kAdmitted || !((cell->pruned >> port) & 1u)) continue;
+    if ((cell->delivered >> port) & 1u) continue;
+    std::vector<Beat> image = cell_image(*cell);
+    int words = 0;
+    for (int w = 0; w < kBeats / 2; ++w) {
+      if (beats[2 * w] != image[2 * w] || beats[2 * w + 1] != image[2 * w + 1]) ++words;
+    }
+    if (words <= 1) return cell;
+  }
+  return nullptr;
+}
+
+// Downstream credit counts, clk cycle by clk cycle (interface section 5.3):
+// count' = min(255, base + return) - take, where base is the loaded value in
+// the cycle of a load. A first beat may only be presented on a base above 0.
+void Env::credit_post() {
+  if (rst_n_ && !mon_in_reset_) {
+    for (int p = 0; p < kPorts; ++p) {
+      Sink& s = sinks_[p];
+      for (int c = 0; c < 2; ++c) {
+        int base = (load_now_ >> p) & 1u ? static_cast<int>((load_value_[p] >> (8 * c)) & 0xFFu) : s.credit[c];
+        int take = take_class_[p] == c ? 1 : 0;
+        if (take && base <= 0) {
+          error("egress port " + std::to_string(p) + " class " + std::to_string(c) +
+                " presented a first beat without a downstream credit");
+        }
+        int ret = static_cast<int>((credit_now_ >> (2 * p + c)) & 1u);
+        s.credit[c] = std::min(255, base + ret) - take;
+      }
+    }
+  }
+
+  // The load of a write launched on an idle handshake falls in the clk cycle
+  // after its execute cycle, which ends at the fourth clk edge after the launch
+  if (load_check_port_ >= 0) {
+    ++load_check_edges_;
+    bool loaded = (load_now_ >> load_check_port_) & 1u;
+    if (loaded || load_check_edges_ > 5) {
+      ++credit_loads_timed;
+      if (load_check_edges_ != 5) {
+        error("EG_CREDIT of port " + std::to_string(load_check_port_) + " loaded at clk edge " +
+              (loaded ? std::to_string(load_check_edges_) : std::string("none")) +
+              " after the launch, expected edge 5");
+      }
+      load_check_port_ = -1;
+    }
+  }
+  load_now_ = 0;
+}
+
 // Credit returns: one pulse per (port, class) and cycle at most
 void Env::downstream_post() {
   uint32_t pulses = 0;
@@ -825,7 +915,6 @@ void Env::downstream_post() {
         if (it->first <= cycle_ && !used[it->second]) {
           used[it->second] = true;
           pulses |= 1u << (2 * p + it->second);
-          ++s.allowance[it->second];
           it = s.returns.erase(it);
         } else {
           ++it;
@@ -1100,6 +1189,36 @@ void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
   xoff_now_ = xoff;
 }
 
+// Kill and anonymous flags of the deliveries of this SC, per middle buffer.
+// They reach the model with the close of the SC, where the grant names the
+// output. A loss skip reaches it at once.
+void Env::on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss) {
+#ifdef JX_HAVE_SWITCH_MODEL
+  if (mon_in_reset_ || !sw_started_) return;
+  sw_anon_ |= anon;
+  sw_kill_ |= kill;
+  sw_fatal_ |= fatal;
+  for (int o = 0; o < kPorts; ++o) {
+    if ((loss >> o) & 1u) sw_model_->loss_timeout(o);
+  }
+#else
+  (void)anon;
+  (void)kill;
+  (void)fatal;
+  (void)loss;
+#endif
+}
+
+// EG_CREDIT loads as the egress sees them, applied by credit_post
+void Env::on_credit(uint32_t load, const uint32_t* value) {
+  load_now_ = load;
+  for (int p = 0; p < kPorts; ++p) {
+    uint32_t v = 0;
+    for (int k = 0; k < 16; ++k) v |= ((value[(16 * p + k) >> 5] >> ((16 * p + k) & 31)) & 1u) << k;
+    load_value_[p] = v;
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Per-SC checks
 // ----------------------------------------------------------------------------
@@ -1257,6 +1376,8 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
       kind[static_cast<size_t>(m)] = 1;
     } else if (credit_reserve_[o][c] == 0) {
       kind[static_cast<size_t>(m)] = 2;
+      ++reserve_grants;
+      if (cr_this_sc_[o * 2 + c] > 0) ++reserve_grants_with_return;
       if (!prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]) {
         match_error(id + " takes the reserved slot without reserve_ok (shared slots held " +
                     std::to_string(credit_shared_[o][0]) + " high, " +
@@ -1446,11 +1567,15 @@ void Env::model_case(const std::string& what) {
 void Env::switch_model_reset() {
 #ifdef JX_HAVE_SWITCH_MODEL
   sw_model_->reset();
+  sw_model_->reset_config();
   sw_started_ = false;
   sw_offsets_.clear();
   for (int k = 0; k < kPorts; ++k) sw_offsets_.push_back(k);
   for (auto& q : sw_sel_pending_) q.clear();
   sw_admitted_.fill(0);
+  sw_anon_ = 0;
+  sw_kill_ = 0;
+  sw_fatal_ = 0;
 #endif
 }
 
@@ -1532,6 +1657,20 @@ void Env::switch_model_sc(const ScRecord& rec) {
       sw_model_->config().diagonal_offset = sw_offsets_.front();
     }
 
+    for (int m = 0; m < kPorts; ++m) {
+      bool anon = (sw_anon_ >> m) & 1u;
+      bool kill = (sw_kill_ >> m) & 1u;
+      if (!anon && !kill) continue;
+      if (!((prev_sc_.gnt_valid >> m) & 1u)) {
+        model_case("delivery flags of middle buffer " + std::to_string(m) + " without a grant");
+        continue;
+      }
+      bool input_lost = anon && ((sw_fatal_ >> m) & 1u);
+      sw_model_->delivery_flags(prev_sc_.gnt_output[m], kill, anon, input_lost);
+    }
+    sw_anon_ = 0;
+    sw_kill_ = 0;
+    sw_fatal_ = 0;
     jx::ScResult res = sw_model_->end_sc();
     ++model_scs_compared;
     std::string sc_id = "SC " + std::to_string(res.sc) + " (cycle " + std::to_string(rec.cycle) + ")";
@@ -1592,7 +1731,8 @@ void Env::switch_model_sc(const ScRecord& rec) {
       os << sc_id << " grant of buffer " << m << ": start diagonal " << res.match.start_diagonal
          << ", model requests" << req.str() << "; model VOQ(" << m << "," << o << "," << c
          << ") count after the match " << sw_model_->voq_count(m, o, c) << ", output " << o << " shared used "
-         << sw_model_->shared_used(o) << " reserve " << sw_model_->reserve_used(o, c)
+         << sw_model_->shared_used(o) << " reserve " << sw_model_->reserve_used(o, c) << " (checker "
+         << credit_shared_[o][0] + credit_shared_[o][1] << " reserve " << credit_reserve_[o][c] << ")"
          << ", reserve_ok " << (prev_sc_.reserve_ok.empty() ? -1 : static_cast<int>(prev_sc_.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]))
          << "; model " << (mv ? "out " + std::to_string(res.match.gnt_output[static_cast<size_t>(m)]) + " cls " +
                                     std::to_string(res.match.gnt_class[static_cast<size_t>(m)])
@@ -1688,8 +1828,13 @@ void Env::final_checks() {
       error("port " + std::to_string(p) + " has unpaired admissions and enqueue reports");
     }
     if (sinks_[p].beats.size() != 0) error("egress port " + std::to_string(p) + " ends mid-frame");
+    if (sinks_[p].bad_armed != 0) {
+      error("egress port " + std::to_string(p) + " never sent the cell of its output-buffer injection");
+    }
   }
   if (opt.check_idle_credits) idle_check();
+  std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
+              credit_loads_timed);
 #ifdef JX_HAVE_SWITCH_MODEL
   if (opt.check_model) {
     std::printf("[%s] switch model: %" PRIu64 " SCs compared, %" PRIu64
@@ -1806,4 +1951,18 @@ extern "C" void jx_mon_cycle(svBit in_reset, const svBitVecVal* phase, svBit slo
   g_env->on_cycle(in_reset, static_cast<int>(field(phase, 0, 3)), slot, hold, enq, enq_port,
                   sel_enq, ing, field(r_valid, 0, kPorts), field(r_class, 0, kPorts));
   g_env->on_stored(field(xoff_now, 0, 2 * kPorts), stored);
+}
+
+extern "C" void jx_mon_flags(const svBitVecVal* anon, const svBitVecVal* kill, const svBitVecVal* fatal,
+                             const svBitVecVal* loss) {
+  using namespace tb;
+  if (!g_env) return;
+  g_env->on_flags(field(anon, 0, kPorts), field(kill, 0, kPorts), field(fatal, 0, kPorts),
+                  field(loss, 0, kPorts));
+}
+
+extern "C" void jx_mon_credit(const svBitVecVal* load, const svBitVecVal* value) {
+  using namespace tb;
+  if (!g_env) return;
+  g_env->on_credit(field(load, 0, kPorts), value);
 }

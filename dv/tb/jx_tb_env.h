@@ -325,6 +325,8 @@ class Env {
                 const std::vector<std::pair<int, IngEvent>>& ing, uint32_t cr_valid,
                 uint32_t cr_class);
   void on_stored(uint32_t xoff, const uint32_t* stored);
+  void on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss);
+  void on_credit(uint32_t load, const uint32_t* value);
 
   Options opt;
   std::mt19937_64 rng;
@@ -338,12 +340,16 @@ class Env {
   uint64_t decisions_compared = 0;
   uint64_t decisions_skipped = 0;
   uint64_t matches_checked = 0;
+  uint64_t reserve_grants = 0;              // grants that took a reserved slot
+  uint64_t reserve_grants_with_return = 0;  // the same, with a return of the pair in that SC
   uint64_t copies_delivered = 0;
   uint64_t cells_delivered = 0;
   uint64_t drops_seen = 0;
   uint64_t pointer_wraps = 0;
   uint64_t decisions_nonempty = 0;
   uint64_t cells_cut_by_reset = 0;
+  uint64_t bad_frames = 0;        // frames with tuser after an output-buffer injection
+  uint64_t credit_loads_timed = 0;  // EG_CREDIT loads whose edge was checked
   std::vector<uint64_t> latencies;
   std::vector<uint64_t> sel_latencies;
   std::vector<uint64_t> enq_latencies;  // from the SC boundary after the input buffer's report
@@ -386,6 +392,7 @@ class Env {
   void egress_pre();
   void egress_post();
   void downstream_post();
+  void credit_post();
   void frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser,
                   std::vector<int>& tlast, uint64_t first_cycle);
   void resolve_cell(Cell* cell);
@@ -402,6 +409,7 @@ class Env {
   void core_state_lost();
   void drivers_abort();
   void check_xoff();
+  Cell* bad_frame_cell(int port, const std::vector<Beat>& beats);
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vjx_top> top_;
@@ -452,8 +460,10 @@ class Env {
     uint64_t first_cycle = 0;
     bool expect_close = true;
     bool closed_once = false;
-    int allowance[2] = {0, 0};
     std::deque<std::pair<uint64_t, int>> returns;  // (cycle, class)
+    int credit[2] = {0, 0};          // downstream credit count as the egress holds it
+    bool presented = false;          // first beat of the next cell presented, credit taken
+    int bad_armed = 0;               // double-bit output-buffer injections not yet seen
   };
   std::array<Sink, 32> sinks_;
   uint32_t m_ready_ = 0;
@@ -462,6 +472,12 @@ class Env {
   uint32_t m_last_ = 0;
   uint32_t m_user_ = 0;
   uint32_t credit_now_ = 0;
+  std::array<int, 32> take_class_{};       // class whose credit a first beat takes at this edge, -1 none
+  uint32_t load_now_ = 0;                  // EG_CREDIT loads at this edge
+  std::array<uint32_t, 32> load_value_{};
+  int load_check_port_ = -1;               // EG_CREDIT write whose load edge is checked
+  int load_check_edges_ = 0;
+  uint64_t last_pready_ps_ = 0;
 
   // Slot sync
   int slot_sync_left_ = 0;
@@ -518,6 +534,9 @@ class Env {
   std::vector<int> sw_offsets_;                          // start diagonal offsets still possible
   std::array<std::deque<int>, 32> sw_sel_pending_;       // enqueue reports ahead of the admission
   std::array<int, 32> sw_admitted_{};                    // admitted cells not yet reported enqueued
+  uint32_t sw_anon_ = 0;                                 // delivery flags of this SC per middle buffer
+  uint32_t sw_kill_ = 0;
+  uint32_t sw_fatal_ = 0;
 #endif
 #ifdef JX_HAVE_SEL_MODEL
   std::unique_ptr<jx::SelectorModel> sel_model_;

@@ -328,6 +328,29 @@ void test_credit_exhaust(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// Reserved slot granted in the SC of a credit return at a full output
+// ----------------------------------------------------------------------------
+void test_reserve_return(Env& env) {
+  const int port = 1;
+  const int step = kPorts >= 8 ? 4 : 1;
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  for (int slot = 0; slot < 400; ++slot) {
+    for (int i = 0; i < kPorts; i += step) {
+      if (env.queued(i) < 2) env.send(env.new_cell(i, 7, false, port));
+    }
+    env.run(kSlot);
+  }
+  finish_traffic(env);
+  std::printf("  reserved-slot grants %" PRIu64 ", of them beside a return of the pair %" PRIu64 "\n",
+              env.reserve_grants, env.reserve_grants_with_return);
+  env.expect(env.reserve_grants_with_return > 0,
+             "no reserved-slot grant met a credit return of its output and class");
+  expect_traffic(env, 200);
+  report_sched(env);
+}
+
+// ----------------------------------------------------------------------------
 // Core reset in mid-traffic
 // ----------------------------------------------------------------------------
 void test_core_reset(Env& env) {
@@ -657,6 +680,7 @@ const TestEntry kTests[] = {
     {"anon_timeout", tb::test_anon_timeout, 119},
     {"stall_output", tb::test_stall_output, 120},
     {"prune_order", tb::test_prune_order, 121},
+    {"reserve_return", test_reserve_return, 122},
 };
 
 }  // namespace

@@ -477,10 +477,9 @@ void test_ecc_kill(Env& env) {
   std::printf("  burst after the kills: %zu cells, all delivered %d\n", burst.cells.size(),
               burst.all_resolved() ? 1 : 0);
 
-  // An uncorrectable output-buffer word leaves with tuser on its last beat.
-  // The scoreboard has no expected-tuser facility, so that frame is reported
-  // by the environment as well.
+  // An uncorrectable output-buffer word leaves with tuser on its last beat
   uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
+  uint64_t bad_before = env.bad_frames;
   int missing_before = tracker.missing();
   env.apb_write(kRegEccInject, (kTargetOutput + 4) | kInjectDouble);
   for (int round = 0; round < 8; ++round) {
@@ -497,6 +496,9 @@ void test_ecc_kill(Env& env) {
   env.expect((log & 0xFFu) == kTargetOutput + 4 && (log & 0x100u),
              "output buffer 4: ECC_LOG reads " + hex(log));
   env.expect(tracker.missing() == missing_before, "output buffer 4: a copy was lost");
+  env.expect(env.bad_frames == bad_before + 1, "output buffer 4: " +
+                                                   std::to_string(env.bad_frames - bad_before) +
+                                                   " frames with tuser, expected one");
   env.expect((status & (kIntKill | kIntTimeout | kIntLate | kIntFatal)) == 0,
              "output buffer 4: a kill, timeout, late or fatal cause was raised");
   check_loss_counts(env, tracker, loss_base, "output buffer 4");

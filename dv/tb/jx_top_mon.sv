@@ -66,7 +66,19 @@ module jx_top_mon #(
     input wire [   P-1:0] out_class,
     input wire [P*NQ-1:0] reserve_ok,
     input wire [   P-1:0] cr_valid,
-    input wire [   P-1:0] cr_class
+    input wire [   P-1:0] cr_class,
+
+    // Delivery flags and loss skips
+    input wire [P-1:0] dl_valid,
+    input wire [P-1:0] dl_anon,
+    input wire [P-1:0] dl_word_valid,
+    input wire [P-1:0] dl_word_kill,
+    input wire [P-1:0] mb_fatal,
+    input wire [P-1:0] out_evt_loss,
+
+    // Downstream credit loads
+    input wire [   P-1:0] cfg_credit_load,
+    input wire [P*16-1:0] cfg_credit_value
 );
 
   // --------------------------------------------------------------------------
@@ -119,6 +131,18 @@ module jx_top_mon #(
     input bit [P*2-1:0] xoff_now
   );
 
+  import "DPI-C" function void jx_mon_flags(
+    input bit [P-1:0] anon,
+    input bit [P-1:0] kill,
+    input bit [P-1:0] fatal,
+    input bit [P-1:0] loss
+  );
+
+  import "DPI-C" function void jx_mon_credit(
+    input bit [P-1:0] load,
+    input bit [P*16-1:0] value
+  );
+
   // The scheduling-cycle report goes first, so that events of the first
   // cycle of an SC are filed under that SC.
   always @(posedge clk) begin
@@ -130,6 +154,10 @@ module jx_top_mon #(
     jx_mon_cycle(rst, sc_phase, slot_start, sel_evt_hold, ib_enq_valid, ib_enq_class, ib_enq_fcn,
                  ib_enq_fanout, sel_enq_valid, sel_enq_queue, ing_evt_valid, ing_evt_class,
                  ing_evt_drop, ing_evt_reason, ing_evt_pruned, cr_valid, cr_class, ib_count, xoff);
+    if (!rst && |{dl_valid & dl_anon, dl_word_valid & dl_word_kill, mb_fatal, out_evt_loss}) begin
+      jx_mon_flags(dl_valid & dl_anon, dl_word_valid & dl_word_kill, mb_fatal, out_evt_loss);
+    end
+    if (!rst && |cfg_credit_load) jx_mon_credit(cfg_credit_load, cfg_credit_value);
   end
 
   // --------------------------------------------------------------------------
@@ -177,47 +205,55 @@ module jx_top_mon #(
 endmodule
 
 bind jx_top jx_top_mon u_top_mon (
-    .clk           (clk),
-    .rst           (rst),
-    .sc_start      (sc_start),
-    .sc_phase      (sc_phase),
-    .sc_second     (sc_second),
-    .slot_start    (slot_start),
-    .sc_count      (sc_count),
-    .ib_enq_valid  (ib_enq_valid),
-    .ib_enq_class  (ib_enq_class),
-    .ib_enq_fcn    (ib_enq_fcn),
-    .ib_enq_fanout (ib_enq_fanout),
-    .sel_enq_valid (sel_enq_valid),
-    .sel_enq_queue (sel_enq_queue),
-    .queue_aged    (queue_aged),
-    .ib_count      (ib_count),
-    .xoff          (xoff),
-    .ing_evt_valid (ing_evt_valid),
-    .ing_evt_class (ing_evt_class),
-    .ing_evt_drop  (ing_evt_drop),
-    .ing_evt_reason(ing_evt_reason),
-    .ing_evt_pruned(ing_evt_pruned),
-    .dec_valid     (dec_valid),
-    .dec_queue     (dec_queue),
-    .dec_offset    (dec_offset),
-    .dec_ptr       (dec_ptr),
-    .dec_avail     (dec_avail),
-    .dec_total     (dec_total),
-    .sel_evt_hold  (sel_evt_hold),
-    .alloc_unused  (alloc_unused),
-    .cp_valid      (cp_valid),
-    .cp_output     (cp_output),
-    .cp_class      (cp_class),
-    .cp_input      (cp_input),
-    .cp_seq        (cp_seq),
-    .gnt_valid     (gnt_valid),
-    .gnt_output    (gnt_output),
-    .gnt_class     (gnt_class),
-    .out_valid     (out_valid),
-    .out_src       (out_src),
-    .out_class     (out_class),
-    .reserve_ok    (reserve_ok),
-    .cr_valid      (cr_valid),
-    .cr_class      (cr_class)
+    .clk             (clk),
+    .rst             (rst),
+    .sc_start        (sc_start),
+    .sc_phase        (sc_phase),
+    .sc_second       (sc_second),
+    .slot_start      (slot_start),
+    .sc_count        (sc_count),
+    .ib_enq_valid    (ib_enq_valid),
+    .ib_enq_class    (ib_enq_class),
+    .ib_enq_fcn      (ib_enq_fcn),
+    .ib_enq_fanout   (ib_enq_fanout),
+    .sel_enq_valid   (sel_enq_valid),
+    .sel_enq_queue   (sel_enq_queue),
+    .queue_aged      (queue_aged),
+    .ib_count        (ib_count),
+    .xoff            (xoff),
+    .ing_evt_valid   (ing_evt_valid),
+    .ing_evt_class   (ing_evt_class),
+    .ing_evt_drop    (ing_evt_drop),
+    .ing_evt_reason  (ing_evt_reason),
+    .ing_evt_pruned  (ing_evt_pruned),
+    .dec_valid       (dec_valid),
+    .dec_queue       (dec_queue),
+    .dec_offset      (dec_offset),
+    .dec_ptr         (dec_ptr),
+    .dec_avail       (dec_avail),
+    .dec_total       (dec_total),
+    .sel_evt_hold    (sel_evt_hold),
+    .alloc_unused    (alloc_unused),
+    .cp_valid        (cp_valid),
+    .cp_output       (cp_output),
+    .cp_class        (cp_class),
+    .cp_input        (cp_input),
+    .cp_seq          (cp_seq),
+    .gnt_valid       (gnt_valid),
+    .gnt_output      (gnt_output),
+    .gnt_class       (gnt_class),
+    .out_valid       (out_valid),
+    .out_src         (out_src),
+    .out_class       (out_class),
+    .reserve_ok      (reserve_ok),
+    .cr_valid        (cr_valid),
+    .cr_class        (cr_class),
+    .dl_valid        (dl_valid),
+    .dl_anon         (dl_anon),
+    .dl_word_valid   (dl_word_valid),
+    .dl_word_kill    (dl_word_kill),
+    .mb_fatal        (mb_fatal),
+    .out_evt_loss    (out_evt_loss),
+    .cfg_credit_load (cfg_credit_load),
+    .cfg_credit_value(cfg_credit_value)
 );
