@@ -419,7 +419,7 @@ Signal                 Width        From, to            Meaning
 
 The units report events to the control unit as one-cycle pulses, listed in
 the table below. The control unit arms error injection with one-cycle pulses
-per target.
+per array of each store.
 
 =================================================  ===========  ======================================================
 Signal                                             Width        Meaning
@@ -433,9 +433,10 @@ Signal                                             Width        Meaning
 ``ib_``, ``mb_``, ``ob_ecc_uncorr``                P each       uncorrectable error per store
 ``ib_``, ``mb_``, ``ob_fatal``                     P each       fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
-``inj_gt_single``, ``inj_gt_double``               1 each       arm the group table
-``inj_ib_``, ``inj_mb_``, ``inj_ob_single``        P each       arm one store, one bit
-``inj_ib_``, ``inj_mb_``, ``inj_ob_double``        P each       arm one store, two bits
+``inj_gt_arm``, ``inj_ob_arm``                     1, P         arm the group table, or one output buffer
+``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
+``inj_pattern``                                    8            code bits 7:0 to flip, held until the next arm
+``ib_ret_valid``, ``_class``, ``_fanout``          P, P, P x P  counts of a cell lost with its descriptor
 =================================================  ===========  ======================================================
 
 
@@ -488,6 +489,14 @@ drives its pruned fanout on ``head_fanout``. In SC n+2 it reads the four
 words of that cell in phases 0 to 3 and frees the slot. A word with an
 uncorrectable error poisons the cell, so all its copies are killed (section
 8.3). Ingress writes use the cycles in which a bank is not read.
+
+The fanout is also written into a second array with its own SEC-DED. When
+the descriptor of the head is uncorrectable, the cell is dropped with an empty
+``head_fanout``, and the second copy, read in the same cycle, drives
+``ib_ret_*`` one cycle later. The congestion counter then takes the cell's
+copies off its counts, as if they had been delivered. When the second copy
+is uncorrectable as well, the counts stay and the buffer raises
+``evt_fatal``.
 
 
 6. Copy Selector
@@ -866,6 +875,8 @@ Array                           Corrected                 Uncorrectable
 ==============================  ========================  =================================================
 group table entry               corrected bitmap used     cell dropped (GROUP_ECC)
 input buffer cell word          corrected word copied     cell poisoned, every copy a kill token
+input buffer descriptor         corrected                 cell lost, counts returned from the second copy
+input buffer fanout copy        corrected                 fatal if the descriptor is also uncorrectable
 input buffer links, free list   corrected                 fatal
 middle buffer cell word         corrected word sent       kill token
 middle buffer descriptor        corrected                 anonymous token, input from the second array
@@ -876,8 +887,8 @@ output buffer links, free list  corrected                 fatal
 ==============================  ========================  =================================================
 
 A fatal error leaves a list that cannot be trusted, so the switch needs a
-core reset. Injection (``inj_*``) flips one or two bits of the code word at
-the next RAM write of the armed store. State kept in flops (section 15) has no
+core reset. Injection (``inj_*``) flips the bits of ``inj_pattern`` in code
+bits 7:0 at the next write of the armed array. State kept in flops (section 15) has no
 ECC.
 
 

@@ -219,7 +219,38 @@ threshold is
 where ``s`` is ``CTRL.cong_shift`` (0 to 5, values 6 and 7 act as 5). Output
 ``o`` is pruned from the fanouts of class ``c`` while ``A[o][c] >= T``. The
 counts step up at each admission, by one for every port of the pruned fanout,
-and step down when a copy is delivered to the output buffer. At a load that
+and step down when a copy is delivered to the output buffer. The copies of a
+cell lost with its input-buffer descriptor (section 6.2) leave the counts
+together at its dequeue.
+
+The verdict of a cell is taken in one cycle, its decision cycle ``D``. It
+follows the last beat after the beat FIFO and, for a multicast cell, the
+group lookup, and it is the cycle before the admission is reported to the
+input buffer (``ib_enq_valid`` in the Jiuhua-XBAR Microarchitecture). The
+pruning mask is recomputed once per SC, as listed in the table below, where
+SC ``k`` is the SC that contains ``D``, counting the idle cycles of a
+stretch with the SC they follow.
+
+==================================  ==============================================================
+Input of the verdict                Value used in cycle ``D``
+==================================  ==============================================================
+mask in phases 1 to 5 of SC ``k``   counts after the admissions decided up to the second-to-last
+                                    cycle of SC ``k-2`` and the copies delivered in SC ``k-2``
+                                    and earlier, with ``A_total`` and ``T`` from the same counts
+mask in phase 0 of SC ``k``         the mask of phases 1 to 5 of SC ``k-1``
+port and class counts (4.2)         the cells of the port admitted at earlier decisions and not
+                                    yet read for their copies
+==================================  ==============================================================
+
+A copy is delivered in the SC in which its output buffer allocates its slot,
+the SC after its match. The cell being decided is never in the counts, so it
+does not prune itself and does not count against the limits of section 4.2.
+Only its own port's cells count against those limits, so cells decided in
+the same cycle at other ports do not. A cell chosen by copy decision ``n``
+(SC ``n``) is read for its copies in SC ``n+2`` and leaves the port and
+class counts, and the XOFF counts of section 4.5, from phase 4 of SC ``n+2``.
+A cell admitted in cycle ``D`` is in those counts from cycle ``D+3``, and the
+next decision of the same port comes no earlier than ``D+4``. At a load that
 the outputs can carry, no output is pruned.
 
 4.5 XOFF
@@ -258,7 +289,8 @@ scheduling below.
 
 The high class has strict priority over the low class, except that the low
 class goes first while its token count is at least 256 and it has a cell
-ready. The token count gains ``EG_WEIGHT`` at every slot, is capped at 512, and
+ready. The token count gains ``EG_WEIGHT`` in the first cycle of every slot
+of the slot grid (section 7), is capped at 512, and
 loses 256 (not below 0) whenever a low-class cell starts. With a weight ``w``
 the low class gets at least ``w/256`` of the cell starts while it has cells
 and credits. A weight of 0 gives strict priority.
@@ -333,6 +365,8 @@ is counted.
 Uncorrectable error or event        Record                Effect
 ==================================  ====================  ===========================================================
 input-buffer data at the copy read  ``CNT_LOSS``, bit 3   every copy of the cell is killed and never sent
+input-buffer descriptor             bit 1                 the cell is lost at its dequeue and no copy is sent,
+                                                          its copies leave the counts of section 4.4
 middle-buffer data at the read      ``CNT_LOSS``, bit 3   the copy is killed and never sent
 middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped after
                                                           the loss timeout
@@ -341,9 +375,11 @@ output-buffer data                  ECC counters          the cell is sent with 
 ==================================  ====================  ===========================================================
 
 Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
-section 4.3. An uncorrectable link-array or free-list entry, or a middle-buffer
-descriptor whose second copy of the input number is also uncorrectable, is
-fatal (interrupt bit 2), and the switch then needs a core reset.
+section 4.3. An uncorrectable link-array or free-list entry, or a descriptor
+whose second copy (the fanout in an input buffer, the input number in a middle
+buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
+needs a core reset. After a fatal input-buffer descriptor the counts of
+section 4.4 keep the copies of the lost cell.
 
 
 7. Slot Sync
@@ -443,7 +479,8 @@ nothing. ``pslverr`` is returned in the cases below.
   aligned, 0x044 to 0x0FC, offsets 0x18 and 0x1C of a port block, the port
   blocks at or above ``NUM_PORTS`` up to 0x3FFC, and 0xC000 and above.
 - A write to a read-only register or to the active group-table window.
-- A write of ``ECC_INJECT`` with an unknown target.
+- A write of ``ECC_INJECT`` with an unknown target, or an array that the
+  target does not have.
 - A write of ``GT_COMMIT`` while the commit is busy (``STATUS[1]``) or the
   table is initializing (``STATUS[2]``).
 - A shadow group-table write while the commit copy or the initialization runs.
@@ -515,8 +552,10 @@ Address  Register          Bits   Field            Access  Reset       Descripti
 0x028    ``ECC_LOG``       8      uncorr           RO      0           last event was uncorrectable
 0x028    ``ECC_LOG``       9      fatal            RO      0           last event was fatal
 0x028    ``ECC_LOG``       31     valid            RO      0           an ECC event has been logged
-0x02C    ``ECC_INJECT``    7:0    target           WO      0           target id of the injection
-0x02C    ``ECC_INJECT``    8      double           WO      0           1 = flip two bits, 0 = flip one bit
+0x02C    ``ECC_INJECT``    7:0    target           WO      0           target id of the injection (unit and port)
+0x02C    ``ECC_INJECT``    8      double           WO      0           with pattern 0: 1 = flip bits 1:0, 0 = flip bit 0
+0x02C    ``ECC_INJECT``    11:9   array            WO      0           array of the target, table below
+0x02C    ``ECC_INJECT``    23:16  pattern          WO      0           code bits 7:0 to flip, 0 = use ``double``
 =======  ================  =====  ===============  ======  ==========  ==================================================
 
 The interrupt causes are listed in the table below. A cause bit is set by its
@@ -527,7 +566,7 @@ Bit  Cause                  Event
 ===  =====================  ==========================================================
 0    ECC corrected          a single-bit error was corrected, any source
 1    ECC uncorrectable      an uncorrectable error, any source, fatal included
-2    fatal                  an uncorrectable link or free-list entry, or a descriptor and its input copy
+2    fatal                  an uncorrectable link or free-list entry, or a descriptor and its second copy
 3    copy killed            a copy was killed by an uncorrectable data error
 4    loss timeout           the loss timer skipped a sequence number
 5    late copy              a copy arrived behind its expected number and was discarded
@@ -553,9 +592,36 @@ cycle, the log keeps a fatal event over an uncorrectable one over a corrected
 one, and then the lowest id. A fatal event sets ``ECC_LOG`` bits 8 and 9 and
 interrupt bits 1 and 2.
 
-A write of ``ECC_INJECT`` arms the target. The next RAM write of that target
-stores its code word with one bit flipped (two bits when ``double`` is 1), so
-the error is found when that entry is read.
+The arrays that ``ECC_INJECT`` can reach are listed in the table below. A
+write that names an array its target does not have fails with ``pslverr``.
+
+=====  ==============  ======================  ===============================================
+Array  Name            Targets                 Code word
+=====  ==============  ======================  ===============================================
+0      cell data       all                     one cell word, bits 7:0 are lane 0 data bits 7:0
+                                               (group table: one entry, data bits first)
+1      descriptor      input and middle buf.   fanout (input buffer), or poison, input and
+                                               sequence number (middle buffer), data bits first
+2      link            input and middle buf.   next-cell pointer of a queue, data bits first
+3      free list       input and middle buf.   free cell number, data bits first
+4      second copy     input and middle buf.   fanout (input buffer), or input number (middle
+                                               buffer), data bits first
+=====  ==============  ======================  ===============================================
+
+A write of ``ECC_INJECT`` arms one array of one target. The next write of
+that array stores its code word with the bits of ``pattern`` inverted in
+code bits 7:0, and the arm is then used up. When ``pattern`` is 0, bit 0 is
+inverted, or bits 1 and 0 when ``double`` is 1. A pattern of one bit gives a
+corrected error and a pattern of two bits an uncorrectable one when the entry
+is read. Pattern bits above the width of the code word are ignored (the
+second copy of a middle buffer is 6 bits wide in the reduced build). The write of the data array
+is the cell word that is written first, and in the group table it is the next
+software write of the shadow window, not the commit copy. In the input
+buffer the free-list write is the release or read-out of a cell number. An
+array stays armed until it is written, and arming it again before that has
+no further effect. Every armed array uses the pattern of the last
+``ECC_INJECT`` write, so software should let one injection fire before it
+arms another array with a different pattern.
 
 9.4 Global counters
 -------------------

@@ -17,6 +17,11 @@ module jx_cong (
     input wire [              `JX_NUM_PORTS-1:0] adm_class,
     input wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] adm_fanout,
 
+    // Returns of cells lost with their input-buffer descriptor
+    input wire [              `JX_NUM_PORTS-1:0] ret_valid,
+    input wire [              `JX_NUM_PORTS-1:0] ret_class,
+    input wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] ret_fanout,
+
     // Deliveries into the output buffers, one per output
     input wire [`JX_NUM_PORTS-1:0] dlv_valid,
     input wire [`JX_NUM_PORTS-1:0] dlv_class,
@@ -46,6 +51,9 @@ module jx_cong (
   reg [  P-1:0] adm_valid_reg;
   reg [  P-1:0] adm_class_reg;
   reg [P*P-1:0] adm_fanout_reg;
+  reg [  P-1:0] ret_valid_reg;
+  reg [  P-1:0] ret_class_reg;
+  reg [P*P-1:0] ret_fanout_reg;
   reg [ NQ-1:0] dec_reg;
 
 
@@ -54,9 +62,11 @@ module jx_cong (
     integer c;
     if (rst) begin
       adm_valid_reg <= {P{1'b0}};
+      ret_valid_reg <= {P{1'b0}};
       dec_reg       <= {NQ{1'b0}};
     end else begin
       adm_valid_reg <= adm_valid;
+      ret_valid_reg <= ret_valid;
       for (o = 0; o < P; o = o + 1) begin
         for (c = 0; c < 2; c = c + 1) begin
           dec_reg[c*P+o] <= sc_start && dlv_valid[o] && (dlv_class[o] == c[0]);
@@ -68,6 +78,8 @@ module jx_cong (
   always @(posedge clk) begin
     adm_class_reg  <= adm_class;
     adm_fanout_reg <= adm_fanout;
+    ret_class_reg  <= ret_class;
+    ret_fanout_reg <= ret_fanout;
   end
 
   // --------------------------------------------------------------------------
@@ -91,21 +103,28 @@ module jx_cong (
 
   reg [NQ*INC_W-1:0] inc_next;
   reg [NQ*INC_W-1:0] inc_reg;
+  reg [NQ*INC_W-1:0] ret_next;
+  reg [NQ*INC_W-1:0] ret_reg;
   reg [      NQ-1:0] dec_apply_reg;
   reg [       P-1:0] hit;
+  reg [       P-1:0] ret_hit;
 
   always @* begin : increments
     integer o;
     integer c;
     integer i;
     inc_next = {(NQ * INC_W) {1'b0}};
+    ret_next = {(NQ * INC_W) {1'b0}};
     hit      = {P{1'b0}};
+    ret_hit  = {P{1'b0}};
     for (o = 0; o < P; o = o + 1) begin
       for (c = 0; c < 2; c = c + 1) begin
         for (i = 0; i < P; i = i + 1) begin
           hit[i] = adm_valid_reg[i] && (adm_class_reg[i] == c[0]) && adm_fanout_reg[i*P+o];
+          ret_hit[i] = ret_valid_reg[i] && (ret_class_reg[i] == c[0]) && ret_fanout_reg[i*P+o];
         end
         inc_next[(c*P+o)*INC_W+:INC_W] = popcount(hit);
+        ret_next[(c*P+o)*INC_W+:INC_W] = popcount(ret_hit);
       end
     end
   end
@@ -113,9 +132,11 @@ module jx_cong (
   always @(posedge clk) begin
     if (rst) begin
       inc_reg       <= {(NQ * INC_W) {1'b0}};
+      ret_reg       <= {(NQ * INC_W) {1'b0}};
       dec_apply_reg <= {NQ{1'b0}};
     end else begin
       inc_reg       <= inc_next;
+      ret_reg       <= ret_next;
       dec_apply_reg <= dec_reg;
     end
   end
@@ -133,6 +154,7 @@ module jx_cong (
       for (i = 0; i < NQ; i = i + 1) begin
         count_reg[i*CNT_W+:CNT_W] <= count_reg[i*CNT_W+:CNT_W]
             + {{(CNT_W - INC_W) {1'b0}}, inc_reg[i*INC_W+:INC_W]}
+            - {{(CNT_W - INC_W) {1'b0}}, ret_reg[i*INC_W+:INC_W]}
             - {{(CNT_W - 1) {1'b0}}, dec_apply_reg[i]};
       end
     end

@@ -55,14 +55,11 @@ module jx_ctrl_regs (
     input  wire                     gt_init_busy,
 
     // ECC error injection
-    output wire                     inj_gt_single,
-    output wire                     inj_gt_double,
-    output wire [`JX_NUM_PORTS-1:0] inj_ib_single,
-    output wire [`JX_NUM_PORTS-1:0] inj_ib_double,
-    output wire [`JX_NUM_PORTS-1:0] inj_mb_single,
-    output wire [`JX_NUM_PORTS-1:0] inj_mb_double,
-    output wire [`JX_NUM_PORTS-1:0] inj_ob_single,
-    output wire [`JX_NUM_PORTS-1:0] inj_ob_double,
+    output wire                                       inj_gt_arm,
+    output wire [`JX_NUM_PORTS*`JX_INJ_IB_ARRAYS-1:0] inj_ib_arm,
+    output wire [`JX_NUM_PORTS*`JX_INJ_MB_ARRAYS-1:0] inj_mb_arm,
+    output wire [                  `JX_NUM_PORTS-1:0] inj_ob_arm,
+    output wire [              `JX_INJ_PATTERN_W-1:0] inj_pattern,
 
     // Status inputs
     input wire [`JX_NUM_PORTS*2-1:0] xoff,
@@ -126,6 +123,19 @@ module jx_ctrl_regs (
   localparam [3:0] TGT_IB = 4'h1;
   localparam [3:0] TGT_MB = 4'h2;
   localparam [3:0] TGT_OB = 4'h3;
+
+  // ECC_INJECT fields
+  localparam integer INJ_DOUBLE_BIT = 8;
+  localparam integer INJ_ARRAY_LSB = 9;
+  localparam integer INJ_PATTERN_LSB = 16;
+  localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
+  localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_DATA = `JX_INJ_DATA;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_IB = `JX_INJ_IB_ARRAYS;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_MB = `JX_INJ_MB_ARRAYS;
+  localparam [PAT_W-1:0] PATTERN_SINGLE = 8'h01;
+  localparam [PAT_W-1:0] PATTERN_DOUBLE = 8'h03;
 
   // Access engine states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -200,15 +210,22 @@ module jx_ctrl_regs (
   end
 
   // Refusals known from the request alone
-  wire [7:0] req_target;
-  wire       req_target_ok;
-  wire       shadow_hit;
-  wire       active_hit;
-  reg        static_err;
+  wire [                7:0] req_target;
+  wire                       req_target_ok;
+  wire                       shadow_hit;
+  wire                       active_hit;
+  reg                        static_err;
+
+  wire [`JX_INJ_ARRAY_W-1:0] req_array;
+  wire                       req_port_ok;
 
   assign req_target = hs_wdata[7:0];
-  assign req_target_ok = (req_target == {TGT_GT, 4'h0}) || (({1'b0, req_target[3:0]} < P[4:0]) &&
-      ((req_target[7:4] == TGT_IB) || (req_target[7:4] == TGT_MB) || (req_target[7:4] == TGT_OB)));
+  assign req_array = hs_wdata[INJ_ARRAY_LSB+:`JX_INJ_ARRAY_W];
+  assign req_port_ok = ({1'b0, req_target[3:0]} < P[4:0]);
+  assign req_target_ok = ((req_target == {TGT_GT, 4'h0}) && (req_array == ARRAY_DATA)) ||
+      (req_port_ok && (req_target[7:4] == TGT_IB) && (req_array < ARRAYS_IB)) ||
+      (req_port_ok && (req_target[7:4] == TGT_MB) && (req_array < ARRAYS_MB)) ||
+      (req_port_ok && (req_target[7:4] == TGT_OB) && (req_array == ARRAY_DATA));
   assign shadow_hit = aligned && (hs_addr[15:14] == WIN_SHADOW);
   assign active_hit = aligned && (hs_addr[15:14] == WIN_ACTIVE);
 
@@ -440,51 +457,55 @@ module jx_ctrl_regs (
   // ==========================================================================
   // ECC injection
   // ==========================================================================
-  reg             inj_gt_single_reg;
-  reg             inj_gt_double_reg;
-  reg     [P-1:0] inj_ib_single_reg;
-  reg     [P-1:0] inj_ib_double_reg;
-  reg     [P-1:0] inj_mb_single_reg;
-  reg     [P-1:0] inj_mb_double_reg;
-  reg     [P-1:0] inj_ob_single_reg;
-  reg     [P-1:0] inj_ob_double_reg;
-  reg     [P-1:0] inj_port;
-  wire            inject;
-  wire            inject_double;
-  integer         ii;
+  // One pattern serves every armed array. A later write replaces it for the
+  // arms that have not fired yet.
+  reg                           inj_gt_arm_reg;
+  reg     [    P*IB_ARRAYS-1:0] inj_ib_arm_reg;
+  reg     [    P*MB_ARRAYS-1:0] inj_mb_arm_reg;
+  reg     [              P-1:0] inj_ob_arm_reg;
+  reg     [          PAT_W-1:0] inj_pattern_reg;
+  reg     [    P*IB_ARRAYS-1:0] inj_ib_sel;
+  reg     [    P*MB_ARRAYS-1:0] inj_mb_sel;
+  reg     [              P-1:0] inj_port;
+  wire                          inject;
+  wire    [`JX_INJ_ARRAY_W-1:0] inject_array;
+  wire    [          PAT_W-1:0] inject_field;
+  integer                       ii;
+  integer                       ia;
 
-  assign inject        = do_write && global_sel_reg[G_ECC_INJECT];
-  assign inject_double = wdata_reg[8];
+  assign inject       = do_write && global_sel_reg[G_ECC_INJECT];
+  assign inject_array = wdata_reg[INJ_ARRAY_LSB+:`JX_INJ_ARRAY_W];
+  assign inject_field = wdata_reg[INJ_PATTERN_LSB+:PAT_W];
 
   always @(*) begin
-    for (ii = 0; ii < P; ii = ii + 1) inj_port[ii] = (inject_port == ii[3:0]);
+    for (ii = 0; ii < P; ii = ii + 1) begin
+      inj_port[ii] = (inject_port == ii[3:0]);
+      for (ia = 0; ia < IB_ARRAYS; ia = ia + 1)
+      inj_ib_sel[ii*IB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
+      for (ia = 0; ia < MB_ARRAYS; ia = ia + 1)
+      inj_mb_sel[ii*MB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
+    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      inj_gt_single_reg <= 1'b0;
-      inj_gt_double_reg <= 1'b0;
-      inj_ib_single_reg <= {P{1'b0}};
-      inj_ib_double_reg <= {P{1'b0}};
-      inj_mb_single_reg <= {P{1'b0}};
-      inj_mb_double_reg <= {P{1'b0}};
-      inj_ob_single_reg <= {P{1'b0}};
-      inj_ob_double_reg <= {P{1'b0}};
+      inj_gt_arm_reg  <= 1'b0;
+      inj_ib_arm_reg  <= {(P * IB_ARRAYS) {1'b0}};
+      inj_mb_arm_reg  <= {(P * MB_ARRAYS) {1'b0}};
+      inj_ob_arm_reg  <= {P{1'b0}};
+      inj_pattern_reg <= PATTERN_SINGLE;
     end else begin
-      inj_gt_single_reg <= inject && (inject_target == {TGT_GT, 4'h0}) && !inject_double;
-      inj_gt_double_reg <= inject && (inject_target == {TGT_GT, 4'h0}) && inject_double;
-      inj_ib_single_reg <= (inject && (inject_target[7:4] == TGT_IB) && !inject_double) ?
-          inj_port : {P{1'b0}};
-      inj_ib_double_reg <= (inject && (inject_target[7:4] == TGT_IB) && inject_double) ?
-          inj_port : {P{1'b0}};
-      inj_mb_single_reg <= (inject && (inject_target[7:4] == TGT_MB) && !inject_double) ?
-          inj_port : {P{1'b0}};
-      inj_mb_double_reg <= (inject && (inject_target[7:4] == TGT_MB) && inject_double) ?
-          inj_port : {P{1'b0}};
-      inj_ob_single_reg <= (inject && (inject_target[7:4] == TGT_OB) && !inject_double) ?
-          inj_port : {P{1'b0}};
-      inj_ob_double_reg <= (inject && (inject_target[7:4] == TGT_OB) && inject_double) ?
-          inj_port : {P{1'b0}};
+      inj_gt_arm_reg <= inject && (inject_target[7:4] == TGT_GT);
+      inj_ib_arm_reg <= (inject && (inject_target[7:4] == TGT_IB)) ? inj_ib_sel :
+          {(P * IB_ARRAYS) {1'b0}};
+      inj_mb_arm_reg <= (inject && (inject_target[7:4] == TGT_MB)) ? inj_mb_sel :
+          {(P * MB_ARRAYS) {1'b0}};
+      inj_ob_arm_reg <= (inject && (inject_target[7:4] == TGT_OB)) ? inj_port : {P{1'b0}};
+      if (inject) begin
+        if (inject_field != {PAT_W{1'b0}}) inj_pattern_reg <= inject_field;
+        else if (wdata_reg[INJ_DOUBLE_BIT]) inj_pattern_reg <= PATTERN_DOUBLE;
+        else inj_pattern_reg <= PATTERN_SINGLE;
+      end
     end
   end
 
@@ -625,13 +646,10 @@ module jx_ctrl_regs (
   assign gt_wdata            = wdata_reg[P-1:0];
   assign gt_commit           = commit_reg;
 
-  assign inj_gt_single       = inj_gt_single_reg;
-  assign inj_gt_double       = inj_gt_double_reg;
-  assign inj_ib_single       = inj_ib_single_reg;
-  assign inj_ib_double       = inj_ib_double_reg;
-  assign inj_mb_single       = inj_mb_single_reg;
-  assign inj_mb_double       = inj_mb_double_reg;
-  assign inj_ob_single       = inj_ob_single_reg;
-  assign inj_ob_double       = inj_ob_double_reg;
+  assign inj_gt_arm          = inj_gt_arm_reg;
+  assign inj_ib_arm          = inj_ib_arm_reg;
+  assign inj_mb_arm          = inj_mb_arm_reg;
+  assign inj_ob_arm          = inj_ob_arm_reg;
+  assign inj_pattern         = inj_pattern_reg;
 
 endmodule

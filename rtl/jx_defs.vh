@@ -103,4 +103,17 @@
     (((data_w) <= 4) ? 4 : ((data_w) <= 11) ? 5 : ((data_w) <= 26) ? 6 : \
      ((data_w) <= 57) ? 7 : ((data_w) <= 120) ? 8 : 9)
 
+// ----------------------------------------------------------------------------
+// ECC injection
+// ----------------------------------------------------------------------------
+`define JX_INJ_ARRAY_W     3
+`define JX_INJ_DATA        0
+`define JX_INJ_DESC        1
+`define JX_INJ_LINK        2
+`define JX_INJ_FREE        3
+`define JX_INJ_COPY        4
+`define JX_INJ_IB_ARRAYS   5
+`define JX_INJ_MB_ARRAYS   5
+`define JX_INJ_PATTERN_W   8
+
 `endif

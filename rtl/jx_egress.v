@@ -7,7 +7,7 @@
 module jx_egress (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
+    input wire                   slot_start,
     input wire [`JX_PHASE_W-1:0] sc_phase,
 
     // Configuration
@@ -58,7 +58,6 @@ module jx_egress (
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg slot_parity_reg;
   reg [TOKEN_W-1:0] token_reg;
   reg [TOKEN_W-1:0] token_next;
   reg [CREDIT_W-1:0] credit_reg[0:1];
@@ -106,7 +105,6 @@ module jx_egress (
   // --------------------------------------------------------------------------
   // Class pick
   // --------------------------------------------------------------------------
-  wire slot_start = sc_start && !slot_parity_reg;
   wire high_ok = ob_avail[0] && (credit_reg[0] > {{(CREDIT_W - 2) {1'b0}}, uncharged[0]});
   wire low_ok = ob_avail[1] && (credit_reg[1] > {{(CREDIT_W - 2) {1'b0}}, uncharged[1]});
   wire low_share = token_reg >= TOKEN_SHARE;
@@ -174,28 +172,26 @@ module jx_egress (
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      slot_parity_reg <= 1'b0;
-      token_reg       <= {TOKEN_W{1'b0}};
-      credit_reg[0]   <= {CREDIT_W{1'b0}};
-      credit_reg[1]   <= {CREDIT_W{1'b0}};
-      gap_reg         <= GAP_MIN;
-      cells_reg       <= 2'd0;
-      req_ptr_reg     <= 1'b0;
-      wr_ptr_reg      <= 1'b0;
-      wr_word_reg     <= 2'd0;
-      rd_ptr_reg      <= 1'b0;
-      beat_reg        <= {BEAT_W{1'b0}};
-      close_reg       <= 1'b1;
-      buf_ready_reg   <= {ENTRIES * WORDS{1'b0}};
-      buf_bad_reg     <= {ENTRIES{1'b0}};
-      buf_class_reg   <= {ENTRIES{1'b0}};
-      buf_busy_reg    <= {ENTRIES{1'b0}};
-      charged_reg     <= 1'b0;
-      evt_valid_reg   <= 1'b0;
-      evt_class_reg   <= 1'b0;
-      evt_bad_reg     <= 1'b0;
+      token_reg     <= {TOKEN_W{1'b0}};
+      credit_reg[0] <= {CREDIT_W{1'b0}};
+      credit_reg[1] <= {CREDIT_W{1'b0}};
+      gap_reg       <= GAP_MIN;
+      cells_reg     <= 2'd0;
+      req_ptr_reg   <= 1'b0;
+      wr_ptr_reg    <= 1'b0;
+      wr_word_reg   <= 2'd0;
+      rd_ptr_reg    <= 1'b0;
+      beat_reg      <= {BEAT_W{1'b0}};
+      close_reg     <= 1'b1;
+      buf_ready_reg <= {ENTRIES * WORDS{1'b0}};
+      buf_bad_reg   <= {ENTRIES{1'b0}};
+      buf_class_reg <= {ENTRIES{1'b0}};
+      buf_busy_reg  <= {ENTRIES{1'b0}};
+      charged_reg   <= 1'b0;
+      evt_valid_reg <= 1'b0;
+      evt_class_reg <= 1'b0;
+      evt_bad_reg   <= 1'b0;
     end else begin
-      if (sc_start) slot_parity_reg <= !slot_parity_reg;
       token_reg     <= token_next;
       credit_reg[0] <= credit_next[0];
       credit_reg[1] <= credit_next[1];

@@ -32,12 +32,13 @@ module jx_group_table (
     output wire                     init_busy,
 
     // Error injection and events
-    input  wire inj_single,
-    input  wire inj_double,
-    output wire evt_ecc_corr,
-    output wire evt_ecc_uncorr
+    input  wire                         inj_arm,
+    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire                         evt_ecc_corr,
+    output wire                         evt_ecc_uncorr
 );
 
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer P = `JX_NUM_PORTS;
   localparam integer H = P / 2;
   localparam integer HW = (H > 1) ? $clog2(H) : 1;
@@ -142,8 +143,7 @@ module jx_group_table (
   reg           sw_err_reg;
   reg  [DW-1:0] sw_rdata_reg;
   reg           sw_rd_rep_reg;
-  reg           inj_single_reg;
-  reg           inj_double_reg;
+  reg           inj_armed_reg;
 
   wire          sw_idle = (sw_state_reg == SW_IDLE);
   wire          sw_rd_req = sw_idle && sw_req && !sw_write && !init_busy_reg;
@@ -167,7 +167,7 @@ module jx_group_table (
 
   // Shadow write codeword with injected flips
   wire [CW-1:0] sw_check;
-  reg  [DW-1:0] sw_flip;
+  wire [EW-1:0] sw_flip;
 
   jx_secded_enc #(
       .DATA_W(DW)
@@ -176,25 +176,14 @@ module jx_group_table (
       .check_out(sw_check)
   );
 
-  always @* begin
-    sw_flip = {DW{1'b0}};
-    if (inj_double_reg) sw_flip[1:0] = 2'b11;
-    else if (inj_single_reg) sw_flip[0] = 1'b1;
-  end
+  assign sw_flip = inj_armed_reg ? {{(EW - PAT_W) {1'b0}}, inj_pattern} : {EW{1'b0}};
 
-  wire [EW-1:0] sw_code = {sw_check, sw_wdata ^ sw_flip};
+  wire [EW-1:0] sw_code = {sw_check, sw_wdata} ^ sw_flip;
 
   always @(posedge clk) begin
-    if (rst) begin
-      inj_single_reg <= 1'b0;
-      inj_double_reg <= 1'b0;
-    end else if (sw_wr_issue) begin
-      inj_single_reg <= inj_single;
-      inj_double_reg <= inj_double;
-    end else begin
-      inj_single_reg <= inj_single_reg || inj_single;
-      inj_double_reg <= inj_double_reg || inj_double;
-    end
+    if (rst) inj_armed_reg <= 1'b0;
+    else if (sw_wr_issue) inj_armed_reg <= inj_arm;
+    else inj_armed_reg <= inj_armed_reg || inj_arm;
   end
 
   // ==========================================================================

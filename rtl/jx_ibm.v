@@ -46,14 +46,19 @@ module jx_ibm (
     input  wire [  `JX_QUEUE_W-1:0] dq_queue,
     output wire [`JX_NUM_PORTS-1:0] head_fanout,
 
+    // Congestion counts of a cell lost with its descriptor
+    output wire                     ret_valid,
+    output wire                     ret_class,
+    output wire [`JX_NUM_PORTS-1:0] ret_fanout,
+
     // Cell read in the copy cycle
     output wire                  rd_word_valid,
     output wire [`JX_WORD_W-1:0] rd_word,
     output wire                  rd_word_poison,
 
     // Error injection and events
-    input  wire inj_single,
-    input  wire inj_double,
+    input wire [`JX_INJ_IB_ARRAYS-1:0] inj_arm,
+    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
     output wire evt_ecc_corr,
     output wire evt_ecc_uncorr,
     output wire evt_fatal
@@ -63,6 +68,8 @@ module jx_ibm (
   // Sizes
   // --------------------------------------------------------------------------
   localparam integer P = `JX_NUM_PORTS;
+  localparam integer ARRAYS = `JX_INJ_IB_ARRAYS;
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer QW = `JX_QUEUE_W;
   localparam integer CW = `JX_CELL_W;
@@ -161,9 +168,38 @@ module jx_ibm (
   end
 
   // --------------------------------------------------------------------------
+  // Error injection
+  // --------------------------------------------------------------------------
+  // Each armed array flips the pattern into the low bits of its next write.
+  reg  [     ARRAYS-1:0] inj_armed_reg;
+  wire [     ARRAYS-1:0] inj_write;
+  wire [ FAN_CODE_W-1:0] desc_flip;
+  wire [ FAN_CODE_W-1:0] copy_flip;
+  wire [LINK_CODE_W-1:0] link_flip;
+  wire [LINK_CODE_W-1:0] free_flip;
+  wire [         WW-1:0] data_flip;
+
+  assign desc_flip = inj_armed_reg[`JX_INJ_DESC] ?
+      {{(FAN_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {FAN_CODE_W{1'b0}};
+  assign copy_flip = inj_armed_reg[`JX_INJ_COPY] ?
+      {{(FAN_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {FAN_CODE_W{1'b0}};
+  assign link_flip = inj_armed_reg[`JX_INJ_LINK] ?
+      {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
+  assign free_flip = inj_armed_reg[`JX_INJ_FREE] ?
+      {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
+  assign data_flip = inj_armed_reg[`JX_INJ_DATA] ?
+      {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) inj_armed_reg <= {ARRAYS{1'b0}};
+    else inj_armed_reg <= inj_arm | (inj_armed_reg & ~inj_write);
+  end
+
+  // --------------------------------------------------------------------------
   // Descriptor and link arrays
   // --------------------------------------------------------------------------
   reg  [  FAN_CODE_W-1:0] desc_reg       [0:CELLS-1];
+  reg  [  FAN_CODE_W-1:0] fan_copy_reg   [0:CELLS-1];
   reg  [ LINK_CODE_W-1:0] link_reg       [0:CELLS-1];
   reg  [          CW-1:0] tail_reg       [   0:NQ-1];
   reg  [    NQ*CNT_W-1:0] qcount_reg;
@@ -189,8 +225,11 @@ module jx_ibm (
   wire enq_link = enq_valid_reg && (qcount_reg[enq_queue_reg*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (enq_valid_reg) desc_reg[enq_cell_reg] <= {enq_fan_check, enq_fanout_reg};
-    if (enq_link) link_reg[enq_tail] <= {enq_link_check, enq_cell_reg};
+    if (enq_valid_reg) begin
+      desc_reg[enq_cell_reg]     <= {enq_fan_check, enq_fanout_reg} ^ desc_flip;
+      fan_copy_reg[enq_cell_reg] <= {enq_fan_check, enq_fanout_reg} ^ copy_flip;
+    end
+    if (enq_link) link_reg[enq_tail] <= {enq_link_check, enq_cell_reg} ^ link_flip;
   end
 
   // Reads for the dequeued cell
@@ -227,16 +266,54 @@ module jx_ibm (
       .err_uncorr(link_uncorr)
   );
 
-  // Head fanout, valid phases 2 to 5. A destroyed descriptor gives no copies.
+  // Second copy of the fanout, read only when the descriptor is destroyed
+  wire [FAN_CODE_W-1:0] copy_word = fan_copy_reg[alloc_cell_reg];
+  wire [P-1:0] copy_fanout;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FAN_CHECK_W-1:0] copy_check_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire copy_corr;
+  wire copy_uncorr;
+
+  jx_secded_dec #(
+      .DATA_W(P)
+  ) u_copy_dec (
+      .data_in   (copy_word[P-1:0]),
+      .check_in  (copy_word[FAN_CODE_W-1:P]),
+      .data_out  (copy_fanout),
+      .check_out (copy_check_unused),
+      .err_corr  (copy_corr),
+      .err_uncorr(copy_uncorr)
+  );
+
+  wire desc_lost = deq_step && desc_uncorr;
+
+  // Head fanout, valid phases 2 to 5. A destroyed descriptor gives no copies,
+  // and the copy returns the congestion counts of the lost cell.
   reg [P-1:0] head_fanout_reg;
+  reg ret_valid_reg;
+  reg ret_class_reg;
+  reg [P-1:0] ret_fanout_reg;
 
   always @(posedge clk) begin
-    if (rst) head_fanout_reg <= {P{1'b0}};
-    else if (sc_phase == PHASE_UNLINK)
-      head_fanout_reg <= (alloc_valid_reg && !desc_uncorr) ? desc_fanout : {P{1'b0}};
+    if (rst) begin
+      head_fanout_reg <= {P{1'b0}};
+      ret_valid_reg   <= 1'b0;
+      ret_class_reg   <= 1'b0;
+      ret_fanout_reg  <= {P{1'b0}};
+    end else begin
+      if (sc_phase == PHASE_UNLINK)
+        head_fanout_reg <= (alloc_valid_reg && !desc_uncorr) ? desc_fanout : {P{1'b0}};
+      ret_valid_reg  <= desc_lost && !copy_uncorr;
+      ret_class_reg  <= alloc_queue_reg[QW-1];
+      ret_fanout_reg <= copy_fanout;
+    end
   end
 
   assign head_fanout = head_fanout_reg;
+  assign ret_valid   = ret_valid_reg;
+  assign ret_class   = ret_class_reg;
+  assign ret_fanout  = ret_fanout_reg;
 
   // --------------------------------------------------------------------------
   // Queue heads, tails and counts
@@ -403,7 +480,7 @@ module jx_ibm (
   wire [CW-1:0] ring_wr_next = ring_wr_ptr_reg + 1'b1;
 
   always @(posedge clk) begin
-    if (push_a) ring_reg[ring_wr_ptr_reg] <= {push_a_check, push_a_cell};
+    if (push_a) ring_reg[ring_wr_ptr_reg] <= {push_a_check, push_a_cell} ^ free_flip;
     if (push_b) ring_reg[ring_wr_next] <= {push_b_check, push_b_cell};
   end
 
@@ -444,8 +521,6 @@ module jx_ibm (
   // leaves from a register in phase b+1. The SEC-DED correction then stays
   // off the crossbar path. Ingress words wait in a small skid per bank and
   // are written in any other cycle.
-  reg                 inj_single_reg;
-  reg                 inj_double_reg;
   reg                 rd_valid_reg;
   reg  [      WW-1:0] rd_word_reg;
   reg                 rd_poison_reg;
@@ -497,11 +572,7 @@ module jx_ibm (
       assign bank_write[gb] = skid_valid[gb] && !bank_read[gb];
 
       always @* begin
-        flip = {WW{1'b0}};
-        if (inj_bank[gb]) begin
-          flip[0] = inj_single_reg || inj_double_reg;
-          flip[1] = inj_double_reg;
-        end
+        flip = inj_bank[gb] ? data_flip : {WW{1'b0}};
       end
 
       jx_sp_ram #(
@@ -518,18 +589,11 @@ module jx_ibm (
     end
   endgenerate
 
-  // Injection requests wait for the next data write
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_single_reg <= 1'b0;
-      inj_double_reg <= 1'b0;
-    end else begin
-      if (inj_double) inj_double_reg <= 1'b1;
-      else if (|bank_write) inj_double_reg <= 1'b0;
-      if (inj_single) inj_single_reg <= 1'b1;
-      else if (|bank_write && !inj_double_reg) inj_single_reg <= 1'b0;
-    end
-  end
+  assign inj_write[`JX_INJ_DATA] = |bank_write;
+  assign inj_write[`JX_INJ_DESC] = enq_valid_reg;
+  assign inj_write[`JX_INJ_COPY] = enq_valid_reg;
+  assign inj_write[`JX_INJ_LINK] = enq_link;
+  assign inj_write[`JX_INJ_FREE] = push_a;
 
   // Correction in phase b, word out in phase b+1
   wire          word_due = copy_valid_reg && (sc_phase <= PHASE_LAST_READ);
@@ -578,9 +642,10 @@ module jx_ibm (
       evt_fatal_reg  <= 1'b0;
     end else begin
       evt_corr_reg <= (word_due && data_corr) || (deq_step && desc_corr) ||
-          (link_used && link_corr) || (pop && ring_corr);
+          (link_used && link_corr) || (pop && ring_corr) || (desc_lost && copy_corr);
       evt_uncorr_reg <= (word_due && data_uncorr) || (deq_step && desc_uncorr);
-      evt_fatal_reg <= (link_used && link_uncorr) || (pop && ring_uncorr);
+      evt_fatal_reg <= (link_used && link_uncorr) || (pop && ring_uncorr) ||
+          (desc_lost && copy_uncorr);
     end
   end
 

@@ -47,17 +47,19 @@ module jx_mid_buf (
     output wire [`JX_CELL_CNT_W-1:0] occupancy,
 
     // Error injection and events
-    input  wire inj_single,
-    input  wire inj_double,
-    output wire evt_ecc_corr,
-    output wire evt_ecc_uncorr,
-    output wire evt_fatal
+    input  wire [`JX_INJ_MB_ARRAYS-1:0] inj_arm,
+    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire                         evt_ecc_corr,
+    output wire                         evt_ecc_uncorr,
+    output wire                         evt_fatal
 );
 
   // ==========================================================================
   // Widths
   // ==========================================================================
   localparam integer NP = `JX_NUM_PORTS;
+  localparam integer ARRAYS = `JX_INJ_MB_ARRAYS;
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer PW = `JX_PORT_W;
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer QW = `JX_QUEUE_W;
@@ -137,8 +139,8 @@ module jx_mid_buf (
   reg  [ LINK_CODE_W-1:0] alloc_raw_reg;
   reg  [          CW-1:0] alloc_cell_reg;
   reg                     poison_acc_reg;
-  reg                     inj_single_reg;
-  reg                     inj_double_reg;
+  reg  [      ARRAYS-1:0] inj_armed_reg;
+  wire [      ARRAYS-1:0] inj_write;
 
   // Delivery side
   reg                     rd_active_reg;
@@ -193,7 +195,8 @@ module jx_mid_buf (
 
   // Data write with error injection
   wire cell_write = wr_phase && cp_valid && cp_word_valid;
-  wire [WW-1:0] inj_mask = {{(WW - 2) {1'b0}}, inj_double_reg, inj_single_reg || inj_double_reg};
+  wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ?
+      {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] wr_word = cp_word ^ inj_mask;
   wire poison_cell = poison_acc_reg || (cp_word_valid && cp_word_poison);
 
@@ -376,8 +379,7 @@ module jx_mid_buf (
       alloc_raw_reg        <= {LINK_CODE_W{1'b0}};
       alloc_cell_reg       <= {CW{1'b0}};
       poison_acc_reg       <= 1'b0;
-      inj_single_reg       <= 1'b0;
-      inj_double_reg       <= 1'b0;
+      inj_armed_reg        <= {ARRAYS{1'b0}};
       rd_active_reg        <= 1'b0;
       rd_voq_reg           <= {QW{1'b0}};
       rd_cell_reg          <= {CW{1'b0}};
@@ -418,13 +420,8 @@ module jx_mid_buf (
       if (phase_2) poison_acc_reg <= cp_word_valid && cp_word_poison;
       else if (wr_phase) poison_acc_reg <= poison_cell;
 
-      // Injection arms the next data write
-      if (cell_write) begin
-        inj_single_reg <= 1'b0;
-        inj_double_reg <= 1'b0;
-      end
-      if (inj_single) inj_single_reg <= 1'b1;
-      if (inj_double) inj_double_reg <= 1'b1;
+      // Injection arms the next write of its array
+      inj_armed_reg <= inj_arm | (inj_armed_reg & ~inj_write);
 
       // Delivery walk
       if (read_start) begin
@@ -467,17 +464,38 @@ module jx_mid_buf (
   // ==========================================================================
   // Cell arrays
   // ==========================================================================
+  // Injection flips the pattern into the low bits of the next write. The
+  // input copy can be narrower than the pattern, which is then cut.
+  wire link_write = link_in && head_valid_reg[cp_voq];
+  wire [DESC_CODE_W-1:0] desc_flip = inj_armed_reg[`JX_INJ_DESC] ?
+      {{(DESC_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {DESC_CODE_W{1'b0}};
+  wire [LINK_CODE_W-1:0] link_flip = inj_armed_reg[`JX_INJ_LINK] ?
+      {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
+  wire [LINK_CODE_W-1:0] free_flip = inj_armed_reg[`JX_INJ_FREE] ?
+      {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INPUT_CODE_W+PAT_W-1:0] input_flip_wide = inj_armed_reg[`JX_INJ_COPY] ?
+      {{INPUT_CODE_W{1'b0}}, inj_pattern} : {(INPUT_CODE_W + PAT_W) {1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [INPUT_CODE_W-1:0] input_flip = input_flip_wide[INPUT_CODE_W-1:0];
+
+  assign inj_write[`JX_INJ_DATA] = cell_write;
+  assign inj_write[`JX_INJ_DESC] = link_in;
+  assign inj_write[`JX_INJ_LINK] = link_write;
+  assign inj_write[`JX_INJ_FREE] = unlink;
+  assign inj_write[`JX_INJ_COPY] = link_in;
+
   // The cell arrays are not reset, because every entry is written before it
   // is read.
   always @(posedge clk) begin
     if (link_in) begin
-      desc_mem[alloc_cell_reg]  <= {cp_desc_check, cp_desc};
-      input_mem[alloc_cell_reg] <= {cp_input_check, cp_input};
+      desc_mem[alloc_cell_reg]  <= {cp_desc_check, cp_desc} ^ desc_flip;
+      input_mem[alloc_cell_reg] <= {cp_input_check, cp_input} ^ input_flip;
     end
-    if (link_in && head_valid_reg[cp_voq]) begin
-      link_mem[tail_ptr_reg[cp_voq]] <= {alloc_link_check, alloc_cell_reg};
+    if (link_write) begin
+      link_mem[tail_ptr_reg[cp_voq]] <= {alloc_link_check, alloc_cell_reg} ^ link_flip;
     end
-    if (unlink) free_mem[free_wr_ptr_reg] <= {free_check, rd_cell_reg};
+    if (unlink) free_mem[free_wr_ptr_reg] <= {free_check, rd_cell_reg} ^ free_flip;
   end
 
   // ==========================================================================

@@ -54,19 +54,20 @@ module jx_output (
     output wire                  eg_word_bad,
 
     // Error injection and events
-    input  wire inj_single,
-    input  wire inj_double,
-    output wire evt_kill,
-    output wire evt_loss,
-    output wire evt_late,
-    output wire evt_ecc_corr,
-    output wire evt_ecc_uncorr,
-    output wire evt_fatal
+    input  wire                         inj_arm,
+    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire                         evt_kill,
+    output wire                         evt_loss,
+    output wire                         evt_late,
+    output wire                         evt_ecc_corr,
+    output wire                         evt_ecc_uncorr,
+    output wire                         evt_fatal
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer P = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
   localparam integer SW = `JX_SEQ_W;
@@ -101,8 +102,7 @@ module jx_output (
   reg                 kill_reg;
   reg                 word_valid_reg;
   reg     [   WW-1:0] word_reg;
-  reg                 inj_single_reg;
-  reg                 inj_double_reg;
+  reg                 inj_armed_reg;
 
   // Slot allocation
   reg     [CELLS-1:0] free_reg;
@@ -153,9 +153,8 @@ module jx_output (
   reg  [   1:0] rd_pipe_bank_reg;
   wire [   3:0] bank_wr;
   wire [   3:0] bank_rd;
-  wire [WW-1:0] bank_rdata                                              [0:3];
-  wire          inj_any = inj_single_reg || inj_double_reg;
-  wire [WW-1:0] inj_mask = {{(WW - 2) {1'b0}}, inj_double_reg, inj_any};
+  wire [WW-1:0] bank_rdata                                                                   [0:3];
+  wire [WW-1:0] inj_mask = inj_armed_reg ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = word_reg ^ inj_mask;
 
   genvar gb;
@@ -180,18 +179,9 @@ module jx_output (
 
   // Injection flips bits of the next data write
   always @(posedge clk) begin
-    if (rst) begin
-      inj_single_reg <= 1'b0;
-      inj_double_reg <= 1'b0;
-    end else begin
-      if (|bank_wr) begin
-        inj_single_reg <= inj_single;
-        inj_double_reg <= inj_double;
-      end else begin
-        if (inj_single) inj_single_reg <= 1'b1;
-        if (inj_double) inj_double_reg <= 1'b1;
-      end
-    end
+    if (rst) inj_armed_reg <= 1'b0;
+    else if (|bank_wr) inj_armed_reg <= inj_arm;
+    else inj_armed_reg <= inj_armed_reg || inj_arm;
   end
 
   // Read data

@@ -54,6 +54,9 @@ module jx_top (
   localparam integer WW = `JX_WORD_W;
   localparam integer SW = `JX_SEQ_W;
   localparam integer CW = `JX_CELL_W;
+  localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
+  localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
+  localparam integer PAT_W = `JX_INJ_PATTERN_W;
 
   // ==========================================================================
   // Resets
@@ -142,6 +145,9 @@ module jx_top (
   wire [               P-1:0] ib_enq_class;
   wire [            P*FW-1:0] ib_enq_fcn;
   wire [             P*P-1:0] ib_enq_fanout;
+  wire [               P-1:0] ib_ret_valid;
+  wire [               P-1:0] ib_ret_class;
+  wire [             P*P-1:0] ib_ret_fanout;
   wire [               P-1:0] ib_rel_valid;
   wire [            P*CW-1:0] ib_rel_cell;
   wire [            P*16-1:0] ib_count;
@@ -238,14 +244,11 @@ module jx_top (
   wire [P*`JX_CELL_CNT_W-1:0] mb_occupancy;
 
   // ECC injection
-  wire                        inj_gt_single;
-  wire                        inj_gt_double;
-  wire [               P-1:0] inj_ib_single;
-  wire [               P-1:0] inj_ib_double;
-  wire [               P-1:0] inj_mb_single;
-  wire [               P-1:0] inj_mb_double;
-  wire [               P-1:0] inj_ob_single;
-  wire [               P-1:0] inj_ob_double;
+  wire                        inj_gt_arm;
+  wire [     P*IB_ARRAYS-1:0] inj_ib_arm;
+  wire [     P*MB_ARRAYS-1:0] inj_mb_arm;
+  wire [               P-1:0] inj_ob_arm;
+  wire [           PAT_W-1:0] inj_pattern;
 
   // ==========================================================================
   // Slot timing and control
@@ -310,14 +313,11 @@ module jx_top (
       .gt_commit          (gt_commit),
       .gt_commit_busy     (gt_commit_busy),
       .gt_init_busy       (gt_init_busy),
-      .inj_gt_single      (inj_gt_single),
-      .inj_gt_double      (inj_gt_double),
-      .inj_ib_single      (inj_ib_single),
-      .inj_ib_double      (inj_ib_double),
-      .inj_mb_single      (inj_mb_single),
-      .inj_mb_double      (inj_mb_double),
-      .inj_ob_single      (inj_ob_single),
-      .inj_ob_double      (inj_ob_double),
+      .inj_gt_arm         (inj_gt_arm),
+      .inj_ib_arm         (inj_ib_arm),
+      .inj_mb_arm         (inj_mb_arm),
+      .inj_ob_arm         (inj_ob_arm),
+      .inj_pattern        (inj_pattern),
       .ing_evt_valid      (ing_evt_valid),
       .ing_evt_class      (ing_evt_class),
       .ing_evt_drop       (ing_evt_drop),
@@ -372,8 +372,8 @@ module jx_top (
       .sw_commit     (gt_commit),
       .commit_busy   (gt_commit_busy),
       .init_busy     (gt_init_busy),
-      .inj_single    (inj_gt_single),
-      .inj_double    (inj_gt_double),
+      .inj_arm       (inj_gt_arm),
+      .inj_pattern   (inj_pattern),
       .evt_ecc_corr  (gt_ecc_corr),
       .evt_ecc_uncorr(gt_ecc_uncorr)
   );
@@ -386,6 +386,9 @@ module jx_top (
       .adm_valid (ib_enq_valid),
       .adm_class (ib_enq_class),
       .adm_fanout(ib_enq_fanout),
+      .ret_valid (ib_ret_valid),
+      .ret_class (ib_ret_class),
+      .ret_fanout(ib_ret_fanout),
       .dlv_valid (out_valid),
       .dlv_class (out_class),
       .cong_mask (cong_mask)
@@ -470,11 +473,14 @@ module jx_top (
           .dq_valid      (dec_valid[gp]),
           .dq_queue      (dec_queue[gp*QW+:QW]),
           .head_fanout   (head_fanout[gp*P+:P]),
+          .ret_valid     (ib_ret_valid[gp]),
+          .ret_class     (ib_ret_class[gp]),
+          .ret_fanout    (ib_ret_fanout[gp*P+:P]),
           .rd_word_valid (ib_rd_valid[gp]),
           .rd_word       (ib_rd_word[gp*WW+:WW]),
           .rd_word_poison(ib_rd_poison[gp]),
-          .inj_single    (inj_ib_single[gp]),
-          .inj_double    (inj_ib_double[gp]),
+          .inj_arm       (inj_ib_arm[gp*IB_ARRAYS+:IB_ARRAYS]),
+          .inj_pattern   (inj_pattern),
           .evt_ecc_corr  (ib_ecc_corr[gp]),
           .evt_ecc_uncorr(ib_ecc_uncorr[gp]),
           .evt_fatal     (ib_fatal[gp])
@@ -590,8 +596,8 @@ module jx_top (
           .reserve_ok    (reserve_ok[gm*NQ+:NQ]),
           .head_ahead    (head_ahead[gm*P+:P]),
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
-          .inj_single    (inj_mb_single[gm]),
-          .inj_double    (inj_mb_double[gm]),
+          .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
+          .inj_pattern   (inj_pattern),
           .evt_ecc_corr  (mb_ecc_corr[gm]),
           .evt_ecc_uncorr(mb_ecc_uncorr[gm]),
           .evt_fatal     (mb_fatal[gm])
@@ -654,8 +660,8 @@ module jx_top (
           .eg_word_valid   (ob_word_valid[go]),
           .eg_word         (ob_word[go*`JX_DATA_W+:`JX_DATA_W]),
           .eg_word_bad     (ob_word_bad[go]),
-          .inj_single      (inj_ob_single[go]),
-          .inj_double      (inj_ob_double[go]),
+          .inj_arm         (inj_ob_arm[go]),
+          .inj_pattern     (inj_pattern),
           .evt_kill        (out_evt_kill[go]),
           .evt_loss        (out_evt_loss[go]),
           .evt_late        (out_evt_late[go]),
@@ -667,7 +673,7 @@ module jx_top (
       jx_egress u_egress (
           .clk             (clk),
           .rst             (rst),
-          .sc_start        (sc_start),
+          .slot_start      (slot_start),
           .sc_phase        (sc_phase),
           .cfg_weight      (cfg_eg_weight[go*8+:8]),
           .cfg_credit_load (cfg_credit_load[go]),

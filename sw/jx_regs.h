@@ -87,6 +87,17 @@
 #define JX_ECC_INJECT_TARGET_MASK              0xFFu
 #define JX_ECC_INJECT_DOUBLE_SHIFT             8
 #define JX_ECC_INJECT_DOUBLE_MASK              0x1u
+#define JX_ECC_INJECT_ARRAY_SHIFT              9
+#define JX_ECC_INJECT_ARRAY_MASK               0x7u
+#define JX_ECC_INJECT_PATTERN_SHIFT            16
+#define JX_ECC_INJECT_PATTERN_MASK             0xFFu
+
+/* ECC injection arrays */
+#define JX_ECC_ARRAY_DATA                      0u
+#define JX_ECC_ARRAY_DESC                      1u
+#define JX_ECC_ARRAY_LINK                      2u
+#define JX_ECC_ARRAY_FREE                      3u
+#define JX_ECC_ARRAY_INPUT                     4u
 
 /* ECC source and injection target ids */
 #define JX_ECC_ID_GROUP_TABLE                  0x00u

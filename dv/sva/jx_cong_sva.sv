@@ -25,6 +25,8 @@ module jx_cong_sva #(
     input wire [      NQ-1:0] cong_mask,
     input wire [NQ*CNT_W-1:0] count_reg,
     input wire [NQ*INC_W-1:0] inc_reg,
+    input wire [NQ*INC_W-1:0] ret_reg,
+    input wire [       P-1:0] ret_valid,
     input wire [      NQ-1:0] dec_apply_reg
 );
 
@@ -37,9 +39,12 @@ module jx_cong_sva #(
       wire [CNT_W-1:0] count = count_reg[gq*CNT_W+:CNT_W];
       wire [INC_W-1:0] inc = inc_reg[gq*INC_W+:INC_W];
 
+      wire [INC_W-1:0] ret = ret_reg[gq*INC_W+:INC_W];
+
       a_no_underflow :
       assert property (@(posedge clk) disable iff (rst)
-          dec_apply_reg[gq] && (count == '0) |-> inc != '0);
+          {1'b0, count} + {{(CNT_W + 1 - INC_W) {1'b0}}, inc} >=
+          {{(CNT_W + 1 - INC_W) {1'b0}}, ret} + {{CNT_W{1'b0}}, dec_apply_reg[gq]});
 
       a_no_overflow :
       assert property (@(posedge clk) disable iff (rst)
@@ -63,6 +68,9 @@ module jx_cong_sva #(
   a_adm_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(adm_valid));
 
+  a_ret_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(ret_valid));
+
   a_dlv_known :
   assert property (@(posedge clk) disable iff (rst) sc_start |-> !$isunknown(dlv_valid));
 
@@ -81,5 +89,7 @@ bind jx_cong jx_cong_sva u_sva (
     .cong_mask    (cong_mask),
     .count_reg    (count_reg),
     .inc_reg      (inc_reg),
+    .ret_reg      (ret_reg),
+    .ret_valid    (ret_valid),
     .dec_apply_reg(dec_apply_reg)
 );

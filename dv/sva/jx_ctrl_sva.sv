@@ -31,14 +31,13 @@ module jx_ctrl_sva (
     input wire [`JX_NUM_PORTS-1:0] gt_wdata,
     input wire                     gt_ack,
     input wire                     gt_commit,
-    input wire                     inj_gt_single,
-    input wire                     inj_gt_double,
-    input wire [`JX_NUM_PORTS-1:0] inj_ib_single,
-    input wire [`JX_NUM_PORTS-1:0] inj_ib_double,
-    input wire [`JX_NUM_PORTS-1:0] inj_mb_single,
-    input wire [`JX_NUM_PORTS-1:0] inj_mb_double,
-    input wire [`JX_NUM_PORTS-1:0] inj_ob_single,
-    input wire [`JX_NUM_PORTS-1:0] inj_ob_double,
+
+    // ECC injection arms
+    input wire                                       inj_gt_arm,
+    input wire [`JX_NUM_PORTS*`JX_INJ_IB_ARRAYS-1:0] inj_ib_arm,
+    input wire [`JX_NUM_PORTS*`JX_INJ_MB_ARRAYS-1:0] inj_mb_arm,
+    input wire [                  `JX_NUM_PORTS-1:0] inj_ob_arm,
+    input wire [              `JX_INJ_PATTERN_W-1:0] inj_pattern,
 
     // Internal handshake
     input wire                     hs_req,
@@ -157,24 +156,17 @@ module jx_ctrl_sva (
 
   a_inject_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {
-        inj_gt_single,
-        inj_gt_double,
-        inj_ib_single,
-        inj_ib_double,
-        inj_mb_single,
-        inj_mb_double,
-        inj_ob_single,
-        inj_ob_double
-      }
+      {inj_gt_arm, inj_ib_arm, inj_mb_arm, inj_ob_arm}
   ));
 
   a_inject_pulse :
   assert property (@(posedge clk) disable iff (rst)
-      (inj_gt_single || inj_gt_double || (|inj_ib_single) || (|inj_ib_double) || (|inj_mb_single)
-      || (|inj_mb_double) || (|inj_ob_single) || (|inj_ob_double)) |=> !(inj_gt_single ||
-      inj_gt_double || (|inj_ib_single) || (|inj_ib_double) || (|inj_mb_single) ||
-      (|inj_mb_double) || (|inj_ob_single) || (|inj_ob_double)));
+      (|{inj_gt_arm, inj_ib_arm, inj_mb_arm, inj_ob_arm}) |=>
+      !(|{inj_gt_arm, inj_ib_arm, inj_mb_arm, inj_ob_arm}));
+
+  a_inject_pattern :
+  assert property (@(posedge clk) disable iff (rst)
+      (|{inj_gt_arm, inj_ib_arm, inj_mb_arm, inj_ob_arm}) |-> inj_pattern != '0);
 
 endmodule
 
@@ -200,14 +192,11 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .gt_wdata       (gt_wdata),
     .gt_ack         (gt_ack),
     .gt_commit      (gt_commit),
-    .inj_gt_single  (inj_gt_single),
-    .inj_gt_double  (inj_gt_double),
-    .inj_ib_single  (inj_ib_single),
-    .inj_ib_double  (inj_ib_double),
-    .inj_mb_single  (inj_mb_single),
-    .inj_mb_double  (inj_mb_double),
-    .inj_ob_single  (inj_ob_single),
-    .inj_ob_double  (inj_ob_double),
+    .inj_gt_arm     (inj_gt_arm),
+    .inj_ib_arm     (inj_ib_arm),
+    .inj_mb_arm     (inj_mb_arm),
+    .inj_ob_arm     (inj_ob_arm),
+    .inj_pattern    (inj_pattern),
     .hs_req         (hs_req),
     .hs_ack         (hs_ack),
     .ack_seen       (u_apb.ack_seen),

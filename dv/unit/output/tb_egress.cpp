@@ -119,6 +119,7 @@ void Bench::cycle() {
   auto* t = top_.get();
 
   // Phase walk with an occasional stretched SC
+  // A stretch can move the slot start to the other SC, as a lock does
   bool sc_start = false;
   if (idle_left_ > 0) {
     idle_left_--;
@@ -126,13 +127,15 @@ void Bench::cycle() {
   } else if (phase_ == 5 && pct() < 4) {
     idle_left_ = static_cast<int>(rng_() % 3);
     phase_ = 6;
+    if (pct() < 50) ref_.first_sc = !ref_.first_sc;
   } else if (phase_ >= 5) {
     phase_ = 0;
     sc_start = true;
   } else {
     phase_++;
   }
-  t->sc_start = sc_start;
+  bool slot_start = sc_start && ref_.first_sc;
+  t->slot_start = slot_start;
   t->sc_phase = phase_;
   t->cfg_weight = weight_;
 
@@ -262,10 +265,8 @@ void Bench::cycle() {
   }
 
   // Reference update for this edge
-  if (sc_start) {
-    if (ref_.first_sc) ref_.token = std::min(kTokenCap, ref_.token + weight_);
-    ref_.first_sc = !ref_.first_sc;
-  }
+  if (slot_start) ref_.token = std::min(kTokenCap, ref_.token + weight_);
+  if (sc_start) ref_.first_sc = !ref_.first_sc;
   load_now_ = false;
   for (int c = 0; c < 2; c++) {
     ref_.credit[c] = base[c];

@@ -513,12 +513,14 @@ void Bench::cycle() {
   drive_delivery();
 
   // Injection lands on the next delivery, armed in an SC without one
-  t->inj_single = 0;
-  t->inj_double = 0;
+  // The pattern flips one or two of the low eight code bits
+  t->inj_arm = 0;
   if (random_left_ > 0 && phase_ == 1 && !dl_active_ && inj_pending_ == 0 && pct(rng_) < 5) {
     inj_pending_ = 1 + (pct(rng_) & 1);
-    if (inj_pending_ == 1) t->inj_single = 1;
-    else t->inj_double = 1;
+    int first = static_cast<int>(rng_() % 8);
+    int second = (first + 1 + static_cast<int>(rng_() % 7)) % 8;
+    t->inj_arm = 1;
+    t->inj_pattern = (1u << first) | (inj_pending_ == 2 ? (1u << second) : 0u);
   }
 
   // Head report for the broadcast of the previous cycle: in random traffic a

@@ -135,9 +135,5 @@ not built yet, with its reason. Failing top-level tests are listed in
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- A destroyed input-buffer descriptor loses the cell, and the congestion
-  counts of its copies are never decremented.
-- The egress port finds the slot start by counting SCs from reset, so after a
-  stretched SC the low-class weight is added 6 cycles away from the slot start.
 - The harness does not pass the kill and anonymous delivery flags to the
   model, so model comparisons after an ECC injection can diverge.
