@@ -323,7 +323,9 @@ Signal                 Width        From, to            Meaning
 ----------------------------------
 
 The allocator drives one copy per middle buffer through the signals in the
-table below. The descriptor fields are held for SC n+2.
+table below. The descriptor fields change on the clock edge that ends phase 5
+of SC n+1 and are held through SC n+2. When SC n+1 is stretched they already
+hold the new copies in its idle cycles, where no unit samples them.
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning

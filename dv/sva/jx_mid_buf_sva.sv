@@ -68,8 +68,12 @@ module jx_mid_buf_sva (
   // ==========================================================================
   // Inputs held through the SC
   // ==========================================================================
+  // Copy fields change only on the edge that ends phase 5, which comes before
+  // the idle cycles of a stretch
   a_cp_held :
-  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+  assert property (@(posedge clk) disable iff (rst) $past(
+      sc_phase
+  ) != 3'd5 |-> $stable(
       {cp_valid, cp_output, cp_class, cp_input, cp_seq}
   ));
 
