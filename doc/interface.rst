@@ -608,20 +608,21 @@ Array  Name            Targets                 Code word
                                                buffer), data bits first
 =====  ==============  ======================  ===============================================
 
-A write of ``ECC_INJECT`` arms one array of one target. The next write of
-that array stores its code word with the bits of ``pattern`` inverted in
-code bits 7:0, and the arm is then used up. When ``pattern`` is 0, bit 0 is
-inverted, or bits 1 and 0 when ``double`` is 1. A pattern of one bit gives a
-corrected error and a pattern of two bits an uncorrectable one when the entry
-is read. Pattern bits above the width of the code word are ignored (the
-second copy of a middle buffer is 6 bits wide in the reduced build). The write of the data array
-is the cell word that is written first, and in the group table it is the next
-software write of the shadow window, not the commit copy. In the input
-buffer the free-list write is the release or read-out of a cell number. An
-array stays armed until it is written, and arming it again before that has
-no further effect. Every armed array uses the pattern of the last
-``ECC_INJECT`` write, so software should let one injection fire before it
-arms another array with a different pattern.
+A write of ``ECC_INJECT`` arms one array of one target. The next write of that
+array stores its code word with the bits of ``pattern`` inverted in code bits
+7:0, and the arm is then used up. When ``pattern`` is 0, bit 0 is inverted, or
+bits 1 and 0 when ``double`` is 1. A pattern of one bit gives a corrected
+error and a pattern of two bits an uncorrectable one when the entry is read.
+Pattern bits above the width of the code word are ignored (the second copy of
+a middle buffer is 6 bits wide in the reduced build). The write of the data
+array is the cell word that is written first, and in the group table it is the
+next software write of the shadow window, not the commit copy. In the input
+buffer the free-list write is the release or read-out of a cell number, or the
+sweep that fills the free list after a core reset. An array stays armed until
+it is written, and arming it again before that has no further effect. Every
+armed array uses the pattern of the last ``ECC_INJECT`` write, so software
+should let one injection fire before it arms another array with a different
+pattern.
 
 9.4 Global counters
 -------------------
