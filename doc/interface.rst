@@ -315,7 +315,8 @@ The count of one class after a ``clk`` cycle is given by the rule below, where
 ``return`` is 1 when a pulse arrives in the cycle and ``take`` is 1 when a
 cell of the class presents its first beat in the cycle. A cell presents its
 first beat in the cycle of a load only when the loaded value is above 0, so
-the count never goes below 0. A pulse that finds the count at 255 is lost.
+the count never goes below 0. A pulse lets a first beat be presented from the
+next cycle on. A pulse that finds the count at 255 is lost.
 
 A load replaces the count and does not cancel the returns still owed for
 cells sent before it. Each of them adds one when it arrives, as any other
