@@ -617,7 +617,10 @@ error and a pattern of two bits an uncorrectable one when the entry is read.
 Pattern bits above the width of the code word are ignored (the second copy of
 a middle buffer is 6 bits wide in the reduced build). The write of the data
 array is the cell word that is written first, and in the group table it is the
-next software write of the shadow window, not the commit copy. In the input
+next software write of the shadow window, not the commit copy. In a middle
+buffer the descriptor and second-copy arrays fire on the next copy that is
+queued behind the head of its VOQ, because a copy that becomes the head at
+once keeps its descriptor in flops and its entry is never read. In the input
 buffer the free-list write is the release or read-out of a cell number, or the
 sweep that fills the free list after a core reset. An array stays armed until
 it is written, and arming it again before that has no further effect. Every

@@ -465,25 +465,28 @@ module jx_mid_buf (
   // Cell arrays
   // ==========================================================================
   // Injection flips the pattern into the low bits of the next write. The
-  // input copy can be narrower than the pattern, which is then cut.
+  // input copy can be narrower than the pattern, which is then cut. A copy
+  // that becomes a head at once keeps its descriptor in flops and its entry
+  // is never read, so descriptor injection waits for a copy queued behind a
+  // head.
   wire link_write = link_in && head_valid_reg[cp_voq];
-  wire [DESC_CODE_W-1:0] desc_flip = inj_armed_reg[`JX_INJ_DESC] ?
+  wire [DESC_CODE_W-1:0] desc_flip = (inj_armed_reg[`JX_INJ_DESC] && link_write) ?
       {{(DESC_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {DESC_CODE_W{1'b0}};
   wire [LINK_CODE_W-1:0] link_flip = inj_armed_reg[`JX_INJ_LINK] ?
       {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
   wire [LINK_CODE_W-1:0] free_flip = inj_armed_reg[`JX_INJ_FREE] ?
       {{(LINK_CODE_W - PAT_W) {1'b0}}, inj_pattern} : {LINK_CODE_W{1'b0}};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [INPUT_CODE_W+PAT_W-1:0] input_flip_wide = inj_armed_reg[`JX_INJ_COPY] ?
+  wire [INPUT_CODE_W+PAT_W-1:0] input_flip_wide = (inj_armed_reg[`JX_INJ_COPY] && link_write) ?
       {{INPUT_CODE_W{1'b0}}, inj_pattern} : {(INPUT_CODE_W + PAT_W) {1'b0}};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [INPUT_CODE_W-1:0] input_flip = input_flip_wide[INPUT_CODE_W-1:0];
 
   assign inj_write[`JX_INJ_DATA] = cell_write;
-  assign inj_write[`JX_INJ_DESC] = link_in;
+  assign inj_write[`JX_INJ_DESC] = link_write;
   assign inj_write[`JX_INJ_LINK] = link_write;
   assign inj_write[`JX_INJ_FREE] = unlink;
-  assign inj_write[`JX_INJ_COPY] = link_in;
+  assign inj_write[`JX_INJ_COPY] = link_write;
 
   // The cell arrays are not reset, because every entry is written before it
   // is read.
