@@ -128,11 +128,10 @@ SelDecision SelectorModel::decide(bool age_enable, int hold_limit) {
         select(pick, pick_cls, pick_fcn);
         d.age_pick = pick;
       } else {
-        int consecutive = (hold_input_ == pick) ? hold_count_ : 0;
-        if (consecutive < hold_limit) {
+        if (hold_count_ < hold_limit) {
           held_this = true;
           held_input = pick;
-          hold_count_ = consecutive + 1;
+          hold_count_++;
         }
       }
     }

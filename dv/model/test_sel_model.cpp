@@ -149,6 +149,22 @@ void test_age() {
   jx::SelDecision df = h.decide(true, 2);
   check(df.valid[1] && df.age_pick == 1, "aged cell placed once it fits");
 
+  // Holds of different inputs in consecutive SCs share one count
+  jx::SelectorModel a(4);
+  a.set_mb_count(0, 127);
+  a.enqueue(0, H, 4);
+  a.enqueue(2, H, 4);
+  a.enqueue(3, H, 1);
+  a.set_aged(0, H, 4, true);
+  a.set_aged(2, H, 4, true);
+  jx::SelDecision a0 = a.decide(true, 2);
+  jx::SelDecision a1 = a.decide(true, 2);
+  check(a0.hold && a1.hold, "holds of inputs 0 and 2");
+  check_eq(a.hold_count(), 2, "hold count runs on across inputs");
+  jx::SelDecision a2 = a.decide(true, 2);
+  check(!a2.hold && a2.valid[3], "hold limit passes over the next input");
+  check_eq(a.hold_count(), 0, "hold count cleared after the pass over");
+
   // Age disabled ignores flags
   jx::SelectorModel z(4);
   z.set_mb_count(0, 127);
