@@ -86,6 +86,7 @@ void SwitchModel::reset() {
   returned_.assign(ports_, {0, 0});
 
   cong_.assign(ports_ * 2, 0);
+  cong_at_sc_.clear();
   xoff_.assign(ports_, {false, false});
   xoff_since_.assign(ports_, {0, 0});
 }
@@ -119,13 +120,17 @@ uint32_t SwitchModel::group_shadow(int group) const { return shadow_[group & (kG
 // ----------------------------------------------------------------------------
 // Congestion and admission state
 // ----------------------------------------------------------------------------
-int SwitchModel::cong_threshold() const {
-  int total = 0;
-  for (int a : cong_) total += a;
+int SwitchModel::threshold_for(int total) const {
   int free_cells = std::max(0, config_.cong_total - total);
   int shift = std::min(config_.cong_shift, 5);
   int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
   return std::min(kCongCap, scaled);
+}
+
+int SwitchModel::cong_threshold() const {
+  int total = 0;
+  for (int a : cong_) total += a;
+  return threshold_for(total);
 }
 
 bool SwitchModel::cong_mask(int output, int cls) const { return cong_[output * 2 + cls] >= cong_threshold(); }
@@ -188,15 +193,38 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   v.fcn = popcount(v.fanout);
   if (v.fanout == 0) return drop(kDropEmpty);
 
-  // Pruning, with the congestion state moved by what may be in flight
+  // Pruning from the counts of a known SC, exact
+  if (cell.mask_sc != kMaskScUnknown) {
+    std::vector<int> counts = cong_snapshot(cell.mask_sc);
+    int sum = 0;
+    for (int a : counts) sum += a;
+    int threshold = threshold_for(sum);
+    uint32_t mask = 0;
+    for (int o = 0; o < ports_; o++)
+      if (counts[o * 2 + v.cls] >= threshold) mask |= 1u << o;
+    v.pruned = v.fanout & ~mask;
+    v.pruned_some = v.pruned != v.fanout;
+    if (v.pruned == 0) return drop(kDropAdmit);
+  } else {
+    classify_pruning_band(v);
+    if (v.pruned == 0) return drop(kDropAdmit);
+  }
+  return classify_limits(cell, v, stored_lo, stored_hi);
+}
+
+// Counts after the admissions and deliveries up to the end of SC sc
+std::vector<int> SwitchModel::cong_snapshot(int sc) const {
+  auto it = cong_at_sc_.find(sc);
+  if (it != cong_at_sc_.end()) return it->second;
+  if (sc >= sc_) return cong_;
+  return std::vector<int>(cong_.size(), 0);
+}
+
+// Pruning, with the congestion state moved by what may be in flight
+void SwitchModel::classify_pruning_band(IngressVerdict& v) const {
   int total = 0;
   for (int a : cong_) total += a;
-  auto threshold_at = [&](int total_shift) {
-    int free_cells = std::max(0, config_.cong_total - (total + total_shift));
-    int shift = std::min(config_.cong_shift, 5);
-    int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
-    return std::min(kCongCap, scaled);
-  };
+  auto threshold_at = [&](int total_shift) { return threshold_for(total + total_shift); };
   int threshold = threshold_at(0);
   int threshold_low = threshold_at(ports_);
   int threshold_high = threshold_at(-2 * ports_ * ports_);
@@ -211,9 +239,11 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   }
   v.pruned = v.fanout & ~mask;
   v.pruned_some = v.pruned != v.fanout;
-  if (v.pruned == 0) return drop(kDropAdmit);
+}
 
-  // Limits
+IngressVerdict SwitchModel::classify_limits(const CellIn& cell, IngressVerdict v, int stored_lo,
+                                            int stored_hi) const {
+  const int p = cell.port;
   int port_lo = stored_lo;
   int port_hi = stored_hi;
   int class_lo = queued_[p][v.cls];
@@ -221,7 +251,11 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   bool admit_lo = port_lo < config_.port_limit[p] && class_lo < config_.class_limit[p][v.cls];
   bool admit_hi = port_hi < config_.port_limit[p] && class_hi < config_.class_limit[p][v.cls];
   if (admit_lo != admit_hi) v.exact = false;
-  if (!admit_lo) return drop(kDropAdmit);
+  if (!admit_lo) {
+    v.drop = true;
+    v.reason = kDropAdmit;
+    v.pruned_some = false;
+  }
   return v;
 }
 
@@ -476,6 +510,10 @@ ScResult SwitchModel::end_sc() {
   }
   delivering_.clear();
   for (auto& f : dl_flags_) f = {false, false, false};
+
+  // Counts at the end of this SC, for the pruning masks of SCs j+2 and j+3
+  cong_at_sc_[j] = cong_;
+  while (!cong_at_sc_.empty() && cong_at_sc_.begin()->first < j - 4) cong_at_sc_.erase(cong_at_sc_.begin());
 
   // Buffers released from this decision on
   const int selector_errors = sel_.errors();

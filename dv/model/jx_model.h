@@ -34,6 +34,7 @@ constexpr int kCellsPerStore   = 128;
 constexpr int kOutSharedSlots  = 126;
 constexpr int kCongCap         = 1024;
 constexpr int kGroups          = 4096;
+constexpr int kMaskScUnknown   = -1000000;
 
 // Header check byte over bytes 0..14
 uint8_t header_crc8(const uint8_t* data, int length);
@@ -64,6 +65,8 @@ struct CellIn {
   bool tuser_last = false;                 // tuser on that last beat
   bool no_slot_seen = false;               // the RTL found no input-buffer slot at the first beat
   bool group_uncorr = false;               // the group lookup returned rsp_uncorr
+  int mask_sc = kMaskScUnknown;            // SC whose counts build the pruning mask of the
+                                           // decision cycle, kMaskScUnknown if not known
   uint64_t tag = 0;                        // harness identifier, returned on delivery
 };
 
@@ -258,6 +261,10 @@ class SwitchModel {
   };
 
   IngressVerdict classify(const CellIn& cell) const;
+  std::vector<int> cong_snapshot(int sc) const;
+  int threshold_for(int total) const;
+  void classify_pruning_band(IngressVerdict& v) const;
+  IngressVerdict classify_limits(const CellIn& cell, IngressVerdict v, int stored_lo, int stored_hi) const;
   void update_xoff(int port);
   bool request(int mb, int output, int cls) const;
   bool shared_free(int output, int cls) const;
@@ -312,6 +319,7 @@ class SwitchModel {
 
   // Congestion and flow control
   std::vector<int> cong_;                                  // (output, class)
+  std::map<int, std::vector<int>> cong_at_sc_;             // counts at the end of recent SCs
   std::vector<std::array<bool, 2>> xoff_;
   std::vector<std::array<int, 2>> xoff_since_;
 };

@@ -290,11 +290,15 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
   if (apb_err_) return;
   model_config_write(addr, data);
 
-  // A double-bit output-buffer injection marks the next cell written there bad
+  // A two-bit injection into the data array of an output buffer marks the
+  // next cell written there bad. Arming again before it fires adds nothing.
   uint32_t target = data & 0xFFu;
-  if (addr == kEccInject && (data & kEccDouble) && target >= kEccOutputBase &&
+  uint32_t array = (data >> 9) & 7u;
+  uint32_t pattern = (data >> 16) & 0xFFu;
+  bool two_bits = pattern == 0 ? (data & kEccDouble) != 0 : popcount(pattern) == 2;
+  if (addr == kEccInject && array == 0 && two_bits && target >= kEccOutputBase &&
       target < kEccOutputBase + kPorts) {
-    ++sinks_[target - kEccOutputBase].bad_armed;
+    sinks_[target - kEccOutputBase].bad_armed = 1;
   }
 }
 
@@ -958,6 +962,14 @@ void Env::pair_enq(int port) {
       in.beats = cell->beats;
       in.tuser_last = cell->fault == Fault::kTuser;
       in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+      in.mask_sc = rep.mask_sc;
+      // Drops take their mask from the cycle of the ingress event, which is
+      // the cycle of the enqueue report for an admitted cell
+      if (rep.cycle != cell->ing_cycle) {
+        model_case("cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) +
+                   " enqueued " + std::to_string(static_cast<int64_t>(rep.cycle - cell->ing_cycle)) +
+                   " cycles after its ingress event");
+      }
       jx::IngressVerdict seen;
       seen.drop = false;
       seen.cls = rep.cls;
@@ -1003,7 +1015,6 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
                    const std::vector<int>& enq_port, const std::vector<std::pair<int, int>>& sel_enq,
                    const std::vector<std::pair<int, IngEvent>>& ing, uint32_t cr_valid,
                    uint32_t cr_class) {
-  (void)phase;
   (void)hold;
   if (in_reset) seen_reset_ = true;
   if (!seen_reset_) return;
@@ -1024,6 +1035,7 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     }
     Cell* cell = d.sent.front();
     d.sent.pop_front();
+    cell->ing_cycle = cycle_;
     last_progress_ = cycle_;
     std::string id = "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) + ": ";
     const IngEvent& e = ev.second;
@@ -1050,6 +1062,7 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
         in.tuser_last = cell->fault == Fault::kTuser;
         in.no_slot_seen = e.reason == kDropNoSlot;
         in.group_uncorr = e.reason == kDropGroupEcc;
+        in.mask_sc = mask_sc(phase);
         in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
         jx::IngressVerdict seen;
         seen.drop = true;
@@ -1088,6 +1101,7 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
   for (size_t k = 0; k < enq.size(); ++k) {
     int p = enq_port[k];
     drivers_[p].enq.push_back(enq[k]);
+    drivers_[p].enq.back().mask_sc = mask_sc(phase);
     pair_enq(p);
   }
 
@@ -1125,6 +1139,18 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     if (sw_started_) sw_model_->credit_return(o, c);
 #endif
   }
+}
+
+// The decision cycle of an admission is the cycle before its enqueue report.
+// Its pruning mask comes from the counts at the end of SC k-2, where k is the
+// SC of the decision, and in phase 0 from those of SC k-3 (interface 4.4).
+int Env::mask_sc(int phase) const {
+#ifdef JX_HAVE_SWITCH_MODEL
+  return sw_model_->sc() - (phase <= 1 ? 3 : 2);
+#else
+  (void)phase;
+  return 0;
+#endif
 }
 
 // Latency start: the first SC boundary strictly after the selector's

@@ -155,6 +155,7 @@ struct Cell {
   uint64_t enq_sc_cycle = 0;    // first SC boundary after the input buffer's enqueue report
   std::array<uint64_t, 32> first_beat{};
   int beats = kBeats;
+  uint64_t ing_cycle = 0;  // cycle of the ingress event
 };
 
 using Beat = std::array<uint32_t, kBeatWords>;
@@ -234,6 +235,7 @@ struct EnqReport {
   int fcn;
   uint32_t fanout;
   uint64_t cycle;
+  int mask_sc;  // model SC whose counts build the pruning mask of the decision
 };
 
 struct IngEvent {
@@ -409,6 +411,7 @@ class Env {
   void core_state_lost();
   void drivers_abort();
   void check_xoff();
+  int mask_sc(int phase) const;
   Cell* bad_frame_cell(int port, const std::vector<Beat>& beats);
 
   std::unique_ptr<VerilatedContext> ctx_;
