@@ -53,6 +53,8 @@ tput_uniform          Uniform pattern at output load 0.95 for 200,000 cycles
 tput_two_ports        Two Ports pattern at output load 0.95 for 200,000 cycles
 latency               Fixed latency of uncontended unicast cells (limit 48 cycles)
 bcast_skew            Start skew of the 16 copies of a broadcast cell (limit 12 cycles)
+reserve_return        Four inputs overload one output, so grants take the reserved
+                      slot in SCs that also return a credit of that output and class
 ====================  ===============================================================
 
 1.2 Unit tests

@@ -101,22 +101,23 @@ not built yet, with its reason. Failing top-level tests are listed in
   Two attempts were made. The next step is a rank-based segment (per-level
   capacity sums instead of the pairwise FCN order and adder tree) with segment
   0 spread over two phases and segments 2 and 3 sharing the last phase.
-- `xoff` fails on the whole-switch model comparison: the model admits cells
-  that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
-  has not been settled.
-- `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
-  mixed traffic before any error is injected (first case: SC 2525, output 6).
-  The harness also cannot yet expect a cell marked bad with tuser, and the
-  descriptor corruption of `anon_timeout` does not take effect, so the loss
-  timeout after an anonymous kill is exercised only by `make output-test`.
-- `stall_output` and `prune_order` report cells sent without a downstream
-  credit after the tests reload EG_CREDIT while credit returns are still
-  pending. The harness's credit count after a reload has not been checked
-  against the specification. `prune_order` also fails the model comparison of
-  the match at a full output (its order check passes: 1,045 flow cells, none
-  out of order). The broadcast part of `stall_output` never reached an age
-  hold, so the stuck-buffer case of the second review is not yet shown at the
-  top level.
+- `xoff` stays listed at 16 ports. Its model comparison failed because the
+  model pruned from the congestion counts of the decision cycle, while
+  interface section 4.4 takes the mask from the counts of an earlier SC. The
+  model now follows section 4.4 and `xoff` passes at 4 ports, but it has not
+  been rerun at 16 ports since (last 16-port case, before the change: cell
+  11/13 at cycle 11450, model admit, RTL drop reason 4).
+- `ecc_kill` fails after its input-buffer 9 injection: ECC_LOG reads
+  0x80000125 (middle buffer 5) and CNT_ECC_UNCORR rises by 2, so the poisoned
+  copy seems to be logged again at the middle buffer (cycle 33216, 16 ports).
+  The test also leaves the two cells with killed copies outstanding at its
+  end. The match comparison of mixed traffic now agrees with the model.
+- `anon_timeout` fails because its descriptor corruption does not take effect
+  (scope `jx_top.g_mid[3].u_mid_buf` not found), so the loss timeout after an
+  anonymous kill is exercised only by `make output-test`. Its model
+  comparison agrees with the RTL.
+- The broadcast part of `stall_output` never reached an age hold, so the
+  stuck-buffer case of the second review is not yet shown at the top level.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
   top-level run in this tree: the last `make coverage` built everything, but
   its top-level runs left no coverage data, so its report step failed.
@@ -135,5 +136,3 @@ not built yet, with its reason. Failing top-level tests are listed in
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- The harness does not pass the kill and anonymous delivery flags to the
-  model, so model comparisons after an ECC injection can diverge.
