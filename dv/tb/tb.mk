@@ -31,7 +31,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 anon_timeout stall_output prune_order reserve_return
 
 # Tests whose failure is a known issue: reported, not failing the target
-TB_KNOWN_FAIL ?= xoff ecc_kill anon_timeout
+TB_KNOWN_FAIL ?= ecc_kill anon_timeout
 
 TB_VFLAGS    := --cc --exe --build -j 0 -O2 --assert --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style --top-module jx_top

@@ -101,15 +101,9 @@ not built yet, with its reason. Failing top-level tests are listed in
   Two attempts were made. The next step is a rank-based segment (per-level
   capacity sums instead of the pairwise FCN order and adder tree) with segment
   0 spread over two phases and segments 2 and 3 sharing the last phase.
-- `xoff` stays listed at 16 ports. Its model comparison failed because the
-  model pruned from the congestion counts of the decision cycle, while
-  interface section 4.4 takes the mask from the counts of an earlier SC. The
-  model now follows section 4.4 and `xoff` passes at 4 ports, but it has not
-  been rerun at 16 ports since (last 16-port case, before the change: cell
-  11/13 at cycle 11450, model admit, RTL drop reason 4).
 - `ecc_kill` fails after its input-buffer 9 injection: ECC_LOG reads
-  0x80000125 (middle buffer 5) and CNT_ECC_UNCORR rises by 2, so the poisoned
-  copy seems to be logged again at the middle buffer (cycle 33216, 16 ports).
+  0x80000129 (middle buffer 9) and CNT_ECC_UNCORR rises by 2, so the poisoned
+  copy seems to be logged again at the middle buffer (cycle 33823, 16 ports).
   The test also leaves the two cells with killed copies outstanding at its
   end. The match comparison of mixed traffic now agrees with the model.
 - `anon_timeout` fails because its descriptor corruption does not take effect
