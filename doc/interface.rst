@@ -588,6 +588,10 @@ Id               Source or target
 0x30 + o         output buffer of port o
 ===============  ===========================
 
+Every error is reported once, by the source whose RAM holds it. The words of
+a cell poisoned by an uncorrectable word at its input buffer are therefore
+not reported again by the middle buffer that holds its copy.
+
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
 cycle, the log keeps a fatal event over an uncorrectable one over a corrected
 one, and then the lowest id. A fatal event sets ``ECC_LOG`` bits 8 and 9 and

@@ -346,6 +346,7 @@ module jx_mid_buf (
   wire [1:0] out_bank = sc_phase[1:0] - 2'd1;
   wire out_phase = (sc_phase >= PHASE_1) && (sc_phase <= PHASE_4);
   wire word_out_valid = out_phase && dl_word_valid_reg;
+  wire word_own = word_out_valid && !(dl_poison_reg && !dl_anon_reg);
   wire word_corr;
   wire word_uncorr;
 
@@ -447,11 +448,12 @@ module jx_mid_buf (
         input_raw_reg <= input_mem[next_cell_reg];
       end
 
-      // Events
-      evt_corr_reg <= (word_out_valid && word_corr) || (alloc_check && alloc_corr) ||
+      // Events. The words of a cell poisoned at its input buffer carry the
+      // error that buffer has already logged, so they are not logged again.
+      evt_corr_reg <= (word_own && word_corr) || (alloc_check && alloc_corr) ||
           (link_check && link_corr) || (desc_check && desc_corr) ||
           (desc_check && desc_uncorr && input_corr);
-      evt_uncorr_reg <= (word_out_valid && word_uncorr) || (desc_check && desc_uncorr);
+      evt_uncorr_reg <= (word_own && word_uncorr) || (desc_check && desc_uncorr);
       evt_fatal_reg <= (alloc_check && alloc_uncorr) || (link_check && link_uncorr) || input_lost;
     end
   end
