@@ -110,10 +110,22 @@ module jx_output (
   reg                 free_any_reg;
   reg     [   CW-1:0] free_idx_next;
   integer             fi;
-  always @(*) begin
-    free_idx_next = {CW{1'b0}};
-    for (fi = CELLS - 1; fi >= 0; fi = fi - 1) if (free_reg[fi]) free_idx_next = fi[CW-1:0];
-  end
+
+  // Lowest set bit by prefix OR
+  function automatic [CW-1:0] lowest_index;
+    input [CELLS-1:0] bits;
+    integer n;
+    reg [CELLS-1:0] below;
+    begin
+      below = bits << 1;
+      for (n = 1; n < CELLS; n = n * 2) below = below | (below << n);
+      below = bits & ~below;
+      lowest_index = {CW{1'b0}};
+      for (n = 0; n < CELLS; n = n + 1) lowest_index = lowest_index | ({CW{below[n]}} & n[CW-1:0]);
+    end
+  endfunction
+
+  always @(*) free_idx_next = lowest_index(free_reg);
 
   wire alloc = sc_start && in_valid;
 
@@ -288,13 +300,13 @@ module jx_output (
     end
   end
 
-  // Pending pair pick
-  reg [PAIR_W-1:0] pend_idx;
-  integer pi;
-  always @(*) begin
-    pend_idx = {PAIR_W{1'b0}};
-    for (pi = PAIRS - 1; pi >= 0; pi = pi - 1) if (pend_reg[pi]) pend_idx = pi[PAIR_W-1:0];
-  end
+  // Pending pair pick, lowest pair first
+  wire [CELLS-1:0] pend_wide = {{(CELLS - PAIRS) {1'b0}}, pend_reg};
+  // A pair index fills the low bits of the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CW-1:0] pend_pick = lowest_index(pend_wide);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAIR_W-1:0] pend_idx = pend_pick[PAIR_W-1:0];
 
   wire issue = !stall && !s1_valid_reg && !s2_valid_reg && (|pend_reg);
   wire release_append = release_fire && !release_token;
@@ -340,6 +352,8 @@ module jx_output (
   reg [PAIRS-1:0] timer_run;
   reg [PAIRS-1:0] step;
   reg [PAIRS-1:0] fire_hot;
+  reg [PAIRS-1:0] fire_cand;
+  reg [PAIRS-1:0] fire_below;
   reg fire_any;
   // The timeout covers at least four broadcast rounds, so every VOQ head of
   // the class has been compared with the current expected number.
@@ -351,7 +365,6 @@ module jx_output (
   end
   integer li;
   always @(*) begin
-    fire_any = 1'b0;
     for (li = 0; li < PAIRS; li = li + 1) begin
       timer_run[li] = (lost_reg[li] != {NW{1'b0}}) &&
           ((held_count_reg[li] != {NW{1'b0}}) || ahead_reg[li]) && !head_ok_any[(li >= P) ? 1 : 0] &&
@@ -360,10 +373,11 @@ module jx_output (
           !(s2_valid_reg && s2_pair_reg == li[PAIR_W-1:0]);
     end
     // One expiry per cycle, lowest pair first
-    for (li = 0; li < PAIRS; li = li + 1) begin
-      fire_hot[li] = expire_reg[li] && timer_run[li] && !fire_any;
-      fire_any = fire_any || fire_hot[li];
-    end
+    fire_cand  = expire_reg & timer_run;
+    fire_below = fire_cand << 1;
+    for (fi = 1; fi < PAIRS; fi = fi * 2) fire_below = fire_below | (fire_below << fi);
+    fire_hot = fire_cand & ~fire_below;
+    fire_any = |fire_cand;
     for (li = 0; li < PAIRS; li = li + 1) begin
       step[li] = fire_hot[li] ||
           (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||
