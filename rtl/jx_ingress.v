@@ -226,14 +226,39 @@ module jx_ingress (
     end
   endfunction
 
+  // Check bits as balanced XOR trees. The CRC is linear with a zero start,
+  // so each check bit is the XOR of a fixed set of header bits, which the
+  // serial form gives at elaboration.
+  function [HDR_W-9:0] crc8_mask;
+    input [2:0] check_bit;
+    integer j;
+    reg [7:0] unit_crc;
+    begin
+      for (j = 0; j < HDR_W - 8; j = j + 1) begin
+        unit_crc     = crc8({{(HDR_W - 9) {1'b0}}, 1'b1} << j);
+        crc8_mask[j] = unit_crc[check_bit];
+      end
+    end
+  endfunction
+
+  wire [7:0] hdr_crc;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < 8; gc = gc + 1) begin : g_crc
+      localparam [2:0] CHECK_BIT = gc;
+      localparam [HDR_W-9:0] MASK = crc8_mask(CHECK_BIT);
+      assign hdr_crc[gc] = ^(hdr_reg[HDR_W-9:0] & MASK);
+    end
+  endgenerate
+
   wire hdr_mcast = hdr_reg[`JX_HDR_MCAST_BIT];
   wire [GW-1:0] hdr_dest = hdr_reg[`JX_HDR_DEST_MSB:`JX_HDR_DEST_LSB];
   wire hdr_ok_next = (hdr_reg[`JX_HDR_VER_MSB:`JX_HDR_VER_LSB] == `JX_HDR_VERSION)
       && (hdr_reg[`JX_HDR_RSVD0_MSB:`JX_HDR_RSVD0_LSB] == 4'h0)
       && (hdr_reg[`JX_HDR_RSVD1_MSB:`JX_HDR_RSVD1_LSB] == 8'h00)
-      && (hdr_reg[`JX_HDR_CRC_MSB:`JX_HDR_CRC_LSB] == crc8(
-      hdr_reg[HDR_W-9:0]
-  )) && (hdr_mcast || (hdr_dest[GW-1:PW] == {(GW - PW) {1'b0}}));
+      && (hdr_reg[`JX_HDR_CRC_MSB:`JX_HDR_CRC_LSB] == hdr_crc)
+      && (hdr_mcast || (hdr_dest[GW-1:PW] == {(GW - PW) {1'b0}}));
 
   always @(posedge clk) hdr_ok_reg <= hdr_ok_next;
 
