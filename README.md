@@ -129,6 +129,11 @@ not built yet, with its reason. Failing top-level tests are listed in
   proved.
 - The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
   `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
+- Only the copy selector and the matcher have a timing figure. The other
+  units (jx_alloc, jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl,
+  jx_ingress, jx_ibm, jx_egress, jx_slot_timer) have not been synthesized at
+  full size with `make synth SYN_TOP=<unit> SYN_SIZE=full`, so no figure
+  stands for them or for the whole jx_top.
 - `make synth` of the whole jx_top, `make pnr` and the gate-level check have
   not run. Synthesis of the reduced build did not finish.
 - The pipeline model of `make model` leaves out the staleness of the
