@@ -1,0 +1,24 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DJX_NUM_PORTS=4 -I. jx_fifo.v jx_sp_ram.v jx_secded_enc.v jx_secded_dec.v jx_word_dec.v jx_ibm.v jx_ibm_fv.sv --top jx_ibm_fv
+prep -top jx_ibm_fv
+cutpoint w:u_dut.bank_rdata*
+setundef -undriven -zero
+techmap t:$shiftx
+setundef -anyseq
+opt_clean
+
+[files]
+../../../rtl/jx_defs.vh
+../../../rtl/jx_fifo.v
+../../../rtl/jx_sp_ram.v
+../../../rtl/jx_secded_enc.v
+../../../rtl/jx_secded_dec.v
+../../../rtl/jx_word_dec.v
+../../../rtl/jx_ibm.v
+jx_ibm_fv.sv

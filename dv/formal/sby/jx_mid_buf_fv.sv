@@ -1,0 +1,422 @@
+// ============================================================================
+// jx_mid_buf_fv.sv : formal wrapper of the middle buffer
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_mid_buf_fv (
+    input wire                                 clk,
+    input wire                                 rst,
+    input wire                                 stretch,
+    input wire                                 cp_valid,
+    input wire [             `JX_PORT_W-1:0]   cp_output,
+    input wire                                 cp_class,
+    input wire [             `JX_PORT_W-1:0]   cp_input,
+    input wire [              `JX_SEQ_W-1:0]   cp_seq,
+    input wire                                 cp_word_valid,
+    input wire [             `JX_WORD_W-1:0]   cp_word,
+    input wire                                 cp_word_poison,
+    input wire                                 gnt_valid,
+    input wire [             `JX_PORT_W-1:0]   gnt_output,
+    input wire                                 gnt_class,
+    input wire [          `JX_NUM_PORTS-1:0]   bc_valid,
+    input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0]  bc_input,
+    input wire [          `JX_NUM_PORTS-1:0]   bc_class,
+    input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  bc_expected,
+    input wire                                 inj_single,
+    input wire                                 inj_double
+);
+
+  localparam integer NQ = `JX_NUM_QUEUES;
+  localparam integer QW = `JX_QUEUE_W;
+  localparam integer CELLS = `JX_CELLS;
+  localparam integer CW = `JX_CELL_W;
+  localparam integer CNT_W = `JX_CELL_CNT_W;
+  localparam integer LINK_W = CW + 5;
+  localparam integer TW = CNT_W;
+  localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
+  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
+
+  // Ghost cell states
+  localparam [1:0] ST_FRESH = 2'd0;
+  localparam [1:0] ST_RING = 2'd1;
+  localparam [1:0] ST_ALLOC = 2'd2;
+  localparam [1:0] ST_QUEUED = 2'd3;
+
+  // --------------------------------------------------------------------------
+  // Reset at the start; a phase walk with optional idle stretch
+  // --------------------------------------------------------------------------
+  reg init_reg = 1'b1;
+  always @(posedge clk) init_reg <= 1'b0;
+  always @(*) if (init_reg) assume (rst);
+
+  reg [`JX_PHASE_W-1:0] phase_reg;
+  always @(posedge clk) begin
+    if (rst) phase_reg <= 3'd0;
+    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
+      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
+    else phase_reg <= phase_reg + 1'b1;
+  end
+  wire sc_start = !rst && (phase_reg == 3'd0);
+
+  wire                  dl_valid;
+  wire [`JX_PORT_W-1:0] dl_input;
+  wire                  dl_class;
+  wire [ `JX_SEQ_W-1:0] dl_seq;
+  wire                  dl_anon;
+  wire                  dl_word_valid;
+  wire [`JX_WORD_W-1:0] dl_word;
+  wire                  dl_word_kill;
+  wire [        NQ-1:0] reserve_ok;
+  wire [`JX_NUM_PORTS-1:0] head_ahead;
+  wire [     CNT_W-1:0] occupancy;
+  wire                  evt_ecc_corr;
+  wire                  evt_ecc_uncorr;
+  wire                  evt_fatal;
+
+  jx_mid_buf u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_start      (sc_start),
+      .sc_phase      (phase_reg),
+      .cp_valid      (cp_valid),
+      .cp_output     (cp_output),
+      .cp_class      (cp_class),
+      .cp_input      (cp_input),
+      .cp_seq        (cp_seq),
+      .cp_word_valid (cp_word_valid),
+      .cp_word       (cp_word),
+      .cp_word_poison(cp_word_poison),
+      .gnt_valid     (gnt_valid),
+      .gnt_output    (gnt_output),
+      .gnt_class     (gnt_class),
+      .dl_valid      (dl_valid),
+      .dl_input      (dl_input),
+      .dl_class      (dl_class),
+      .dl_seq        (dl_seq),
+      .dl_anon       (dl_anon),
+      .dl_word_valid (dl_word_valid),
+      .dl_word       (dl_word),
+      .dl_word_kill  (dl_word_kill),
+      .bc_valid      (bc_valid),
+      .bc_input      (bc_input),
+      .bc_class      (bc_class),
+      .bc_expected   (bc_expected),
+      .reserve_ok    (reserve_ok),
+      .head_ahead    (head_ahead),
+      .occupancy     (occupancy),
+      .inj_single    (inj_single),
+      .inj_double    (inj_double),
+      .evt_ecc_corr  (evt_ecc_corr),
+      .evt_ecc_uncorr(evt_ecc_uncorr),
+      .evt_fatal     (evt_fatal)
+  );
+
+  // --------------------------------------------------------------------------
+  // Interface contract
+  // --------------------------------------------------------------------------
+  wire [QW-1:0] cp_voq = {cp_class, cp_output};
+  wire [QW-1:0] gnt_voq = {gnt_class, gnt_output};
+
+  // The allocator and the matcher hold a copy and a grant for the whole SC
+  reg          cp_valid_reg;
+  reg [QW-1:0] cp_voq_reg;
+  reg          gnt_valid_reg;
+  reg [QW-1:0] gnt_voq_reg;
+  always @(posedge clk) begin
+    cp_valid_reg  <= cp_valid;
+    cp_voq_reg    <= cp_voq;
+    gnt_valid_reg <= gnt_valid;
+    gnt_voq_reg   <= gnt_voq;
+  end
+  always @(*) begin
+    if (!init_reg && !rst && !sc_start) begin
+      assume (cp_valid == cp_valid_reg);
+      assume (gnt_valid == gnt_valid_reg);
+      if (cp_valid) assume (cp_voq == cp_voq_reg);
+      if (gnt_valid) assume (gnt_voq == gnt_voq_reg);
+    end
+  end
+
+  // A copy comes only to a buffer with a free cell, and a grant names a VOQ
+  // that held a copy before this SC. Both are counted at the ports.
+  reg [TW-1:0] port_count_reg[0:NQ-1];
+  integer pq;
+  always @(posedge clk) begin
+    for (pq = 0; pq < NQ; pq = pq + 1) begin
+      if (rst) port_count_reg[pq] <= {TW{1'b0}};
+      else if (sc_start)
+        port_count_reg[pq] <= port_count_reg[pq] + (cp_valid && cp_voq == pq) -
+            (gnt_valid && gnt_voq == pq);
+    end
+  end
+  always @(*) begin
+    if (sc_start && cp_valid) assume (occupancy < CELLS);
+    if (sc_start && gnt_valid) assume (port_count_reg[gnt_voq] != {TW{1'b0}});
+  end
+
+  // --------------------------------------------------------------------------
+  // Codewords of every cell number
+  // --------------------------------------------------------------------------
+  wire [LINK_W-1:0] code_of[0:CELLS-1];
+  genvar gc;
+  generate
+    for (gc = 0; gc < CELLS; gc = gc + 1) begin : g_code
+      localparam [CW-1:0] CELL = gc;
+      wire [LINK_W-CW-1:0] check;
+      jx_secded_enc #(
+          .DATA_W(CW)
+      ) u_enc (
+          .data_in  (CELL),
+          .check_out(check)
+      );
+      assign code_of[gc] = {check, CELL};
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Unit events
+  // --------------------------------------------------------------------------
+  wire          alloc_event = sc_start && cp_valid;
+  wire [CW-1:0] alloc_cell = u_dut.alloc_from_fresh ? u_dut.fresh_reg[CW-1:0] :
+      u_dut.free_mem[u_dut.free_rd_ptr_reg][CW-1:0];
+  wire          read_event = sc_start && gnt_valid;
+  wire [CW-1:0] read_cell = u_dut.head_ptr_reg[gnt_voq];
+  wire          unlink_event = (phase_reg == 3'd4) && u_dut.rd_active_reg;
+  wire [CW-1:0] unlink_cell = u_dut.rd_cell_reg;
+  wire [QW-1:0] unlink_voq = u_dut.rd_voq_reg;
+  wire          link_event = (phase_reg == PHASE_LAST) && cp_valid;
+
+  // --------------------------------------------------------------------------
+  // Ghost owner of every cell
+  // --------------------------------------------------------------------------
+  // A queued cell carries its VOQ and a ticket, the VOQ enqueue count when it
+  // was linked. A ring cell carries its free-ring position.
+  wire [1:0] own_state[0:CELLS-1];
+  wire [CW-1:0] own_pos[0:CELLS-1];
+  wire [QW-1:0] own_voq[0:CELLS-1];
+  wire [TW-1:0] own_tkt[0:CELLS-1];
+  wire [TW-1:0] enq_count[0:NQ-1];
+  wire [TW-1:0] deq_count[0:NQ-1];
+  reg [CW-1:0] taken_cell_reg;
+
+  always @(posedge clk) begin
+    if (alloc_event) taken_cell_reg <= alloc_cell;
+  end
+
+  // Enqueue and dequeue counts per VOQ
+  genvar gv;
+  generate
+    for (gv = 0; gv < NQ; gv = gv + 1) begin : g_count
+      reg [TW-1:0] enq_count_reg;
+      reg [TW-1:0] deq_count_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          enq_count_reg <= {TW{1'b0}};
+          deq_count_reg <= {TW{1'b0}};
+        end else begin
+          if (link_event && cp_voq == gv) enq_count_reg <= enq_count_reg + 1'b1;
+          if (unlink_event && unlink_voq == gv) deq_count_reg <= deq_count_reg + 1'b1;
+        end
+      end
+      assign enq_count[gv] = enq_count_reg;
+      assign deq_count[gv] = deq_count_reg;
+    end
+  endgenerate
+
+  genvar go;
+  generate
+    for (go = 0; go < CELLS; go = go + 1) begin : g_own
+      reg [1:0] state_reg;
+      reg [CW-1:0] pos_reg;
+      reg [QW-1:0] voq_reg;
+      reg [TW-1:0] tkt_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          state_reg <= ST_FRESH;
+        end else begin
+          if (alloc_event && alloc_cell == go) state_reg <= ST_ALLOC;
+          if (link_event && taken_cell_reg == go) begin
+            state_reg <= ST_QUEUED;
+            voq_reg   <= cp_voq;
+            tkt_reg   <= enq_count[cp_voq];
+          end
+          if (unlink_event && unlink_cell == go) begin
+            state_reg <= ST_RING;
+            pos_reg   <= u_dut.free_wr_ptr_reg;
+          end
+        end
+      end
+      assign own_state[go] = state_reg;
+      assign own_pos[go]   = pos_reg;
+      assign own_voq[go]   = voq_reg;
+      assign own_tkt[go]   = tkt_reg;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Properties at the events
+  // --------------------------------------------------------------------------
+  wire live = !init_reg && !rst;
+  wire [1:0] alloc_state = own_state[alloc_cell];
+  wire [1:0] read_state = own_state[read_cell];
+  wire [1:0] unlink_state = own_state[unlink_cell];
+
+  always @(*) begin
+    if (live) begin
+      // an allocated cell is free, so it is never held twice
+      if (alloc_event) assert (alloc_state == ST_FRESH || alloc_state == ST_RING);
+      if (alloc_event && !u_dut.alloc_from_fresh)
+        assert (own_pos[alloc_cell] == u_dut.free_rd_ptr_reg);
+      // a grant reads the oldest copy of its VOQ
+      if (read_event) begin
+        assert (read_state == ST_QUEUED);
+        assert (own_voq[read_cell] == gnt_voq);
+        assert (own_tkt[read_cell] == deq_count[gnt_voq]);
+      end
+      // the cell read is the one returned to the free ring
+      if (unlink_event) begin
+        assert (unlink_state == ST_QUEUED);
+        assert (own_voq[unlink_cell] == unlink_voq);
+        assert (own_tkt[unlink_cell] == deq_count[unlink_voq]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+  wire [CNT_W-1:0] fresh = u_dut.fresh_reg;
+  wire [CNT_W-1:0] free_count = u_dut.free_count_reg;
+  wire [CW-1:0] free_rd = u_dut.free_rd_ptr_reg;
+  wire phase_alloc = (phase_reg >= 3'd1) && (phase_reg <= PHASE_LAST);
+  wire phase_read = (phase_reg >= 3'd1) && (phase_reg <= 3'd4);
+  wire [TW-1:0] length[0:NQ-1];
+  wire [TW-1:0] read_len = length[u_dut.rd_voq_reg];
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_voq
+      wire [CW-1:0] head = u_dut.head_ptr_reg[gq];
+      wire [CW-1:0] tail = u_dut.tail_ptr_reg[gq];
+      assign length[gq] = enq_count[gq] - deq_count[gq];
+      always @(*) begin
+        if (live) begin
+          assert (length[gq] <= CELLS);
+          assert (u_dut.head_valid_reg[gq] == (length[gq] != {TW{1'b0}}));
+          if (length[gq] != {TW{1'b0}}) begin
+            assert (own_state[head] == ST_QUEUED);
+            assert (own_voq[head] == gq);
+            assert (own_tkt[head] == deq_count[gq]);
+            assert (own_state[tail] == ST_QUEUED);
+            assert (own_voq[tail] == gq);
+            assert (own_tkt[tail] == enq_count[gq] - 1'b1);
+          end
+          // the port count runs ahead by the copy of this SC
+          assert (port_count_reg[gq] == length[gq] +
+              (phase_alloc && cp_valid && cp_voq == gq && phase_reg != 3'd0) -
+              (phase_read && gnt_valid && gnt_voq == gq && phase_reg <= 3'd4));
+        end
+      end
+    end
+  endgenerate
+
+  // Cells per state
+  reg [CNT_W-1:0] ring_cells;
+  reg [CNT_W-1:0] busy_cells;
+  integer gk;
+  always @(*) begin
+    ring_cells = {CNT_W{1'b0}};
+    busy_cells = {CNT_W{1'b0}};
+    for (gk = 0; gk < CELLS; gk = gk + 1) begin
+      ring_cells = ring_cells + (own_state[gk] == ST_RING);
+      busy_cells = busy_cells + (own_state[gk] == ST_ALLOC || own_state[gk] == ST_QUEUED);
+    end
+  end
+
+  // Copy and delivery pipelines
+  always @(*) begin
+    if (live) begin
+      assert (ring_cells == free_count);
+      assert (busy_cells == u_dut.occupancy_reg);
+      assert (phase_reg != 3'd7);
+      assert (fresh <= CELLS);
+      assert (free_count <= fresh);
+      assert (u_dut.occupancy_reg == fresh - free_count);
+      assert (u_dut.free_wr_ptr_reg == free_rd + free_count[CW-1:0]);
+      if (phase_reg == 3'd1 && cp_valid) begin
+        if (u_dut.alloc_fresh_reg) assert (u_dut.alloc_fresh_cell_reg == taken_cell_reg);
+        else assert (u_dut.alloc_raw_reg == code_of[taken_cell_reg]);
+      end
+      if (phase_reg >= 3'd2 && phase_reg <= PHASE_LAST && cp_valid)
+        assert (u_dut.alloc_cell_reg == taken_cell_reg);
+      assert (u_dut.rd_active_reg == (phase_read && gnt_valid));
+      if (u_dut.rd_active_reg) begin
+        assert (u_dut.rd_voq_reg == gnt_voq);
+        assert (u_dut.rd_cell_reg == u_dut.head_ptr_reg[gnt_voq]);
+        assert (read_len != {TW{1'b0}});
+        assert (u_dut.rd_last_reg == (read_len == 1));
+        if (phase_reg == 3'd2 && !u_dut.rd_last_reg)
+          assert (u_dut.link_raw_reg == u_dut.link_mem[u_dut.rd_cell_reg]);
+        if (phase_reg >= 3'd3 && !u_dut.rd_last_reg)
+          assert (u_dut.next_cell_reg == u_dut.link_mem[u_dut.rd_cell_reg][CW-1:0]);
+      end
+    end
+  end
+
+  // Every cell against the free ring and the lists
+  genvar ga, gb;
+  generate
+    for (ga = 0; ga < CELLS; ga = ga + 1) begin : g_cell
+      localparam [CW-1:0] CELL = ga;
+      wire [1:0] st = own_state[ga];
+      wire [QW-1:0] voq = own_voq[ga];
+      wire [TW-1:0] tkt = own_tkt[ga];
+      wire [CW-1:0] pos = own_pos[ga];
+      wire [CW-1:0] ring_off = pos - free_rd;
+      wire [LINK_W-1:0] link = u_dut.link_mem[ga];
+      wire [CW-1:0] next = link[CW-1:0];
+      wire is_tail = (tkt == enq_count[voq] - 1'b1);
+      wire in_flight = phase_alloc && cp_valid && taken_cell_reg == CELL;
+
+      // ring position p holds a ring cell at p
+      wire [LINK_W-1:0] ring_word = u_dut.free_mem[ga];
+      wire [CW-1:0] ring_cell = ring_word[CW-1:0];
+      wire [CW-1:0] slot_off = CELL - free_rd;
+
+      always @(*) begin
+        if (live) begin
+          assert ((st == ST_FRESH) == ({1'b0, CELL} >= fresh));
+          assert ((st == ST_ALLOC) == in_flight);
+          if (st == ST_RING) begin
+            assert (free_count == CELLS || ring_off < free_count[CW-1:0]);
+            assert (u_dut.free_mem[pos] == code_of[ga]);
+          end
+          if (free_count == CELLS || slot_off < free_count[CW-1:0]) begin
+            assert (own_state[ring_cell] == ST_RING);
+            assert (own_pos[ring_cell] == CELL);
+          end
+          if (st == ST_QUEUED) begin
+            assert (tkt - deq_count[voq] < length[voq]);
+            if (tkt == deq_count[voq]) assert (u_dut.head_ptr_reg[voq] == CELL);
+            if (!is_tail) begin
+              assert (link == code_of[next]);
+              assert (own_state[next] == ST_QUEUED);
+              assert (own_voq[next] == voq);
+              assert (own_tkt[next] == tkt + 1'b1);
+            end
+          end
+        end
+      end
+
+      // no two queued cells share a place
+      for (gb = ga + 1; gb < CELLS; gb = gb + 1) begin : g_pair
+        always @(*) begin
+          if (live && st == ST_QUEUED && own_state[gb] == ST_QUEUED && voq == own_voq[gb])
+            assert (tkt != own_tkt[gb]);
+        end
+      end
+    end
+  endgenerate
+
+endmodule

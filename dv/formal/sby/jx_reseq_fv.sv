@@ -1,0 +1,280 @@
+// ============================================================================
+// jx_reseq_fv.sv : formal wrapper of the output resequencer
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_reseq_fv (
+    input wire                                 clk,
+    input wire                                 rst,
+    input wire                                 stretch,
+    input wire [                         15:0] cfg_loss_timeout,
+    input wire                                 in_valid,
+    input wire [             `JX_PORT_W-1:0]   in_src,
+    input wire                                 in_class,
+    input wire [          `JX_NUM_PORTS-1:0]   mb_dl_valid,
+    input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0]  mb_dl_input,
+    input wire [          `JX_NUM_PORTS-1:0]   mb_dl_class,
+    input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  mb_dl_seq,
+    input wire [          `JX_NUM_PORTS-1:0]   mb_dl_anon,
+    input wire [          `JX_NUM_PORTS-1:0]   mb_dl_word_valid,
+    input wire [`JX_NUM_PORTS*`JX_WORD_W-1:0]  mb_dl_word,
+    input wire [          `JX_NUM_PORTS-1:0]   mb_dl_word_kill,
+    input wire                                 head_ahead_any,
+    input wire [                          1:0] head_ok_any,
+    input wire                                 eg_req,
+    input wire                                 eg_req_class,
+    input wire                                 inj_single,
+    input wire                                 inj_double
+);
+
+  localparam integer NP = `JX_NUM_PORTS;
+  localparam integer PW = `JX_PORT_W;
+  localparam integer SW = `JX_SEQ_W;
+  localparam integer CELLS = `JX_CELLS;
+  localparam integer CW = `JX_CELL_W;
+  localparam integer PAIRS = 2 * NP;
+  localparam integer PAIR_W = PW + 1;
+  localparam integer CREDIT_W = 8;
+  localparam integer RETURN_DELAY = 6;
+  localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
+  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
+
+  // --------------------------------------------------------------------------
+  // Reset at the start; a phase walk with optional idle stretch
+  // --------------------------------------------------------------------------
+  reg start_reg = 1'b1;
+  always @(posedge clk) start_reg <= 1'b0;
+  always @(*) if (start_reg) assume (rst);
+
+  reg [`JX_PHASE_W-1:0] phase_reg;
+  always @(posedge clk) begin
+    if (rst) phase_reg <= 3'd0;
+    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
+      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
+    else phase_reg <= phase_reg + 1'b1;
+  end
+  wire sc_start = !rst && (phase_reg == 3'd0);
+
+  wire                  bc_valid;
+  wire [        PW-1:0] bc_input;
+  wire                  bc_class;
+  wire [        SW-1:0] bc_expected;
+  wire                  cr_valid;
+  wire                  cr_class;
+  wire [           1:0] eg_avail;
+  wire                  eg_word_valid;
+  wire [`JX_DATA_W-1:0] eg_word;
+  wire                  eg_word_bad;
+  wire                  evt_kill;
+  wire                  evt_loss;
+  wire                  evt_late;
+  wire                  evt_ecc_corr;
+  wire                  evt_ecc_uncorr;
+  wire                  evt_fatal;
+
+  jx_output u_dut (
+      .clk             (clk),
+      .rst             (rst),
+      .sc_start        (sc_start),
+      .sc_phase        (phase_reg),
+      .cfg_loss_timeout(cfg_loss_timeout),
+      .in_valid        (in_valid),
+      .in_src          (in_src),
+      .in_class        (in_class),
+      .mb_dl_valid     (mb_dl_valid),
+      .mb_dl_input     (mb_dl_input),
+      .mb_dl_class     (mb_dl_class),
+      .mb_dl_seq       (mb_dl_seq),
+      .mb_dl_anon      (mb_dl_anon),
+      .mb_dl_word_valid(mb_dl_word_valid),
+      .mb_dl_word      (mb_dl_word),
+      .mb_dl_word_kill (mb_dl_word_kill),
+      .bc_valid        (bc_valid),
+      .bc_input        (bc_input),
+      .bc_class        (bc_class),
+      .bc_expected     (bc_expected),
+      .head_ahead_any  (head_ahead_any),
+      .head_ok_any     (head_ok_any),
+      .cr_valid        (cr_valid),
+      .cr_class        (cr_class),
+      .eg_avail        (eg_avail),
+      .eg_req          (eg_req),
+      .eg_req_class    (eg_req_class),
+      .eg_word_valid   (eg_word_valid),
+      .eg_word         (eg_word),
+      .eg_word_bad     (eg_word_bad),
+      .inj_single      (inj_single),
+      .inj_double      (inj_double),
+      .evt_kill        (evt_kill),
+      .evt_loss        (evt_loss),
+      .evt_late        (evt_late),
+      .evt_ecc_corr    (evt_ecc_corr),
+      .evt_ecc_uncorr  (evt_ecc_uncorr),
+      .evt_fatal       (evt_fatal)
+  );
+
+  // --------------------------------------------------------------------------
+  // Interface contract
+  // --------------------------------------------------------------------------
+  wire live = !start_reg && !rst;
+
+  // The match is held for the delivery SC
+  reg          in_valid_reg;
+  reg [PW-1:0] in_src_reg;
+  reg          in_class_reg;
+  always @(posedge clk) begin
+    in_valid_reg <= in_valid;
+    in_src_reg   <= in_src;
+    in_class_reg <= in_class;
+  end
+  always @(*) begin
+    if (live && !sc_start) begin
+      assume (in_valid == in_valid_reg);
+      if (in_valid) assume (in_src == in_src_reg && in_class == in_class_reg);
+    end
+  end
+
+  // A copy arrives only on a credit. A returned credit is usable six cycles
+  // later at the earliest, because the matcher takes returns of one SC into
+  // the match of the next, which is delivered an SC later again.
+  reg [RETURN_DELAY-1:0] return_pipe_reg;
+  reg [    CREDIT_W-1:0] credit_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      return_pipe_reg <= {RETURN_DELAY{1'b0}};
+      credit_reg      <= CELLS;
+    end else begin
+      return_pipe_reg <= {return_pipe_reg[RETURN_DELAY-2:0], cr_valid};
+      credit_reg <= credit_reg + return_pipe_reg[RETURN_DELAY-1] - (sc_start && in_valid);
+    end
+  end
+  always @(*) if (live && sc_start && in_valid) assume (credit_reg != {CREDIT_W{1'b0}});
+
+  // A sequence number is delivered once, so an arrival never matches a
+  // number that is still held
+  wire [PAIR_W-1:0] arrival_pair = {in_class, mb_dl_input[in_src*PW+:PW]};
+  wire [SW-1:0] arrival_seq = mb_dl_seq[in_src*SW+:SW];
+  wire arrival = live && in_valid && phase_reg == 3'd1 && mb_dl_valid[in_src] && !mb_dl_anon[in_src];
+  genvar gt;
+  generate
+    for (gt = 0; gt < CELLS; gt = gt + 1) begin : g_unique
+      always @(*) begin
+        if (arrival && u_dut.tag_valid_reg[gt] && u_dut.tag_pair_reg[gt] == arrival_pair)
+          assume (u_dut.tag_seq_reg[gt] != arrival_seq);
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Order and single release
+  // --------------------------------------------------------------------------
+  wire          file_append = u_dut.file_append;
+  wire          release_fire = u_dut.release_fire;
+  wire [PAIR_W-1:0] file_pair = u_dut.arr_pair;
+  wire [SW-1:0] file_seq = u_dut.desc_seq_reg;
+  wire [PAIR_W-1:0] chain_pair = u_dut.s2_pair_reg;
+  wire [SW-1:0] chain_seq = u_dut.s2_seq_reg;
+  wire [CW-1:0] chain_slot = u_dut.release_slot;
+  wire [CELLS-1:0] chain_hit = u_dut.s2_hit_reg;
+
+  always @(*) begin
+    if (live) begin
+      // an in-order copy leaves with the expected number
+      if (file_append) assert (file_seq == u_dut.expected_reg[file_pair]);
+      // a release takes exactly one held copy, the one with the expected number
+      if (release_fire) begin
+        assert ((chain_hit & (chain_hit - 1'b1)) == {CELLS{1'b0}});
+        assert (u_dut.tag_valid_reg[chain_slot]);
+        assert (u_dut.tag_pair_reg[chain_slot] == chain_pair);
+        assert (u_dut.tag_seq_reg[chain_slot] == chain_seq);
+        assert (chain_seq == u_dut.expected_reg[chain_pair]);
+      end
+      // an arrival and a release never step one pair in the same cycle
+      if (file_append && release_fire) assert (file_pair != chain_pair);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot allocation
+  // --------------------------------------------------------------------------
+  // The output buffer's own slot bookkeeping is not part of this proof. The
+  // wrapper assumes that an arrival is never given the slot of a held tag,
+  // which the simulation checker asserts.
+  wire file_hold = u_dut.file_hold;
+  wire [CW-1:0] slot_cur = u_dut.slot_cur_reg;
+  always @(*) if (live && file_hold) assume (!u_dut.tag_valid_reg[slot_cur]);
+
+  // --------------------------------------------------------------------------
+  // Release engine
+  // --------------------------------------------------------------------------
+  wire s1_valid = u_dut.s1_valid_reg;
+  wire s2_valid = u_dut.s2_valid_reg;
+  wire [PAIR_W-1:0] s1_pair = u_dut.s1_pair_reg;
+  wire [SW-1:0] s1_seq = u_dut.s1_seq_reg;
+  wire [SW-1:0] s1_expected = u_dut.expected_reg[s1_pair];
+  wire [SW-1:0] s2_expected = u_dut.expected_reg[chain_pair];
+  wire chain_any = |chain_hit;
+
+  always @(*) begin
+    if (live) begin
+      if (s2_valid) begin
+        assert (s1_valid);
+        assert (s1_pair == chain_pair);
+        assert (s1_seq == chain_seq + 1'b1);
+        if (chain_any) assert (chain_seq == s2_expected);
+        else if (chain_seq != s2_expected) assert (u_dut.pend_reg[chain_pair]);
+      end else if (s1_valid) begin
+        assert (s1_seq == s1_expected || s1_seq == s1_expected - 1'b1);
+        if (s1_seq != s1_expected) assert (u_dut.pend_reg[s1_pair]);
+      end
+    end
+  end
+
+  // An arrival between its descriptor and its filing matches no held tag
+  wire filing = live && in_valid && phase_reg >= 3'd2 && phase_reg <= PHASE_LAST &&
+      !u_dut.desc_anon_reg;
+  wire [SW-1:0] file_diff = file_seq - u_dut.expected_reg[file_pair];
+  always @(*) begin
+    if (live && in_valid && phase_reg == PHASE_LAST) begin
+      assert (u_dut.sort_inorder_reg == (file_diff == {SW{1'b0}}));
+      assert (u_dut.sort_late_reg == file_diff[SW-1]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Every held tag
+  // --------------------------------------------------------------------------
+  genvar gh, gk;
+  generate
+    for (gh = 0; gh < CELLS; gh = gh + 1) begin : g_held
+      wire valid = u_dut.tag_valid_reg[gh];
+      wire [PAIR_W-1:0] pair = u_dut.tag_pair_reg[gh];
+      wire [SW-1:0] seq = u_dut.tag_seq_reg[gh];
+      wire [SW-1:0] ahead = seq - u_dut.expected_reg[pair];
+      wire ready = valid && ahead == {SW{1'b0}};
+      wire searched = u_dut.pend_reg[pair] ||
+          (s1_valid && s1_pair == pair && s1_seq == seq) || (s2_valid && chain_hit[gh]);
+
+      always @(*) begin
+        if (live) begin
+          // a held copy is never behind its expected number
+          if (valid) assert (!ahead[SW-1]);
+          // an in-order held copy is being searched for
+          if (ready) assert (searched);
+          if (s2_valid && chain_hit[gh]) assert (valid && pair == chain_pair && seq == chain_seq);
+          if (filing && valid && pair == file_pair) assert (seq != file_seq);
+        end
+      end
+
+      // no two held tags carry one number
+      for (gk = gh + 1; gk < CELLS; gk = gk + 1) begin : g_pair
+        always @(*) begin
+          if (live && valid && u_dut.tag_valid_reg[gk] && pair == u_dut.tag_pair_reg[gk])
+            assert (seq != u_dut.tag_seq_reg[gk]);
+        end
+      end
+    end
+  endgenerate
+
+endmodule
