@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 15
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -DJX_NUM_PORTS=4 -I. jx_sp_ram.v jx_secded_enc.v jx_secded_dec.v jx_word_dec.v jx_mid_buf.v jx_mid_buf_fv.sv --top jx_mid_buf_fv

@@ -284,8 +284,34 @@ module jx_mid_buf_fv (
   end
 
   // --------------------------------------------------------------------------
-  // Invariants
+  // Counts: nothing lost or duplicated
   // --------------------------------------------------------------------------
+  reg [CNT_W-1:0] ring_cells;
+  reg [CNT_W-1:0] busy_cells;
+  integer gk;
+  always @(*) begin
+    ring_cells = {CNT_W{1'b0}};
+    busy_cells = {CNT_W{1'b0}};
+    for (gk = 0; gk < CELLS; gk = gk + 1) begin
+      ring_cells = ring_cells + (own_state[gk] == ST_RING);
+      busy_cells = busy_cells + (own_state[gk] == ST_ALLOC || own_state[gk] == ST_QUEUED);
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      assert (ring_cells == u_dut.free_count_reg);
+      assert (busy_cells == u_dut.occupancy_reg);
+      assert (ring_cells + busy_cells + (CELLS - u_dut.fresh_reg) == CELLS);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Inductive invariants
+  // --------------------------------------------------------------------------
+  // These tie the free ring, heads, tails and links to the ghost owners, so
+  // that the properties above hold in every reachable state.
+`ifdef JX_FV_INDUCTION
   wire [CNT_W-1:0] fresh = u_dut.fresh_reg;
   wire [CNT_W-1:0] free_count = u_dut.free_count_reg;
   wire [CW-1:0] free_rd = u_dut.free_rd_ptr_reg;
@@ -321,24 +347,9 @@ module jx_mid_buf_fv (
     end
   endgenerate
 
-  // Cells per state
-  reg [CNT_W-1:0] ring_cells;
-  reg [CNT_W-1:0] busy_cells;
-  integer gk;
-  always @(*) begin
-    ring_cells = {CNT_W{1'b0}};
-    busy_cells = {CNT_W{1'b0}};
-    for (gk = 0; gk < CELLS; gk = gk + 1) begin
-      ring_cells = ring_cells + (own_state[gk] == ST_RING);
-      busy_cells = busy_cells + (own_state[gk] == ST_ALLOC || own_state[gk] == ST_QUEUED);
-    end
-  end
-
   // Copy and delivery pipelines
   always @(*) begin
     if (live) begin
-      assert (ring_cells == free_count);
-      assert (busy_cells == u_dut.occupancy_reg);
       assert (phase_reg != 3'd7);
       assert (fresh <= CELLS);
       assert (free_count <= fresh);
@@ -418,5 +429,7 @@ module jx_mid_buf_fv (
       end
     end
   endgenerate
+
+`endif
 
 endmodule

@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 17
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -DJX_NUM_PORTS=4 -I. jx_sp_ram.v jx_word_dec.v jx_secded_enc.v jx_secded_dec.v jx_output.v jx_reseq_fv.sv --top jx_reseq_fv

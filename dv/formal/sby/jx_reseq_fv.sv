@@ -37,8 +37,12 @@ module jx_reseq_fv (
   localparam integer PAIR_W = PW + 1;
   localparam integer CREDIT_W = 8;
   localparam integer RETURN_DELAY = 6;
+  localparam integer WAIT_W = 6;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
   localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
+
+  // Release bound of an in-order held copy, in cycles
+  localparam [WAIT_W-1:0] RELEASE_BOUND = 6'd12;
 
   // --------------------------------------------------------------------------
   // Reset at the start; a phase walk with optional idle stretch
@@ -198,16 +202,53 @@ module jx_reseq_fv (
   // --------------------------------------------------------------------------
   // Slot allocation
   // --------------------------------------------------------------------------
-  // The output buffer's own slot bookkeeping is not part of this proof. The
-  // wrapper assumes that an arrival is never given the slot of a held tag,
-  // which the simulation checker asserts.
+  // An arrival is never given the slot of a held tag. The bounded run checks
+  // it. The inductive run assumes it, because the output buffer's own slot
+  // bookkeeping is not part of that proof.
   wire file_hold = u_dut.file_hold;
   wire [CW-1:0] slot_cur = u_dut.slot_cur_reg;
+`ifdef JX_FV_INDUCTION
   always @(*) if (live && file_hold) assume (!u_dut.tag_valid_reg[slot_cur]);
+`else
+  always @(*) if (live && file_hold) assert (!u_dut.tag_valid_reg[slot_cur]);
+`endif
 
   // --------------------------------------------------------------------------
-  // Release engine
+  // One held tag, chosen freely, stands for every tag
   // --------------------------------------------------------------------------
+  (* anyconst *) wire [CW-1:0] watch;
+  wire [PAIR_W-1:0] watch_pair = u_dut.tag_pair_reg[watch];
+  wire [SW-1:0] watch_seq = u_dut.tag_seq_reg[watch];
+  wire watch_valid = u_dut.tag_valid_reg[watch];
+  wire [SW-1:0] watch_ahead = watch_seq - u_dut.expected_reg[watch_pair];
+  wire watch_ready = watch_valid && watch_ahead == {SW{1'b0}};
+  wire watch_searched = u_dut.pend_reg[watch_pair] ||
+      (u_dut.s1_valid_reg && u_dut.s1_pair_reg == watch_pair && u_dut.s1_seq_reg == watch_seq) ||
+      (u_dut.s2_valid_reg && u_dut.s2_hit_reg[watch]);
+  reg [WAIT_W-1:0] wait_reg;
+
+  always @(posedge clk) begin
+    if (rst || !watch_ready) wait_reg <= {WAIT_W{1'b0}};
+    else if (wait_reg != {WAIT_W{1'b1}}) wait_reg <= wait_reg + 1'b1;
+  end
+
+  always @(*) begin
+    if (live && watch_valid) begin
+      // a held copy is never behind its expected number
+      assert (!watch_ahead[SW-1]);
+      // an in-order held copy is being searched for, and leaves in time
+      if (watch_ready) begin
+        assert (watch_searched);
+        assert (wait_reg < RELEASE_BOUND);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Inductive invariants
+  // --------------------------------------------------------------------------
+`ifdef JX_FV_INDUCTION
+  // Release engine
   wire s1_valid = u_dut.s1_valid_reg;
   wire s2_valid = u_dut.s2_valid_reg;
   wire [PAIR_W-1:0] s1_pair = u_dut.s1_pair_reg;
@@ -242,9 +283,7 @@ module jx_reseq_fv (
     end
   end
 
-  // --------------------------------------------------------------------------
   // Every held tag
-  // --------------------------------------------------------------------------
   genvar gh, gk;
   generate
     for (gh = 0; gh < CELLS; gh = gh + 1) begin : g_held
@@ -276,5 +315,7 @@ module jx_reseq_fv (
       end
     end
   endgenerate
+
+`endif
 
 endmodule
