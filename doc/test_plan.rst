@@ -219,3 +219,161 @@ cp_late_copy                621      resequencer
 cp_tready_stall             3586     egress
 cp_zero_credit              3612     egress
 ==========================  =======  ======================
+
+
+3. Formal Proofs
+================
+
+3.1 Method
+----------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/sby``, two at a
+time (``FORMAL_JOBS``), each with a limit of 600 s. A proof passes only when
+SymbiYosys reports PASS. A counterexample, an error, an unknown result or the
+time limit fails it. Each unit is placed in a wrapper (``*_fv.sv``) that
+resets it in the first cycle, drives ``sc_start`` and ``sc_phase`` from a
+phase walk that may stretch an SC by idle cycles, leaves every other input
+free and adds only the assumptions listed in section 3.3. The cell data
+RAMs of the middle buffer, input buffer and output buffer are cut at their
+read data, which is then free in every cycle, because no property below reads
+cell data. A bounded proof checks every trace from reset up to its depth in
+cycles. An induction proof holds in every reachable state.
+
+The ownership proofs keep a ghost owner for each of the 128 cells, moved by
+the unit's own allocation, enqueue, dequeue and free events. A queued cell
+carries its queue and a ticket (the enqueue count of that queue when it was
+linked), and a cell on a free ring carries its ring position. The properties
+are checked where the events happen, and the counts are checked in every
+cycle.
+
+The cell counts are fixed by ``JX_CELLS`` in ``rtl/jx_defs.vh`` and are not
+parameters, so every proof below runs with 128 cells. The port count is set
+to 4 (``JX_NUM_PORTS``), which gives 8 queues in the middle and input buffers
+and 8 (input, class) pairs at the output. This is the smallest configuration
+that the RTL builds. With 128 cells a bounded run from reset never reuses a
+middle-buffer cell from the free ring, which first happens after 128
+allocations.
+
+The input buffer fills its free ring after reset with a sweep of 64 cycles,
+which is longer than a bounded run can afford. ``jx_ibm`` therefore starts in
+a state that reset and the sweep reach, at an SC boundary: the sweep
+finished, every cell on the ring at its own position, the ring full, no cell
+offered, staged, queued or being copied, and every other register free. The
+sweep itself is checked only by the simulation checker.
+
+Each of the three newer wrappers also holds the inductive invariants that tie
+the free ring, heads, tails, links and the release engine to the ghost state
+(every cell against the ring and the lists, no two queued cells with one
+ticket, no two held tags with one number). They are compiled with
+``JX_FV_INDUCTION``. A k-induction run (``smtbmc yices``, depth 1) of the
+middle buffer passed its base case and had not finished its induction step
+after 9 minutes, and one of the resequencer had not finished after 10
+minutes. The ``abc pdr`` runs of these forms needed more than 4 GB to write
+their netlists, and one was stopped by the out-of-memory killer. So the
+proofs in ``make formal`` are bounded, and their depths are set to finish
+within the time limit.
+
+3.2 Proofs
+----------
+
+The proofs are listed below. The time is the wall-clock time of the last
+``make formal`` run (``FORMAL_JOBS=2``) on the shared 8-core machine under a
+load of about 20. The processor times of the same run were 3 s, 1 s, 26 s,
+88 s, 69 s, 174 s and 167 s in the order of the table.
+
+=============  =============  ============================  =================  ======  =====
+Proof          Unit           Size                          Method             Result  Time
+=============  =============  ============================  =================  ======  =====
+jx_fifo        FIFO           4 entries of 8 bits           induction          PASS    8 s
+jx_slot_timer  slot timer     full                          induction          PASS    3 s
+jx_matcher     matcher        4 ports                       bounded, depth 15  PASS    66 s
+jx_copy_sel    copy selector  4 ports                       bounded, depth 15  PASS    233 s
+jx_mid_buf     middle buffer  4 ports, 128 cells, 8 VOQs    bounded, depth 15  PASS    179 s
+jx_ibm         input buffer   4 ports, 128 cells, 8 queues  bounded, depth 8   PASS    362 s
+jx_reseq       resequencer    4 ports, 128 tags, 8 pairs    bounded, depth 17  PASS    344 s
+=============  =============  ============================  =================  ======  =====
+
+The properties of the three newer proofs are the following.
+
+- ``jx_mid_buf``: every cell is exactly one of fresh, on the free ring,
+  allocated to the copy of the current SC, or queued in one VOQ, where the cell
+  being read stays queued until its unlink in phase 4. An allocated cell was
+  fresh or at the ring's read position. A grant reads the oldest cell of its
+  VOQ, and the unlink returns that cell to the ring. The occupancy equals the
+  allocated and queued cells, and the free count the ring cells, so no cell is
+  lost or duplicated when a write and a read meet in one SC.
+- ``jx_ibm``: every cell is exactly one of not yet swept, on the free ring, in
+  the free output stage, held by the ingress, in the enqueue stage, queued in
+  one of the queues, being unlinked, or in the copy stage. A cell handed to the
+  ingress was on the ring at its read position. A dequeue unlinks the oldest
+  cell of its queue, also when an enqueue of the same queue meets it, and the
+  cell read out in the copy cycle is the one copied. The ring count matches
+  the ring cells.
+- ``jx_reseq``: a copy appended to a class queue in order carries the expected
+  number of its (input, class) pair, and a chain release takes exactly one
+  held tag, whose pair and number are those searched and whose number is
+  expected. The expected number then steps by one, so copies of one pair leave
+  in sequence order and none twice. An arrival is never given the slot of a
+  held tag. For a held tag chosen freely by the solver (so for every tag), the
+  tag is never behind its expected number, it is being searched for once its
+  predecessor is in or was declared lost (its pair is pending, or the release
+  engine holds its number), and it is released within 12 cycles of that
+  point.
+
+3.3 Assumptions
+---------------
+
+Every assumption of the newer proofs is listed below with its reason.
+
+==========  ============================================================  ====================================================
+Proof       Assumption                                                    Reason
+==========  ============================================================  ====================================================
+all         Reset in the first cycle (``jx_ibm``: see below)              Control state is reset, nothing relies on initial
+                                                                          values
+mid_buf     ``cp_*`` and ``gnt_*`` change only at ``sc_start``            The allocator and the matcher hold them for the SC
+mid_buf     A copy arrives only while ``occupancy`` is below 128          The copy selector counts the buffer and offers at
+                                                                          most 126 cells
+mid_buf     A grant names a VOQ that held a copy before its SC, counted   The matcher counts copies of earlier SCs net of
+            from ``cp_*`` and ``gnt_*`` at the ports                      grants (Microarchitecture Specification, 9.1)
+ibm         Start after reset and the sweep, as described in 3.1          The sweep is longer than the bounded run
+ibm         ``free_take`` only while ``free_valid``                       Handshake of the free list
+ibm         ``enq_cell`` and ``rel_cell`` name a cell that the ingress    The ingress owns a taken cell until it enqueues or
+            took and has not yet enqueued or released, and not one cell   releases it
+            in both
+ibm         A dequeue names a queue that held a cell before its SC,       The copy selector sees the enqueues of SC n-1 and
+            counted from ``sel_enq_*`` and the dequeues                   the dequeues of D(n-1) in D(n)
+reseq       ``in_*`` change only at ``sc_start``                          The match is held for the delivery SC
+reseq       A copy arrives only on a credit, and a returned credit is     The matcher's credits (Microarchitecture
+            usable six cycles after its ``cr_valid`` at the earliest      Specification, 9.2)
+reseq       An arriving (input, class, number) matches no held tag        A number is unique within the window
+                                                                          (Microarchitecture Specification, 8.2)
+==========  ============================================================  ====================================================
+
+The inductive form of ``jx_reseq`` also assumes that an arrival is never
+given the slot of a held tag, which the bounded form asserts, because the
+output buffer's slot lists are not part of that form.
+
+3.4 Simulation forms
+--------------------
+
+Each formal property is also written as a concurrent assertion in a checker
+bound into the unit, so it runs in every top-level build. The checkers of the
+newer proofs are listed below, with the top-level tests in which they ran
+without firing (16 ports, ``TB_SEED`` 7).
+
+=================================  ==========  ========================================
+Checker                            Unit        Top-level tests run
+=================================  ==========  ========================================
+``dv/sva/jx_mid_buf_own_sva.sv``   jx_mid_buf  @TESTS@
+``dv/sva/jx_ibm_own_sva.sv``       jx_ibm      @TESTS@
+``dv/sva/jx_reseq_order_sva.sv``   jx_output   @TESTS@
+=================================  ==========  ========================================
+
+The checkers keep their own reference owners and a reference queue per VOQ
+or queue, so they check the same properties by a second route over whole
+runs, including the reuse of cells from the free rings. They stop at the
+first ``evt_fatal`` until the next reset, because an uncorrectable link or
+free-list entry loses cells by design. The resequencer checker asserts the
+release bound of 30 cycles from the moment a held copy becomes in
+order, and also checks the uniqueness of arriving numbers that the proof
+assumes.

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 16
+depth 8
 
 [engines]
 abc bmc3

@@ -60,7 +60,7 @@ module jx_ibm_fv (
   always @(*) if (start_reg) assume (!rst);
 
   reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(*) if (start_reg) assume (phase_reg <= PHASE_IDLE);
+  always @(*) if (start_reg) assume (phase_reg == 3'd0);
   always @(posedge clk) begin
     if (rst) phase_reg <= 3'd0;
     else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
@@ -156,7 +156,7 @@ module jx_ibm_fv (
     end
   end
 
-  wire live = !start_reg && !rst;
+  wire live = !rst;
 
   always @(*) begin
     if (live) begin

@@ -64,7 +64,7 @@ targets are listed in the table below.
 | `make lint` | Verilator -Wall and slang on the full and reduced builds |
 | `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds |
 | `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests |
-| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher, copy selector, middle buffer, input buffer and resequencer at small sizes |
 | `make coverage` | line, branch and cover-point coverage (not in CI yet) |
 | `make mutants` | the 30 deliberate one-line faults of dv/mutants/mutants.tsv (not in CI yet) |
 | `make model` | Murphi models of the ordering and credit protocol (not in CI) |
@@ -124,9 +124,15 @@ not built yet, with its reason. Failing top-level tests are listed in
   of branches of the seven unit-tested files), and 12 of the 25 cover points
   have no measurement. Of the 30 mutant rows, m03
   and m05 were killed, m01 timed out and the other 27 have not run.
-- The matcher and copy selector proofs of `make formal` are bounded at depth
-  15. The middle buffer's cell ownership and the resequencer's order are not
-  proved.
+- The proofs of `make formal` other than the FIFO and slot timer are bounded:
+  matcher and copy selector at depth 15, middle buffer at 15, input buffer at
+  8 (starting after the reset sweep) and resequencer at 17. These runs move
+  only one or two cells or tags and never reuse a cell from a free ring. The
+  inductive forms of the last three (`JX_FV_INDUCTION` in their wrappers) did
+  not finish within ten minutes, so cell ownership and resequencer order are
+  not proved beyond those depths. The release bound of a held copy is checked
+  formally only to depth 17 (12 cycles) and otherwise in simulation (30
+  cycles).
 - The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
   `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
 - `make synth` of the whole jx_top, `make pnr` and the gate-level check have
