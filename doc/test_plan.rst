@@ -278,19 +278,19 @@ within the time limit.
 
 The proofs are listed below. The time is the wall-clock time of the last
 ``make formal`` run (``FORMAL_JOBS=2``) on the shared 8-core machine under a
-load of about 20. The processor times of the same run were 3 s, 1 s, 26 s,
-88 s, 69 s, 174 s and 167 s in the order of the table.
+load of about 17. The processor times of the same run were 3 s, 1 s, 21 s,
+76 s, 58 s, 157 s and 151 s in the order of the table.
 
 =============  =============  ============================  =================  ======  =====
 Proof          Unit           Size                          Method             Result  Time
 =============  =============  ============================  =================  ======  =====
-jx_fifo        FIFO           4 entries of 8 bits           induction          PASS    8 s
+jx_fifo        FIFO           4 entries of 8 bits           induction          PASS    7 s
 jx_slot_timer  slot timer     full                          induction          PASS    3 s
-jx_matcher     matcher        4 ports                       bounded, depth 15  PASS    66 s
-jx_copy_sel    copy selector  4 ports                       bounded, depth 15  PASS    233 s
-jx_mid_buf     middle buffer  4 ports, 128 cells, 8 VOQs    bounded, depth 15  PASS    179 s
-jx_ibm         input buffer   4 ports, 128 cells, 8 queues  bounded, depth 8   PASS    362 s
-jx_reseq       resequencer    4 ports, 128 tags, 8 pairs    bounded, depth 17  PASS    344 s
+jx_matcher     matcher        4 ports                       bounded, depth 15  PASS    39 s
+jx_copy_sel    copy selector  4 ports                       bounded, depth 15  PASS    180 s
+jx_mid_buf     middle buffer  4 ports, 128 cells, 8 VOQs    bounded, depth 15  PASS    143 s
+jx_ibm         input buffer   4 ports, 128 cells, 8 queues  bounded, depth 8   PASS    388 s
+jx_reseq       resequencer    4 ports, 128 tags, 8 pairs    bounded, depth 17  PASS    363 s
 =============  =============  ============================  =================  ======  =====
 
 The properties of the three newer proofs are the following.
@@ -358,16 +358,19 @@ output buffer's slot lists are not part of that form.
 
 Each formal property is also written as a concurrent assertion in a checker
 bound into the unit, so it runs in every top-level build. The checkers of the
-newer proofs are listed below, with the top-level tests in which they ran
-without firing (16 ports, ``TB_SEED`` 7).
+newer proofs are listed below.
 
-=================================  ==========  ========================================
-Checker                            Unit        Top-level tests run
-=================================  ==========  ========================================
-``dv/sva/jx_mid_buf_own_sva.sv``   jx_mid_buf  @TESTS@
-``dv/sva/jx_ibm_own_sva.sv``       jx_ibm      @TESTS@
-``dv/sva/jx_reseq_order_sva.sv``   jx_output   @TESTS@
-=================================  ==========  ========================================
+=================================  ==========
+Checker                            Unit
+=================================  ==========
+``dv/sva/jx_mid_buf_own_sva.sv``   jx_mid_buf
+``dv/sva/jx_ibm_own_sva.sv``       jx_ibm
+``dv/sva/jx_reseq_order_sva.sv``   jx_output
+=================================  ==========
+
+All three ran without firing in the top-level tests unicast, multicast,
+broadcast, random_mixed, ptr_wrap, bcast_vs_unicast, credit_exhaust,
+core_reset, tput_uniform and tput_two_ports at 16 ports with ``TB_SEED`` 7.
 
 The checkers keep their own reference owners and a reference queue per VOQ
 or queue, so they check the same properties by a second route over whole

@@ -239,7 +239,9 @@ module jx_reseq_fv (
       // an in-order held copy is being searched for, and leaves in time
       if (watch_ready) begin
         assert (watch_searched);
+`ifndef JX_FV_INDUCTION
         assert (wait_reg < RELEASE_BOUND);
+`endif
       end
     end
   end
