@@ -25,8 +25,8 @@ if {[llength $apb_clock_port] > 0} {
 # ----------------------------------------------------------------------------
 # Port groups
 # ----------------------------------------------------------------------------
-set apb_patterns   {psel penable pwrite paddr* pwdata* prdata* pready pslverr}
-set async_patterns {rst_n presetn slot_sync}
+set apb_patterns   {presetn psel penable pwrite paddr* pwdata* prdata* pready pslverr}
+set async_patterns {rst_n slot_sync}
 set clock_patterns {clk pclk}
 
 proc jx_match_any {name patterns} {

@@ -10,15 +10,18 @@ SYN_CORES   ?= 4
 # synth: full size by default, SYN_TOP may name one unit
 SYN_SIZE    ?= full
 SYN_TOP     ?= jx_top
-# pnr: the reduced build is laid out, the full size is only synthesized
+# pnr: the reduced build is laid out unit by unit, because the whole
+# reduced jx_top is past 40,000 cells
 PNR_SIZE    ?= reduced
+PNR_UNITS   ?= jx_matcher jx_copy_sel jx_alloc jx_slot_timer jx_cong jx_egress \
+               jx_group_table jx_ctrl jx_output jx_mid_buf jx_ibm jx_ingress
 
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
 
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
@@ -37,6 +40,23 @@ synth:
 # ----------------------------------------------------------------------------
 # Layout with the stock flow
 # ----------------------------------------------------------------------------
+# Every unit is laid out even if an earlier one fails, and the target fails
+# if any unit misses a sign-off figure.
 pnr:
 	@mkdir -p $(SYN_BUILD)
-	$(ORFS) JX_SIZE=$(PNR_SIZE)
+	@status=0; \
+	 for unit in $(PNR_UNITS); do \
+	   echo "=== layout $$unit"; \
+	   $(ORFS) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit > $(SYN_BUILD)/pnr_$$unit.log 2>&1 || \
+	     { echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; }; \
+	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
+	 done; \
+	 exit $$status
+
+pnr-report:
+	@status=0; \
+	 for unit in $(PNR_UNITS); do \
+	   echo "=== $$unit"; \
+	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
+	 done; \
+	 exit $$status
