@@ -18,6 +18,7 @@ help:
 	@echo "coverage, formal, mutants : coverage, SymbiYosys proofs and mutant runs"
 	@echo "model : Murphi models of the ordering and credit protocol (not in CI)"
 	@echo "synth, pnr : ASAP7 synthesis and layout (not in CI)"
+	@echo "gate  : netlist tests of the reduced build after synthesis (not in CI)"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -59,6 +60,7 @@ include dv/cover/cover.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include syn/syn.mk
+include dv/gate/gate.mk
 
 test:
 	@status=0; \

@@ -8,8 +8,10 @@
 #include <cinttypes>
 #include <sstream>
 
+#ifndef JX_TB_PORT_ONLY
 #include "Vjx_top__Dpi.h"
 #include "svdpi.h"
+#endif
 
 namespace tb {
 
@@ -152,6 +154,9 @@ void Env::clk_rise() {
   ingress_post();
   egress_post();
   downstream_post();
+#ifdef JX_TB_PORT_ONLY
+  port_observe();
+#endif
 
   if (slot_sync_left_ > 0) {
     --slot_sync_left_;
@@ -1704,6 +1709,7 @@ void Env::final_checks() {
 // ----------------------------------------------------------------------------
 // DPI entry points
 // ----------------------------------------------------------------------------
+#ifndef JX_TB_PORT_ONLY
 namespace {
 
 inline uint32_t field(const svBitVecVal* v, int lsb, int width) {
@@ -1807,3 +1813,4 @@ extern "C" void jx_mon_cycle(svBit in_reset, const svBitVecVal* phase, svBit slo
                   sel_enq, ing, field(r_valid, 0, kPorts), field(r_class, 0, kPorts));
   g_env->on_stored(field(xoff_now, 0, 2 * kPorts), stored);
 }
+#endif

@@ -29,6 +29,12 @@
 #include "jx_model.h"
 #endif
 
+// The gate-level build sees the ports only and takes the ingress verdicts
+// from the switch model.
+#if defined(JX_TB_PORT_ONLY) && !defined(JX_HAVE_SWITCH_MODEL)
+#error "the port-only build needs the switch model"
+#endif
+
 #ifndef JX_PORTS
 #define JX_PORTS 16
 #endif
@@ -400,6 +406,7 @@ class Env {
   void idle_check();
   void latency_mark(Cell* cell);
   void core_state_lost();
+  void port_observe();
   void drivers_abort();
   void check_xoff();
 
@@ -425,6 +432,7 @@ class Env {
   bool presetn_ = false;
   bool mon_in_reset_ = true;
   bool seen_reset_ = false;
+  int port_release_cycles_ = 0;
 
   // Ingress drivers
   struct Driver {

@@ -1,0 +1,61 @@
+# ============================================================================
+# gate.mk : netlist tests of the reduced build
+# ============================================================================
+
+GATE_BUILD   ?= build/gate
+GATE_PORTS   ?= 4
+GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v
+GATE_TESTS   ?= unicast multicast
+GATE_SEED    ?= 7
+
+# ----------------------------------------------------------------------------
+# Cell and RAM models
+# ----------------------------------------------------------------------------
+GATE_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMB      := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+                  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
+GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
+GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v
+
+# ----------------------------------------------------------------------------
+# Top-level harness on the netlist
+# ----------------------------------------------------------------------------
+# The netlist has no internal signals, so the scheduling monitor and the
+# bound checkers are left out and the harness runs on its ports alone.
+GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
+GATE_VFLAGS  := --cc --exe --build -j 3 -O2 --x-initial unique --x-assign unique \
+                --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGNORE \
+                --top-module jx_top
+GATE_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
+                -DJX_PORTS=$(GATE_PORTS) -DJX_TB_PORT_ONLY -DJX_HAVE_SEL_MODEL -DJX_HAVE_SWITCH_MODEL
+
+.PHONY: gate gate-tb gate-reset
+
+gate: gate-tb gate-reset
+
+$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS)
+	mkdir -p $(GATE_BUILD)
+	nice verilator $(GATE_VFLAGS) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_NETLIST) \
+	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
+	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_BUILD)/obj -o $(CURDIR)/$(GATE_BUILD)/Vjx_top \
+	  > $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)
+
+gate-tb: $(GATE_BUILD)/Vjx_top
+	@status=0; \
+	 for t in $(GATE_TESTS); do \
+	   $(GATE_BUILD)/Vjx_top +test=$$t $(TB_RUNFLAGS) > $(GATE_BUILD)/$$t.log 2>&1 \
+	     && echo "PASS $$t" || { echo "FAIL $$t"; tail -20 $(GATE_BUILD)/$$t.log; status=1; }; \
+	 done; \
+	 exit $$status
+
+# ----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# ----------------------------------------------------------------------------
+gate-reset: $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v $(GATE_RAMS)
+	mkdir -p $(GATE_BUILD)
+	iverilog -g2005 -DJX_GATE_PORTS=$(GATE_PORTS) -s jx_gate_reset_tb -o $(GATE_BUILD)/reset.vvp \
+	  $(GATE_COMB) $(GATE_SEQ_IVL) $(GATE_RAMS) $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v
+	vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
+	@grep -q '^PASS' $(GATE_BUILD)/reset.log
