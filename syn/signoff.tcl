@@ -48,8 +48,8 @@ proc jx_signoff {out} {
   puts $out [format "%-28s %d" "unrouted nets" $unrouted]
 
   # Worst slack per corner
-  foreach scene [sta::scenes] {
-    set name [$scene name]
+  foreach name [sta::scenes] {
+    set scene [sta::find_scene $name]
     foreach {check min_max} {setup max hold min} {
       set slack [sta::format_time [sta::worst_slack_scene $scene $min_max] 1]
       puts $out [format "%-28s %s" "$name $check worst slack ps" $slack]

@@ -10,6 +10,8 @@ SYN_CORES   ?= 4
 # synth: full size by default, SYN_TOP may name one unit
 SYN_SIZE    ?= full
 SYN_TOP     ?= jx_top
+# SYN_HIER=1 keeps the unit hierarchy, so each per-port unit is mapped once
+SYN_HIER    ?= 0
 # pnr: the reduced build is laid out unit by unit, because the whole
 # reduced jx_top is past 40,000 cells
 PNR_SIZE    ?= reduced
@@ -28,7 +30,7 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 # ----------------------------------------------------------------------------
 synth:
 	@mkdir -p $(SYN_BUILD)
-	$(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$(SYN_TOP) synth
+	$(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$(SYN_TOP) SYNTH_HIERARCHICAL=$(SYN_HIER) synth
 	JX_LIBS="$$($(ORFS) JX_SIZE=$(SYN_SIZE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	JX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v JX_TOP=$(SYN_TOP) \
 	JX_SDC=$(CURDIR)/syn/constraints.sdc JX_REPORT_DIR=$(SYN_BUILD) \
