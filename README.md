@@ -68,7 +68,9 @@ targets are listed in the table below.
 | `make coverage` | line, branch and cover-point coverage (not in CI yet) |
 | `make mutants` | the 30 deliberate one-line faults of dv/mutants/mutants.tsv (not in CI yet) |
 | `make model` | Murphi models of the ordering and credit protocol (not in CI) |
-| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build (not in CI) |
+| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build unit by unit (not in CI) |
+| `make pnr-report` | the sign-off figures of every finished unit layout (syn/pnr_report.py) |
+| `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check (not in CI) |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -88,7 +90,25 @@ the commands named in each row. The targets are the customer's.
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The full jx_top has not been synthesized, and no layout has been run.
+queue. The full jx_top has not been synthesized.
+
+### Layout of the reduced build
+
+The 4-port build is laid out unit by unit with `make pnr`, from one
+syn/config.mk and one syn/constraints.sdc. The clock is 600 MHz (1,667 ps) at
+the ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain,
+and every port has separate minimum and maximum delays. The whole reduced
+jx_top is past 40,000 cells, which is why it is not laid out in one piece. Its
+small memories, each below the 4,096-bit limit for a RAM macro (FIFOs, queue
+tables, output and egress buffers, about 98,000 bits in all), are built from
+flip-flops, and the flattened design reaches ABC as about 460,000 generic
+gates. The layout below was run on commit 2ac0dde, and its figures are
+printed by `make pnr-report`.
+
+| unit | standard cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
+|---|---|---|---|---|---|---|
+| jx_matcher | 4,643 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
+| jx_copy_sel | 4,651 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
 
 ## Known issues
 
@@ -129,8 +149,18 @@ not built yet, with its reason. Failing top-level tests are listed in
   proved.
 - The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
   `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
-- `make synth` of the whole jx_top, `make pnr` and the gate-level check have
-  not run. Synthesis of the reduced build did not finish.
+- The whole full-size jx_top has not been synthesized. Flattened synthesis of
+  the reduced jx_top did not finish within 40 minutes on a loaded machine,
+  because ABC's mapping of its 460,000 generic gates had not ended.
+  `make synth SYN_TOP=jx_top SYN_SIZE=reduced SYN_HIER=1` maps each unit
+  instance on its own instead.
+- `make pnr` has laid out only the units in the layout table. The others in
+  `PNR_UNITS` (syn/syn.mk) have not been laid out yet.
+- The netlist build of `make gate` runs the harness on the ports alone, so the
+  scheduling monitor, its decision-by-decision model comparison, the idle
+  credit check, the XOFF timing check and the bound SVA checkers are not part
+  of it. Each cell's ingress verdict is taken from the switch model, and the
+  egress, order, data and counter checks are kept.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
