@@ -50,6 +50,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
+# The allocator has about 4,800 pins on 2,200 um2 of cells, so its die is
+# sized by the pin perimeter rather than by the cells.
+ifeq ($(DESIGN_NAME),jx_alloc)
+export CORE_UTILIZATION = 15
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
