@@ -19,7 +19,7 @@ constexpr int kResetReleaseCycles = 4;
 void Env::port_observe() {
   if (opt.check_model || opt.check_idle_credits) {
     std::printf("[%s] port-only build: SC-level model comparison, idle credit check, "
-                "XOFF timing check and bound checkers are not run\n",
+                "XOFF timing check, EG_CREDIT load timing and bound checkers are not run\n",
                 name_.c_str());
     opt.check_model = false;
     opt.check_idle_credits = false;
@@ -68,6 +68,14 @@ void Env::port_observe() {
   if (!in_reset && port_release_cycles_ % kSc == 0) sw_model_->end_sc();
 
   on_cycle(in_reset, 0, false, false, enq, enq_port, {}, ing, 0, 0);
+
+  // EG_CREDIT load at the edge the interface specifies, so the downstream
+  // credit count follows the write. The load edge itself is not observed.
+  if (load_check_port_ >= 0 && load_check_edges_ == 1) port_credit_value_ = apb_req_data_;
+  if (load_check_port_ >= 0 && load_check_edges_ == 4) {
+    load_now_ |= 1u << load_check_port_;
+    load_value_[load_check_port_] = port_credit_value_;
+  }
   xoff_now_ = in_reset ? 0u : static_cast<uint32_t>(top_->xoff);
 }
 

@@ -441,6 +441,7 @@ class Env {
   bool mon_in_reset_ = true;
   bool seen_reset_ = false;
   int port_release_cycles_ = 0;
+  uint32_t port_credit_value_ = 0;
 
   // Ingress drivers
   struct Driver {
