@@ -109,6 +109,31 @@ printed by `make pnr-report`.
 |---|---|---|---|---|---|---|
 | jx_matcher | 4,643 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
 | jx_copy_sel | 4,651 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
+| jx_slot_timer | 331 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
+
+No unit in the table has a macro. The allocator's first layout stopped at pin
+placement, because its 4,759 pins did not fit the die perimeter at 40%
+utilization. Its die is now sized for the pins (commit 584679e).
+
+### Netlist tests
+
+`make gate` takes the synthesized netlist of the reduced jx_top
+(`make synth SYN_TOP=jx_top SYN_SIZE=reduced`) with the ASAP7 cell models and
+the fakeram models of syn/. It has two parts, as follows.
+
+| target | what it runs | checks kept |
+|---|---|---|
+| `make gate-tb` | the `unicast` and `multicast` top-level tests in Verilator at 4 ports | cell data, exactly-once delivery within the fanout, per-flow order, downstream credits, the port counters read over APB, and each cell's ingress verdict from the switch model |
+| `make gate-reset` | an Icarus testbench that starts from X, holds both resets for 64 cycles and runs 2,000 cycles after release | every control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, xoff, pready, pslverr, irq) known in late reset and in every cycle after it |
+
+A netlist has no internal signals, so the gate-level build leaves out the
+scheduling monitor and the bound SVA checkers, and the harness runs on its
+ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
+the idle credit check, the XOFF timing check and the EG_CREDIT load timing
+need the monitor and are not run there. Both tests pass this port-only
+harness on the reduced RTL, and the reset testbench passes on it in Icarus.
+The netlist run has not completed, because the synthesis of the reduced jx_top
+had not finished.
 
 ## Known issues
 
@@ -150,12 +175,17 @@ not built yet, with its reason. Failing top-level tests are listed in
 - The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
   `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
 - The whole full-size jx_top has not been synthesized. Flattened synthesis of
-  the reduced jx_top did not finish within 40 minutes on a loaded machine,
-  because ABC's mapping of its 460,000 generic gates had not ended.
+  the reduced jx_top was stopped after 45 minutes on a loaded machine, 38 of
+  them in ABC's mapping of its 460,000 generic gates, so its cell count and
+  slack are not known.
   `make synth SYN_TOP=jx_top SYN_SIZE=reduced SYN_HIER=1` maps each unit
   instance on its own instead.
 - `make pnr` has laid out only the units in the layout table. The others in
-  `PNR_UNITS` (syn/syn.mk) have not been laid out yet.
+  `PNR_UNITS` (syn/syn.mk) have not been laid out yet, and the pins of the
+  units with wide buses may not fit their dies at 40% utilization, as
+  happened to jx_alloc.
+- `make gate` has not run on a netlist. The hierarchical synthesis of the
+  reduced jx_top (`SYN_HIER=1`) was still mapping its per-port units.
 - The netlist build of `make gate` runs the harness on the ports alone, so the
   scheduling monitor, its decision-by-decision model comparison, the idle
   credit check, the XOFF timing check and the bound SVA checkers are not part
