@@ -110,6 +110,7 @@ printed by `make pnr-report`.
 | jx_matcher | 4,643 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
 | jx_copy_sel | 4,651 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
 | jx_slot_timer | 331 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
+| jx_cong | 2,351 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
 
 No unit in the table has a macro. The allocator's first layout stopped at pin
 placement, because its 4,759 pins did not fit the die perimeter at 40%
