@@ -103,7 +103,9 @@ small memories, each below the 4,096-bit limit for a RAM macro (FIFOs, queue
 tables, output and egress buffers, about 98,000 bits in all), are built from
 flip-flops, and the flattened design reaches ABC as about 460,000 generic
 gates. The layout below was run on commit 2ac0dde, and its figures are
-printed by `make pnr-report`.
+printed by `make pnr-report`. The sign-off report of jx_matcher was written
+again from its final database after the corner lookup in syn/signoff.tcl was
+fixed (commit 42d0e35), and it agrees with the flow's own final report.
 
 | unit | standard cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|
