@@ -187,6 +187,13 @@ not built yet, with its reason. Failing top-level tests are listed in
   `PNR_UNITS` (syn/syn.mk) have not been laid out yet, and the pins of the
   units with wide buses may not fit their dies at 40% utilization, as
   happened to jx_alloc.
+- jx_egress (22,654 cells after synthesis) stopped at clock tree synthesis.
+  Hold repair reached the flow's buffer limit after inserting 4,732 buffers,
+  with 4,153 endpoints in hold violation and -119.1 ps worst hold slack
+  (endpoint token_reg). The paths have not been analysed yet. A minimum input
+  delay of 50 ps below the unit's clock insertion delay would give this
+  pattern, and a change to it must be made for every unit and the units laid
+  out again.
 - `make gate` has not run on a netlist. The hierarchical synthesis of the
   reduced jx_top (`SYN_HIER=1`) was still mapping its per-port units.
 - The netlist build of `make gate` runs the harness on the ports alone, so the
