@@ -8,8 +8,10 @@
 #include <cinttypes>
 #include <sstream>
 
+#ifndef JX_TB_PORT_ONLY
 #include "Vjx_top__Dpi.h"
 #include "svdpi.h"
+#endif
 
 namespace tb {
 
@@ -157,6 +159,9 @@ void Env::clk_rise() {
   credit_post();
   egress_post();
   downstream_post();
+#ifdef JX_TB_PORT_ONLY
+  port_observe();
+#endif
 
   if (slot_sync_left_ > 0) {
     --slot_sync_left_;
@@ -1875,6 +1880,7 @@ void Env::final_checks() {
 // ----------------------------------------------------------------------------
 // DPI entry points
 // ----------------------------------------------------------------------------
+#ifndef JX_TB_PORT_ONLY
 namespace {
 
 inline uint32_t field(const svBitVecVal* v, int lsb, int width) {
@@ -1992,3 +1998,4 @@ extern "C" void jx_mon_credit(const svBitVecVal* load, const svBitVecVal* value)
   if (!g_env) return;
   g_env->on_credit(field(load, 0, kPorts), value);
 }
+#endif

@@ -68,7 +68,9 @@ targets are listed in the table below.
 | `make coverage` | line, branch and cover-point coverage (not in CI yet) |
 | `make mutants` | the 30 deliberate one-line faults of dv/mutants/mutants.tsv (not in CI yet) |
 | `make model` | Murphi models of the ordering and credit protocol (not in CI) |
-| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build (not in CI) |
+| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build unit by unit (not in CI) |
+| `make pnr-report` | the sign-off figures of every finished unit layout (syn/pnr_report.py) |
+| `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check (not in CI) |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -88,7 +90,53 @@ the commands named in each row. The targets are the customer's.
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The full jx_top has not been synthesized, and no layout has been run.
+queue. The full jx_top has not been synthesized.
+
+### Layout of the reduced build
+
+The 4-port build is laid out unit by unit with `make pnr`, from one
+syn/config.mk and one syn/constraints.sdc. The clock is 600 MHz (1,667 ps) at
+the ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain,
+and every port has separate minimum and maximum delays. The whole reduced
+jx_top is past 40,000 cells, which is why it is not laid out in one piece. Its
+small memories, each below the 4,096-bit limit for a RAM macro (FIFOs, queue
+tables, output and egress buffers, about 98,000 bits in all), are built from
+flip-flops, and the flattened design reaches ABC as about 460,000 generic
+gates. The layout below was run on commit 2ac0dde, and its figures are
+printed by `make pnr-report`. The sign-off report of jx_matcher was written
+again from its final database after the corner lookup in syn/signoff.tcl was
+fixed (commit 42d0e35), and it agrees with the flow's own final report.
+
+| unit | standard cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
+|---|---|---|---|---|---|---|
+| jx_matcher | 4,643 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
+| jx_copy_sel | 4,651 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
+| jx_slot_timer | 331 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
+| jx_cong | 2,351 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+
+No unit in the table has a macro. The allocator's first layout stopped at pin
+placement, because its 4,759 pins did not fit the die perimeter at 40%
+utilization. Its die is now sized for the pins (commit 584679e).
+
+### Netlist tests
+
+`make gate` takes the synthesized netlist of the reduced jx_top
+(`make synth SYN_TOP=jx_top SYN_SIZE=reduced`) with the ASAP7 cell models and
+the fakeram models of syn/. It has two parts, as follows.
+
+| target | what it runs | checks kept |
+|---|---|---|
+| `make gate-tb` | the `unicast` and `multicast` top-level tests in Verilator at 4 ports | cell data, exactly-once delivery within the fanout, per-flow order, downstream credits, the port counters read over APB, and each cell's ingress verdict from the switch model |
+| `make gate-reset` | an Icarus testbench that starts from X, holds both resets for 64 cycles and runs 2,000 cycles after release | every control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, xoff, pready, pslverr, irq) known in late reset and in every cycle after it |
+
+A netlist has no internal signals, so the gate-level build leaves out the
+scheduling monitor and the bound SVA checkers, and the harness runs on its
+ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
+the idle credit check, the XOFF timing check and the EG_CREDIT load timing
+need the monitor and are not run there. Both tests pass this port-only
+harness on the reduced RTL, and the reset testbench passes on it in Icarus.
+The netlist run has not completed, because the synthesis of the reduced jx_top
+had not finished.
 
 ## Known issues
 
@@ -135,8 +183,30 @@ not built yet, with its reason. Failing top-level tests are listed in
   jx_ingress, jx_ibm, jx_egress, jx_slot_timer) have not been synthesized at
   full size with `make synth SYN_TOP=<unit> SYN_SIZE=full`, so no figure
   stands for them or for the whole jx_top.
-- `make synth` of the whole jx_top, `make pnr` and the gate-level check have
-  not run. Synthesis of the reduced build did not finish.
+- The whole full-size jx_top has not been synthesized. Flattened synthesis of
+  the reduced jx_top was stopped after 45 minutes on a loaded machine, 38 of
+  them in ABC's mapping of its 460,000 generic gates, so its cell count and
+  slack are not known.
+  `make synth SYN_TOP=jx_top SYN_SIZE=reduced SYN_HIER=1` maps each unit
+  instance on its own instead.
+- `make pnr` has laid out only the units in the layout table. The others in
+  `PNR_UNITS` (syn/syn.mk) have not been laid out yet, and the pins of the
+  units with wide buses may not fit their dies at 40% utilization, as
+  happened to jx_alloc.
+- jx_egress (22,654 cells after synthesis) stopped at clock tree synthesis.
+  Hold repair reached the flow's buffer limit after inserting 4,732 buffers,
+  with 4,153 endpoints in hold violation and -119.1 ps worst hold slack
+  (endpoint token_reg). The paths have not been analysed yet. A minimum input
+  delay of 50 ps below the unit's clock insertion delay would give this
+  pattern, and a change to it must be made for every unit and the units laid
+  out again.
+- `make gate` has not run on a netlist. The hierarchical synthesis of the
+  reduced jx_top (`SYN_HIER=1`) was still mapping its per-port units.
+- The netlist build of `make gate` runs the harness on the ports alone, so the
+  scheduling monitor, its decision-by-decision model comparison, the idle
+  credit check, the XOFF timing check and the bound SVA checkers are not part
+  of it. Each cell's ingress verdict is taken from the switch model, and the
+  egress, order, data and counter checks are kept.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
