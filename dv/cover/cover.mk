@@ -5,7 +5,10 @@
 # this fragment reuses.
 
 COVER_BUILD  := build/cover
-COVER_JOBS   ?= 8
+COVER_JOBS   ?= 3
+COVER_CC     ?= 3
+COVER_PORTS  := 4
+COVER_RTL_F  := rtl/jx_reduced.f
 COVER_FLAGS  := --coverage-line --coverage-user
 COVER_DUMP   := dv/cover/jx_cover_dump.sv
 COVER_DPI    := $(CURDIR)/dv/cover/jx_cover_dump.cpp
@@ -13,6 +16,14 @@ COVER_CHECK  := dv/cover/jx_cover_check.py
 COVER_EXCL   := dv/cover/exclusions.txt
 COVER_POINTS := dv/sva/jx_cover.sv
 COVER_RUN    := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
+
+# The top level is measured on the 4-port build, and the copy selector
+# testbench adds its 16-port runs. Every build compiles with COVER_CC jobs.
+COVER_TB_VFLAGS  := $(subst -j 0,-j $(COVER_CC),$(TB_VFLAGS))
+COVER_TB_CFLAGS  := $(subst -DJX_PORTS=$(TB_PORTS),-DJX_PORTS=$(COVER_PORTS),$(TB_CFLAGS))
+COVER_SEL_FLAGS  := $(subst -j 4,-j $(COVER_CC),$(COPY_SEL_VFLAGS))
+COVER_OUT_FLAGS  := $(subst -j 4,-j $(COVER_CC),$(filter-out -Mdir $(OUTPUT_BUILD),$(OUTPUT_VFLAGS)))
+COVER_EG_FLAGS   := $(subst -j 4,-j $(COVER_CC),$(filter-out -Mdir $(EGRESS_BUILD),$(EGRESS_VFLAGS)))
 
 COVER_TB_BIN  := $(COVER_BUILD)/tb/Vjx_top
 COVER_SEL_BIN := $(COVER_BUILD)/copy_sel/np16/Vjx_copy_sel $(COVER_BUILD)/copy_sel/np4/Vjx_copy_sel
@@ -25,7 +36,7 @@ COVER_MAKE    = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 coverage:
 	@start=$$(date +%s); \
-	 $(COVER_MAKE) -j 4 cover-build && $(COVER_MAKE) cover-run && $(COVER_MAKE) cover-report; \
+	 $(COVER_MAKE) -j 2 cover-build && $(COVER_MAKE) cover-run && $(COVER_MAKE) cover-report; \
 	 status=$$?; echo "coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
 cover-build: $(COVER_TB_BIN) $(COVER_SEL_BIN) $(COVER_OUT_BIN) $(COVER_EG_BIN)
@@ -33,18 +44,18 @@ cover-build: $(COVER_TB_BIN) $(COVER_SEL_BIN) $(COVER_OUT_BIN) $(COVER_EG_BIN)
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
-$(COVER_TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_SVA) $(TB_MODEL_CPP) $(COVER_DUMP) $(COVER_DPI) \
-                 $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F)
+$(COVER_TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) $(COVER_DUMP) $(COVER_DPI) \
+                 $(wildcard $(TB_MODEL_DIR)/jx_*.h) $(wildcard rtl/*.v rtl/*.vh) $(COVER_RTL_F)
 	@mkdir -p $(@D)
-	verilator $(TB_VFLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_TOP -f $(TB_RTL_F) $(TB_MON) $(TB_SVA) \
-	  $(COVER_DUMP) $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) $(COVER_DPI) \
-	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(@D)/obj -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 || \
+	verilator $(COVER_TB_VFLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_TOP $(TB_VLT) -f $(COVER_RTL_F) \
+	  $(TB_MON) $(TB_SVA) $(COVER_DUMP) $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) $(COVER_DPI) \
+	  -CFLAGS "$(COVER_TB_CFLAGS)" --Mdir $(@D)/obj -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 || \
 	  (tail -40 $(@D)/build.log; exit 1)
 
 $(COVER_BUILD)/copy_sel/np%/Vjx_copy_sel: $(COPY_SEL_RTL) $(COPY_SEL_TB) $(COPY_SEL_MODEL) $(COVER_POINTS) $(COVER_DUMP) \
                                           $(COVER_DPI)
 	@mkdir -p $(@D)
-	verilator $(COPY_SEL_VFLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_COPY_SEL \
+	verilator $(COVER_SEL_FLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_COPY_SEL \
 	  +define+JX_NUM_PORTS=$* -CFLAGS -DJX_NUM_PORTS=$* --Mdir $(@D) -o Vjx_copy_sel \
 	  $(COPY_SEL_RTL) $(if $(filter 16,$*),$(COVER_POINTS)) $(COVER_DUMP) $(COPY_SEL_TB) $(COPY_SEL_MODEL) \
 	  $(COVER_DPI) > $(@D)/build.log 2>&1 || \
@@ -53,7 +64,7 @@ $(COVER_BUILD)/copy_sel/np%/Vjx_copy_sel: $(COPY_SEL_RTL) $(COPY_SEL_TB) $(COPY_
 $(COVER_OUT_BIN): $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv $(OUTPUT_TB_DIR)/tb_output.cpp \
                   $(COVER_POINTS) $(COVER_DUMP) $(COVER_DPI)
 	@mkdir -p $(@D)
-	verilator $(filter-out -Mdir $(OUTPUT_BUILD),$(OUTPUT_VFLAGS)) $(COVER_FLAGS) +define+JX_COVER_BIND_OUTPUT \
+	verilator $(COVER_OUT_FLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_OUTPUT \
 	  -Mdir $(@D) $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv $(COVER_POINTS) \
 	  $(COVER_DUMP) $(CURDIR)/$(OUTPUT_TB_DIR)/tb_output.cpp $(CURDIR)/dv/model/jx_reseq_model.cpp \
 	  $(CURDIR)/dv/model/jx_alloc_model.cpp $(COVER_DPI) > $(@D)/build.log 2>&1 || \
@@ -62,7 +73,7 @@ $(COVER_OUT_BIN): $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv 
 $(COVER_EG_BIN): rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp $(COVER_POINTS) $(COVER_DUMP) \
                  $(COVER_DPI)
 	@mkdir -p $(@D)
-	verilator $(filter-out -Mdir $(EGRESS_BUILD),$(EGRESS_VFLAGS)) $(COVER_FLAGS) +define+JX_COVER_BIND_EGRESS \
+	verilator $(COVER_EG_FLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_EGRESS \
 	  -Mdir $(@D) rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(COVER_POINTS) $(COVER_DUMP) \
 	  $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp $(COVER_DPI) > $(@D)/build.log 2>&1 || \
 	  (tail -40 $(@D)/build.log; exit 1)
@@ -75,7 +86,7 @@ $(COVER_EG_BIN): rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egr
 cover-run: cover-build
 	@rm -rf $(COVER_BUILD)/data; mkdir -p $(COVER_BUILD)/data $(COVER_BUILD)/logs
 	@( for t in $(TB_TESTS); do \
-	     echo "tb_$$t $(COVER_TB_BIN) +test=$$t $(COVER_RUN)"; \
+	     echo "top$(COVER_PORTS)_$$t $(COVER_TB_BIN) +test=$$t $(COVER_RUN)"; \
 	   done; \
 	   for n in 16 4; do \
 	     echo "copy_sel_np$$n $(COVER_BUILD)/copy_sel/np$$n/Vjx_copy_sel $(COVER_RUN) +scs=$(COPY_SEL_SCS)"; \
@@ -83,7 +94,7 @@ cover-run: cover-build
 	   echo "output $(COVER_OUT_BIN) $(COVER_RUN) --seed=$(OUTPUT_TB_SEED)"; \
 	   echo "egress $(COVER_EG_BIN) $(COVER_RUN) --seed=$(OUTPUT_TB_SEED)" ) | \
 	 xargs -P $(COVER_JOBS) -L 1 sh -c \
-	   'name=$$0; shift; JX_COVER_FILE=$(COVER_BUILD)/data/$$name "$$@" > $(COVER_BUILD)/logs/$$name.log 2>&1; \
+	   'name=$$0; JX_COVER_FILE=$(COVER_BUILD)/data/$$name "$$@" > $(COVER_BUILD)/logs/$$name.log 2>&1; \
 	    if [ $$? -eq 0 ]; then echo "PASS $$name"; else echo "FAIL $$name"; fi' | \
 	 sort | tee $(COVER_BUILD)/runs.txt
 

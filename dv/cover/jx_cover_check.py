@@ -39,7 +39,22 @@ def line_span(point):
     return lines or {int(point["l"])}
 
 
+def function_lines(source, name):
+    """First and last line of a function, found by its name."""
+    if not os.path.exists(source):
+        return None
+    first = None
+    with open(source) as handle:
+        for number, text in enumerate(handle, 1):
+            if first is None and re.match(r"\s*function\b.*\b%s\s*[;(]" % re.escape(name), text):
+                first = number
+            elif first is not None and re.match(r"\s*endfunction\b", text):
+                return first, number
+    return None
+
+
 def read_exclusions(path):
+    """Each rule is a file, a line range or function:NAME, and a reason."""
     rules = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
@@ -48,9 +63,17 @@ def read_exclusions(path):
                 continue
             parts = text.split(None, 2)
             if len(parts) < 3:
-                sys.exit("%s:%d: an exclusion needs a file, a line range and a reason" % (path, number))
-            low, _, high = parts[1].partition("-")
-            rules.append((parts[0], int(low), int(high or low), parts[2]))
+                sys.exit("%s:%d: an exclusion needs a file, a line range or function and a reason" %
+                         (path, number))
+            if parts[1].startswith("function:"):
+                span = function_lines(parts[0], parts[1][len("function:"):])
+                if span is None:
+                    sys.exit("%s:%d: %s not found in %s" % (path, number, parts[1], parts[0]))
+                low, high = span
+            else:
+                low, _, high = parts[1].partition("-")
+                low, high = int(low), int(high or low)
+            rules.append((parts[0], low, high, parts[2]))
     return rules
 
 

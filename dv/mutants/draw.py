@@ -309,15 +309,22 @@ def draw(args):
 def apply(args):
     row = next(r for r in read_table(args.table) if r["id"] == args.id)
     path = os.path.join(args.dir, row["file"])
+    if not os.path.exists(path):
+        print("%s: line gone, %s no longer exists" % (row["id"], row["file"]))
+        return 3
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or strip_comment(lines[number]).strip() != row["old"]:
-        hits = [k for k, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
-        if len(hits) != 1:
-            print("%s: line gone" % row["id"])
-            return 3
-        number = hits[0]
+
+    # Find the line by its old text, so edits elsewhere in the file do not
+    # move the row. Where the text occurs more than once, the occurrence
+    # nearest the drawn line number is taken.
+    drawn = int(row["line"]) - 1
+    hits = [k for k, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
+    if not hits:
+        print("%s: line gone" % row["id"])
+        return 3
+    number = min(hits, key=lambda k: (abs(k - drawn), k))
+    if number != drawn:
         print("%s: line moved to %d" % (row["id"], number + 1))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]

@@ -328,6 +328,92 @@ void test_credit_exhaust(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// Middle buffers filled behind stopped outputs
+// ----------------------------------------------------------------------------
+void test_mid_buf_full(Env& env) {
+  // Congestion pruning stops admission near 128 copies per middle buffer in
+  // all, so every output of both classes is held, at the largest cong_shift
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  env.apb_write(kRegCtrl, 5u << 4);
+  for (int o = 0; o < kPorts; ++o) {
+    env.hold_returns[o] = true;
+    env.load_credits(o, 1, 1);
+  }
+  const int per_input = 2 * 128 + 64;
+  for (int k = 0; k < per_input; ++k) {
+    for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, (k % 2) ? 7 : 0, false, (i + k) % kPorts));
+  }
+  env.run_until(
+      [&env] {
+        for (int i = 0; i < kPorts; ++i) {
+          if (env.queued(i) != 0) return false;
+        }
+        return true;
+      },
+      static_cast<uint64_t>(per_input) * 2 * kSlot, "ingress of the held cells");
+  env.run(2000);
+  uint64_t sent = 0;
+  for (int o = 0; o < kPorts; ++o) {
+    env.expect(env.tx(o, 0) == 1 && env.tx(o, 1) == 1,
+               "egress " + std::to_string(o) + " did not stop exactly at its downstream credits");
+    sent += env.tx(o, 0) + env.tx(o, 1);
+  }
+  std::printf("  %" PRIu64 " cells sent on the loaded credits, %" PRIu64 " outstanding, %" PRIu64
+              " dropped at ingress\n",
+              sent, env.outstanding(), env.drops_seen);
+  for (int o = 0; o < kPorts; ++o) env.hold_returns[o] = false;
+  finish_traffic(env);
+  expect_traffic(env, static_cast<uint64_t>(kPorts) * 128);
+}
+
+// ----------------------------------------------------------------------------
+// Group table commit under multicast traffic
+// ----------------------------------------------------------------------------
+void test_commit_lookups(Env& env) {
+  auto groups = balanced_groups(env);
+  const int group_new = 4000;
+  const uint32_t fanout_new = kAllPorts >> 1;
+  env.set_group(group_new, 1u);
+  setup(env);
+
+  // Broadcast from every input, twice what the selector takes, so cells
+  // wait in the input buffers when the commit starts
+  for (int t = 0; t < 40; ++t) {
+    for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
+    env.run(kSlot);
+  }
+  env.apb_write(kGroupShadow + 4u * group_new, fanout_new);
+  env.apb_write(kRegGtCommit, 1);
+
+  // Lookups of the other groups throughout the commit copy
+  uint64_t copy_start = env.cycle();
+  for (;;) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= 0.3) continue;
+      int f = env.randint(1, kPorts - 1);
+      const auto& set = groups[static_cast<size_t>(f)];
+      env.send(multicast(env, i, set[static_cast<size_t>(env.randint(0, static_cast<int>(set.size()) - 1))]));
+    }
+    env.run(kSlot);
+    if ((env.apb_read(kRegStatus) & 0x2u) == 0) break;
+    if (env.cycle() - copy_start > 200000) throw TestFail("group table commit stays busy");
+  }
+  std::printf("  commit copy took about %" PRIu64 " cycles under traffic\n", env.cycle() - copy_start);
+
+  // Cells of the rewritten group take its new fanout
+  env.set_group(group_new, fanout_new);
+  env.expect(env.apb_read(kGroupActive + 4u * group_new) == fanout_new,
+             "active entry of the rewritten group differs from its committed shadow");
+  for (int t = 0; t < 4; ++t) {
+    for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, group_new));
+    env.run(kSlot);
+  }
+  finish_traffic(env);
+  expect_traffic(env, 40 * kPorts);
+}
+
+// ----------------------------------------------------------------------------
 // Core reset in mid-traffic
 // ----------------------------------------------------------------------------
 void test_core_reset(Env& env) {
@@ -645,6 +731,8 @@ const TestEntry kTests[] = {
     {"xoff", test_xoff, 107},
     {"random_mixed", test_random_mixed, 108},
     {"credit_exhaust", test_credit_exhaust, 109},
+    {"mid_buf_full", test_mid_buf_full, 122},
+    {"commit_lookups", test_commit_lookups, 123},
     {"core_reset", test_core_reset, 110},
     {"apb_reset", test_apb_reset, 111},
     {"slot_sync", test_slot_sync, 112},
