@@ -44,6 +44,12 @@ random_mixed          Random unicast and multicast of both classes with tready
                       stalls and scarce downstream credits
 credit_exhaust        One output held at three credits per class while the others
                       run
+mid_buf_full          Every output held at one credit per class, unicast cells of both
+                      classes in turn until the middle buffers fill and admission prunes
+mid_buf_top           As mid_buf_full, with the high class sent first and the low class
+                      after it
+commit_lookups        Group table commit while multicast lookups run and cells wait in
+                      the input buffers, then cells of the rewritten group
 core_reset            Core reset in mid-traffic, APB access during and right after it,
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept
@@ -88,15 +94,25 @@ model self-tests       model-check       Selector, resequencer and switch models
 2.1 Method
 ----------
 
-``make coverage`` builds the top-level testbench and the copy selector,
-resequencer and egress testbenches with Verilator ``--coverage-line`` and
-``--coverage-user``, runs every top-level test and every unit testbench eight
-at a time, and merges the data with ``verilator_coverage``. Data of a run that
-fails its own checks is still counted, and the run is listed in the summary.
-The check reads the coverage data files only, because covergroup results are
-not available from ``get_coverage()`` in Verilator. The build folder is
-``build/cover``, and the merged data is also annotated onto the sources in
-``build/cover/annotate``.
+``make coverage`` builds the top-level testbench on the 4-port build
+(``rtl/jx_reduced.f``) and the copy selector (16 and 4 ports), resequencer
+and egress testbenches with Verilator ``--coverage-line`` and
+``--coverage-user``. It runs every top-level test and every unit testbench,
+``COVER_JOBS`` at a time (3 by default), and merges the data with
+``verilator_coverage``. Data of a run that fails its own checks is still
+counted, and the run is listed in the summary. A run that leaves no data,
+for example one that crashes, fails the check. The check reads the coverage
+data files only, because covergroup results are not available from
+``get_coverage()`` in Verilator. The build folder is ``build/cover``, and the
+merged data is also annotated onto the sources in ``build/cover/annotate``.
+
+The 4-port top level builds in a few minutes, where the 16-port one is
+several times larger, and the RTL is the same code at either size. The cover
+points are written in terms of ``NUM_PORTS``, so at 4 ports
+``cp_sixteen_copies`` is a decision that reserves all 4 middle buffers and
+``cp_bcast_beside_15_unicast`` a broadcast cell beside 3 unicast cells. The
+copy selector testbench at 16 ports hits the 16-port forms of the selector
+points. One point is out of reach at 4 ports (section 2.4).
 
 The figures count ``rtl/*.v`` only. Verilator places one point per statement
 block and one per branch arm, each with the source lines of its statements.
@@ -116,8 +132,9 @@ either target and fails on any cover point that no run hits.
 2.2 Exclusions
 --------------
 
-Exclusions are listed in ``dv/cover/exclusions.txt``, one line range per
-entry with its reason. Code that is not compiled for simulation places no
+Exclusions are listed in ``dv/cover/exclusions.txt``, one function or line
+range per entry with its reason. Only constant functions, which are evaluated
+at elaboration, are excluded. Code that is not compiled for simulation places no
 points and needs no exclusion, which holds for the ASAP7 macro tiling of
 ``jx_sp_ram`` (``JX_ASAP7_MACROS``). Assertions sit in the bound checkers of
 ``dv/sva`` and are not counted.
@@ -144,8 +161,8 @@ cp_sel_mb_126               copy_sel     The selector counts 126 cells in a midd
                                          buffer, which is still available
 cp_sel_mb_127               copy_sel     The selector counts 127 cells in a middle          copy selector, dr11
                                          buffer, which is not available
-cp_mb_126_cells             mid_buf      A middle buffer holds 126 cells                    credit_exhaust
-cp_mb_127_cells             mid_buf      A middle buffer holds 127 cells                    credit_exhaust
+cp_mb_126_cells             mid_buf      A middle buffer holds 126 cells                    mid_buf_top
+cp_mb_127_cells             mid_buf      A middle buffer holds 127 cells                    mid_buf_top
 cp_voq_granted_twice        matcher      One VOQ granted in two consecutive SCs             tput_two_ports
 cp_reserved_slot            matcher      A grant takes the reserved output slot             credit_exhaust
 cp_chain_3                  output       A chain release of 3 or more held tags             resequencer
@@ -153,7 +170,7 @@ cp_kill_token               output       Kill token filed (``evt_kill``)        
 cp_anon_token               output       Anonymous token filed                              resequencer
 cp_loss_timeout             output       Loss timer expires (``evt_loss``)                  resequencer
 cp_late_copy                output       Late copy discarded (``evt_late``)                 resequencer
-cp_commit_with_lookups      group_table  A lookup accepted during the commit copy           none
+cp_commit_with_lookups      group_table  A lookup accepted during the commit copy           commit_lookups
 cp_xoff_raise               ingress      XOFF rises                                         xoff
 cp_xoff_drop                ingress      XOFF falls                                         xoff
 cp_tready_stall             egress       ``m_axis_tvalid`` with ``m_axis_tready`` low       random_mixed
@@ -163,7 +180,7 @@ cp_sync_mid_slot            slot_timer   Slot-sync pulse more than one cycle off
 cp_stretched_sc             slot_timer   An idle phase of a stretched SC                    slot_sync
 cp_reset_in_flight          top          Core reset asserted with cells in the input or     core_reset
                                          middle buffers
-cp_group_rewritten_queued   top          Group table commit after a write, with cells       none
+cp_group_rewritten_queued   top          Group table commit after a write, with cells       commit_lookups
                                          queued in the input buffers
 ==========================  ===========  ================================================  ========================
 
@@ -219,3 +236,34 @@ cp_late_copy                621      resequencer
 cp_tready_stall             3586     egress
 cp_zero_credit              3612     egress
 ==========================  =======  ======================
+
+
+3. Mutants
+==========
+
+3.1 Method
+----------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
+faults, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random
+source over the RTL lines that read a signal, half of them in control logic.
+Each row names its file, the old and new text of the line and the test that
+must catch it. ``make mutants`` (``dv/mutants/run.sh``) copies ``rtl/`` and
+``dv/`` under ``build/mutants/``, applies one row to the copy and runs the
+row's test there. The line is found by its old text, and where the text
+occurs more than once, by the occurrence nearest the drawn line number, so
+edits elsewhere in a file do not move a row.
+
+The unmutated design is built once for each kind of testbench and must pass
+every test of the table. Where the coverage runs of the same tree passed
+those tests on the same seeds, they stand for it. Two copies build at a time,
+and the top-level and resequencer copies compile their C++ without
+optimization, because their build takes far longer than their test.
+
+A row is killed when its test reports the failure itself: its failure
+verdict, a bound assertion or the cycle watchdog of the harness. A build
+error, a crash without a verdict and a wall-clock time-out are no kill. A
+survivor gets a new test that kills it or an equivalence proof, and at most
+two rows are waived, each with its reason in the table. A row leaves the
+table only when it does not build or its line is gone, and ``draw.py draw``
+then adds rows, so the table keeps 30 live rows.

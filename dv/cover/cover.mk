@@ -14,6 +14,7 @@ COVER_DUMP   := dv/cover/jx_cover_dump.sv
 COVER_DPI    := $(CURDIR)/dv/cover/jx_cover_dump.cpp
 COVER_CHECK  := dv/cover/jx_cover_check.py
 COVER_EXCL   := dv/cover/exclusions.txt
+COVER_KNOWN  := dv/cover/known_gaps.txt
 COVER_POINTS := dv/sva/jx_cover.sv
 COVER_RUN    := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
@@ -105,5 +106,5 @@ cover-report:
 	verilator_coverage --write $(COVER_BUILD)/merged.dat $(COVER_BUILD)/data/*.dat
 	verilator_coverage --annotate $(COVER_BUILD)/annotate $(COVER_BUILD)/merged.dat > /dev/null
 	python3 $(COVER_CHECK) --runs $(COVER_BUILD)/data \
-	  --exclude $(COVER_EXCL) --points $(COVER_POINTS) --results $(COVER_BUILD)/runs.txt \
+	  --exclude $(COVER_EXCL) --known $(COVER_KNOWN) --points $(COVER_POINTS) --results $(COVER_BUILD)/runs.txt \
 	  --target 90 | tee $(COVER_BUILD)/report.txt; exit $${PIPESTATUS[0]}

@@ -53,28 +53,44 @@ def function_lines(source, name):
     return None
 
 
-def read_exclusions(path):
-    """Each rule is a file, a line range or function:NAME, and a reason."""
-    rules = []
+def entries(path):
+    """Line number and the first three fields of every entry of a list."""
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 2)
-            if len(parts) < 3:
-                sys.exit("%s:%d: an exclusion needs a file, a line range or function and a reason" %
-                         (path, number))
-            if parts[1].startswith("function:"):
-                span = function_lines(parts[0], parts[1][len("function:"):])
-                if span is None:
-                    sys.exit("%s:%d: %s not found in %s" % (path, number, parts[1], parts[0]))
-                low, high = span
-            else:
-                low, _, high = parts[1].partition("-")
-                low, high = int(low), int(high or low)
-            rules.append((parts[0], low, high, parts[2]))
+            if text and not text.startswith("#"):
+                yield number, text.split(None, 2)
+
+
+def read_exclusions(path):
+    """Each rule is a file, a line range or function:NAME, and a reason."""
+    rules = []
+    for number, parts in entries(path):
+        if len(parts) < 3:
+            sys.exit("%s:%d: an exclusion needs a file, a line range or function and a reason" %
+                     (path, number))
+        if parts[1].startswith("function:"):
+            span = function_lines(parts[0], parts[1][len("function:"):])
+            if span is None:
+                sys.exit("%s:%d: %s not found in %s" % (path, number, parts[1], parts[0]))
+            low, high = span
+        else:
+            low, _, high = parts[1].partition("-")
+            low, high = int(low), int(high or low)
+        rules.append((parts[0], low, high, parts[2]))
     return rules
+
+
+def read_known(path):
+    """Cover points and runs that are missed for a reason given in the file."""
+    known = {"point": {}, "run": {}}
+    if not path:
+        return known
+    for number, parts in entries(path):
+        if len(parts) < 3 or parts[0] not in known:
+            sys.exit("%s:%d: a known gap needs point or run, a name and a reason" % (path, number))
+        known[parts[0]][parts[1]] = parts[2]
+    return known
 
 
 def excluded(rules, source, line):
@@ -87,8 +103,10 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", required=True, help="file that holds the cover properties")
     parser.add_argument("--results", help="PASS or FAIL per run")
+    parser.add_argument("--known", help="cover points and runs missed for a known reason")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
+    known = read_known(args.known)
 
     rules = read_exclusions(args.exclude)
     files = sorted(glob.glob(os.path.join(args.runs, "*.dat")))
@@ -182,14 +200,24 @@ def main():
     if branch_pct < args.target:
         print("branch coverage %.1f%% is below the target of %.0f%%" % (branch_pct, args.target))
         status = 1
+    known_missed = [name for name in missed if name in known["point"]]
+    missed = [name for name in missed if name not in known["point"]]
     if missed:
         print("%d cover points not hit: %s" % (len(missed), " ".join(missed)))
         status = 1
+    for name in known_missed:
+        print("known gap, not hit: %s (%s)" % (name, known["point"][name]))
+    for name in sorted(set(known["point"]) - set(known_missed)):
+        print("known gap %s is hit now or gone: take it off the list" % name)
     if failed_runs:
         print("runs that failed their own checks (data still counted): %s" % " ".join(failed_runs))
+    known_silent = [run for run in silent_runs if run in known["run"]]
+    silent_runs = [run for run in silent_runs if run not in known["run"]]
     if silent_runs:
         print("runs that left no coverage data: %s" % " ".join(silent_runs))
         status = 1
+    for run in known_silent:
+        print("known gap, no data: %s (%s)" % (run, known["run"][run]))
     print("coverage check %s" % ("passed" if status == 0 else "FAILED"))
     return status
 

@@ -16,7 +16,8 @@ OUT=${MUTANT_BUILD:-build/mutants}
 JOBS=${MUTANT_JOBS:-2}
 CC_JOBS=${MUTANT_CC_JOBS:-3}
 BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1200}
-RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-300}
+RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-600}
+CXX_OPT=${MUTANT_CXX_OPT:--O0}
 BASE_RESULTS=${MUTANT_BASE_RESULTS:-}
 RECORD=0
 KILLED_ONLY=0
@@ -121,6 +122,11 @@ run_one() {
   cp -r rtl dv "$dir/"
   sed -i -E "s/--build -j [0-9]+/--build -j $CC_JOBS/" "$dir"/dv/tb/tb.mk "$dir"/dv/unit/*/*.mk
 
+  # The top level and the resequencer spend most of their time in the C++
+  # compiler and little in their test, so their copies compile unoptimized
+  sed -i -E "s/^(TB_CFLAGS +:= -std=c\+\+17) -O2/\1 $CXX_OPT/" "$dir"/dv/tb/tb.mk
+  sed -i -E "/^OUTPUT_VFLAGS/,/^ *--top-module/s/-std=c\+\+17 -O2/-std=c++17 $CXX_OPT/" "$dir"/dv/unit/output/output.mk
+
   # The coverage runs are the same tests on the same seeds, so where they all
   # passed the unmutated design need not be built again
   if [ "${id#base}" != "$id" ] && [ -n "$BASE_RESULTS" ] && [ -f "$BASE_RESULTS" ]; then
@@ -166,7 +172,7 @@ run_one() {
   rm -rf "$dir/build"
 }
 export -f run_one test_kind build_command run_command verdict cover_runs
-export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS TOP4
+export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS TOP4 CXX_OPT
 
 # ----------------------------------------------------------------------------
 # Jobs: the unmutated design once per kind, then every mutant

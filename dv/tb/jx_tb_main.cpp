@@ -330,9 +330,10 @@ void test_credit_exhaust(Env& env) {
 // ----------------------------------------------------------------------------
 // Middle buffers filled behind stopped outputs
 // ----------------------------------------------------------------------------
-void test_mid_buf_full(Env& env) {
-  // Congestion pruning stops admission near 128 copies per middle buffer in
-  // all, so every output of both classes is held, at the largest cong_shift
+// Every output is held at one downstream credit per class, at the largest
+// cong_shift. Cells of both classes go in turn, or the high class first and
+// the low class after it.
+void fill_held_outputs(Env& env, bool class_after_class) {
   env.opt.allow_admission_drops = true;
   setup(env);
   env.apb_write(kRegCtrl, 5u << 4);
@@ -340,19 +341,28 @@ void test_mid_buf_full(Env& env) {
     env.hold_returns[o] = true;
     env.load_credits(o, 1, 1);
   }
-  const int per_input = 2 * 128 + 64;
-  for (int k = 0; k < per_input; ++k) {
-    for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, (k % 2) ? 7 : 0, false, (i + k) % kPorts));
+  auto send_wave = [&env](int cells, int high_every) {
+    for (int k = 0; k < cells; ++k) {
+      int prio = (k % high_every == 0) ? 7 : 0;
+      for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, prio, false, (i + k) % kPorts));
+    }
+    env.run_until(
+        [&env] {
+          for (int i = 0; i < kPorts; ++i) {
+            if (env.queued(i) != 0) return false;
+          }
+          return true;
+        },
+        static_cast<uint64_t>(cells) * 2 * kSlot, "ingress of the held cells");
+    env.run(1000);
+  };
+  if (class_after_class) {
+    send_wave(192, 1);
+    send_wave(128, 1 << 30);
+  } else {
+    send_wave(320, 2);
   }
-  env.run_until(
-      [&env] {
-        for (int i = 0; i < kPorts; ++i) {
-          if (env.queued(i) != 0) return false;
-        }
-        return true;
-      },
-      static_cast<uint64_t>(per_input) * 2 * kSlot, "ingress of the held cells");
-  env.run(2000);
+
   uint64_t sent = 0;
   for (int o = 0; o < kPorts; ++o) {
     env.expect(env.tx(o, 0) == 1 && env.tx(o, 1) == 1,
@@ -366,6 +376,10 @@ void test_mid_buf_full(Env& env) {
   finish_traffic(env);
   expect_traffic(env, static_cast<uint64_t>(kPorts) * 128);
 }
+
+void test_mid_buf_full(Env& env) { fill_held_outputs(env, false); }
+
+void test_mid_buf_top(Env& env) { fill_held_outputs(env, true); }
 
 // ----------------------------------------------------------------------------
 // Group table commit under multicast traffic
@@ -732,6 +746,7 @@ const TestEntry kTests[] = {
     {"random_mixed", test_random_mixed, 108},
     {"credit_exhaust", test_credit_exhaust, 109},
     {"mid_buf_full", test_mid_buf_full, 122},
+    {"mid_buf_top", test_mid_buf_top, 124},
     {"commit_lookups", test_commit_lookups, 123},
     {"core_reset", test_core_reset, 110},
     {"apb_reset", test_apb_reset, 111},
