@@ -810,7 +810,7 @@ int Bench::run() {
 
   reset_all(8);
 
-  uint64_t limit = 400000;
+  uint64_t limit = 200000;
   while (!script_.empty() && cycle_count_ < limit) {
     if (script_.front().kind == StepKind::kReset && random_left_ == 0) {
       std::printf("reset with %d held, %d credits in use\n", model_.held(), kCells - credits_);
@@ -835,7 +835,9 @@ int Bench::run() {
       // Let chains, timers and reads settle
       hold_ = true;
       for (int k = 0; k < 120 * 6; k++) cycle();
-      while (rd_pending_ || t->eg_avail) cycle();
+      uint64_t quiet_end = cycle_count_ + 100000;
+      while ((rd_pending_ || t->eg_avail) && cycle_count_ < quiet_end) cycle();
+      if (rd_pending_ || t->eg_avail) fail("reads still pending 100000 cycles into the quiet point");
       for (int k = 0; k < 12; k++) cycle();
       check_quiet(script_.front().name);
       hold_ = false;

@@ -56,19 +56,26 @@ Yosys 0.69 with read_slang, SymbiYosys, g++ and GNU make. `make model` also
 needs rumur (Debian package rumur), and `make synth` the OpenROAD flow
 scripts in `$FLOW_HOME`.
 
-The test command is `make lint elab test formal`, which `.ci/run` calls. The
-targets are listed in the table below.
+`.ci/run` runs `make lint elab test formal coverage mutants`, installs the
+Debian package ccache first where it is missing, and ends with a line that
+counts the passed and failed targets. The targets are listed in the table
+below.
 
-| command | what it does |
-|---|---|
-| `make lint` | Verilator -Wall and slang on the full and reduced builds |
-| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests |
-| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes |
-| `make coverage` | line, branch and cover-point coverage (not in CI yet) |
-| `make mutants` | the 30 deliberate one-line faults of dv/mutants/mutants.tsv (not in CI yet) |
-| `make model` | Murphi models of the ordering and credit protocol (not in CI) |
-| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build (not in CI) |
+| command | what it does | in CI |
+|---|---|---|
+| `make lint` | Verilator -Wall and slang on the full and reduced builds | yes |
+| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes |
+| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes |
+| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed |
+| `make model` | Murphi models of the ordering and credit protocol | no |
+| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no |
+
+In CI the mutant run takes its baseline (the unmutated design passing each
+named test) from the coverage runs, which are the same tests on the same
+seeds, and ccache lets the mutant copies reuse every compiled file that their
+one-line change leaves unchanged.
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
