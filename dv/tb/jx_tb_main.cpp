@@ -20,6 +20,7 @@ void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
 void test_prune_order(Env& env);
+void test_group_ecc(Env& env);
 }  // namespace tb
 
 namespace {
@@ -558,6 +559,45 @@ void test_slot_sync(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// Slot-sync lock alone
+// ----------------------------------------------------------------------------
+// The lock pulse comes three cycles after a slot start. With ageing on,
+// broadcast cells wait in every input when the stretch falls, so queue heads
+// age across it.
+void lock_in_traffic(Env& env, bool aged) {
+  auto groups = balanced_groups(env);
+  env.cfg_age_enable = aged;
+  setup(env);
+  random_traffic(env, groups, 0.3, 1200);
+
+  env.apb_write(kRegSlotCtrl, 1u);
+  if (aged) {
+    for (int k = 0; k < 6; ++k) {
+      for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
+    }
+    env.run(4 * kSlot);
+  }
+  uint64_t stretched = env.sc_stretched;
+  env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + 3; }, 2 * kSlot,
+                "slot position of the pulse");
+  env.pulse_slot_sync(2);
+  random_traffic(env, groups, 0.3, 1200);
+  uint32_t status = env.apb_read(kRegStatus);
+  uint32_t stretches = env.apb_read(kRegCntStretch);
+  std::printf("  SCs stretched %" PRIu64 ", CNT_STRETCH %u, STATUS 0x%x\n", env.sc_stretched - stretched,
+              stretches, status);
+  env.expect(env.sc_stretched == stretched + 1, "lock did not stretch exactly one SC");
+  env.expect(stretches == 1, "CNT_STRETCH is not 1 after the lock");
+  env.expect((status & 1u) != 0, "STATUS does not show lock");
+  finish_traffic(env);
+  expect_traffic(env, 100);
+}
+
+void test_sync_lock(Env& env) { lock_in_traffic(env, false); }
+
+void test_sync_lock_aged(Env& env) { lock_in_traffic(env, true); }
+
+// ----------------------------------------------------------------------------
 // Throughput and decision timing
 // ----------------------------------------------------------------------------
 enum class Pattern { kUniform, kTwoPorts };
@@ -748,6 +788,9 @@ const TestEntry kTests[] = {
     {"mid_buf_full", test_mid_buf_full, 122},
     {"mid_buf_top", test_mid_buf_top, 124},
     {"commit_lookups", test_commit_lookups, 123},
+    {"group_ecc", tb::test_group_ecc, 125},
+    {"sync_lock", test_sync_lock, 126},
+    {"sync_lock_aged", test_sync_lock_aged, 127},
     {"core_reset", test_core_reset, 110},
     {"apb_reset", test_apb_reset, 111},
     {"slot_sync", test_slot_sync, 112},

@@ -774,4 +774,73 @@ void test_prune_order(Env& env) {
   expect_delivered(env, 500);
 }
 
+// ----------------------------------------------------------------------------
+// Group table ECC: a corrected and an uncorrectable entry
+// ----------------------------------------------------------------------------
+void test_group_ecc(Env& env) {
+  const int group_single = 20;
+  const int group_double = 21;
+  const uint32_t fanout = kAllPorts >> 1;
+  env.set_group(group_single, 1u);
+  env.set_group(group_double, 1u);
+  start(env);
+  int_take(env);
+
+  // Clean traffic through every middle buffer logs no ECC event
+  for (int round = 0; round < kPorts; ++round) {
+    for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, 7, false, (i + round) % kPorts));
+    env.run(kSlot);
+  }
+  env.drain(20000);
+  uint32_t corr_base = env.apb_read(kRegCntEccCorr);
+  uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
+  uint32_t clean_log = env.apb_read(kRegEccLog);
+  env.expect(corr_base == 0 && uncorr_base == 0 && clean_log == 0,
+             "ECC counters " + std::to_string(corr_base) + " and " + std::to_string(uncorr_base) +
+                 ", ECC_LOG " + hex(clean_log) + " after clean traffic");
+
+  // Arms the table, rewrites one entry and commits it. The flipped bits sit
+  // in that entry, and lookups of its group read them.
+  auto rewrite = [&env, fanout](int group, uint32_t inject) {
+    env.apb_write(kRegEccInject, inject);
+    env.apb_write(kGroupShadow + 4u * group, fanout);
+    env.apb_write(kRegGtCommit, 1);
+    env.run_until([&env] { return (env.apb_read(kRegStatus) & 0x2u) == 0; }, 400000, "commit copy");
+    env.set_group(group, fanout);
+  };
+
+  // A single-bit error is corrected and the cells keep their fanout
+  rewrite(group_single, 0x00u);
+  for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, 7, true, group_single));
+  env.drain(20000);
+  uint32_t corr = env.apb_read(kRegCntEccCorr) - corr_base;
+  uint32_t log = env.apb_read(kRegEccLog);
+  uint32_t status = int_take(env);
+  std::printf("  single-bit: corrected %u, ECC_LOG %s, INT_STATUS %s\n", corr, hex(log).c_str(),
+              hex(status).c_str());
+  env.expect(corr >= 1, "CNT_ECC_CORR did not rise after a single-bit group table error");
+  env.expect(log == 0x80000000u, "ECC_LOG reads " + hex(log) + ", expected 0x80000000");
+  env.expect((status & kIntCorr) != 0, "INT_STATUS bit 0 not set by the corrected entry");
+
+  // A double-bit error drops the cells of that group as GROUP_ECC
+  rewrite(group_double, 0x00u | kInjectDouble);
+  for (int i = 0; i < kPorts; ++i) {
+    Cell* cell = env.new_cell(i, 0, true, group_double);
+    cell->expect_drop = kDropGroupEcc;
+    env.send(cell);
+  }
+  env.drain(20000);
+  uint32_t uncorr = env.apb_read(kRegCntEccUncorr) - uncorr_base;
+  log = env.apb_read(kRegEccLog);
+  status = int_take(env);
+  std::printf("  double-bit: uncorrectable %u, ECC_LOG %s, INT_STATUS %s\n", uncorr, hex(log).c_str(),
+              hex(status).c_str());
+  env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise after a double-bit group table error");
+  env.expect(log == 0x80000100u, "ECC_LOG reads " + hex(log) + ", expected 0x80000100");
+  env.expect((status & kIntUncorr) != 0 && (status & kIntFatal) == 0,
+             "INT_STATUS " + hex(status) + " after an uncorrectable group table entry");
+  env.final_checks();
+  env.check_counters();
+}
+
 }  // namespace tb
