@@ -50,6 +50,11 @@ mid_buf_top           As mid_buf_full, with the high class sent first and the lo
                       after it
 commit_lookups        Group table commit while multicast lookups run and cells wait in
                       the input buffers, then cells of the rewritten group
+group_ecc             No ECC event in clean traffic, then a corrected and an
+                      uncorrectable group table entry, counters, ``ECC_LOG`` and drops
+sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic
+sync_lock_aged        As sync_lock, with ageing on and broadcast cells waiting at the
+                      stretch
 core_reset            Core reset in mid-traffic, APB access during and right after it,
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept
