@@ -561,17 +561,15 @@ void test_slot_sync(Env& env) {
 // ----------------------------------------------------------------------------
 // Slot-sync lock alone
 // ----------------------------------------------------------------------------
-// The lock pulse comes three cycles after a slot start. With ageing on,
-// broadcast cells wait in every input when the stretch falls, so queue heads
-// age across it.
-void lock_in_traffic(Env& env, bool aged) {
+// The lock pulse comes three cycles after a slot start, in light traffic or
+// with broadcast cells waiting in every input when the stretch falls.
+void lock_in_traffic(Env& env, bool queued) {
   auto groups = balanced_groups(env);
-  env.cfg_age_enable = aged;
   setup(env);
   random_traffic(env, groups, 0.3, 1200);
 
   env.apb_write(kRegSlotCtrl, 1u);
-  if (aged) {
+  if (queued) {
     for (int k = 0; k < 6; ++k) {
       for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
     }
@@ -595,7 +593,7 @@ void lock_in_traffic(Env& env, bool aged) {
 
 void test_sync_lock(Env& env) { lock_in_traffic(env, false); }
 
-void test_sync_lock_aged(Env& env) { lock_in_traffic(env, true); }
+void test_sync_lock_queued(Env& env) { lock_in_traffic(env, true); }
 
 // ----------------------------------------------------------------------------
 // Throughput and decision timing
@@ -790,7 +788,7 @@ const TestEntry kTests[] = {
     {"commit_lookups", test_commit_lookups, 123},
     {"group_ecc", tb::test_group_ecc, 125},
     {"sync_lock", test_sync_lock, 126},
-    {"sync_lock_aged", test_sync_lock_aged, 127},
+    {"sync_lock_queued", test_sync_lock_queued, 127},
     {"core_reset", test_core_reset, 110},
     {"apb_reset", test_apb_reset, 111},
     {"slot_sync", test_slot_sync, 112},

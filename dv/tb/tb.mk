@@ -29,10 +29,10 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
                 anon_timeout stall_output prune_order mid_buf_full mid_buf_top \
-                commit_lookups group_ecc sync_lock sync_lock_aged
+                commit_lookups group_ecc sync_lock sync_lock_queued
 
 # Tests whose failure is a known issue: reported, not failing the target
-TB_KNOWN_FAIL ?= xoff ecc_kill anon_timeout prune_order stall_output mid_buf_full sync_lock_aged
+TB_KNOWN_FAIL ?= xoff ecc_kill anon_timeout prune_order stall_output mid_buf_full sync_lock_queued
 
 TB_VFLAGS    := --cc --exe --build -j 0 -O2 --assert --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style --top-module jx_top

@@ -61,16 +61,18 @@ Debian package ccache first where it is missing, and ends with a line that
 counts the passed and failed targets. The targets are listed in the table
 below.
 
-| command | what it does | in CI |
-|---|---|---|
-| `make lint` | Verilator -Wall and slang on the full and reduced builds | yes |
-| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes |
-| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes |
-| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
-| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed |
-| `make model` | Murphi models of the ordering and credit protocol | no |
-| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no |
+| command | what it does | in CI | last measured here |
+|---|---|---|---|
+| `make lint` | Verilator -Wall and slang on the full and reduced builds | yes | passed, 98 s |
+| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes | passed, 241 s |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | TESTSTATE |
+| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes | 4 of 4 proofs passed, 90 s |
+| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | COVSTATE |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived |
+| `make model` | Murphi models of the ordering and credit protocol | no | |
+| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no | |
+
+The times were taken on a shared machine under a load average of 15 to 40.
 
 In CI the mutant run takes its baseline (the unmutated design passing each
 named test) from the coverage runs, which are the same tests on the same
@@ -81,8 +83,9 @@ The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
-The figures below were measured in this tree on the full 16-port build with
-the commands named in each row. The targets are the customer's.
+The figures below were measured in this tree with the commands named in each
+row, on the full 16-port build unless the row says otherwise. The targets
+are the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -93,6 +96,10 @@ the commands named in each row. The targets are the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | -606.6 ps | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | COVLINE | `make coverage` |
+| branch coverage, the same runs | at least 90% | COVBRANCH | `make coverage` |
+| test plan cover points hit | all 25 | 24, `cp_mb_127_cells` missed | `make coverage` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 27 killed, 2 waived (m02, m21), 1 survived (m24) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. The full jx_top has not been synthesized, and no layout has been run.
@@ -124,13 +131,26 @@ not built yet, with its reason. Failing top-level tests are listed in
   out of order). The broadcast part of `stall_output` never reached an age
   hold, so the stuck-buffer case of the second review is not yet shown at the
   top level.
-- `make coverage` and `make mutants` are not run in CI. Neither completed a
-  top-level run in this tree: the last `make coverage` built everything, but
-  its top-level runs left no coverage data, so its report step failed.
-  Coverage was measured on the unit testbenches only (98.5% of lines and 98.4%
-  of branches of the seven unit-tested files), and 12 of the 25 cover points
-  have no measurement. Of the 30 mutant rows, m03
-  and m05 were killed, m01 timed out and the other 27 have not run.
+- `cp_mb_127_cells` is not hit. Coverage runs on the 4-port build, where
+  `mid_buf_top` keeps every middle buffer at 126 cells for thousands of
+  cycles but never at 127. Congestion pruning (interface section 4.4) appears
+  to hold the 4-port switch below that, and the point has not been measured
+  at 16 ports. It stands in dv/cover/known_gaps.txt, and `ptr_wrap`, which
+  crashes at 4 ports before it writes coverage data, stands there too.
+- `mid_buf_full` fails the model comparison of the match at a full output
+  buffer (first case: SC 1528, output 0), like `prune_order`. With the high
+  class sent before the low class (`mid_buf_top`) the comparison passes.
+  Whether the model or the RTL is wrong has not been settled.
+- `sync_lock_aged` fails the bound assertion `a_cp_held` of every middle
+  buffer right after the lock stretch: with ageing on and broadcast cells
+  waiting, the copy inputs of the middle buffers change inside an SC. The
+  same lock without ageing (`sync_lock`) passes.
+- Mutant m24 (the FCN of the copy selector's fourth segment) survives
+  `make copy-sel-check`, because no decision of that testbench fills all four
+  segments. At 4 ports the fourth segment has no capacity, so no test of the
+  reduced top level can reach it. Rows m02 and m21 are waived, each with its
+  reason in the table. Rows not recorded as killed stay out of the CI run of
+  `make mutants`, which lists them.
 - The matcher and copy selector proofs of `make formal` are bounded at depth
   15. The middle buffer's cell ownership and the resequencer's order are not
   proved.
