@@ -118,8 +118,7 @@ at either size. The cover points are written in terms of ``NUM_PORTS``, so
 at 4 ports ``cp_sixteen_copies`` is a decision that reserves all 4 middle
 buffers and ``cp_bcast_beside_15_unicast`` a broadcast cell beside 3 unicast
 cells. The copy selector testbench at 16 ports hits the 16-port forms of the
-selector points except ``cp_bcast_beside_15_unicast``. One point is out of
-reach at 4 ports (section 2.4).
+selector points except ``cp_bcast_beside_15_unicast``.
 
 The figures count ``rtl/*.v`` only. Verilator places one point per statement
 block and one per branch arm, each with the source lines of its statements.
@@ -202,37 +201,29 @@ of cells of the rewritten group.
 -----------
 
 The figures below were measured with ``make coverage`` on the 4-port top
-level and the four unit testbenches. Files in which every line and branch
+level and the unit testbenches. Files in which every line and branch
 was hit are left out of the table.
 
 =======================  =======  =======  ========  ==========  ==========
 File                     Lines    Hit      Line %    Branches    Branch %
 =======================  =======  =======  ========  ==========  ==========
 jx_cong.v                100      100      100.0     23          95.7
-jx_ctrl_evt.v            121      120      99.2      44          97.7
 jx_ctrl_regs.v           212      206      97.2      112         90.2
-jx_group_table.v         185      183      98.9      78          94.9
+jx_group_table.v         185      184      99.5      78          96.2
 jx_ibm.v                 132      130      98.5      77          97.4
-jx_ingress.v             156      155      99.4      75          98.7
 jx_slot_timer.v          86       85       98.8      29          89.7
-All 22 files             2042     2029     99.4      853         97.3
+All 22 files             2054     2044     99.5      857         97.7
 =======================  =======  =======  ========  ==========  ==========
 
-Every cover point of section 2.3 is hit except ``cp_mb_127_cells``. The
-test ``mid_buf_top`` holds every output and class at one downstream credit at
-the largest ``cong_shift``. It keeps every middle buffer at 126 cells for
-thousands of cycles with 1,016 cells held in the switch, but no buffer
-reaches 127. The pruning rule of the interface specification (section 4.4)
-stops admission before the held copies reach ``128 * NUM_PORTS``, and the
-rotating allocation spreads them evenly, so at 4 ports the 127th cell of a
-middle buffer appears out of reach. The point is listed with this reason in
-``dv/cover/known_gaps.txt``, and the check reports it as a known gap. It has
-not been measured at 16 ports. ``cp_age_hold`` and ``cp_sel_mb_127`` are hit by the copy selector
-testbench only, because the top-level tests run without ageing.
+Every cover point of section 2.3 is hit. ``cp_mb_126_cells`` and
+``cp_mb_127_cells`` are hit by ``mid_buf_top``, which holds every output and
+class at one downstream credit at the largest ``cong_shift``. ``cp_age_hold``
+is hit by the copy selector testbench only, because the top-level tests run
+without ageing.
 
-The test ``ptr_wrap`` crashes at 4 ports before it writes data, and the
-check lists its run as a known gap as well. Runs that fail their own checks
-still count, as stated in section 2.1.
+The test ``ptr_wrap`` crashes at 4 ports before it writes data, so the check
+lists its run as a known gap (``dv/cover/known_gaps.txt``). Runs that fail
+their own checks still count, as stated in section 2.1.
 
 3. Mutants
 ==========

@@ -65,9 +65,9 @@ below.
 |---|---|---|---|
 | `make lint` | Verilator -Wall and slang on the full and reduced builds | yes | passed, 98 s |
 | `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes | passed, 241 s |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | TESTSTATE |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | not run here with the six tests added for coverage and mutants |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes | 4 of 4 proofs passed, 90 s |
-| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | COVSTATE |
+| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | passed: 99.5% of lines, 97.7% of branches, 25 of 25 cover points, 857 s with its builds |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived |
 | `make model` | Murphi models of the ordering and credit protocol | no | |
 | `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no | |
@@ -96,9 +96,9 @@ are the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | -606.6 ps | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | COVLINE | `make coverage` |
-| branch coverage, the same runs | at least 90% | COVBRANCH | `make coverage` |
-| test plan cover points hit | all 25 | 24, `cp_mb_127_cells` missed | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.5% (2,044 of 2,054) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 97.7% (837 of 857) | `make coverage` |
+| test plan cover points hit | all 25 | 25 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 27 killed, 2 waived (m02, m21), 1 survived (m24) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
@@ -131,20 +131,20 @@ not built yet, with its reason. Failing top-level tests are listed in
   out of order). The broadcast part of `stall_output` never reached an age
   hold, so the stuck-buffer case of the second review is not yet shown at the
   top level.
-- `cp_mb_127_cells` is not hit. Coverage runs on the 4-port build, where
-  `mid_buf_top` keeps every middle buffer at 126 cells for thousands of
-  cycles but never at 127. Congestion pruning (interface section 4.4) appears
-  to hold the 4-port switch below that, and the point has not been measured
-  at 16 ports. It stands in dv/cover/known_gaps.txt, and `ptr_wrap`, which
-  crashes at 4 ports before it writes coverage data, stands there too.
-- `mid_buf_full` fails the model comparison of the match at a full output
-  buffer (first case: SC 1528, output 0), like `prune_order`. With the high
-  class sent before the low class (`mid_buf_top`) the comparison passes.
-  Whether the model or the RTL is wrong has not been settled.
-- `sync_lock_aged` fails the bound assertion `a_cp_held` of every middle
-  buffer right after the lock stretch: with ageing on and broadcast cells
-  waiting, the copy inputs of the middle buffers change inside an SC. The
-  same lock without ageing (`sync_lock`) passes.
+- `ptr_wrap` crashes at 4 ports before it writes coverage data, so
+  `make coverage` lists its run as a known gap (dv/cover/known_gaps.txt).
+- `mid_buf_full` failed the model comparison of the match at a full output
+  buffer before the grant change of the stage-two matcher was merged, and
+  passes at 4 ports since. It stays in `TB_KNOWN_FAIL` until it has passed at
+  16 ports.
+- `sync_lock_queued` fails the bound assertion `a_cp_held` of every middle
+  buffer right after the lock stretch: with cells waiting in the input
+  buffers at the stretch, the copy inputs of the middle buffers change inside
+  an SC. The same lock in light traffic (`sync_lock`) passes.
+- `mid_buf_full`, `mid_buf_top`, `commit_lookups`, `group_ecc`, `sync_lock`
+  and `sync_lock_queued` have run on the 4-port build only. `make test` has
+  not run with them at 16 ports, because the full-size build did not get a
+  build slot on the shared machine.
 - Mutant m24 (the FCN of the copy selector's fourth segment) survives
   `make copy-sel-check`, because no decision of that testbench fills all four
   segments. At 4 ports the fourth segment has no capacity, so no test of the
