@@ -68,15 +68,20 @@ below.
 | `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | not run here with the six tests added for coverage and mutants |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes | 4 of 4 proofs passed, 90 s |
 | `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | passed: 99.5% of lines, 97.7% of branches, 25 of 25 cover points, 857 s with its builds |
-| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived, 1,731 s for all 30 rows two at a time |
 | `make model` | Murphi models of the ordering and credit protocol | no | |
 | `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no | |
 
-The times were taken on a shared machine under a load average of 15 to 40.
+The times were taken on a shared machine under a load average of 10 to 40,
+so the whole of `.ci/run` was not timed. From the parts, with the mutant run
+at three builds at a time and its baseline taken from coverage, the run
+without `make test` comes to about 40 minutes on such a machine. The 16-port
+`make test` was not timed, so the whole run is estimated at about an hour,
+over the half-hour aim and within the two-hour limit.
 
 In CI the mutant run takes its baseline (the unmutated design passing each
 named test) from the coverage runs, which are the same tests on the same
-seeds, and ccache lets the mutant copies reuse every compiled file that their
+seeds, and ccache lets the mutant copies reuse the compiled files that their
 one-line change leaves unchanged.
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
