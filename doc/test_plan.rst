@@ -243,9 +243,10 @@ edits elsewhere in a file do not move a row.
 
 The unmutated design is built once for each kind of testbench and must pass
 every test of the table. Where the coverage runs of the same tree passed
-those tests on the same seeds, they stand for it. Two copies build at a time,
-and the top-level and resequencer copies compile their C++ without
-optimization, because their build takes far longer than their test.
+those tests on the same seeds, they stand for it. ``MUTANT_JOBS`` copies
+build at a time (two by default, three in CI), and the top-level and
+resequencer copies compile their C++ without optimization, because their
+build takes far longer than their test.
 
 A row is killed when its test reports the failure itself: its failure
 verdict, a bound assertion or the cycle watchdog of the harness. A build
