@@ -150,6 +150,11 @@ not built yet, with its reason. Failing top-level tests are listed in
   and `sync_lock_queued` have run on the 4-port build only. `make test` has
   not run with them at 16 ports, because the full-size build did not get a
   build slot on the shared machine.
+- After the last merge `make copy-sel-check` fails the bound assertion
+  `a_mb_count_range` in its aged runs, because the selector model now counts
+  age holds over all inputs and the copy selector RTL does not yet. The
+  mutant rows of the copy selector (m01, m03, m06, m23, m24) were last
+  checked on the tree before that merge, where the testbench passed.
 - Mutant m24 (the FCN of the copy selector's fourth segment) survives
   `make copy-sel-check`, because no decision of that testbench fills all four
   segments. At 4 ports the fourth segment has no capacity, so no test of the
