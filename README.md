@@ -67,7 +67,7 @@ below.
 | `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes | passed, 241 s |
 | `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | not run here with the six tests added for coverage and mutants |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes | 4 of 4 proofs passed, 90 s |
-| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | passed: 99.5% of lines, 97.7% of branches, 25 of 25 cover points, 857 s with its builds |
+| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | passed before the last merge: 99.5% of lines, 97.7% of branches, 25 of 25 cover points, 857 s with its builds. Failed after it on `cp_age_hold` (see the known issues) |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived, 1,731 s for all 30 rows two at a time |
 | `make model` | Murphi models of the ordering and credit protocol | no | |
 | `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no | |
@@ -142,10 +142,11 @@ not built yet, with its reason. Failing top-level tests are listed in
   buffer before the grant change of the stage-two matcher was merged, and
   passes at 4 ports since. It stays in `TB_KNOWN_FAIL` until it has passed at
   16 ports.
-- `sync_lock_queued` fails the bound assertion `a_cp_held` of every middle
-  buffer right after the lock stretch: with cells waiting in the input
-  buffers at the stretch, the copy inputs of the middle buffers change inside
-  an SC. The same lock in light traffic (`sync_lock`) passes.
+- `sync_lock_queued` failed the bound assertion `a_cp_held` of every middle
+  buffer right after the lock stretch, with cells waiting in the input
+  buffers. It passes at 4 ports since the copy fields were moved before the
+  idle cycles of a stretch, and stays in `TB_KNOWN_FAIL` until it has passed
+  at 16 ports.
 - `mid_buf_full`, `mid_buf_top`, `commit_lookups`, `group_ecc`, `sync_lock`
   and `sync_lock_queued` have run on the 4-port build only. `make test` has
   not run with them at 16 ports, because the full-size build did not get a
@@ -155,6 +156,9 @@ not built yet, with its reason. Failing top-level tests are listed in
   age holds over all inputs and the copy selector RTL does not yet. The
   mutant rows of the copy selector (m01, m03, m06, m23, m24) were last
   checked on the tree before that merge, where the testbench passed.
+  The testbench stops at the first failing assertion, so `make coverage`
+  after that merge misses `cp_age_hold` (99.0% of lines, 96.9% of branches)
+  and fails. The figures of the results table were measured before it.
 - Mutant m24 (the FCN of the copy selector's fourth segment) survives
   `make copy-sel-check`, because no decision of that testbench fills all four
   segments. At 4 ports the fourth segment has no capacity, so no test of the
