@@ -20,6 +20,7 @@ void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
 void test_prune_order(Env& env);
+void test_group_ecc(Env& env);
 }  // namespace tb
 
 namespace {
@@ -328,6 +329,106 @@ void test_credit_exhaust(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// Middle buffers filled behind stopped outputs
+// ----------------------------------------------------------------------------
+// Every output is held at one downstream credit per class, at the largest
+// cong_shift. Cells of both classes go in turn, or the high class first and
+// the low class after it.
+void fill_held_outputs(Env& env, bool class_after_class) {
+  env.opt.allow_admission_drops = true;
+  setup(env);
+  env.apb_write(kRegCtrl, 5u << 4);
+  for (int o = 0; o < kPorts; ++o) {
+    env.hold_returns[o] = true;
+    env.load_credits(o, 1, 1);
+  }
+  auto send_wave = [&env](int cells, int high_every) {
+    for (int k = 0; k < cells; ++k) {
+      int prio = (k % high_every == 0) ? 7 : 0;
+      for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, prio, false, (i + k) % kPorts));
+    }
+    env.run_until(
+        [&env] {
+          for (int i = 0; i < kPorts; ++i) {
+            if (env.queued(i) != 0) return false;
+          }
+          return true;
+        },
+        static_cast<uint64_t>(cells) * 2 * kSlot, "ingress of the held cells");
+    env.run(1000);
+  };
+  if (class_after_class) {
+    send_wave(192, 1);
+    send_wave(128, 1 << 30);
+  } else {
+    send_wave(320, 2);
+  }
+
+  uint64_t sent = 0;
+  for (int o = 0; o < kPorts; ++o) {
+    env.expect(env.tx(o, 0) == 1 && env.tx(o, 1) == 1,
+               "egress " + std::to_string(o) + " did not stop exactly at its downstream credits");
+    sent += env.tx(o, 0) + env.tx(o, 1);
+  }
+  std::printf("  %" PRIu64 " cells sent on the loaded credits, %" PRIu64 " outstanding, %" PRIu64
+              " dropped at ingress\n",
+              sent, env.outstanding(), env.drops_seen);
+  for (int o = 0; o < kPorts; ++o) env.hold_returns[o] = false;
+  finish_traffic(env);
+  expect_traffic(env, static_cast<uint64_t>(kPorts) * 128);
+}
+
+void test_mid_buf_full(Env& env) { fill_held_outputs(env, false); }
+
+void test_mid_buf_top(Env& env) { fill_held_outputs(env, true); }
+
+// ----------------------------------------------------------------------------
+// Group table commit under multicast traffic
+// ----------------------------------------------------------------------------
+void test_commit_lookups(Env& env) {
+  auto groups = balanced_groups(env);
+  const int group_new = 4000;
+  const uint32_t fanout_new = kAllPorts >> 1;
+  env.set_group(group_new, 1u);
+  setup(env);
+
+  // Broadcast from every input, twice what the selector takes, so cells
+  // wait in the input buffers when the commit starts
+  for (int t = 0; t < 40; ++t) {
+    for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
+    env.run(kSlot);
+  }
+  env.apb_write(kGroupShadow + 4u * group_new, fanout_new);
+  env.apb_write(kRegGtCommit, 1);
+
+  // Lookups of the other groups throughout the commit copy
+  uint64_t copy_start = env.cycle();
+  for (;;) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= 0.3) continue;
+      int f = env.randint(1, kPorts - 1);
+      const auto& set = groups[static_cast<size_t>(f)];
+      env.send(multicast(env, i, set[static_cast<size_t>(env.randint(0, static_cast<int>(set.size()) - 1))]));
+    }
+    env.run(kSlot);
+    if ((env.apb_read(kRegStatus) & 0x2u) == 0) break;
+    if (env.cycle() - copy_start > 200000) throw TestFail("group table commit stays busy");
+  }
+  std::printf("  commit copy took about %" PRIu64 " cycles under traffic\n", env.cycle() - copy_start);
+
+  // Cells of the rewritten group take its new fanout
+  env.set_group(group_new, fanout_new);
+  env.expect(env.apb_read(kGroupActive + 4u * group_new) == fanout_new,
+             "active entry of the rewritten group differs from its committed shadow");
+  for (int t = 0; t < 4; ++t) {
+    for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, group_new));
+    env.run(kSlot);
+  }
+  finish_traffic(env);
+  expect_traffic(env, 40 * kPorts);
+}
+
+// ----------------------------------------------------------------------------
 // Reserved slot granted in the SC of a credit return at a full output
 // ----------------------------------------------------------------------------
 void test_reserve_return(Env& env) {
@@ -479,6 +580,43 @@ void test_slot_sync(Env& env) {
               env.apb_read(kRegCntMisalign));
   expect_traffic(env, 100);
 }
+
+// ----------------------------------------------------------------------------
+// Slot-sync lock alone
+// ----------------------------------------------------------------------------
+// The lock pulse comes three cycles after a slot start, in light traffic or
+// with broadcast cells waiting in every input when the stretch falls.
+void lock_in_traffic(Env& env, bool queued) {
+  auto groups = balanced_groups(env);
+  setup(env);
+  random_traffic(env, groups, 0.3, 1200);
+
+  env.apb_write(kRegSlotCtrl, 1u);
+  if (queued) {
+    for (int k = 0; k < 6; ++k) {
+      for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
+    }
+    env.run(4 * kSlot);
+  }
+  uint64_t stretched = env.sc_stretched;
+  env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + 3; }, 2 * kSlot,
+                "slot position of the pulse");
+  env.pulse_slot_sync(2);
+  random_traffic(env, groups, 0.3, 1200);
+  uint32_t status = env.apb_read(kRegStatus);
+  uint32_t stretches = env.apb_read(kRegCntStretch);
+  std::printf("  SCs stretched %" PRIu64 ", CNT_STRETCH %u, STATUS 0x%x\n", env.sc_stretched - stretched,
+              stretches, status);
+  env.expect(env.sc_stretched == stretched + 1, "lock did not stretch exactly one SC");
+  env.expect(stretches == 1, "CNT_STRETCH is not 1 after the lock");
+  env.expect((status & 1u) != 0, "STATUS does not show lock");
+  finish_traffic(env);
+  expect_traffic(env, 100);
+}
+
+void test_sync_lock(Env& env) { lock_in_traffic(env, false); }
+
+void test_sync_lock_queued(Env& env) { lock_in_traffic(env, true); }
 
 // ----------------------------------------------------------------------------
 // Throughput and decision timing
@@ -668,6 +806,12 @@ const TestEntry kTests[] = {
     {"xoff", test_xoff, 107},
     {"random_mixed", test_random_mixed, 108},
     {"credit_exhaust", test_credit_exhaust, 109},
+    {"mid_buf_full", test_mid_buf_full, 122},
+    {"mid_buf_top", test_mid_buf_top, 124},
+    {"commit_lookups", test_commit_lookups, 123},
+    {"group_ecc", tb::test_group_ecc, 125},
+    {"sync_lock", test_sync_lock, 126},
+    {"sync_lock_queued", test_sync_lock_queued, 127},
     {"core_reset", test_core_reset, 110},
     {"apb_reset", test_apb_reset, 111},
     {"slot_sync", test_slot_sync, 112},
