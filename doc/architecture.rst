@@ -574,11 +574,45 @@ pointer of each (level, class) moves once. A segment that selects at ``b``
 leaves ``R' = R_left mod b < R_left / 2``, and one that selects nothing at
 ``b`` had more than ``R_left`` selected above it, so ``R_left < R / 2``. Either
 way ``R' < R / 2``, and from 16 the capacity falls to at most 7, 3, 1 and 0.
-A segment is a priority encoder per input, a demand sum per level, a compare
-against ``R`` and a rotated prefix count at ``b``. The segments are computed
-by ``jx_copy_sel_seg``.
 
-6.4 Buffer reservation
+In hardware a segment orders its offers pairwise (larger FCN first, then high
+class, then rotation) and sums, for every offer, the FCNs of the offers ahead
+of it. An offer is selected when that sum plus its own FCN is at most ``R``,
+which selects the walk up to the first cell that does not fit. The first two
+segments are computed by ``jx_copy_sel_seg`` in two stages each. Once ``R``
+is at most 3 the rest of the walk is short. A capacity of 3 takes the first
+level-3 candidate. Otherwise a capacity of 2 or more takes the first level-2
+candidate, and level 1 fills what is left in visiting order, passing over the
+input taken at level 2. This tail (``jx_copy_sel_tail``) stands for the third
+and fourth segments and takes one phase.
+
+6.4 Pipeline
+------------
+
+A decision is computed in the six phases of its SC as listed in the table
+below. Every phase ends in registers, and the decision outputs are loaded at
+the end of phase 5, so the decision made in SC n is held in SC n+1.
+
+=====  ========================================================================
+Phase  Work
+=====  ========================================================================
+0      The previous decision is committed (queue counts, buffer counts,
+       rotation and allocation pointers). ``queue_aged`` is sampled and the
+       first aged input from the aged pointer is found with its FCN and class.
+1      That input is checked against ``C`` and the hold counter, which gives
+       ``R`` and the open inputs of the first segment. The first segment
+       orders its offers. The buffer ranks from the allocation pointer are
+       formed.
+2      The first segment sums and selects.
+3      The second segment, with ``R`` at most 7, orders its offers.
+4      The second segment sums and selects.
+5      The tail selects, the selections are merged with their offsets, and the
+       reserved buffers are marked.
+=====  ========================================================================
+
+At 4 ports the segments start with at most 4 and 1, and no tail is built.
+
+6.5 Buffer reservation
 ----------------------
 
 The ``k``-th reserved buffer (``k`` = 0 to ``dec_total - 1``) is the ``k``-th
@@ -591,7 +625,7 @@ decision counter steps. When it wraps from ``P - 1`` to 0, that is after
 stalled output over all buffers. One decision is made every SC and none is
 skipped.
 
-6.5 Worked example
+6.6 Worked example
 ------------------
 
 With 2 inputs and 4 outputs, ageing off, empty middle buffers and pointer 0,

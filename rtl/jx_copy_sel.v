@@ -45,15 +45,18 @@ module jx_copy_sel (
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer HOLD_W = 12;
-  localparam integer SEGMENTS = 4;
+  localparam integer STAGES = 3;
 
   localparam [`JX_PHASE_W-1:0] PHASE_AGE = 3'd1;
+  localparam [`JX_PHASE_W-1:0] PHASE_FIRST_B = 3'd2;
+  localparam [`JX_PHASE_W-1:0] PHASE_SECOND_A = 3'd3;
+  localparam [`JX_PHASE_W-1:0] PHASE_SECOND_B = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
 
   localparam [CNT_W-1:0] AVAIL_MAX = `JX_MB_AVAIL_MAX;
   localparam [PW-1:0] PTR_LAST = {PW{1'b1}};
 
-  // Capacity bound of each segment: a segment that stops at FCN b leaves less
+  // Capacity bound of each segment. A segment that stops at FCN b leaves less
   // than b, and less than half of what it started with.
   function integer seg_cap;
     input integer seg;
@@ -79,8 +82,7 @@ module jx_copy_sel (
   reg     [NP*NQ*CNT_W-1:0] qcnt_next;
   reg     [      NP*NQ-1:0] ne_reg;
   reg     [      NP*NQ-1:0] ne_next;
-  reg     [      NP*NQ-1:0] aged_reg;
-  reg     [      NP*NQ-1:0] aged_next;
+  reg     [      NP*NQ-1:0] aged_now;
 
   reg     [   NP*CNT_W-1:0] mbcnt_reg;
   reg     [   NP*CNT_W-1:0] mbcnt_next;
@@ -140,7 +142,7 @@ module jx_copy_sel (
     enq_hit   = {(NP * NQ) {1'b0}};
     qcnt_next = qcnt_reg;
     ne_next   = ne_reg;
-    aged_next = aged_reg;
+    aged_now  = {(NP * NQ) {1'b0}};
     count     = {CNT_W{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
       for (q = 0; q < NQ; q = q + 1) begin
@@ -152,8 +154,8 @@ module jx_copy_sel (
         if (phase_snap) begin
           if (deq_hit[i*NQ+q]) ne_next[i*NQ+q] = |count[CNT_W-1:1];
           else ne_next[i*NQ+q] = |count;
-          aged_next[i*NQ+q] = queue_aged[i*NQ+q] & ne_next[i*NQ+q] & ~deq_hit[i*NQ+q];
         end
+        aged_now[i*NQ+q] = queue_aged[i*NQ+q] & (|count) & ~deq_hit[i*NQ+q];
       end
     end
   end
@@ -255,19 +257,18 @@ module jx_copy_sel (
   // ==========================================================================
   // Age override
   // ==========================================================================
-  reg [    NP-1:0] aged_any;
-  reg [ NP*FW-1:0] aged_fcn;
-  reg [    NP-1:0] aged_low;
-  reg [    NP-1:0] aged_upper;
-  reg [    PW-1:0] pick;
-  reg [    NP-1:0] pick_oh;
-  reg              pick_any;
-  reg              pick_fits;
-  reg [    FW-1:0] pick_fcn;
-  reg              pick_low;
-  reg [HOLD_W-1:0] in_a_row;
-  reg              hold_now;
-  reg              age_take;
+  // The candidate is picked in phase 0 from the flags just sampled, and
+  // checked against the capacity in phase 1. The enable is applied in phase 1,
+  // so the candidate is looked for whether or not the override is on. The
+  // configuration is registered here first to keep the register file's paths
+  // out of the first segment, so a write counts from one cycle later.
+  reg [   NP-1:0] aged_any;
+  reg [NP*FW-1:0] aged_fcn;
+  reg [   NP-1:0] aged_low;
+  reg [   NP-1:0] aged_upper;
+  reg [   PW-1:0] pick;
+  reg [   FW-1:0] pick_fcn;
+  reg             pick_low;
 
   always @* begin
     aged_any   = {NP{1'b0}};
@@ -277,12 +278,12 @@ module jx_copy_sel (
     pick       = {PW{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
       for (f = 1; f <= NP; f = f + 1) begin
-        if (aged_reg[i*NQ+f-1] | aged_reg[i*NQ+NP+f-1]) begin
+        if (aged_now[i*NQ+f-1] | aged_now[i*NQ+NP+f-1]) begin
           aged_fcn[i*FW+:FW] = f[FW-1:0];
-          aged_low[i] = ~aged_reg[i*NQ+f-1];
+          aged_low[i] = ~aged_now[i*NQ+f-1];
         end
       end
-      aged_any[i]   = cfg_age_enable & (|aged_reg[i*NQ+:NQ]);
+      aged_any[i]   = |aged_now[i*NQ+:NQ];
       aged_upper[i] = aged_any[i] & (i >= aged_ptr_reg);
     end
     for (i = NP - 1; i >= 0; i = i - 1) begin
@@ -291,16 +292,42 @@ module jx_copy_sel (
     for (i = NP - 1; i >= 0; i = i - 1) begin
       if (aged_upper[i]) pick = i[PW-1:0];
     end
-    pick_any = |aged_any;
-    pick_oh = {NP{1'b0}};
-    pick_oh[pick] = 1'b1;
     pick_fcn = aged_fcn[pick*FW+:FW];
     pick_low = aged_low[pick];
-    pick_fits = pick_fcn <= cap_reg;
-    if (hold_valid_reg && hold_in_reg == pick) in_a_row = hold_cnt_reg;
+  end
+
+  reg              age_enable_reg;
+  reg [HOLD_W-1:0] hold_limit_reg;
+  reg              cand_any_reg;
+  reg [    PW-1:0] cand_reg;
+  reg [    FW-1:0] cand_fcn_reg;
+  reg              cand_low_reg;
+
+  reg [    NP-1:0] cand_oh;
+  reg              cand_any;
+  reg              cand_fits;
+  reg [HOLD_W-1:0] in_a_row;
+  reg              hold_now;
+  reg              age_take;
+  reg              seg_none;
+  reg [    FW-1:0] first_cap;
+  reg [    NP-1:0] first_open;
+
+  always @* begin
+    cand_oh           = {NP{1'b0}};
+    cand_oh[cand_reg] = 1'b1;
+    cand_any          = age_enable_reg & cand_any_reg;
+    cand_fits         = cand_fcn_reg <= cap_reg;
+    if (hold_valid_reg && hold_in_reg == cand_reg) in_a_row = hold_cnt_reg;
     else in_a_row = {HOLD_W{1'b0}};
-    hold_now = pick_any & ~pick_fits & (in_a_row < cfg_hold_limit);
-    age_take = pick_any & pick_fits;
+    hold_now = cand_any & ~cand_fits & (in_a_row < hold_limit_reg);
+    age_take = cand_any & cand_fits;
+    // A hold empties the first segment at its stage register, where the late
+    // hold compare costs one gate.
+    seg_none = hold_now | ~pipe_reg;
+    if (age_take) first_cap = cap_reg - cand_fcn_reg;
+    else first_cap = cap_reg;
+    first_open = ~(cand_oh &{NP{age_take}});
   end
 
   always @* begin
@@ -309,9 +336,9 @@ module jx_copy_sel (
     hold_valid_next = hold_valid_reg;
     hold_in_next    = hold_in_reg;
     if (phase_age && pipe_reg) begin
-      if (pick_any) aged_ptr_next = pick + 1'b1;
+      if (cand_any) aged_ptr_next = cand_reg + 1'b1;
       hold_valid_next = hold_now;
-      hold_in_next    = pick;
+      hold_in_next    = cand_reg;
       if (hold_now) hold_cnt_next = in_a_row + 1'b1;
       else hold_cnt_next = {HOLD_W{1'b0}};
     end
@@ -320,34 +347,44 @@ module jx_copy_sel (
   // ==========================================================================
   // Segments
   // ==========================================================================
-  // Segment s runs in phase s + 2 from the registers the stage before left.
-  // The last segment feeds the decision registers directly.
-  reg  [            NP-1:0] age_oh_reg;
-  reg  [            QW-1:0] age_queue_reg;
-  reg                       hold_reg;
+  // The first two segments take two phases each, the first starting in phase
+  // 1 beside the age check. What they leave is at most seg_cap(2), three at
+  // 16 ports, and the tail walks it to the end in phase 5.
+  localparam integer CAP_FIRST = seg_cap(0);
+  localparam integer CAP_SECOND = seg_cap(1);
+  localparam integer CAP_TAIL = seg_cap(2);
 
-  // Capacities of segments that a small configuration never builds stay unread
+  reg  [       NP-1:0] age_oh_reg;
+  reg  [       QW-1:0] age_queue_reg;
+  reg                  hold_reg;
+
+  // Capacity, open inputs and offset base at the start of each stage. The
+  // first capacity is kept for the checkers only, and a small configuration
+  // builds no tail to read the last ones.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [   SEGMENTS*FW-1:0] seg_cap_reg;
+  reg  [STAGES*FW-1:0] seg_cap_reg;
+  reg  [STAGES*NP-1:0] seg_open_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [   SEGMENTS*NP-1:0] seg_open_reg;
-  reg  [   SEGMENTS*FW-1:0] seg_base_reg;
-  reg  [   SEGMENTS*NP-1:0] res_sel_reg;
-  reg  [   SEGMENTS*NP-1:0] res_low_reg;
-  reg  [SEGMENTS*NP*FW-1:0] res_fcn_reg;
-  reg  [SEGMENTS*NP*FW-1:0] res_before_reg;
+  reg  [STAGES*FW-1:0] seg_base_reg;
 
-  wire [   SEGMENTS*NP-1:0] seg_sel;
-  wire [   SEGMENTS*NP-1:0] seg_low;
-  wire [SEGMENTS*NP*FW-1:0] seg_fcn;
-  wire [SEGMENTS*NP*FW-1:0] seg_before;
-  wire [   SEGMENTS*FW-1:0] seg_used;
-  wire [   SEGMENTS*FW-1:0] seg_left;
+  // Results of the two pipelined segments
+  reg  [     2*NP-1:0] res_sel_reg;
+  reg  [     2*NP-1:0] res_low_reg;
+  reg  [  2*NP*FW-1:0] res_fcn_reg;
+  reg  [  2*NP*FW-1:0] res_before_reg;
+  reg  [     2*FW-1:0] res_used_reg;
 
-  reg  [         NP*NP-1:0] offer_any;
-  reg  [         NP*NP-1:0] offer_high;
-  reg  [         NP*NP-1:0] rot_high;
-  reg  [         NP*NP-1:0] rot_low;
+  wire [     3*NP-1:0] seg_sel;
+  wire [     3*NP-1:0] seg_low;
+  wire [  3*NP*FW-1:0] seg_fcn;
+  wire [  3*NP*FW-1:0] seg_before;
+  wire [     3*FW-1:0] seg_used;
+  wire [     2*FW-1:0] seg_left;
+
+  reg  [    NP*NP-1:0] offer_any;
+  reg  [    NP*NP-1:0] offer_high;
+  reg  [    NP*NP-1:0] rot_high;
+  reg  [    NP*NP-1:0] rot_low;
 
   always @* begin
     for (i = 0; i < NP; i = i + 1) begin
@@ -360,37 +397,89 @@ module jx_copy_sel (
     end
   end
 
-  genvar s;
+  jx_copy_sel_seg #(
+      .NUM_PORTS(NP),
+      .FCN_W    (FW),
+      .MAX_CAP  (CAP_FIRST),
+      .CAP_W    (FW)
+  ) u_first (
+      .clk       (clk),
+      .rst       (rst),
+      .load      (phase_age),
+      .skip      (seg_none),
+      .cap       (first_cap),
+      .open_in   (first_open),
+      .offer_any (offer_any),
+      .offer_high(offer_high),
+      .rot_high  (rot_high),
+      .rot_low   (rot_low),
+      .sel       (seg_sel[0+:NP]),
+      .sel_low   (seg_low[0+:NP]),
+      .sel_fcn   (seg_fcn[0+:NP*FW]),
+      .sel_before(seg_before[0+:NP*FW]),
+      .used      (seg_used[0+:FW]),
+      .cap_left  (seg_left[0+:FW])
+  );
+
   generate
-    for (s = 0; s < SEGMENTS; s = s + 1) begin : g_seg
-      if (seg_cap(s) > 0) begin : g_on
-        jx_copy_sel_seg #(
-            .NUM_PORTS(NP),
-            .FCN_W    (FW),
-            .MAX_CAP  (seg_cap(s)),
-            .CAP_W    (FW)
-        ) u_seg (
-            .cap       (seg_cap_reg[s*FW+:FW]),
-            .open_in   (seg_open_reg[s*NP+:NP]),
-            .offer_any (offer_any),
-            .offer_high(offer_high),
-            .rot_high  (rot_high),
-            .rot_low   (rot_low),
-            .sel       (seg_sel[s*NP+:NP]),
-            .sel_low   (seg_low[s*NP+:NP]),
-            .sel_fcn   (seg_fcn[s*NP*FW+:NP*FW]),
-            .sel_before(seg_before[s*NP*FW+:NP*FW]),
-            .used      (seg_used[s*FW+:FW]),
-            .cap_left  (seg_left[s*FW+:FW])
-        );
-      end else begin : g_off
-        assign seg_sel[s*NP+:NP] = {NP{1'b0}};
-        assign seg_low[s*NP+:NP] = {NP{1'b0}};
-        assign seg_fcn[s*NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
-        assign seg_before[s*NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
-        assign seg_used[s*FW+:FW] = {FW{1'b0}};
-        assign seg_left[s*FW+:FW] = {FW{1'b0}};
-      end
+    if (CAP_SECOND > 0) begin : g_second
+      jx_copy_sel_seg #(
+          .NUM_PORTS(NP),
+          .FCN_W    (FW),
+          .MAX_CAP  (CAP_SECOND),
+          .CAP_W    (FW)
+      ) u_second (
+          .clk       (clk),
+          .rst       (rst),
+          .load      (sc_phase == PHASE_SECOND_A),
+          .skip      (1'b0),
+          .cap       (seg_cap_reg[FW+:FW]),
+          .open_in   (seg_open_reg[NP+:NP]),
+          .offer_any (offer_any),
+          .offer_high(offer_high),
+          .rot_high  (rot_high),
+          .rot_low   (rot_low),
+          .sel       (seg_sel[NP+:NP]),
+          .sel_low   (seg_low[NP+:NP]),
+          .sel_fcn   (seg_fcn[NP*FW+:NP*FW]),
+          .sel_before(seg_before[NP*FW+:NP*FW]),
+          .used      (seg_used[FW+:FW]),
+          .cap_left  (seg_left[FW+:FW])
+      );
+    end else begin : g_no_second
+      assign seg_sel[NP+:NP] = {NP{1'b0}};
+      assign seg_low[NP+:NP] = {NP{1'b0}};
+      assign seg_fcn[NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
+      assign seg_before[NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
+      assign seg_used[FW+:FW] = {FW{1'b0}};
+      assign seg_left[FW+:FW] = {FW{1'b0}};
+    end
+
+    if (CAP_TAIL > 0) begin : g_tail
+      jx_copy_sel_tail #(
+          .NUM_PORTS(NP),
+          .FCN_W    (FW),
+          .MAX_CAP  (CAP_TAIL),
+          .CAP_W    (FW)
+      ) u_tail (
+          .cap       (seg_cap_reg[2*FW+:FW]),
+          .open_in   (seg_open_reg[2*NP+:NP]),
+          .offer_any (offer_any),
+          .offer_high(offer_high),
+          .rot_high  (rot_high),
+          .rot_low   (rot_low),
+          .sel       (seg_sel[2*NP+:NP]),
+          .sel_low   (seg_low[2*NP+:NP]),
+          .sel_fcn   (seg_fcn[2*NP*FW+:NP*FW]),
+          .sel_before(seg_before[2*NP*FW+:NP*FW]),
+          .used      (seg_used[2*FW+:FW])
+      );
+    end else begin : g_no_tail
+      assign seg_sel[2*NP+:NP] = {NP{1'b0}};
+      assign seg_low[2*NP+:NP] = {NP{1'b0}};
+      assign seg_fcn[2*NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
+      assign seg_before[2*NP*FW+:NP*FW] = {(NP * FW) {1'b0}};
+      assign seg_used[2*FW+:FW] = {FW{1'b0}};
     end
   endgenerate
 
@@ -398,18 +487,25 @@ module jx_copy_sel (
   // Decision merge
   // ==========================================================================
   // Offsets follow selection order: the age pick, then the segments, each
-  // starting where the previous one ended.
-  reg [   NP-1:0] pick_valid;
-  reg [NP*QW-1:0] pick_queue;
-  reg [NP*FW-1:0] pick_offset;
-  reg [   NP-1:0] pick_walk;
-  reg [   FW-1:0] total;
-  reg [   NP-1:0] reserve;
-  reg [   NP-1:0] sel_now;
-  reg [   NP-1:0] low_now;
-  reg [NP*FW-1:0] fcn_now;
-  reg [NP*FW-1:0] before_now;
-  reg [   PW-1:0] fcn_one;
+  // starting where the previous one ended. The reservation compare is made
+  // for every count the tail can add, so that the tail only picks one.
+  localparam integer TAIL_MAX = 3;
+
+  reg [             NP-1:0] pick_valid;
+  reg [          NP*QW-1:0] pick_queue;
+  reg [          NP*FW-1:0] pick_offset;
+  reg [             NP-1:0] pick_walk;
+  reg [             FW-1:0] tail_base;
+  reg [             FW-1:0] total;
+  reg [             FW-1:0] total_if;
+  reg [(TAIL_MAX+1)*NP-1:0] below_if;
+  reg [             NP-1:0] reserve;
+  reg [             NP-1:0] sel_now;
+  reg [             NP-1:0] low_now;
+  reg [          NP*FW-1:0] fcn_now;
+  reg [          NP*FW-1:0] before_now;
+  reg [             FW-1:0] base_now;
+  reg [             PW-1:0] fcn_one;
 
   always @* begin
     pick_valid  = age_oh_reg;
@@ -420,21 +516,25 @@ module jx_copy_sel (
     low_now     = {NP{1'b0}};
     fcn_now     = {(NP * FW) {1'b0}};
     before_now  = {(NP * FW) {1'b0}};
+    base_now    = {FW{1'b0}};
     fcn_one     = {PW{1'b0}};
+    tail_base   = seg_base_reg[FW+:FW] + res_used_reg[FW+:FW];
     for (i = 0; i < NP; i = i + 1) begin
       if (age_oh_reg[i]) pick_queue[i*QW+:QW] = age_queue_reg;
     end
-    for (k = 0; k < SEGMENTS; k = k + 1) begin
-      if (k == SEGMENTS - 1) begin
+    for (k = 0; k < STAGES; k = k + 1) begin
+      if (k == STAGES - 1) begin
         sel_now    = seg_sel[k*NP+:NP];
         low_now    = seg_low[k*NP+:NP];
         fcn_now    = seg_fcn[k*NP*FW+:NP*FW];
         before_now = seg_before[k*NP*FW+:NP*FW];
+        base_now   = tail_base;
       end else begin
         sel_now    = res_sel_reg[k*NP+:NP];
         low_now    = res_low_reg[k*NP+:NP];
         fcn_now    = res_fcn_reg[k*NP*FW+:NP*FW];
         before_now = res_before_reg[k*NP*FW+:NP*FW];
+        base_now   = seg_base_reg[k*FW+:FW];
       end
       for (i = 0; i < NP; i = i + 1) begin
         if (sel_now[i]) begin
@@ -442,13 +542,23 @@ module jx_copy_sel (
           pick_valid[i]         = 1'b1;
           pick_walk[i]          = 1'b1;
           pick_queue[i*QW+:QW]  = {low_now[i], fcn_one};
-          pick_offset[i*FW+:FW] = seg_base_reg[k*FW+:FW] + before_now[i*FW+:FW];
+          pick_offset[i*FW+:FW] = base_now + before_now[i*FW+:FW];
         end
       end
     end
-    total = seg_base_reg[(SEGMENTS-1)*FW+:FW] + seg_used[(SEGMENTS-1)*FW+:FW];
-    for (m = 0; m < NP; m = m + 1) begin
-      reserve[m] = avail_reg[m] & (rank_reg[m*FW+:FW] < total);
+
+    total    = tail_base + seg_used[2*FW+:FW];
+    total_if = {FW{1'b0}};
+    below_if = {((TAIL_MAX + 1) * NP) {1'b0}};
+    for (k = 0; k <= TAIL_MAX; k = k + 1) begin
+      total_if = tail_base + k[FW-1:0];
+      for (m = 0; m < NP; m = m + 1) begin
+        below_if[k*NP+m] = avail_reg[m] & (rank_reg[m*FW+:FW] < total_if);
+      end
+    end
+    reserve = {NP{1'b0}};
+    for (k = 0; k <= TAIL_MAX; k = k + 1) begin
+      if (seg_used[2*FW+:FW] == k[FW-1:0]) reserve = below_if[k*NP+:NP];
     end
   end
 
@@ -459,7 +569,6 @@ module jx_copy_sel (
     if (rst) begin
       qcnt_reg       <= {(NP * NQ * CNT_W) {1'b0}};
       ne_reg         <= {(NP * NQ) {1'b0}};
-      aged_reg       <= {(NP * NQ) {1'b0}};
       mbcnt_reg      <= {(NP * CNT_W) {1'b0}};
       avail_reg      <= {NP{1'b0}};
       cap_reg        <= {FW{1'b0}};
@@ -476,7 +585,6 @@ module jx_copy_sel (
     end else begin
       qcnt_reg       <= qcnt_next;
       ne_reg         <= ne_next;
-      aged_reg       <= aged_next;
       mbcnt_reg      <= mbcnt_next;
       avail_reg      <= avail_next;
       cap_reg        <= cap_next;
@@ -494,44 +602,64 @@ module jx_copy_sel (
     end
   end
 
-  // Age stage and segment stages
+  // Age candidate, age stage and segment stages
   always @(posedge clk) begin
     if (rst) begin
+      age_enable_reg <= 1'b0;
+      hold_limit_reg <= {HOLD_W{1'b0}};
+      cand_any_reg   <= 1'b0;
+      cand_reg       <= {PW{1'b0}};
+      cand_fcn_reg   <= {FW{1'b0}};
+      cand_low_reg   <= 1'b0;
       age_oh_reg     <= {NP{1'b0}};
       age_queue_reg  <= {QW{1'b0}};
       hold_reg       <= 1'b0;
-      seg_cap_reg    <= {(SEGMENTS * FW) {1'b0}};
-      seg_open_reg   <= {(SEGMENTS * NP) {1'b0}};
-      seg_base_reg   <= {(SEGMENTS * FW) {1'b0}};
-      res_sel_reg    <= {(SEGMENTS * NP) {1'b0}};
-      res_low_reg    <= {(SEGMENTS * NP) {1'b0}};
-      res_fcn_reg    <= {(SEGMENTS * NP * FW) {1'b0}};
-      res_before_reg <= {(SEGMENTS * NP * FW) {1'b0}};
+      seg_cap_reg    <= {(STAGES * FW) {1'b0}};
+      seg_open_reg   <= {(STAGES * NP) {1'b0}};
+      seg_base_reg   <= {(STAGES * FW) {1'b0}};
+      res_sel_reg    <= {(2 * NP) {1'b0}};
+      res_low_reg    <= {(2 * NP) {1'b0}};
+      res_fcn_reg    <= {(2 * NP * FW) {1'b0}};
+      res_before_reg <= {(2 * NP * FW) {1'b0}};
+      res_used_reg   <= {(2 * FW) {1'b0}};
     end else begin
-      if (phase_age) begin
-        age_oh_reg  <= {NP{1'b0}};
-        age_queue_reg <= {pick_low, pick_fcn[PW-1:0] - 1'b1};
-        hold_reg    <= hold_now & pipe_reg;
-        if (age_take & pipe_reg) age_oh_reg <= pick_oh;
-        seg_base_reg[0+:FW] <= age_take ? pick_fcn : {FW{1'b0}};
-        if (hold_now | ~pipe_reg) begin
-          seg_cap_reg[0+:FW]  <= {FW{1'b0}};
-          seg_open_reg[0+:NP] <= {NP{1'b0}};
-        end else begin
-          seg_cap_reg[0+:FW]  <= age_take ? cap_reg - pick_fcn : cap_reg;
-          seg_open_reg[0+:NP] <= ~(pick_oh &{NP{age_take}});
-        end
+      age_enable_reg <= cfg_age_enable;
+      hold_limit_reg <= cfg_hold_limit;
+      if (phase_snap) begin
+        cand_any_reg <= |aged_any;
+        cand_reg     <= pick;
+        cand_fcn_reg <= pick_fcn;
+        cand_low_reg <= pick_low;
       end
-      for (k = 0; k < SEGMENTS - 1; k = k + 1) begin
-        if (sc_phase == k[`JX_PHASE_W-1:0] + 3'd2) begin
-          res_sel_reg[k*NP+:NP]          <= seg_sel[k*NP+:NP];
-          res_low_reg[k*NP+:NP]          <= seg_low[k*NP+:NP];
-          res_fcn_reg[k*NP*FW+:NP*FW]    <= seg_fcn[k*NP*FW+:NP*FW];
-          res_before_reg[k*NP*FW+:NP*FW] <= seg_before[k*NP*FW+:NP*FW];
-          seg_cap_reg[(k+1)*FW+:FW]      <= seg_left[k*FW+:FW];
-          seg_open_reg[(k+1)*NP+:NP]     <= seg_open_reg[k*NP+:NP] & ~seg_sel[k*NP+:NP];
-          seg_base_reg[(k+1)*FW+:FW]     <= seg_base_reg[k*FW+:FW] + seg_used[k*FW+:FW];
-        end
+      if (phase_age) begin
+        age_oh_reg    <= {NP{1'b0}};
+        age_queue_reg <= {cand_low_reg, cand_fcn_reg[PW-1:0] - 1'b1};
+        hold_reg      <= hold_now & pipe_reg;
+        if (age_take & pipe_reg) age_oh_reg <= cand_oh;
+        seg_base_reg[0+:FW] <= age_take ? cand_fcn_reg : {FW{1'b0}};
+        seg_cap_reg[0+:FW]  <= seg_none ? {FW{1'b0}} : first_cap;
+        seg_open_reg[0+:NP] <= seg_none ? {NP{1'b0}} : first_open;
+      end
+      if (sc_phase == PHASE_FIRST_B) begin
+        res_sel_reg[0+:NP]       <= seg_sel[0+:NP];
+        res_low_reg[0+:NP]       <= seg_low[0+:NP];
+        res_fcn_reg[0+:NP*FW]    <= seg_fcn[0+:NP*FW];
+        res_before_reg[0+:NP*FW] <= seg_before[0+:NP*FW];
+        res_used_reg[0+:FW]      <= seg_used[0+:FW];
+        seg_cap_reg[FW+:FW]      <= seg_left[0+:FW];
+        seg_open_reg[NP+:NP]     <= seg_open_reg[0+:NP] & ~seg_sel[0+:NP];
+      end
+      if (sc_phase == PHASE_SECOND_A) begin
+        seg_base_reg[FW+:FW] <= seg_base_reg[0+:FW] + res_used_reg[0+:FW];
+      end
+      if (sc_phase == PHASE_SECOND_B) begin
+        res_sel_reg[NP+:NP]          <= seg_sel[NP+:NP];
+        res_low_reg[NP+:NP]          <= seg_low[NP+:NP];
+        res_fcn_reg[NP*FW+:NP*FW]    <= seg_fcn[NP*FW+:NP*FW];
+        res_before_reg[NP*FW+:NP*FW] <= seg_before[NP*FW+:NP*FW];
+        res_used_reg[FW+:FW]         <= seg_used[FW+:FW];
+        seg_cap_reg[2*FW+:FW]        <= seg_left[FW+:FW];
+        seg_open_reg[2*NP+:NP]       <= seg_open_reg[NP+:NP] & ~seg_sel[NP+:NP];
       end
     end
   end

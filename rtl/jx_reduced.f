@@ -18,6 +18,7 @@ rtl/jx_ingress.v
 rtl/jx_ibm.v
 rtl/jx_cong.v
 rtl/jx_copy_sel_seg.v
+rtl/jx_copy_sel_tail.v
 rtl/jx_copy_sel.v
 rtl/jx_alloc.v
 rtl/jx_mid_buf.v

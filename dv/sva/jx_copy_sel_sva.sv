@@ -29,7 +29,8 @@ module jx_copy_sel_sva (
     // Internal state
     input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES*`JX_CELL_CNT_W-1:0] qcnt_reg,
     input wire [               `JX_NUM_PORTS*`JX_CELL_CNT_W-1:0] mbcnt_reg,
-    input wire [                                4*`JX_FCN_W-1:0] seg_cap_reg,
+    input wire [                                3*`JX_FCN_W-1:0] seg_cap_reg,
+    input wire [                                3*`JX_FCN_W-1:0] seg_used,
     input wire [                                  `JX_FCN_W-1:0] cap_reg,
     input wire [                              `JX_NUM_PORTS-1:0] avail_reg
 );
@@ -40,7 +41,7 @@ module jx_copy_sel_sva (
   localparam integer FW = `JX_FCN_W;
   localparam integer PW = `JX_PORT_W;
   localparam integer CNT_W = `JX_CELL_CNT_W;
-  localparam integer SEGMENTS = 4;
+  localparam integer STAGES = 3;
 
   function automatic integer seg_cap(input integer seg);
     integer c;
@@ -138,14 +139,24 @@ module jx_copy_sel_sva (
   a_cap_is_avail :
   assert property (@(posedge clk) disable iff (rst) sc_phase == 3'd1 |-> int'(cap_reg) == avail_ones);
 
-  // Each segment starts below its capacity bound
+  // Each segment starts below its capacity bound and uses no more than it.
+  // The first segment's capacity is registered in phase 1, the second's in
+  // phase 2 and the tail's in phase 4, and each is used up in the phase after
+  // its last stage.
+  localparam logic [3*3-1:0] CAP_PHASE = {3'd5, 3'd3, 3'd2};
+  localparam logic [3*3-1:0] USE_PHASE = {3'd5, 3'd4, 3'd2};
+
   generate
-    for (genvar s = 0; s < SEGMENTS; s++) begin : g_seg
+    for (genvar s = 0; s < STAGES; s++) begin : g_seg
       a_seg_bound :
       assert property (@(posedge clk) disable iff (rst)
-          sc_phase == 3'(s + 2) |-> int'(seg_cap_reg[s*FW+:FW]) <= seg_cap(
+          sc_phase == CAP_PHASE[s*3+:3] |-> int'(seg_cap_reg[s*FW+:FW]) <= seg_cap(
           s
       ));
+
+      a_seg_used :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_phase == USE_PHASE[s*3+:3] |-> seg_used[s*FW+:FW] <= seg_cap_reg[s*FW+:FW]);
     end
   endgenerate
 
@@ -173,6 +184,7 @@ bind jx_copy_sel jx_copy_sel_sva u_sva (
     .qcnt_reg      (qcnt_reg),
     .mbcnt_reg     (mbcnt_reg),
     .seg_cap_reg   (seg_cap_reg),
+    .seg_used      (seg_used),
     .cap_reg       (cap_reg),
     .avail_reg     (avail_reg)
 );
