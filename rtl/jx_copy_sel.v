@@ -133,11 +133,15 @@ module jx_copy_sel (
   // ==========================================================================
   // Enqueues are counted every cycle. The snapshot for the decision is taken
   // in phase 0 without that cycle's enqueue, which belongs to the next one.
+  // Logic that is registered only in phase 0 looks at the pending dequeue
+  // without sc_start, which arrives late from the slot timer.
+  reg     [      NP*NQ-1:0] deq_due;
   reg     [      NP*NQ-1:0] deq_hit;
   reg     [      NP*NQ-1:0] enq_hit;
   reg     [      CNT_W-1:0] count;
 
   always @* begin
+    deq_due   = {(NP * NQ) {1'b0}};
     deq_hit   = {(NP * NQ) {1'b0}};
     enq_hit   = {(NP * NQ) {1'b0}};
     qcnt_next = qcnt_reg;
@@ -146,16 +150,17 @@ module jx_copy_sel (
     count     = {CNT_W{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
       for (q = 0; q < NQ; q = q + 1) begin
-        deq_hit[i*NQ+q] = commit & dec_valid_reg[i] & (dec_queue_reg[i*QW+:QW] == q[QW-1:0]);
+        deq_due[i*NQ+q] = decided_reg & dec_valid_reg[i] & (dec_queue_reg[i*QW+:QW] == q[QW-1:0]);
+        deq_hit[i*NQ+q] = phase_snap & deq_due[i*NQ+q];
         enq_hit[i*NQ+q] = enq_valid[i] & (enq_queue[i*QW+:QW] == q[QW-1:0]);
         count = qcnt_reg[(i*NQ+q)*CNT_W+:CNT_W];
         if (enq_hit[i*NQ+q] & ~deq_hit[i*NQ+q]) qcnt_next[(i*NQ+q)*CNT_W+:CNT_W] = count + 1'b1;
         if (deq_hit[i*NQ+q] & ~enq_hit[i*NQ+q]) qcnt_next[(i*NQ+q)*CNT_W+:CNT_W] = count - 1'b1;
         if (phase_snap) begin
-          if (deq_hit[i*NQ+q]) ne_next[i*NQ+q] = |count[CNT_W-1:1];
+          if (deq_due[i*NQ+q]) ne_next[i*NQ+q] = |count[CNT_W-1:1];
           else ne_next[i*NQ+q] = |count;
         end
-        aged_now[i*NQ+q] = queue_aged[i*NQ+q] & (|count) & ~deq_hit[i*NQ+q];
+        aged_now[i*NQ+q] = queue_aged[i*NQ+q] & (|count) & ~deq_due[i*NQ+q];
       end
     end
   end
@@ -173,7 +178,7 @@ module jx_copy_sel (
     if (phase_snap) begin
       cap_next = {FW{1'b0}};
       for (m = 0; m < NP; m = m + 1) begin
-        held = mbcnt_reg[m*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, commit & res_reg[m]};
+        held = mbcnt_reg[m*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, decided_reg & res_reg[m]};
         avail_next[m] = held <= AVAIL_MAX;
         cap_next = cap_next + {{(FW - 1) {1'b0}}, avail_next[m]};
         mbcnt_next[m*CNT_W+:CNT_W] = held - {{(CNT_W - 1) {1'b0}}, mb_release[m]} -
