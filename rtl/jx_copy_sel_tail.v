@@ -111,32 +111,32 @@ module jx_copy_sel_tail #(
   // A capacity of three takes the first level 3 candidate and ends. Otherwise
   // a capacity of two or more takes the first level 2 candidate, and level 1
   // fills what is left, passing over the input taken at level 2.
-  reg [   NP-1:0] first;
+  reg [   NP-1:0] first_three;
   reg [   NP-1:0] first_two;
   reg [   NP-1:0] first_one;
   reg             take_three;
   reg             take_two;
   reg [      1:0] left;
-  reg             skip;
+  reg             second_one;
   reg [      1:0] ones_free;
   reg [      1:0] ones_taken;
   reg [POS_W-1:0] pos_one;
 
   always @* begin
     for (i = 0; i < NP; i = i + 1) begin
-      first[i]     = cand[2*NP+i] & (pos[(2*NP+i)*POS_W+:POS_W] == {POS_W{1'b0}});
-      first_two[i] = cand[NP+i] & (pos[(NP+i)*POS_W+:POS_W] == {POS_W{1'b0}});
-      first_one[i] = cand[i] & (pos[i*POS_W+:POS_W] == {POS_W{1'b0}});
+      first_three[i] = cand[2*NP+i] & (pos[(2*NP+i)*POS_W+:POS_W] == {POS_W{1'b0}});
+      first_two[i]   = cand[NP+i] & (pos[(NP+i)*POS_W+:POS_W] == {POS_W{1'b0}});
+      first_one[i]   = cand[i] & (pos[i*POS_W+:POS_W] == {POS_W{1'b0}});
     end
     take_three = (cap == CAP_THREE) & (|cand[2*NP+:NP]);
     take_two   = ~take_three & (cap >= CAP_TWO) & (|cand[NP+:NP]);
     if (take_three) left = 2'd0;
     else if (take_two) left = cap[1:0] - 2'd2;
     else left = cap[1:0];
-    // The level 2 input is the first level 1 candidate, so the second goes
-    skip = take_two & (|(first_one & first_two));
+    // The level 2 input is the first level 1 candidate, so the second is taken
+    second_one = take_two & (|(first_one & first_two));
 
-    ones_free = ones;
+    ones_free  = ones;
     if (take_two && (|(cand[NP-1:0] & first_two))) ones_free = ones - 1'b1;
     if (ones_free < left) ones_taken = ones_free;
     else ones_taken = left;
@@ -149,7 +149,7 @@ module jx_copy_sel_tail #(
     for (i = 0; i < NP; i = i + 1) begin
       pos_one = pos[i*POS_W+:POS_W];
       if (take_three) begin
-        if (first[i]) begin
+        if (first_three[i]) begin
           sel[i] = 1'b1;
           sel_low[i] = cand_low[2*NP+i];
           sel_fcn[i*FCN_W+:FCN_W] = FCN_THREE;
@@ -162,7 +162,7 @@ module jx_copy_sel_tail #(
         end else if (cand[i] && !(take_two && first_two[i])) begin
           if (take_two) begin
             // At most one slot is left after level 2
-            if (left != 2'd0 && (pos_one == 2'd0 || (skip && pos_one == 2'd1))) begin
+            if (left != 2'd0 && (pos_one == 2'd0 || (second_one && pos_one == 2'd1))) begin
               sel[i] = 1'b1;
               sel_before[i*CAP_W+:CAP_W] = CAP_TWO;
             end
