@@ -5,12 +5,12 @@
 `include "jx_defs.vh"
 
 module jx_copy_sel_tail_fv (
-    input wire                           clk,
-    input wire [             `JX_FCN_W-1:0] cap,
-    input wire [         `JX_NUM_PORTS-1:0] open_in,
+    input wire                                   clk,
+    input wire [                  `JX_FCN_W-1:0] cap,
+    input wire [              `JX_NUM_PORTS-1:0] open_in,
     input wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] offer_high,
     input wire [`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] offer_low,
-    input wire [     2*3*`JX_PORT_W-1:0] ptr
+    input wire [             2*3*`JX_PORT_W-1:0] ptr
 );
 
   localparam integer NP = `JX_NUM_PORTS;
@@ -21,9 +21,9 @@ module jx_copy_sel_tail_fv (
   // --------------------------------------------------------------------------
   // Tail under test
   // --------------------------------------------------------------------------
-  reg  [NP*NP-1:0] offer_any;
-  reg  [NP*NP-1:0] rot_high;
-  reg  [NP*NP-1:0] rot_low;
+  reg [NP*NP-1:0] offer_any;
+  reg [NP*NP-1:0] rot_high;
+  reg [NP*NP-1:0] rot_low;
 
   always @(*) begin : rotation
     integer i, f;
@@ -87,7 +87,7 @@ module jx_copy_sel_tail_fv (
       for (c = 0; c < 2; c = c + 1) begin
         for (step = 0; step < NP; step = step + 1) begin
           at = ptr[((f-1)*2+c)*PW+:PW] + step[PW-1:0];
-          i = at;
+          i  = at;
           if (c == 0) cand = offer_high[i*NP+f-1];
           else cand = offer_low[i*NP+f-1] & ~offer_high[i*NP+f-1];
           if (open_in[i] && !ref_sel[i] && cand && ref_used + f[FW-1:0] <= cap) begin
