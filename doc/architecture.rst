@@ -544,9 +544,10 @@ over all inputs with ``R = C``, and the counter returns to 0. A hold limit of
 0 therefore never holds. The age pick moves no (level, class) pointer, and the
 age-picked input takes no part in the walk.
 
-The selection order is the visiting order, with the age pick first.
-``dec_offset[i]`` is the sum of the FCNs selected before input ``i`` in that
-order, and ``dec_total`` is the sum of all selected FCNs.
+Because the aged pointer moves past every held input, two or more aged inputs
+are picked in turn and the counter restarts at each of them. ``hold_limit``
+therefore bounds a run of holds of one input only. A run of holds over several
+inputs ends when the input picked fits in ``C`` or no input is aged.
 
 6.3 Segmented walk
 ------------------
