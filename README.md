@@ -101,6 +101,10 @@ not built yet, with its reason. Failing top-level tests are listed in
   Two attempts were made. The next step is a rank-based segment (per-level
   capacity sums instead of the pairwise FCN order and adder tree) with segment
   0 spread over two phases and segments 2 and 3 sharing the last phase.
+- The age hold limit bounds the holds of one input only (doc/architecture.rst
+  section 6.2). Two or more aged inputs are picked in turn, so their holds run
+  on until the input picked fits. In the stuck-buffer state of design review
+  R2-1 with two or more aged inputs the holds would not end.
 - `xoff` fails on the whole-switch model comparison: the model admits cells
   that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
   has not been settled.
