@@ -74,8 +74,9 @@ The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
-The figures below were measured in this tree on the full 16-port build with
-the commands named in each row. The targets are the customer's.
+The figures below were measured in this tree on the full 16-port build,
+unless a row names the reduced build, with the commands named in each row. The
+targets are the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -84,7 +85,8 @@ the commands named in each row. The targets are the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,590 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | -606.6 ps | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
+| worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +281.0 ps, 77,188 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
+| the same, copy selector of the 4-port reduced build | at least 0 | +648.6 ps, 4,915 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
@@ -96,11 +98,6 @@ Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed in
 `TB_KNOWN_FAIL` (dv/tb/tb.mk), so they run in `make test` without failing it.
 
-- The copy selector misses 600 MHz: -606.6 ps worst setup slack at the slow
-  corner before placement (`make synth SYN_TOP=jx_copy_sel SYN_SIZE=full`).
-  Two attempts were made. The next step is a rank-based segment (per-level
-  capacity sums instead of the pairwise FCN order and adder tree) with segment
-  0 spread over two phases and segments 2 and 3 sharing the last phase.
 - The age hold limit bounds the holds of one input only (doc/architecture.rst
   section 6.2). Two or more aged inputs are picked in turn, so their holds run
   on until the input picked fits. In the stuck-buffer state of design review
