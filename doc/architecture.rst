@@ -547,18 +547,17 @@ A decision takes the following steps.
    The pointer of a (level, class) moves to one past the last input selected
    at it and stays put if none was.
 
-The hold counter counts age holds of the same input in consecutive SCs. It
-returns to 0 on any SC without a hold and restarts at 1 when a different
-input holds. When an SC would hold while the counter equals ``hold_limit``,
-that SC passes over the input instead. It makes no age pick, the walk runs
-over all inputs with ``R = C``, and the counter returns to 0. A hold limit of
-0 therefore never holds. The age pick moves no (level, class) pointer, and the
+The hold counter counts age holds in consecutive SCs, whichever input holds.
+It returns to 0 on any SC without a hold. When an SC would hold while the
+counter equals ``hold_limit``, that SC passes over the input instead. It makes
+no age pick, the walk runs over all inputs with ``R = C``, and the counter
+returns to 0. A hold limit of 0 therefore never holds. The aged pointer moves
+past every held input. The age pick moves no (level, class) pointer, and the
 age-picked input takes no part in the walk.
 
-Because the aged pointer moves past every held input, two or more aged inputs
-are picked in turn and the counter restarts at each of them. ``hold_limit``
-therefore bounds a run of holds of one input only. A run of holds over several
-inputs ends when the input picked fits in ``C`` or no input is aged.
+The selection order is the visiting order, with the age pick first.
+``dec_offset[i]`` is the sum of the FCNs selected before input ``i`` in that
+order, and ``dec_total`` is the sum of all selected FCNs.
 
 6.3 Segmented walk
 ------------------

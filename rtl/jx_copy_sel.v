@@ -104,10 +104,6 @@ module jx_copy_sel (
   reg     [         PW-1:0] aged_ptr_next;
   reg     [     HOLD_W-1:0] hold_cnt_reg;
   reg     [     HOLD_W-1:0] hold_cnt_next;
-  reg                       hold_valid_reg;
-  reg                       hold_valid_next;
-  reg     [         PW-1:0] hold_in_reg;
-  reg     [         PW-1:0] hold_in_next;
 
   reg                       pipe_reg;
   reg                       decided_reg;
@@ -311,7 +307,6 @@ module jx_copy_sel (
   reg [    NP-1:0] cand_oh;
   reg              cand_any;
   reg              cand_fits;
-  reg [HOLD_W-1:0] in_a_row;
   reg              hold_now;
   reg              age_take;
   reg              seg_none;
@@ -323,28 +318,22 @@ module jx_copy_sel (
     cand_oh[cand_reg] = 1'b1;
     cand_any          = age_enable_reg & cand_any_reg;
     cand_fits         = cand_fcn_reg <= cap_reg;
-    if (hold_valid_reg && hold_in_reg == cand_reg) in_a_row = hold_cnt_reg;
-    else in_a_row = {HOLD_W{1'b0}};
-    hold_now = cand_any & ~cand_fits & (in_a_row < hold_limit_reg);
-    age_take = cand_any & cand_fits;
+    hold_now          = cand_any & ~cand_fits & (hold_cnt_reg < hold_limit_reg);
+    age_take          = cand_any & cand_fits;
     // A hold empties the first segment at its stage register, where the late
     // hold compare costs one gate.
-    seg_none = hold_now | ~pipe_reg;
+    seg_none          = hold_now | ~pipe_reg;
     if (age_take) first_cap = cap_reg - cand_fcn_reg;
     else first_cap = cap_reg;
     first_open = ~(cand_oh &{NP{age_take}});
   end
 
   always @* begin
-    aged_ptr_next   = aged_ptr_reg;
-    hold_cnt_next   = hold_cnt_reg;
-    hold_valid_next = hold_valid_reg;
-    hold_in_next    = hold_in_reg;
+    aged_ptr_next = aged_ptr_reg;
+    hold_cnt_next = hold_cnt_reg;
     if (phase_age && pipe_reg) begin
       if (cand_any) aged_ptr_next = cand_reg + 1'b1;
-      hold_valid_next = hold_now;
-      hold_in_next    = cand_reg;
-      if (hold_now) hold_cnt_next = in_a_row + 1'b1;
+      if (hold_now) hold_cnt_next = hold_cnt_reg + 1'b1;
       else hold_cnt_next = {HOLD_W{1'b0}};
     end
   end
@@ -572,35 +561,31 @@ module jx_copy_sel (
   // ==========================================================================
   always @(posedge clk) begin
     if (rst) begin
-      qcnt_reg       <= {(NP * NQ * CNT_W) {1'b0}};
-      ne_reg         <= {(NP * NQ) {1'b0}};
-      mbcnt_reg      <= {(NP * CNT_W) {1'b0}};
-      avail_reg      <= {NP{1'b0}};
-      cap_reg        <= {FW{1'b0}};
-      rank_reg       <= {(NP * FW) {1'b0}};
-      lptr_reg       <= {(2 * NP * PW) {1'b0}};
-      alloc_ptr_reg  <= {PW{1'b0}};
-      dec_cnt_reg    <= {PW{1'b0}};
-      aged_ptr_reg   <= {PW{1'b0}};
-      hold_cnt_reg   <= {HOLD_W{1'b0}};
-      hold_valid_reg <= 1'b0;
-      hold_in_reg    <= {PW{1'b0}};
-      pipe_reg       <= 1'b0;
-      decided_reg    <= 1'b0;
+      qcnt_reg      <= {(NP * NQ * CNT_W) {1'b0}};
+      ne_reg        <= {(NP * NQ) {1'b0}};
+      mbcnt_reg     <= {(NP * CNT_W) {1'b0}};
+      avail_reg     <= {NP{1'b0}};
+      cap_reg       <= {FW{1'b0}};
+      rank_reg      <= {(NP * FW) {1'b0}};
+      lptr_reg      <= {(2 * NP * PW) {1'b0}};
+      alloc_ptr_reg <= {PW{1'b0}};
+      dec_cnt_reg   <= {PW{1'b0}};
+      aged_ptr_reg  <= {PW{1'b0}};
+      hold_cnt_reg  <= {HOLD_W{1'b0}};
+      pipe_reg      <= 1'b0;
+      decided_reg   <= 1'b0;
     end else begin
-      qcnt_reg       <= qcnt_next;
-      ne_reg         <= ne_next;
-      mbcnt_reg      <= mbcnt_next;
-      avail_reg      <= avail_next;
-      cap_reg        <= cap_next;
-      rank_reg       <= rank_next;
-      lptr_reg       <= lptr_next;
-      alloc_ptr_reg  <= alloc_ptr_next;
-      dec_cnt_reg    <= dec_cnt_next;
-      aged_ptr_reg   <= aged_ptr_next;
-      hold_cnt_reg   <= hold_cnt_next;
-      hold_valid_reg <= hold_valid_next;
-      hold_in_reg    <= hold_in_next;
+      qcnt_reg      <= qcnt_next;
+      ne_reg        <= ne_next;
+      mbcnt_reg     <= mbcnt_next;
+      avail_reg     <= avail_next;
+      cap_reg       <= cap_next;
+      rank_reg      <= rank_next;
+      lptr_reg      <= lptr_next;
+      alloc_ptr_reg <= alloc_ptr_next;
+      dec_cnt_reg   <= dec_cnt_next;
+      aged_ptr_reg  <= aged_ptr_next;
+      hold_cnt_reg  <= hold_cnt_next;
       if (phase_snap) pipe_reg <= 1'b1;
       if (phase_snap) decided_reg <= 1'b0;
       else if (phase_last) decided_reg <= pipe_reg;

@@ -472,6 +472,19 @@ int run_dr03(VerilatedContext* ctx) {
   return b.errors();
 }
 
+// Heads of FCN 9, 9, 4, 4, 2, 2 and 1 at inputs 1 to 7, capacity 16. Each
+// segment stops at its second cell, so the walk runs through all four, and
+// the last cell is taken by input 7 at level 1.
+int run_four_segments(VerilatedContext* ctx) {
+  Bench b(ctx, "four_segments", 8);
+  b.preload({{1, 0, 9}, {2, 0, 9}, {3, 0, 4}, {4, 0, 4}, {5, 0, 2}, {6, 0, 2}, {7, 0, 1}});
+  b.run_sc(nullptr, no_release());
+  const jx::SelDecision& d = b.last();
+  if (d.order.size() != 4 || d.total != 16 || !d.valid[7])
+    b.fail("model decision does not reach the fourth segment");
+  return b.errors();
+}
+
 // One, two and three cells without arrivals, every cell taken exactly once
 int run_dr02(VerilatedContext* ctx) {
   Bench b(ctx, "dr02", 2);
@@ -616,6 +629,7 @@ int main(int argc, char** argv) {
   };
   if (kPorts != 4) tests.erase(tests.begin() + 10);
   if (kPorts != 16) tests.erase(tests.begin() + 5);
+  if (kPorts == 16) tests.push_back({"four_segments", [&] { return run_four_segments(ctx); }});
 
   int passed = 0;
   int failed = 0;

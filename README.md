@@ -98,10 +98,6 @@ Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed in
 `TB_KNOWN_FAIL` (dv/tb/tb.mk), so they run in `make test` without failing it.
 
-- The age hold limit bounds the holds of one input only (doc/architecture.rst
-  section 6.2). Two or more aged inputs are picked in turn, so their holds run
-  on until the input picked fits. In the stuck-buffer state of design review
-  R2-1 with two or more aged inputs the holds would not end.
 - `xoff` fails on the whole-switch model comparison: the model admits cells
   that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
   has not been settled.
