@@ -152,7 +152,7 @@ model, are listed in the table below.
      - critical
      - The allocation pointer moves one extra place every NUM_PORTS
        decisions, and the age hold ends after ``hold_limit`` SCs.
-     - ``stall_output`` (broadcast part)
+     - ``bcast_stall``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
        126 later copies from its input fill the shared slots. It is never in
@@ -160,7 +160,7 @@ model, are listed in the table below.
      - critical
      - A head with a destroyed descriptor, or with a number behind the
        expected one, may take its class's reserved slot.
-     - ``anon_timeout``
+     - ``desc_reserve``
    * - R2-3
      - With outputs 0 to 3 stalled and a factor of 1/2, 1,024 admitted copies
        still wait in input buffers when the threshold closes, and they later

@@ -2,9 +2,9 @@
 Jiuhua-XBAR Test Plan
 ========================
 
-Jiuhua-XBAR is verified at two levels. The top-level testbench drives the
-full 16-port ``jx_top`` through its AXI4-Stream, credit, slot-sync and APB
-ports, checks every copy decision and match against the transaction-level
+Jiuhua-XBAR is verified at two levels. The top-level testbench drives
+``jx_top`` at 16 ports and in the reduced 4-port build through its
+AXI4-Stream, credit, slot-sync and APB ports, checks every copy decision and match against the transaction-level
 model every scheduling cycle (SC), and checks the cells delivered at each
 output. The copy selector and the output resequencer, the two hardest units,
 also have testbenches of their own against the model, and the egress port has
@@ -23,10 +23,13 @@ Specification.
 1.1 Top-level tests
 -------------------
 
-The top-level tests are listed below. Each runs alone as
-``make tb-run-NAME`` and all of them run under ``make tb-test``. Every test
-ends by draining the switch and checking that each admitted cell left every
-output of its fanout exactly once, in order per input.
+The top-level tests are listed below. ``make tb-test`` builds the testbench at
+every size of ``TB_SIZES`` (16 and 4 ports, into ``build/tb16`` and
+``build/tb4``) and runs every test at each size. One test runs alone as
+``make [TB_PORTS=4] tb-run-NAME``. Every test ends by draining the switch and
+checking that each admitted cell left every output of its fanout exactly once,
+in order per input. Port numbers are those of the 16-port build. The 4-port
+build folds them onto its ports and uses FCNs and fanouts that fit.
 
 ====================  ===============================================================
 Test                  What it covers
@@ -34,7 +37,8 @@ Test                  What it covers
 unicast               One unicast cell per input per round, four rounds
 multicast             Random FCN 2 to 15 from balanced groups, six rounds
 broadcast             FCN-16 cells from every input, so each decision takes 16 copies
-ptr_wrap              FCN 3, 5, 7 and 11 mixed, so reservations wrap past buffer 15
+ptr_wrap              FCN 3, 5, 7 and 11 mixed (2 and 3 at 4 ports), so reservations
+                      wrap past the last buffer
 bcast_vs_unicast      One broadcast cell and 15 unicast cells in each slot
 errors                Every header and length fault, tuser, disabled port, admission
                       and empty-group drops, drop counters and interrupt, PSLVERR
@@ -53,6 +57,24 @@ tput_uniform          Uniform pattern at output load 0.95 for 200,000 cycles
 tput_two_ports        Two Ports pattern at output load 0.95 for 200,000 cycles
 latency               Fixed latency of uncontended unicast cells (limit 48 cycles)
 bcast_skew            Start skew of the 16 copies of a broadcast cell (limit 12 cycles)
+group_commit          Shadow writes and commits under traffic, refused accesses during
+                      the commit copy, cells admitted before a rewrite keep their fanout
+ecc_kill              Single-bit errors corrected in the input, middle and output
+                      buffers, double-bit errors that kill copies, log and counters
+anon_timeout          One descriptor destroyed through ``ECC_INJECT``, the loss timer
+                      skips its number, and a later downstream pause longer than the
+                      timeout loses no good copy (R2-4)
+stall_output          Outputs 0 to 3 stalled under FCN-4 traffic, pruning by the
+                      threshold, the other outputs at their offered rate (R2-3)
+prune_order           Order of a multicast flow while one output of its group is
+                      pruned and unpruned (R2-5)
+bcast_stall           Broadcast from every input with output 5 stalled: other outputs
+                      at their offered rate, the copies for output 5 spread over every
+                      middle buffer, age holds reached and ended by ``hold_limit``
+                      (R2-1)
+desc_reserve          A low-class copy with a destroyed descriptor behind which 126
+                      later copies of its input fill the shared output slots: it takes
+                      the reserved slot and the class does not hang (R2-2)
 ====================  ===============================================================
 
 1.2 Unit tests

@@ -915,7 +915,6 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
                    const std::vector<std::pair<int, IngEvent>>& ing, uint32_t cr_valid,
                    uint32_t cr_class) {
   (void)phase;
-  (void)hold;
   if (in_reset) seen_reset_ = true;
   if (!seen_reset_) return;
   if (slot && !in_reset) last_slot_cycle_ = cycle_;
@@ -925,6 +924,10 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     return;
   }
   mon_in_reset_ = false;
+  if (hold) {
+    ++hold_pulses;
+    hold_this_sc_ = true;
+  }
 
   for (const auto& ev : ing) {
     int p = ev.first;
@@ -1158,10 +1161,19 @@ void Env::on_sc(const ScRecord& rec) {
     }
   }
 
+  if (hold_this_sc_) {
+    if (hold_run++ == 0) ++hold_runs;
+    hold_run_max = std::max(hold_run_max, hold_run);
+  } else {
+    hold_run = 0;
+  }
+  hold_this_sc_ = false;
+
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
   switch_model_sc(rec);
+  if (sc_hook) sc_hook(rec);
 
   prev_sc_ = rec;
   have_prev_sc_ = true;

@@ -99,6 +99,9 @@ inline uint32_t port_reg(int port, uint32_t offset) {
 
 inline int popcount(uint32_t v) { return __builtin_popcount(v); }
 
+// Cell count of random traffic at 16 ports, scaled to the port count
+inline uint64_t per_port(uint64_t cells) { return cells * static_cast<uint64_t>(kPorts) / 16u; }
+
 struct TestFail : std::runtime_error {
   explicit TestFail(const std::string& what) : std::runtime_error(what) {}
 };
@@ -376,6 +379,15 @@ class Env {
   bool closed_after_reset(int port) const { return !sinks_[port].expect_close; }
   std::array<bool, 32> hold_returns{};
 
+  // Age holds seen on sel_evt_hold, and runs of them in consecutive SCs
+  uint64_t hold_pulses = 0;
+  int hold_run = 0;
+  int hold_run_max = 0;
+  uint64_t hold_runs = 0;
+
+  // Called with every SC record after the environment's own checks
+  std::function<void(const ScRecord&)> sc_hook;
+
  private:
   void clk_rise();
   void clk_fall();
@@ -503,6 +515,7 @@ class Env {
   int sc_since_reset_ = 0;
   uint32_t xoff_now_ = 0;
   uint64_t last_slot_cycle_ = 0;
+  bool hold_this_sc_ = false;
   std::array<std::array<uint64_t, 2>, 32> stored_above_{}, stored_below_{};
   std::array<std::array<uint64_t, 2>, 32> xoff_late_since_{};
   // Idle bookkeeping of copies, grants and output credits

@@ -19,6 +19,8 @@ void test_group_commit(Env& env);
 void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
+void test_bcast_stall(Env& env);
+void test_desc_reserve(Env& env);
 void test_prune_order(Env& env);
 }  // namespace tb
 
@@ -136,10 +138,16 @@ void test_broadcast(Env& env) {
 void test_ptr_wrap(Env& env) {
   auto groups = balanced_groups(env);
   setup(env);
-  const int fcns[] = {3, 5, 7, 11};
+  // FCNs that rarely divide the port count; 2 and 3 at 4 ports
+  std::vector<int> fcns;
+  for (int f : {3, 5, 7, 11}) {
+    if (f < kPorts) fcns.push_back(f);
+  }
+  if (fcns.size() < 2) fcns = {2, kPorts - 1};
+  const int last = static_cast<int>(fcns.size()) - 1;
   for (int round = 0; round < 40; ++round) {
     for (int i = 0; i < 4; ++i) {
-      int f = fcns[env.randint(0, 3)];
+      int f = fcns[static_cast<size_t>(env.randint(0, last))];
       env.send(multicast(env, (round + i) % kPorts, groups[f][env.randint(0, kPorts - 1)]));
     }
     env.run(24);
@@ -178,9 +186,16 @@ void test_bcast_vs_unicast(Env& env) {
 // Header errors and admission drops, read back through the counters
 // ----------------------------------------------------------------------------
 void test_errors(Env& env) {
-  const int disabled = 5 % kPorts;
-  const int no_room = 6 % kPorts;
-  const int no_low = 7 % kPorts;
+  // Ports with special limits, and up to four other ports that send faulty
+  // cells. At 4 ports only port 0 is left for the faulty cells.
+  const int disabled = kPorts > 8 ? 5 : 1;
+  const int no_room = disabled + 1;
+  const int no_low = disabled + 2;
+  const int mcast_port = kPorts > 8 ? 8 : 0;
+  std::vector<int> senders;
+  for (int p = 0; p < kPorts && senders.size() < 4; ++p) {
+    if (p != disabled && p != no_room && p != no_low) senders.push_back(p);
+  }
   const int empty_group = 9;
   env.set_group(empty_group, 0);
   env.set_group(10, 0x3u & kAllPorts);
@@ -197,7 +212,7 @@ void test_errors(Env& env) {
                           Fault::kDest,    Fault::kShort, Fault::kLong,     Fault::kTuser};
   for (int round = 0; round < 3; ++round) {
     for (Fault f : faults) {
-      for (int i = 0; i < 4; ++i) {
+      for (int i : senders) {
         env.send(env.new_cell(i, random_prio(env), false, env.randint(0, kPorts - 1), f));
         env.send(unicast(env, i, env.randint(0, kPorts - 1)));
       }
@@ -211,13 +226,13 @@ void test_errors(Env& env) {
     low->expect_drop = kDropAdmit;
     env.send(low);
     env.send(env.new_cell(no_low, 7, false, 3));
-    env.send(env.new_cell(8 % kPorts, random_prio(env), true, empty_group));
-    env.send(env.new_cell(8 % kPorts, random_prio(env), true, 10));
+    env.send(env.new_cell(mcast_port, random_prio(env), true, empty_group));
+    env.send(env.new_cell(mcast_port, random_prio(env), true, 10));
     env.run(60);
   }
   finish_traffic(env);
   std::printf("  cells dropped at ingress: %" PRIu64 "\n", env.drops_seen);
-  env.expect(env.drops_seen == 3u * (8u * 4u + 4u), "wrong number of ingress drops");
+  env.expect(env.drops_seen == 3u * (8u * senders.size() + 4u), "wrong number of ingress drops");
   uint32_t irq = env.apb_read(kRegIntStatus);
   env.expect(((irq >> 9) & 1u) != 0, "INT_STATUS ingress drop bit not set");
   env.apb_write(kRegIntStatus, 1u << 9);
@@ -294,7 +309,7 @@ void test_random_mixed(Env& env) {
   finish_traffic(env, 400000);
   std::printf("  cells delivered %" PRIu64 ", copies %" PRIu64 ", ingress drops %" PRIu64 "\n",
               env.cells_delivered, env.copies_delivered, env.drops_seen);
-  expect_traffic(env, 1000);
+  expect_traffic(env, per_port(1000));
   report_sched(env);
 }
 
@@ -365,7 +380,7 @@ void test_core_reset(Env& env) {
               "\n",
               closed, kPorts, env.cells_cut_by_reset);
   env.expect(closed == kPorts, "not every egress port sent its closing beat after the reset");
-  expect_traffic(env, 200);
+  expect_traffic(env, per_port(200));
 }
 
 // ----------------------------------------------------------------------------
@@ -392,7 +407,7 @@ void test_apb_reset(Env& env) {
   random_traffic(env, groups, 0.4, 2400);
   finish_traffic(env);
   env.expect(env.drops_seen == 0, "cells dropped around an APB reset");
-  expect_traffic(env, 200);
+  expect_traffic(env, per_port(200));
   report_sched(env);
 }
 
@@ -454,7 +469,7 @@ void test_slot_sync(Env& env) {
   finish_traffic(env);
   std::printf("  stretched SCs %" PRIu64 ", misaligned pulses %u\n", env.sc_stretched,
               env.apb_read(kRegCntMisalign));
-  expect_traffic(env, 100);
+  expect_traffic(env, per_port(100));
 }
 
 // ----------------------------------------------------------------------------
@@ -657,6 +672,8 @@ const TestEntry kTests[] = {
     {"anon_timeout", tb::test_anon_timeout, 119},
     {"stall_output", tb::test_stall_output, 120},
     {"prune_order", tb::test_prune_order, 121},
+    {"bcast_stall", tb::test_bcast_stall, 122},
+    {"desc_reserve", tb::test_desc_reserve, 123},
 };
 
 }  // namespace

@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <deque>
 #include <cinttypes>
 #include <cstring>
 #include <numeric>
@@ -10,8 +11,6 @@
 #include <vector>
 
 #include "jx_tb_env.h"
-#include "verilated_syms.h"
-#include "verilated_sym_props.h"
 
 namespace tb {
 
@@ -38,8 +37,12 @@ constexpr uint32_t kInjectDouble = 1u << 8;
 constexpr uint32_t kTargetInput  = 0x10;
 constexpr uint32_t kTargetMid    = 0x20;
 constexpr uint32_t kTargetOutput = 0x30;
+constexpr uint32_t kTargetMidDesc = 0x60;
 
 constexpr uint64_t kNoWatchdog = 1ull << 40;
+
+// Port p of the 16-port plan, folded into the port count
+constexpr int fold(int p) { return p % kPorts; }
 
 // ----------------------------------------------------------------------------
 // Helpers
@@ -196,44 +199,15 @@ void release_output(Env& env, int port, int credits) {
   env.hold_returns[port] = false;
 }
 
+// The downstream keeps its credits and returns none, so the output stops
+// once its credits are used. No EG_CREDIT write is involved.
+void hold_credits(Env& env, int port) { env.hold_returns[port] = true; }
+void return_credits(Env& env, int port) { env.hold_returns[port] = false; }
+
 void expect_delivered(Env& env, uint64_t cells) {
   env.expect(env.cells_delivered >= cells, "only " + std::to_string(env.cells_delivered) +
                                                " cells delivered, expected at least " +
                                                std::to_string(cells));
-}
-
-// ----------------------------------------------------------------------------
-// Descriptor corruption through the simulator
-// ----------------------------------------------------------------------------
-constexpr int kDescDataW = 1 + kPortW + kSeqW;
-
-// Flips two data bits of every descriptor of one middle buffer; returns the
-// number of entries changed
-int destroy_descriptors(Env& env, int mid) {
-  std::string scope_name = "jx_top.g_mid[" + std::to_string(mid) + "].u_mid_buf";
-  const VerilatedScope* scope = nullptr;
-  for (const char* prefix : {"TOP.", ""}) {
-    scope = Verilated::threadContextp()->scopeFind((prefix + scope_name).c_str());
-    if (scope) break;
-  }
-  if (!scope) {
-    env.error("scope " + scope_name + " not found; is dv/tb/jx_tb_fault.vlt in the build?");
-    return 0;
-  }
-  const VerilatedVar* var = scope->varFind("desc_mem");
-  if (!var) {
-    env.error("desc_mem of " + scope_name + " is not public");
-    return 0;
-  }
-  if (var->vltype() != VLVT_UINT32 || var->udims() != 1 || var->elements(1) <= 0) {
-    env.error("desc_mem of " + scope_name + " has an unexpected layout");
-    return 0;
-  }
-  uint32_t* words = static_cast<uint32_t*>(var->datap());
-  int entries = var->elements(1);
-  uint32_t flip = (1u << 0) | (1u << (kDescDataW - 3));
-  for (int k = 0; k < entries; ++k) words[k] ^= flip;
-  return entries;
 }
 
 }  // namespace
@@ -245,9 +219,13 @@ void test_group_commit(Env& env) {
   const int group_a = 10;
   const int group_b = 11;
   const int group_probe = 4000;
-  const uint32_t old_a = 0x000Fu;
-  const uint32_t new_a = 0x1F00u;
-  const uint32_t fanout_b = 0x00F0u;
+  // Disjoint fanouts, with their 4-port counterparts
+  const bool wide = kPorts > 8;
+  const uint32_t old_a = wide ? 0x000Fu : 0x3u;
+  const uint32_t new_a = wide ? 0x1F00u : 0xCu;
+  const uint32_t fanout_b = wide ? 0x00F0u : 0x6u;
+  const uint32_t shadow_b = wide ? 0x8001u : 0x9u;
+  const uint32_t refused = wide ? 0x0200u : 0x8u;
   env.set_group(group_a, old_a);
   env.set_group(group_b, fanout_b);
   env.set_group(group_probe, 0x0003u);
@@ -256,7 +234,6 @@ void test_group_commit(Env& env) {
   Tracker tracker;
 
   // Shadow writes while traffic to the same groups runs
-  const uint32_t shadow_b = 0x8001u;
   for (int round = 0; round < 40; ++round) {
     for (int i = 0; i < kPorts; i += 2) {
       tracker.send(env, env.new_cell(i, env.randint(0, 7), true, round % 2 ? group_a : group_b));
@@ -276,7 +253,7 @@ void test_group_commit(Env& env) {
   env.expect(busy, "STATUS shows no commit in progress right after GT_COMMIT");
   bool err_write = false;
   bool err_commit = false;
-  env.apb_write(kGroupShadow + 4u * group_probe, 0x0200u, &err_write);
+  env.apb_write(kGroupShadow + 4u * group_probe, refused, &err_write);
   env.apb_write(kRegGtCommit, 1, &err_commit);
   bool still_busy = (env.apb_read(kRegStatus) & 0x2u) != 0;
   std::printf("  commit busy %d, shadow write during copy PSLVERR %d, commit during copy PSLVERR %d\n",
@@ -356,7 +333,7 @@ void test_group_commit(Env& env) {
   env.expect(undelivered > 0, "no cell of the group was still queued at the rewrite");
   env.final_checks();
   env.check_counters();
-  expect_delivered(env, 200);
+  expect_delivered(env, per_port(200));
 }
 
 // ----------------------------------------------------------------------------
@@ -376,7 +353,8 @@ void test_ecc_kill(Env& env) {
   uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
 
   // Single-bit errors are corrected
-  const uint32_t single_targets[] = {kTargetInput + 5, kTargetMid + 3, kTargetOutput + 2};
+  const uint32_t single_targets[] = {kTargetInput + fold(5), kTargetMid + fold(3),
+                                     kTargetOutput + fold(2)};
   for (uint32_t target : single_targets) {
     env.apb_write(kRegEccInject, target);
     mixed_traffic(env, tracker, groups, 0.3, 1200);
@@ -402,7 +380,12 @@ void test_ecc_kill(Env& env) {
     uint32_t target;
     const char* name;
   };
-  const Kill kills[] = {{kTargetMid + 6, "middle buffer 6"}, {kTargetInput + 9, "input buffer 9"}};
+  const int kill_mid = fold(6);
+  const int kill_input = fold(9);
+  const std::string mid_name = "middle buffer " + std::to_string(kill_mid);
+  const std::string input_name = "input buffer " + std::to_string(kill_input);
+  const Kill kills[] = {{kTargetMid + static_cast<uint32_t>(kill_mid), mid_name.c_str()},
+                        {kTargetInput + static_cast<uint32_t>(kill_input), input_name.c_str()}};
   for (const Kill& kill : kills) {
     int missing_before = tracker.missing();
     std::vector<uint32_t> missing_mask_before;
@@ -435,8 +418,8 @@ void test_ecc_kill(Env& env) {
       int lost = popcount(missing_of(c));
       std::printf("    %s fanout %s delivered %s\n", cell_name(c).c_str(), hex(c->pruned).c_str(),
                   hex(c->delivered).c_str());
-      if (kill.target == kTargetInput + 9) {
-        env.expect(c->input == 9, cell_name(c) + " lost copies after an input buffer 9 error");
+      if (kill.target == kTargetInput + static_cast<uint32_t>(kill_input)) {
+        env.expect(c->input == kill_input, cell_name(c) + " lost copies after an " + input_name + " error");
         env.expect(c->delivered == 0, cell_name(c) + " sent some copies after its input-buffer word failed");
       } else {
         env.expect(lost == 1, cell_name(c) + " lost " + std::to_string(lost) +
@@ -480,29 +463,31 @@ void test_ecc_kill(Env& env) {
   // An uncorrectable output-buffer word leaves with tuser on its last beat.
   // The scoreboard has no expected-tuser facility, so that frame is reported
   // by the environment as well.
+  const int bad_out = fold(4);
+  const std::string out_name = "output buffer " + std::to_string(bad_out);
   uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
   int missing_before = tracker.missing();
-  env.apb_write(kRegEccInject, (kTargetOutput + 4) | kInjectDouble);
+  env.apb_write(kRegEccInject, (kTargetOutput + static_cast<uint32_t>(bad_out)) | kInjectDouble);
   for (int round = 0; round < 8; ++round) {
-    tracker.send(env, env.new_cell(round % kPorts, 7, false, 4));
+    tracker.send(env, env.new_cell(round % kPorts, 7, false, bad_out));
     env.run(kSlot);
   }
   settle(env, tracker, 3000, 60000);
   uint32_t log = env.apb_read(kRegEccLog);
   status = int_take(env);
   uint32_t uncorr_out = env.apb_read(kRegCntEccUncorr) - uncorr_before;
-  std::printf("  output buffer 4: ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies missing %d\n",
-              hex(log).c_str(), uncorr_out, hex(status).c_str(), tracker.missing() - missing_before);
-  env.expect(uncorr_out >= 1, "output buffer 4: CNT_ECC_UNCORR did not rise");
-  env.expect((log & 0xFFu) == kTargetOutput + 4 && (log & 0x100u),
-             "output buffer 4: ECC_LOG reads " + hex(log));
-  env.expect(tracker.missing() == missing_before, "output buffer 4: a copy was lost");
+  std::printf("  %s: ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies missing %d\n",
+              out_name.c_str(), hex(log).c_str(), uncorr_out, hex(status).c_str(), tracker.missing() - missing_before);
+  env.expect(uncorr_out >= 1, out_name + ": CNT_ECC_UNCORR did not rise");
+  env.expect((log & 0xFFu) == kTargetOutput + static_cast<uint32_t>(bad_out) && (log & 0x100u),
+             out_name + ": ECC_LOG reads " + hex(log));
+  env.expect(tracker.missing() == missing_before, out_name + ": a copy was lost");
   env.expect((status & (kIntKill | kIntTimeout | kIntLate | kIntFatal)) == 0,
-             "output buffer 4: a kill, timeout, late or fatal cause was raised");
-  check_loss_counts(env, tracker, loss_base, "output buffer 4");
+             out_name + ": a kill, timeout, late or fatal cause was raised");
+  check_loss_counts(env, tracker, loss_base, out_name.c_str());
   env.final_checks();
   env.check_counters();
-  expect_delivered(env, 1000);
+  expect_delivered(env, per_port(1000));
 }
 
 // ----------------------------------------------------------------------------
@@ -520,12 +505,14 @@ void test_anon_timeout(Env& env) {
   std::array<uint32_t, 32> loss_base = read_loss(env);
   Tracker tracker;
 
-  // Traffic, then a stopped egress so cells queue in the middle buffers
+  // Traffic, then a stopped egress so cells queue in the middle buffers. One
+  // descriptor written while they queue is destroyed.
   mixed_traffic(env, tracker, groups, 0.3, 2400);
   env.opt.tready_prob = 0.0;
-  mixed_traffic(env, tracker, groups, 0.3, 3000);
-  const int mid = 3;
-  int entries = destroy_descriptors(env, mid);
+  mixed_traffic(env, tracker, groups, 0.3, 1500);
+  const int mid = fold(3);
+  env.apb_write(kRegEccInject, (kTargetMidDesc + static_cast<uint32_t>(mid)) | kInjectDouble);
+  mixed_traffic(env, tracker, groups, 0.3, 1500);
   uint64_t flip_cycle = env.cycle();
   size_t cells_at_flip = tracker.cells.size();
   std::vector<uint8_t> admitted_at_flip(cells_at_flip, 0);
@@ -539,10 +526,13 @@ void test_anon_timeout(Env& env) {
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   int lost = tracker.missing();
-  std::printf("  descriptors destroyed %d in middle buffer %d at cycle %" PRIu64
+  std::printf("  descriptor destroyed in middle buffer %d before cycle %" PRIu64
               ", copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
-              entries, mid, flip_cycle, lost, hex(log).c_str(), hex(status).c_str());
-  env.expect(lost >= 1, "no copy was lost after the descriptors were destroyed");
+              mid, flip_cycle, lost, hex(log).c_str(), hex(status).c_str());
+  env.expect(lost == 1, std::to_string(lost) + " copies lost after one descriptor was destroyed");
+  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMidDesc + static_cast<uint32_t>(mid))) &&
+                 (log & 0x100u) != 0,
+             "ECC_LOG reads " + hex(log) + " after the descriptor error");
   env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
   env.expect((status & kIntLate) == 0, "a copy was discarded late (bit 5)");
   env.expect((status & kIntFatal) == 0, "fatal cause raised with intact input numbers");
@@ -571,8 +561,8 @@ void test_anon_timeout(Env& env) {
   env.expect((status & (kIntTimeout | kIntLate)) == 0, "loss timeout or late discard without a loss");
 
   // A downstream pause longer than the loss timeout loses no good copy
-  const int paused = 6;
-  stall_output(env, paused);
+  const int paused = fold(6);
+  hold_credits(env, paused);
   Tracker pause_cells;
   for (int round = 0; round < 40; ++round) {
     for (int i = 0; i < kPorts; i += 2) {
@@ -584,7 +574,7 @@ void test_anon_timeout(Env& env) {
   }
   env.run(8 * timeout + 2000);
   uint64_t held = env.tx(paused, 0) + env.tx(paused, 1);
-  release_output(env, paused, 64);
+  return_credits(env, paused);
   settle(env, tracker, 4000, 100000);
   status = int_take(env);
   std::printf("  output %d paused %u cycles: cells %zu, lost %d, INT_STATUS %s\n", paused,
@@ -598,7 +588,127 @@ void test_anon_timeout(Env& env) {
   check_loss_counts(env, tracker, loss_base, "pause");
   env.final_checks();
   env.check_counters();
-  expect_delivered(env, 1000);
+  expect_delivered(env, per_port(1000));
+}
+
+// ----------------------------------------------------------------------------
+// Destroyed descriptor at a VOQ head with the shared slots held
+// ----------------------------------------------------------------------------
+void test_desc_reserve(Env& env) {
+  const int input = fold(1);
+  const int output = fold(2);
+  const int mid = fold(4);
+  const int low = 1;
+  const int burst = 140;
+  env.opt.watchdog = kNoWatchdog;
+  env.opt.credit_load = 32;
+  start(env);
+  const uint32_t timeout = 256;
+  env.apb_write(kRegLossTimeout, timeout);
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+
+  // Copies for (output, low) per middle buffer in arrival order, as
+  // (input, sequence number). The first copy stored in the middle buffer after
+  // the injection is armed is the one whose descriptor is destroyed.
+  struct Copy {
+    int input;
+    int seq;
+    bool destroyed;
+  };
+  std::vector<std::deque<Copy>> voq(static_cast<size_t>(kPorts));
+  bool armed = false;
+  bool stored = false;
+  bool destroyed_moved = false;
+  int destroyed_seq = -1;
+  int destroyed_output = -1;
+  int later_granted = 0;
+  int later_at_move = -1;
+  bool reserve_ok_at_move = false;
+  ScRecord prev;
+  bool have_prev = false;
+  env.sc_hook = [&](const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (!((rec.gnt_valid >> m) & 1u) || rec.gnt_output[m] != output || rec.gnt_class[m] != low) continue;
+      auto& queue = voq[static_cast<size_t>(m)];
+      if (queue.empty()) continue;
+      Copy head = queue.front();
+      queue.pop_front();
+      if (head.destroyed) {
+        destroyed_moved = true;
+        later_at_move = later_granted;
+        reserve_ok_at_move =
+            have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
+      } else if (stored && !destroyed_moved && head.input == input &&
+                 ((head.seq - destroyed_seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1))) {
+        ++later_granted;
+      }
+    }
+    for (int m = 0; m < kPorts; ++m) {
+      if (!((rec.cp_valid >> m) & 1u)) continue;
+      bool hit = armed && !stored && m == mid;
+      if (hit) {
+        stored = true;
+        destroyed_seq = rec.cp_seq[m];
+        destroyed_output = rec.cp_output[m];
+      }
+      if (rec.cp_output[m] == output && rec.cp_class[m] == low) {
+        voq[static_cast<size_t>(m)].push_back(Copy{rec.cp_input[m], rec.cp_seq[m], hit});
+      }
+    }
+    prev = rec;
+    have_prev = true;
+  };
+
+  // The output's downstream stops, the injection is armed and the input sends
+  // a burst of low-class cells, so the copies after the destroyed one fill the
+  // shared slots of the output buffer
+  Tracker tracker;
+  hold_credits(env, output);
+  env.apb_write(kRegEccInject, (kTargetMidDesc + static_cast<uint32_t>(mid)) | kInjectDouble);
+  armed = true;
+  for (int k = 0; k < burst; ++k) {
+    tracker.send(env, env.new_cell(input, 0, false, output));
+    env.run(kSlot);
+  }
+  env.run(4000);
+  int later_held = later_granted;
+  uint64_t sent_stalled = env.tx(output, 0) + env.tx(output, 1);
+  return_credits(env, output);
+  settle(env, tracker, 4 * timeout + 3000, 60000);
+  uint32_t status = int_take(env);
+  uint32_t log = env.apb_read(kRegEccLog);
+  std::printf("  destroyed copy: stored %d (output %d, number %d), moved %d with %d later copies "
+              "granted ahead (%d by the end of the stall), reserve_ok %d\n",
+              stored ? 1 : 0, destroyed_output, destroyed_seq, destroyed_moved ? 1 : 0, later_at_move,
+              later_held, reserve_ok_at_move ? 1 : 0);
+  std::printf("  cells %zu, copies lost %d, sent while stalled %" PRIu64 ", ECC_LOG %s, INT_STATUS %s\n",
+              tracker.cells.size(), tracker.missing(), sent_stalled, hex(log).c_str(), hex(status).c_str());
+  env.expect(stored && destroyed_output == output,
+             "the destroyed descriptor was not one of the burst's copies");
+  env.expect(later_held >= 126, "only " + std::to_string(later_held) +
+                                    " later copies reached the output buffer ahead of the destroyed one");
+  env.expect(destroyed_moved, "the copy with the destroyed descriptor never left its middle buffer");
+  env.expect(!destroyed_moved || later_at_move < 126 || reserve_ok_at_move,
+             "the destroyed head moved with the shared slots held but without reserve_ok");
+  env.expect(tracker.missing() == 1,
+             std::to_string(tracker.missing()) + " copies lost, expected the destroyed one");
+  env.expect((status & (kIntLate | kIntFatal)) == 0, "a late discard or a fatal cause was raised");
+  check_loss_counts(env, tracker, loss_base, "destroyed head");
+
+  // The class goes on
+  env.sc_hook = nullptr;
+  Tracker after;
+  for (int k = 0; k < 40; ++k) {
+    after.send(env, env.new_cell(input, 0, false, output));
+    tracker.cells.push_back(after.cells.back());
+    env.run(kSlot);
+  }
+  settle(env, after, 3000, 60000);
+  env.expect(after.all_resolved() && after.missing() == 0, "low-class cells after the loss did not drain");
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, 150);
 }
 
 // ----------------------------------------------------------------------------
@@ -606,16 +716,16 @@ void test_anon_timeout(Env& env) {
 // ----------------------------------------------------------------------------
 void test_stall_output(Env& env) {
   const int group_stalled = 100;
-  const int group_all = 4095;
-  env.set_group(group_stalled, 0x000Fu);
-  env.set_group(group_all, kAllPorts);
+  const int stalled = kPorts > 8 ? 4 : 2;
+  env.set_group(group_stalled, (1u << stalled) - 1u);
   env.opt.allow_admission_drops = true;
   env.opt.credit_load = 32;
   start(env);
   Tracker tracker;
 
-  // (a) outputs 0 to 3 stalled, FCN-4 cells to them from every input
-  for (int o = 0; o < 4; ++o) stall_output(env, o);
+  // Outputs 0 to 3 stalled (0 and 1 at 4 ports), multicast cells to them
+  // from every input
+  for (int o = 0; o < stalled; ++o) stall_output(env, o);
   std::array<uint64_t, 32> tx_start{};
   std::array<uint64_t, 32> offered{};
   const uint64_t window = 30000;
@@ -628,7 +738,7 @@ void test_stall_output(Env& env) {
       if (env.uniform() < 0.5) {
         tracker.send(env, env.new_cell(i, env.randint(0, 7), true, group_stalled));
       } else {
-        int o = env.randint(4, kPorts - 1);
+        int o = env.randint(stalled, kPorts - 1);
         tracker.send(env, env.new_cell(i, env.randint(0, 7), false, o));
         if (t >= 6000) ++offered[o];
       }
@@ -644,62 +754,149 @@ void test_stall_output(Env& env) {
              c->state != CellState::kSent && c->pruned != c->fanout) ++pruned;
   }
   double worst = 1.0;
-  for (int o = 4; o < kPorts; ++o) {
+  for (int o = stalled; o < kPorts; ++o) {
     uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
     double rate = offered[o] ? static_cast<double>(sent) / static_cast<double>(offered[o]) : 1.0;
     worst = std::min(worst, rate);
     if (rate < 0.97) {
       env.error("output " + std::to_string(o) + " delivered " + std::to_string(sent) + " of " +
-                std::to_string(offered[o]) + " offered cells while outputs 0 to 3 stalled");
+                std::to_string(offered[o]) + " offered cells while outputs 0 to " + std::to_string(stalled - 1) + " stalled");
     }
   }
-  std::printf("  (a) FCN-4 cells pruned %d, dropped %d, worst delivered/offered at outputs 4-15 %.3f\n",
-              pruned, dropped, worst);
-  env.expect(pruned + dropped > 0, "no FCN-4 cell was pruned or dropped by the threshold");
-  for (int o = 0; o < 4; ++o) release_output(env, o, 64);
+  std::printf("  FCN-%d cells pruned %d, dropped %d, worst delivered/offered at the other outputs %.3f\n",
+              stalled, pruned, dropped, worst);
+  env.expect(pruned + dropped > 0, "no multicast cell was pruned or dropped by the threshold");
+  for (int o = 0; o < stalled; ++o) release_output(env, o, 64);
   env.drain(400000);
 
-  // (b) broadcast only with ageing at 0.9 output load, output 5 stalled
-  env.apb_write(kRegCtrl, 1u | (2u << 4));
-  env.apb_write(kRegAge, 64u | (32u << 16));
-  stall_output(env, 5);
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, per_port(1000));
+}
+
+// ----------------------------------------------------------------------------
+// Broadcast with one stalled output and ageing on
+// ----------------------------------------------------------------------------
+void test_bcast_stall(Env& env) {
+  const int group_all = 4095;
+  const int stalled = fold(5);
+  const uint32_t age_limit = 64;
+  const int hold_limit = 32;
+  env.set_group(group_all, kAllPorts);
+  env.opt.allow_admission_drops = true;
+  env.opt.credit_load = 32;
+  env.opt.watchdog = 40000;
+  env.cfg_age_enable = true;
+  env.cfg_hold_limit = hold_limit;
+  start(env);
+  env.apb_write(kRegAge, age_limit | (static_cast<uint32_t>(hold_limit) << 16));
+  int_take(env);
+
+  // Copies for the stalled output, per middle buffer
+  std::vector<uint64_t> stalled_copies(static_cast<size_t>(kPorts), 0);
+  env.sc_hook = [&](const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == stalled) ++stalled_copies[static_cast<size_t>(m)];
+    }
+  };
+  hold_credits(env, stalled);
   Tracker bcast;
-  const double bcast_load = 0.9 / kPorts;
-  const uint64_t warmup = 6000;
-  const uint64_t bwindow = 36000;
-  uint64_t offered_bcast = 0;
-  for (uint64_t t = 0; t < bwindow; t += kSlot) {
-    if (t == warmup) {
-      for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+  auto offer = [&](double load, uint64_t cycles, uint64_t* counted) {
+    for (uint64_t t = 0; t < cycles; t += kSlot) {
+      for (int i = 0; i < kPorts; ++i) {
+        if (env.uniform() >= load / kPorts) continue;
+        bcast.send(env, env.new_cell(i, env.randint(0, 7), true, group_all));
+        if (counted) ++*counted;
+      }
+      env.run(kSlot);
     }
-    for (int i = 0; i < kPorts; ++i) {
-      if (env.uniform() >= bcast_load) continue;
-      bcast.send(env, env.new_cell(i, env.randint(0, 7), true, group_all));
-      if (t >= warmup) ++offered_bcast;
-    }
-    env.run(kSlot);
-  }
-  uint32_t hold_count = env.apb_read(kRegCntHold);
+  };
+
+  // Rate of the other outputs at 0.9 load, after a warm-up that fills the
+  // stalled output's buffer and lets the threshold prune it
+  std::array<uint64_t, 32> tx_start{};
+  offer(0.9, 6000, nullptr);
+  for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+  uint64_t offered = 0;
+  offer(0.9, 30000, &offered);
   uint64_t min_sent = UINT64_MAX;
-  int bdropped = 0;
-  for (const Cell* c : bcast.cells) bdropped += c->state == CellState::kDropped;
   for (int o = 0; o < kPorts; ++o) {
-    if (o == 5) continue;
-    uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
-    min_sent = std::min(min_sent, sent);
+    if (o != stalled) min_sent = std::min(min_sent, env.tx(o, 0) + env.tx(o, 1) - tx_start[o]);
   }
-  std::printf("  (b) broadcast cells %zu, offered after warm-up %" PRIu64 ", least sent by another "
-              "output %" PRIu64 ", dropped %d, output 5 sent %" PRIu64 ", CNT_HOLD %u\n",
-              bcast.cells.size(), offered_bcast, min_sent, bdropped, env.tx(5, 0) + env.tx(5, 1),
-              hold_count);
-  env.expect(min_sent * 100 >= offered_bcast * 95,
-             "with output 5 stalled another output sent only " + std::to_string(min_sent) + " of " +
-                 std::to_string(offered_bcast) + " offered broadcast cells");
-  release_output(env, 5, 64);
+  uint64_t holds_at_rate = env.hold_pulses;
+
+  // Overload until the middle buffers fill and aged heads hold the decision
+  offer(1.25, 12000, nullptr);
+  uint64_t holds = env.hold_pulses;
+  env.run(2000);
+  uint64_t pulses_before = env.hold_pulses;
+  uint32_t cnt_hold = env.apb_read(kRegCntHold);
+  uint64_t pulses_after = env.hold_pulses;
+  uint32_t status = int_take(env);
+
+  // The other outputs drain every copy while the stall goes on
+  env.run_until(
+      [&] {
+        for (const Cell* c : bcast.cells) {
+          if (c->state == CellState::kAdmitted && (c->pruned & ~c->delivered & ~(1u << stalled)) != 0) {
+            return false;
+          }
+        }
+        for (int p = 0; p < kPorts; ++p) {
+          if (env.queued(p) != 0) return false;
+        }
+        return true;
+      },
+      100000, "the other outputs to drain with one output stalled");
+
+  uint64_t total = 0;
+  uint64_t most = 0;
+  int reached = 0;
+  std::string spread;
+  for (int m = 0; m < kPorts; ++m) {
+    uint64_t n = stalled_copies[static_cast<size_t>(m)];
+    total += n;
+    most = std::max(most, n);
+    reached += n > 0;
+    spread += " " + std::to_string(n);
+  }
+  int dropped = 0;
+  for (const Cell* c : bcast.cells) dropped += c->state == CellState::kDropped;
+  std::printf("  broadcast cells %zu, dropped %d, offered at 0.9 %" PRIu64
+              ", least sent by another output %" PRIu64 "\n",
+              bcast.cells.size(), dropped, offered, min_sent);
+  std::printf("  age holds %" PRIu64 " (%" PRIu64 " at 0.9 load), CNT_HOLD %u, runs %" PRIu64
+              ", longest run %d SCs (hold limit %d), INT_STATUS %s\n",
+              holds, holds_at_rate, cnt_hold, env.hold_runs, env.hold_run_max, hold_limit,
+              hex(status).c_str());
+  std::printf("  copies for output %d per middle buffer:%s\n", stalled, spread.c_str());
+
+  env.expect(min_sent * 100 >= offered * 95,
+             "with output " + std::to_string(stalled) + " stalled another output sent only " +
+                 std::to_string(min_sent) + " of " + std::to_string(offered) +
+                 " offered broadcast cells");
+  env.expect(holds > 0, "no age hold was reached");
+  env.expect(cnt_hold >= pulses_before && cnt_hold <= pulses_after,
+             "CNT_HOLD reads " + std::to_string(cnt_hold) + ", " + std::to_string(pulses_before) +
+                 " holds seen");
+  env.expect((status & (1u << 8)) != 0, "INT_STATUS bit 8 not set by the age holds");
+  env.expect(env.hold_run_max <= hold_limit,
+             "age holds in " + std::to_string(env.hold_run_max) + " consecutive SCs");
+
+  // The extra pointer step every NUM_PORTS decisions moves the stalled
+  // output's copies round all buffers, none more than twice its share
+  env.expect(reached == kPorts, "copies for the stalled output reached only " +
+                                    std::to_string(reached) + " middle buffers");
+  env.expect(most * kPorts <= 2 * total + static_cast<uint64_t>(kPorts * kPorts),
+             "one middle buffer took " + std::to_string(most) + " of " + std::to_string(total) +
+                 " copies for the stalled output");
+
+  return_credits(env, stalled);
+  env.sc_hook = nullptr;
   env.drain(400000);
   env.final_checks();
   env.check_counters();
-  expect_delivered(env, 2000);
+  expect_delivered(env, per_port(2000));
 }
 
 // ----------------------------------------------------------------------------
@@ -709,18 +906,20 @@ void test_prune_order(Env& env) {
   const int group_flow = 200;
   const int flow_input = 0;
   const int flow_prio = 7;
-  env.set_group(group_flow, 0x00FFu);
+  const int congested = kPorts / 2 - 1;
+  env.set_group(group_flow, (1u << (congested + 1)) - 1u);
   env.opt.allow_admission_drops = true;
   env.opt.credit_load = 32;
   start(env);
 
-  // A factor of 1/8 lets output 7 reach the threshold with fewer held copies
+  // A factor of 1/8 lets the congested output reach the threshold with fewer
+  // held copies
   env.apb_write(kRegCtrl, 0u << 4);
   Tracker flow;
   Tracker other;
   for (int phase = 0; phase < 10; ++phase) {
     bool congest = phase % 2 == 0;
-    if (congest) stall_output(env, 7);
+    if (congest) stall_output(env, congested);
     double other_load = congest ? 0.6 : 0.03;
     uint64_t length = congest ? 1500 : 3500;
     for (uint64_t t = 0; t < length; t += kSlot) {
@@ -728,11 +927,11 @@ void test_prune_order(Env& env) {
         flow.send(env, env.new_cell(flow_input, flow_prio, true, group_flow));
       }
       for (int i = 1; i < kPorts; ++i) {
-        if (env.uniform() < other_load) other.send(env, env.new_cell(i, flow_prio, false, 7));
+        if (env.uniform() < other_load) other.send(env, env.new_cell(i, flow_prio, false, congested));
       }
       env.run(kSlot);
     }
-    if (congest) release_output(env, 7, 64);
+    if (congest) release_output(env, congested, 64);
   }
   env.drain(600000);
 
@@ -748,7 +947,7 @@ void test_prune_order(Env& env) {
     else ++pruned;
   }
   int order_errors = 0;
-  for (int o = 0; o < 7; ++o) {
+  for (int o = 0; o < congested; ++o) {
     uint64_t last = 0;
     const Cell* last_cell = nullptr;
     for (const Cell* c : flow.cells) {
@@ -765,13 +964,13 @@ void test_prune_order(Env& env) {
     }
   }
   std::printf("  flow cells %zu: full fanout %d, pruned %d, dropped %d, out of order %d; "
-              "output 7 cells %zu\n",
-              flow.cells.size(), full, pruned, dropped, order_errors, other.cells.size());
+              "output %d cells %zu\n",
+              flow.cells.size(), full, pruned, dropped, order_errors, congested, other.cells.size());
   env.expect(order_errors == 0, std::to_string(order_errors) + " flow cells out of ingress order");
   env.expect(pruned > 0 && full > 0, "the flow was not both pruned and unpruned");
   env.final_checks();
   env.check_counters();
-  expect_delivered(env, 500);
+  expect_delivered(env, per_port(500));
 }
 
 }  // namespace tb

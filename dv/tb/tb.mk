@@ -1,76 +1,116 @@
 # ============================================================================
-# tb.mk : top-level Verilator testbench build and runs
+# tb.mk : top-level Verilator testbench builds and runs
 # ============================================================================
 
-TB_BUILD     ?= build/tb
+# Sizes
+# Each size builds into build/tb<ports>. TB_PORTS and TB_BUILD pick the size
+# of tb-build and tb-run-NAME, and tb-test runs every size of TB_SIZES.
+TB_SIZES     ?= 16 4
 TB_PORTS     ?= 16
-TB_RTL_F     ?= rtl/jx_full.f
+TB_ROOT      := build/tb
+TB_BUILD     ?= $(TB_ROOT)$(TB_PORTS)
+TB_RTL_F_16  ?= rtl/jx_full.f
+TB_RTL_F_4   ?= rtl/jx_reduced.f
+TB_RTL_F     ?= $(TB_RTL_F_$(TB_PORTS))
 TB_SEED      ?= 7
 TB_JOBS      ?= 4
+TB_VJOBS     ?= 4
 TB_SVA       ?= $(wildcard dv/sva/*.sv)
 TB_MODEL_DIR ?= dv/model
 
 TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp dv/tb/jx_tb_test_fault.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h
 TB_MON       := dv/tb/jx_top_mon.sv
-TB_VLT       := dv/tb/jx_tb_fault.vlt
 TB_MODEL_CPP := $(wildcard $(TB_MODEL_DIR)/jx_sel_model.cpp)
-TB_DEFS      := -DJX_PORTS=$(TB_PORTS)
+TB_MODEL_DEFS :=
 ifneq ($(TB_MODEL_CPP),)
-TB_DEFS      += -DJX_HAVE_SEL_MODEL
+TB_MODEL_DEFS += -DJX_HAVE_SEL_MODEL
 endif
 TB_SWITCH_CPP := $(wildcard $(addprefix $(TB_MODEL_DIR)/,jx_model.cpp jx_alloc_model.cpp jx_reseq_model.cpp))
 ifeq ($(words $(TB_SWITCH_CPP)),3)
 TB_MODEL_CPP += $(TB_SWITCH_CPP)
-TB_DEFS      += -DJX_HAVE_SWITCH_MODEL
+TB_MODEL_DEFS += -DJX_HAVE_SWITCH_MODEL
 endif
+TB_DEFS      := -DJX_PORTS=$(TB_PORTS) $(TB_MODEL_DEFS)
 
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
-                anon_timeout stall_output prune_order
+                anon_timeout stall_output prune_order bcast_stall desc_reserve
 
-# Tests whose failure is a known issue: reported, not failing the target
-TB_KNOWN_FAIL ?= xoff ecc_kill anon_timeout prune_order stall_output
+# Longest runs first, so that the parallel runs end together
+TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
-TB_VFLAGS    := --cc --exe --build -j 0 -O2 --assert --x-initial unique --x-assign unique \
+# Tests whose failure is a known issue, per size: reported, not failing the target
+TB_KNOWN_FAIL_16 ?= xoff ecc_kill anon_timeout prune_order stall_output
+TB_KNOWN_FAIL_4  ?= xoff ecc_kill anon_timeout prune_order stall_output
+TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
+
+TB_VFLAGS    := --cc --exe --build -j $(TB_VJOBS) -O2 --assert --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style --top-module jx_top
-TB_CFLAGS    := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) $(TB_DEFS)
+TB_CFLAGS_BASE := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR)
+TB_CFLAGS    := $(TB_CFLAGS_BASE) $(TB_DEFS)
 TB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
-.PHONY: tb-build tb-test tb-list
+.PHONY: tb-build tb-build-all tb-test tb-list
 
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
 tb-build: $(TB_BUILD)/Vjx_top
 
-$(TB_BUILD)/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) \
-                     $(wildcard $(TB_MODEL_DIR)/jx_*.h) \
-                     $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F)
-	mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) $(TB_VLT) -f $(TB_RTL_F) $(TB_MON) $(TB_SVA) \
-	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) \
-	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_BUILD)/obj -o $(CURDIR)/$(TB_BUILD)/Vjx_top \
-	  > $(TB_BUILD)/build.log 2>&1 || (tail -40 $(TB_BUILD)/build.log; exit 1)
+tb-build-all: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 
-# One test: make tb-run-NAME
+# The stem of the build folder is the port count
+$(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_SVA) $(TB_MODEL_CPP) \
+                     $(wildcard $(TB_MODEL_DIR)/jx_*.h) \
+                     $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F_16) $(TB_RTL_F_4)
+	@test -n "$(TB_RTL_F_$*)" || { echo "no file list for $* ports (TB_RTL_F_$*)"; exit 1; }
+	mkdir -p $(@D)
+	verilator $(TB_VFLAGS) -f $(TB_RTL_F_$*) $(TB_MON) $(TB_SVA) \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) \
+	  -CFLAGS "$(TB_CFLAGS_BASE) -DJX_PORTS=$* $(TB_MODEL_DEFS)" --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# One test at one size: make [TB_PORTS=4] tb-run-NAME
 tb-run-%: $(TB_BUILD)/Vjx_top
 	$(TB_BUILD)/Vjx_top +test=$* $(TB_RUNFLAGS)
 
-# All tests, TB_JOBS at a time, one log per test. A failing test listed in
-# TB_KNOWN_FAIL is counted as a known issue and does not fail the target.
-tb-test: $(TB_BUILD)/Vjx_top
-	@printf '%s\n' $(TB_TESTS) | xargs -P $(TB_JOBS) -I{} sh -c \
-	  '$(TB_BUILD)/Vjx_top +test={} $(TB_RUNFLAGS) > $(TB_BUILD)/{}.log 2>&1; rc=$$?; \
-	   case " $(TB_KNOWN_FAIL) " in *" {} "*) known=1 ;; *) known=0 ;; esac; \
-	   if [ $$rc -eq 0 ] && [ $$known -eq 1 ]; then echo "PASS {} (listed as known)"; \
-	   elif [ $$rc -eq 0 ]; then echo "PASS {}"; \
-	   elif [ $$known -eq 1 ]; then echo "KNOWN {}"; \
-	   else echo "FAIL {}"; fi' | tee $(TB_BUILD)/summary.txt
-	@pass=$$(grep -c '^PASS' $(TB_BUILD)/summary.txt); \
-	 fail=$$(grep -c '^FAIL' $(TB_BUILD)/summary.txt); \
-	 known=$$(grep -c '^KNOWN' $(TB_BUILD)/summary.txt); \
-	 echo "$$pass passed, $$fail failed"; \
-	 echo "known issues: $$known"; \
-	 test $$fail -eq 0
+# All tests at all sizes, TB_JOBS at a time, one log per test in the build
+# folder of its size. A failing test listed in the known-fail list of its size
+# is counted as a known issue and does not fail the target.
+TB_ORDER := $(TB_LONG) $(filter-out $(TB_LONG),$(TB_TESTS))
+
+tb-test: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
+	@$(foreach s,$(TB_SIZES),rm -f $(TB_ROOT)$(s)/summary.txt; echo " $(TB_KNOWN_FAIL_$(s)) " > $(TB_ROOT)$(s)/known.txt;)
+	@start=$$(date +%s); \
+	 for t in $(TB_ORDER); do for s in $(TB_SIZES); do echo "$$s $$t"; done; done | \
+	 xargs -P $(TB_JOBS) -L 1 sh -c \
+	  'dir=$(TB_ROOT)$$0; begin=$$(date +%s); \
+	   $$dir/Vjx_top +test=$$1 $(TB_RUNFLAGS) > $$dir/$$1.log 2>&1; rc=$$?; \
+	   took=$$(( $$(date +%s) - begin )); \
+	   known=$$(cat $$dir/known.txt); \
+	   case " $$known " in *" $$1 "*) listed=1 ;; *) listed=0 ;; esac; \
+	   if [ $$rc -eq 0 ] && [ $$listed -eq 1 ]; then word="PASS"; note=" (listed as known)"; \
+	   elif [ $$rc -eq 0 ]; then word="PASS"; note=""; \
+	   elif [ $$listed -eq 1 ]; then word="KNOWN"; note=""; \
+	   else word="FAIL"; note=""; fi; \
+	   line="$$word $$1 ($$0 ports, $$took s)$$note"; \
+	   echo "$$line" >> $$dir/summary.txt; echo "$$line"'; \
+	 status=0; \
+	 for s in $(TB_SIZES); do \
+	   f=$(TB_ROOT)$$s/summary.txt; \
+	   pass=$$(grep -c '^PASS' $$f); fail=$$(grep -c '^FAIL' $$f); known=$$(grep -c '^KNOWN' $$f); \
+	   ran=$$(( pass + fail + known )); \
+	   secs=$$(sed -n 's/.* ports, \([0-9]*\) s).*/\1/p' $$f | awk '{ t += $$1 } END { print t + 0 }'); \
+	   echo "$$s ports: $$pass passed, $$fail failed, known issues: $$known, run time $$secs s"; \
+	   if [ $$fail -ne 0 ] || [ $$ran -ne $(words $(TB_TESTS)) ]; then status=1; fi; \
+	 done; \
+	 echo "top-level tests took $$(( $$(date +%s) - start )) s"; \
+	 exit $$status
 
 tb-list:
 	@echo $(TB_TESTS)
