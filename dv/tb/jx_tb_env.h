@@ -277,6 +277,7 @@ class Env {
   void run(uint64_t cycles);
   void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t cycle() const { return cycle_; }
+  uint64_t pcycle() const { return pcycle_; }
 
   // Resets
   void core_reset_assert();

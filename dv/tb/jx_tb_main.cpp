@@ -345,31 +345,70 @@ void test_credit_exhaust(Env& env) {
 // ----------------------------------------------------------------------------
 // Core reset in mid-traffic
 // ----------------------------------------------------------------------------
+void run_to_pclk(Env& env, uint64_t edge) {
+  while (env.pcycle() < edge) env.step_edge();
+}
+
+void run_to_clk(Env& env, uint64_t edge) {
+  while (env.cycle() < edge) env.step_edge();
+}
+
+// Starts a read of ID whose setup cycle ends at pclk edge `edge`
+void read_id_at(Env& env, uint64_t edge, const char* what) {
+  run_to_pclk(env, edge - 2);
+  env.apb_start(false, kRegId, 0);
+  env.apb_wait(400, what);
+}
+
+// Core reset with the APB window edges of the interface: A is the first clk
+// edge with rst_n 0, F the third pclk edge after it, E the sixth clk edge with
+// rst_n 1 again and L the second pclk edge after that. Returns the pclk edge L.
+uint64_t core_reset_window(Env& env, bool access_in_reset) {
+  env.core_reset_assert();
+  run_to_clk(env, env.cycle() + 1);
+  const uint64_t edge_f = env.pcycle() + 3;
+  if (access_in_reset) {
+    read_id_at(env, edge_f + 2, "read during core reset");
+    std::printf("  access during core reset: PSLVERR %d, data 0x%08x, %d access cycles\n",
+                env.apb_last_err() ? 1 : 0, env.apb_last_rdata(), env.apb_last_cycles());
+    env.expect(env.apb_last_err() && env.apb_last_rdata() == 0,
+               "access during core reset has no PSLVERR or nonzero data");
+    env.expect(env.apb_last_cycles() == 1, "access during core reset has wait states");
+  }
+
+  // rst_n low for more than 4 pclk cycles, released between two edges
+  run_to_pclk(env, edge_f + 6);
+  env.run(3);
+  env.core_reset_release();
+  run_to_clk(env, env.cycle() + 6);
+  return env.pcycle() + 2;
+}
+
 void test_core_reset(Env& env) {
   auto groups = balanced_groups(env);
   env.opt.allow_admission_drops = true;
   setup(env);
   random_traffic(env, groups, 0.5, 2400);
 
-  // Reset in mid-traffic, with an access while the core is in reset
-  env.core_reset_assert();
-  env.run(10);
-  env.apb_start(false, kRegId, 0);
-  env.apb_wait(400, "read during core reset");
-  std::printf("  access during core reset: PSLVERR %d after %d access cycles\n",
-              env.apb_last_err() ? 1 : 0, env.apb_last_cycles());
-  env.expect(env.apb_last_err(), "access during core reset has no PSLVERR");
-  env.expect(env.apb_last_cycles() <= 2, "access during core reset does not complete at once");
-  env.run(20);
+  // Reset in mid-traffic, one access inside the window and the last one that
+  // still fails, with its setup cycle ending at L
+  uint64_t edge_l = core_reset_window(env, true);
+  read_id_at(env, edge_l, "read ending its setup at L");
+  std::printf("  access with its setup ending at L: PSLVERR %d, data 0x%08x, %d access cycles\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_rdata(), env.apb_last_cycles());
+  env.expect(env.apb_last_err() && env.apb_last_rdata() == 0 && env.apb_last_cycles() == 1,
+             "access ending its setup at L does not fail at once with data 0");
 
-  // Release between two APB clock edges, then access in the next APB cycle
-  env.core_reset_release();
-  env.apb_start(false, kRegId, 0);
-  env.apb_wait(400, "read right after core reset");
-  bool err = env.apb_last_err();
-  uint32_t id = env.apb_last_rdata();
-  std::printf("  first access after core reset: PSLVERR %d, data 0x%08x\n", err ? 1 : 0, id);
-  env.expect(err || id == kIdBase + kPorts, "first access after core reset returns wrong data");
+  env.configure();
+  random_traffic(env, groups, 0.5, 2400);
+
+  // A second reset: the first access after the window works
+  edge_l = core_reset_window(env, false);
+  read_id_at(env, edge_l + 1, "read ending its setup after L");
+  std::printf("  access with its setup ending after L: PSLVERR %d, data 0x%08x\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_rdata());
+  env.expect(!env.apb_last_err() && env.apb_last_rdata() == kIdBase + kPorts,
+             "first access after the core reset window does not return ID");
 
   env.configure();
   random_traffic(env, groups, 0.5, 2400);
@@ -393,6 +432,8 @@ void test_apb_reset(Env& env) {
   env.apb_write(port_reg(3 % kPorts, kPortWeight), 77);
   random_traffic(env, groups, 0.4, 2400);
 
+  // The first access after the reset is started at once, so it waits for the
+  // fourth pclk edge with presetn 1 and must then work
   env.apb_reset_assert();
   random_traffic(env, groups, 0.4, 120);
   env.apb_reset_release();
@@ -400,8 +441,8 @@ void test_apb_reset(Env& env) {
   env.apb_wait(400, "read right after APB reset");
   std::printf("  first access after APB reset: PSLVERR %d, data 0x%08x\n",
               env.apb_last_err() ? 1 : 0, env.apb_last_rdata());
-  env.expect(env.apb_last_err() || env.apb_last_rdata() == (300u | (50u << 16)),
-             "first access after APB reset returns wrong data");
+  env.expect(!env.apb_last_err() && env.apb_last_rdata() == (300u | (50u << 16)),
+             "first access after APB reset does not return AGE");
   env.expect(env.apb_read(kRegAge) == (300u | (50u << 16)), "APB reset changed AGE");
   env.expect(env.apb_read(port_reg(3 % kPorts, kPortWeight)) == 77, "APB reset changed EG_WEIGHT");
   random_traffic(env, groups, 0.4, 2400);

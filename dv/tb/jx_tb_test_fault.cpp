@@ -781,7 +781,8 @@ void test_bcast_stall(Env& env) {
   const int group_all = 4095;
   const int stalled = fold(5);
   const uint32_t age_limit = 64;
-  const int hold_limit = 32;
+  const uint32_t short_age = 4;
+  const int hold_limit = 4;
   env.set_group(group_all, kAllPorts);
   env.opt.allow_admission_drops = true;
   env.opt.credit_load = 32;
@@ -794,10 +795,12 @@ void test_bcast_stall(Env& env) {
 
   // Copies for the stalled output, per middle buffer
   std::vector<uint64_t> stalled_copies(static_cast<size_t>(kPorts), 0);
+  uint64_t long_run_cycle = 0;
   env.sc_hook = [&](const ScRecord& rec) {
     for (int m = 0; m < kPorts; ++m) {
       if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == stalled) ++stalled_copies[static_cast<size_t>(m)];
     }
+    if (env.hold_run > hold_limit && long_run_cycle == 0) long_run_cycle = rec.cycle;
   };
   hold_credits(env, stalled);
   Tracker bcast;
@@ -825,7 +828,11 @@ void test_bcast_stall(Env& env) {
   }
   uint64_t holds_at_rate = env.hold_pulses;
 
-  // Overload until the middle buffers fill and aged heads hold the decision
+  // Overload until the middle buffers fill and aged heads hold the decision.
+  // The largest congestion factor lets the buffers fill before the threshold
+  // prunes, and a short age limit ages a head within a few SCs of waiting.
+  env.apb_write(kRegCtrl, 1u | (5u << 4));
+  env.apb_write(kRegAge, short_age | (static_cast<uint32_t>(hold_limit) << 16));
   offer(1.25, 12000, nullptr);
   uint64_t holds = env.hold_pulses;
   env.run(2000);
@@ -870,6 +877,11 @@ void test_bcast_stall(Env& env) {
               holds, holds_at_rate, cnt_hold, env.hold_runs, env.hold_run_max, hold_limit,
               hex(status).c_str());
   std::printf("  copies for output %d per middle buffer:%s\n", stalled, spread.c_str());
+  std::printf("  decisions compared with the model %" PRIu64 ", differing %" PRIu64 "\n",
+              env.decisions_compared, env.decisions_skipped);
+  if (long_run_cycle) {
+    std::printf("  first run of holds past the limit at cycle %" PRIu64 "\n", long_run_cycle);
+  }
 
   env.expect(min_sent * 100 >= offered * 95,
              "with output " + std::to_string(stalled) + " stalled another output sent only " +
@@ -881,7 +893,8 @@ void test_bcast_stall(Env& env) {
                  " holds seen");
   env.expect((status & (1u << 8)) != 0, "INT_STATUS bit 8 not set by the age holds");
   env.expect(env.hold_run_max <= hold_limit,
-             "age holds in " + std::to_string(env.hold_run_max) + " consecutive SCs");
+             "age holds in " + std::to_string(env.hold_run_max) + " consecutive SCs, first past the " +
+                 "limit at cycle " + std::to_string(long_run_cycle));
 
   // The extra pointer step every NUM_PORTS decisions moves the stalled
   // output's copies round all buffers, none more than twice its share
