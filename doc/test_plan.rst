@@ -64,6 +64,9 @@ ecc_kill              Single-bit errors corrected in the input, middle and outpu
 anon_timeout          One descriptor destroyed through ``ECC_INJECT``, the loss timer
                       skips its number, and a later downstream pause longer than the
                       timeout loses no good copy (R2-4)
+ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
+                      uncorrectable counter, interrupt bits 1 and 3 without bit 2,
+                      and the one killed copy counted in ``CNT_LOSS``
 stall_output          Outputs 0 to 3 stalled under FCN-4 traffic, pruning by the
                       threshold, the other outputs at their offered rate (R2-3)
 prune_order           Order of a multicast flow while one output of its group is

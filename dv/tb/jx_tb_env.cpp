@@ -594,6 +594,12 @@ void Env::send(Cell* cell) {
   ++outstanding_;
 }
 
+void Env::write_off(Cell* cell) {
+  if (cell->state != CellState::kAdmitted) return;
+  cell->state = CellState::kLost;
+  --outstanding_;
+}
+
 void Env::pulse_slot_sync(int width) {
   slot_sync_left_ = width + 1;
   top_->slot_sync = 1;

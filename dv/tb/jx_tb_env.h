@@ -311,6 +311,8 @@ class Env {
   uint64_t outstanding() const { return outstanding_; }
   void drain(uint64_t limit);
   void pulse_slot_sync(int width);
+  // An admitted cell whose missing copies the test has matched with CNT_LOSS
+  void write_off(Cell* cell);
 
   // Checks
   void error(const std::string& what);

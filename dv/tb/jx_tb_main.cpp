@@ -21,6 +21,7 @@ void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
 void test_bcast_stall(Env& env);
 void test_desc_reserve(Env& env);
+void test_ecc_log(Env& env);
 void test_prune_order(Env& env);
 }  // namespace tb
 
@@ -715,6 +716,7 @@ const TestEntry kTests[] = {
     {"prune_order", tb::test_prune_order, 121},
     {"bcast_stall", tb::test_bcast_stall, 122},
     {"desc_reserve", tb::test_desc_reserve, 123},
+    {"ecc_log", tb::test_ecc_log, 124},
 };
 
 }  // namespace

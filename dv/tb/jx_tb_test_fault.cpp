@@ -491,6 +491,45 @@ void test_ecc_kill(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// ECC log of one uncorrectable middle-buffer word
+// ----------------------------------------------------------------------------
+void test_ecc_log(Env& env) {
+  env.opt.watchdog = kNoWatchdog;
+  start(env);
+  env.apb_write(kRegLossTimeout, 0xFFFF);
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
+  const uint32_t target = kTargetMid + static_cast<uint32_t>(fold(2));
+  env.apb_write(kRegEccInject, target | kInjectDouble);
+  Tracker tracker;
+  for (int round = 0; round < 24; ++round) {
+    for (int i = 0; i < kPorts; ++i) {
+      tracker.send(env, env.new_cell(i, env.randint(0, 7), false, (i + round) % kPorts));
+    }
+    env.run(kSlot);
+  }
+  settle(env, tracker, 3000, 40000);
+  uint32_t log = env.apb_read(kRegEccLog);
+  uint32_t uncorr = env.apb_read(kRegCntEccUncorr) - uncorr_base;
+  uint32_t status = int_take(env);
+  std::printf("  ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies lost %d\n", hex(log).c_str(),
+              uncorr, hex(status).c_str(), tracker.missing());
+  env.expect(log == (0x80000100u | target), "ECC_LOG reads " + hex(log) + ", expected " +
+                                                hex(0x80000100u | target));
+  env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise");
+  env.expect((status & (kIntUncorr | kIntKill)) == (kIntUncorr | kIntKill) && (status & kIntFatal) == 0,
+             "INT_STATUS " + hex(status) + ", expected bits 1 and 3 without bit 2");
+  env.expect(tracker.missing() == 1, std::to_string(tracker.missing()) + " copies lost, expected 1");
+  check_loss_counts(env, tracker, loss_base, "middle-buffer word");
+  for (Cell* c : tracker.cells) {
+    if (missing_of(c) != 0) env.write_off(c);
+  }
+  env.final_checks();
+  env.check_counters();
+}
+
+// ----------------------------------------------------------------------------
 // Loss timeout after destroyed descriptors
 // ----------------------------------------------------------------------------
 void test_anon_timeout(Env& env) {

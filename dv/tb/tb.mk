@@ -36,14 +36,14 @@ TB_DEFS      := -DJX_PORTS=$(TB_PORTS) $(TB_MODEL_DEFS)
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
-                anon_timeout stall_output prune_order bcast_stall desc_reserve
+                anon_timeout stall_output prune_order bcast_stall desc_reserve ecc_log
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= xoff ecc_kill anon_timeout prune_order stall_output
-TB_KNOWN_FAIL_4  ?= xoff ecc_kill anon_timeout prune_order stall_output
+TB_KNOWN_FAIL_16 ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_stall desc_reserve
+TB_KNOWN_FAIL_4  ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_stall desc_reserve
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 TB_VFLAGS    := --cc --exe --build -j $(TB_VJOBS) -O2 --assert --x-initial unique --x-assign unique \

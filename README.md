@@ -63,7 +63,7 @@ targets are listed in the table below.
 |---|---|
 | `make lint` | Verilator -Wall and slang on the full and reduced builds |
 | `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes |
 | `make coverage` | line, branch and cover-point coverage (not in CI yet) |
 | `make mutants` | the 30 deliberate one-line faults of dv/mutants/mutants.tsv (not in CI yet) |
@@ -93,8 +93,9 @@ queue. The full jx_top has not been synthesized, and no layout has been run.
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a part that is
-not built yet, with its reason. Failing top-level tests are listed in
-`TB_KNOWN_FAIL` (dv/tb/tb.mk), so they run in `make test` without failing it.
+not built yet, with its reason. Failing top-level tests are listed per size
+in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
+`make test` without failing it.
 
 - The copy selector misses 600 MHz: -606.6 ps worst setup slack at the slow
   corner before placement (`make synth SYN_TOP=jx_copy_sel SYN_SIZE=full`).
@@ -106,17 +107,30 @@ not built yet, with its reason. Failing top-level tests are listed in
   has not been settled.
 - `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
   mixed traffic before any error is injected (first case: SC 2525, output 6).
-  The harness also cannot yet expect a cell marked bad with tuser, and the
-  descriptor corruption of `anon_timeout` does not take effect, so the loss
-  timeout after an anonymous kill is exercised only by `make output-test`.
+  The harness also cannot yet expect a cell marked bad with tuser.
+- `anon_timeout` (R2-4) and `desc_reserve` (R2-2) destroy a middle-buffer
+  descriptor with `ECC_INJECT` target 0x60 + m, which the RTL refuses with
+  PSLVERR (first case: `desc_reserve`, 4 ports, cycle 5066). No descriptor is
+  destroyed, so the loss timeout after an anonymous kill is exercised only by
+  `make output-test`. The stimulus of `desc_reserve` does not yet hold the
+  destroyed head back: its buffer is granted to the output before any later
+  copy of its input, so the state with 126 later copies in the shared slots is
+  not reached.
 - `stall_output` and `prune_order` report cells sent without a downstream
   credit after the tests reload EG_CREDIT while credit returns are still
   pending. The harness's credit count after a reload has not been checked
   against the specification. `prune_order` also fails the model comparison of
   the match at a full output (its order check passes: 1,045 flow cells, none
-  out of order). The broadcast part of `stall_output` never reached an age
-  hold, so the stuck-buffer case of the second review is not yet shown at the
-  top level.
+  out of order).
+- `bcast_stall` (R2-1) fails the model comparison of the match at a full
+  output, the same disagreement as `prune_order` (first case at 4 ports:
+  SC 8550, output 0, 126 shared slots held). Its other checks pass at 4
+  ports except the length of the age hold: 416 holds, with runs of up to 10
+  consecutive SCs at `hold_limit` 4, because the aged pointer alternates
+  between inputs and the hold counter restarts for each (architecture 6.2).
+  The copies for the stalled output reach every middle buffer (161, 153, 167
+  and 167 at 4 ports), and the other outputs sent 2,257 of 2,259 offered
+  cells.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
   top-level run in this tree: the last `make coverage` built everything, but
   its top-level runs left no coverage data, so its report step failed.
@@ -127,8 +141,6 @@ not built yet, with its reason. Failing top-level tests are listed in
 - The matcher and copy selector proofs of `make formal` are bounded at depth
   15. The middle buffer's cell ownership and the resequencer's order are not
   proved.
-- The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
-  `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
 - `make synth` of the whole jx_top, `make pnr` and the gate-level check have
   not run. Synthesis of the reduced build did not finish.
 - The pipeline model of `make model` leaves out the staleness of the
