@@ -225,12 +225,27 @@ model, are listed in the table below.
 3. Status of the Covering Tests
 ===============================
 
-Every fix above is in the RTL. The tests ``ecc_kill``, ``anon_timeout``,
-``stall_output`` and ``prune_order`` run in ``make test`` but fail on checks
-outside the case they cover, and they are listed with their reasons among the
-known issues of the README. Two cases are therefore not yet
-shown at the top level. The descriptor corruption of ``anon_timeout`` does not
-take effect, so R2-2 and R2-4 rest on ``make output-test``, ``model-check`` and
-``make model``. The broadcast part of ``stall_output`` never reaches an age
-hold, so the stuck-buffer state of R2-1 is not reached. The ordering check of
-``prune_order`` (R2-5) passes, and ``group_commit`` (DR-04) passes in full.
+Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
+``group_commit`` (DR-04) passes in full, and the ordering check of
+``prune_order`` (R2-5) passes. The tests ``ecc_kill``, ``anon_timeout``,
+``stall_output``, ``prune_order``, ``bcast_stall`` and ``desc_reserve`` run in
+``make test`` but fail, and they are listed with their reasons among the known
+issues of the README. The state of the three cases that need a stalled output
+or a destroyed descriptor is as follows.
+
+- R2-1 (``bcast_stall``). The copies for the stalled output reach every
+  middle buffer, the other outputs keep their offered rate, and age holds are
+  reached once the middle buffers fill under overload. The RTL still lets a
+  run of holds last longer than ``hold_limit`` SCs when the holds come from
+  alternating inputs, because its hold counter restarts for each input. The
+  fix counts held SCs over all inputs, and the test checks that no run is
+  longer than ``hold_limit``.
+- R2-2 (``desc_reserve``). The descriptor is destroyed through
+  ``ECC_INJECT``, whose descriptor targets the RTL does not yet accept, and
+  the stimulus does not yet hold the destroyed head back until 126 later
+  copies fill the shared slots. The case rests on ``make output-test``,
+  ``model-check`` and ``make model``.
+- R2-4 (``anon_timeout``). The test destroys one descriptor through
+  ``ECC_INJECT`` and then pauses one output's downstream for longer than the
+  loss timeout. Until the RTL accepts the descriptor targets the case rests
+  on ``make output-test``, ``model-check`` and ``make model``.

@@ -127,7 +127,9 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
   SC 8550, output 0, 126 shared slots held). Its other checks pass at 4
   ports except the length of the age hold: 416 holds, with runs of up to 10
   consecutive SCs at `hold_limit` 4, because the aged pointer alternates
-  between inputs and the hold counter restarts for each (architecture 6.2).
+  between inputs and the RTL's hold counter restarts for each. The hold
+  counter is to count held SCs over all inputs, which is not yet in the RTL
+  or the selector model.
   The copies for the stalled output reach every middle buffer (161, 153, 167
   and 167 at 4 ports), and the other outputs sent 2,257 of 2,259 offered
   cells.
