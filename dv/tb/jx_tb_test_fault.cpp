@@ -460,12 +460,11 @@ void test_ecc_kill(Env& env) {
   std::printf("  burst after the kills: %zu cells, all delivered %d\n", burst.cells.size(),
               burst.all_resolved() ? 1 : 0);
 
-  // An uncorrectable output-buffer word leaves with tuser on its last beat.
-  // The scoreboard has no expected-tuser facility, so that frame is reported
-  // by the environment as well.
+  // An uncorrectable output-buffer word leaves with tuser on its last beat
   const int bad_out = fold(4);
   const std::string out_name = "output buffer " + std::to_string(bad_out);
   uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
+  uint64_t bad_before = env.bad_frames;
   int missing_before = tracker.missing();
   env.apb_write(kRegEccInject, (kTargetOutput + static_cast<uint32_t>(bad_out)) | kInjectDouble);
   for (int round = 0; round < 8; ++round) {
@@ -477,11 +476,15 @@ void test_ecc_kill(Env& env) {
   status = int_take(env);
   uint32_t uncorr_out = env.apb_read(kRegCntEccUncorr) - uncorr_before;
   std::printf("  %s: ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies missing %d\n",
-              out_name.c_str(), hex(log).c_str(), uncorr_out, hex(status).c_str(), tracker.missing() - missing_before);
+              out_name.c_str(), hex(log).c_str(), uncorr_out, hex(status).c_str(),
+              tracker.missing() - missing_before);
   env.expect(uncorr_out >= 1, out_name + ": CNT_ECC_UNCORR did not rise");
   env.expect((log & 0xFFu) == kTargetOutput + static_cast<uint32_t>(bad_out) && (log & 0x100u),
              out_name + ": ECC_LOG reads " + hex(log));
   env.expect(tracker.missing() == missing_before, out_name + ": a copy was lost");
+  env.expect(env.bad_frames == bad_before + 1, out_name + ": " +
+                                                   std::to_string(env.bad_frames - bad_before) +
+                                                   " frames with tuser, expected one");
   env.expect((status & (kIntKill | kIntTimeout | kIntLate | kIntFatal)) == 0,
              out_name + ": a kill, timeout, late or fatal cause was raised");
   check_loss_counts(env, tracker, loss_base, out_name.c_str());

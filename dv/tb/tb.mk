@@ -36,7 +36,8 @@ TB_DEFS      := -DJX_PORTS=$(TB_PORTS) $(TB_MODEL_DEFS)
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
                 random_mixed credit_exhaust core_reset apb_reset slot_sync \
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
-                anon_timeout stall_output prune_order bcast_stall desc_reserve ecc_log
+                anon_timeout stall_output prune_order reserve_return bcast_stall desc_reserve \
+                ecc_log
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
