@@ -204,6 +204,13 @@ void release_output(Env& env, int port, int credits) {
 void hold_credits(Env& env, int port) { env.hold_returns[port] = true; }
 void return_credits(Env& env, int port) { env.hold_returns[port] = false; }
 
+// Cells whose lost copies were matched with CNT_LOSS leave the scoreboard
+void write_off_lost(Env& env, const Tracker& tracker) {
+  for (Cell* c : tracker.cells) {
+    if (missing_of(c) != 0) env.write_off(c);
+  }
+}
+
 void expect_delivered(Env& env, uint64_t cells) {
   env.expect(env.cells_delivered >= cells, "only " + std::to_string(env.cells_delivered) +
                                                " cells delivered, expected at least " +
@@ -525,9 +532,7 @@ void test_ecc_log(Env& env) {
              "INT_STATUS " + hex(status) + ", expected bits 1 and 3 without bit 2");
   env.expect(tracker.missing() == 1, std::to_string(tracker.missing()) + " copies lost, expected 1");
   check_loss_counts(env, tracker, loss_base, "middle-buffer word");
-  for (Cell* c : tracker.cells) {
-    if (missing_of(c) != 0) env.write_off(c);
-  }
+  write_off_lost(env, tracker);
   env.final_checks();
   env.check_counters();
 }
@@ -628,6 +633,7 @@ void test_anon_timeout(Env& env) {
   env.expect((status & (kIntTimeout | kIntLate)) == 0,
              "loss timer fired or a copy was discarded during the pause");
   check_loss_counts(env, tracker, loss_base, "pause");
+  write_off_lost(env, tracker);
   env.final_checks();
   env.check_counters();
   expect_delivered(env, per_port(1000));
@@ -748,6 +754,7 @@ void test_desc_reserve(Env& env) {
   }
   settle(env, after, 3000, 60000);
   env.expect(after.all_resolved() && after.missing() == 0, "low-class cells after the loss did not drain");
+  write_off_lost(env, tracker);
   env.final_checks();
   env.check_counters();
   expect_delivered(env, 150);

@@ -110,7 +110,7 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
   The harness also cannot yet expect a cell marked bad with tuser.
 - `anon_timeout` (R2-4) and `desc_reserve` (R2-2) destroy a middle-buffer
   descriptor with `ECC_INJECT` target 0x60 + m, which the RTL refuses with
-  PSLVERR (first case: `desc_reserve`, 4 ports, cycle 5066). No descriptor is
+  PSLVERR (first case: `desc_reserve`, 4 ports, cycle 5138). No descriptor is
   destroyed, so the loss timeout after an anonymous kill is exercised only by
   `make output-test`. The stimulus of `desc_reserve` does not yet hold the
   destroyed head back: its buffer is granted to the output before any later
@@ -122,17 +122,14 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
   against the specification. `prune_order` also fails the model comparison of
   the match at a full output (its order check passes: 1,045 flow cells, none
   out of order).
-- `bcast_stall` (R2-1) fails the model comparison of the match at a full
-  output, the same disagreement as `prune_order` (first case at 4 ports:
-  SC 8550, output 0, 126 shared slots held). Its other checks pass at 4
-  ports except the length of the age hold: 416 holds, with runs of up to 10
-  consecutive SCs at `hold_limit` 4, because the aged pointer alternates
-  between inputs and the RTL's hold counter restarts for each. The hold
-  counter is to count held SCs over all inputs, which is not yet in the RTL
-  or the selector model.
-  The copies for the stalled output reach every middle buffer (161, 153, 167
-  and 167 at 4 ports), and the other outputs sent 2,257 of 2,259 offered
-  cells.
+- `bcast_stall` (R2-1) fails on the length of the age hold: at 4 ports 410
+  holds, with runs of up to 11 consecutive SCs at `hold_limit` 4 (first
+  past the limit at cycle 52682), because the aged pointer alternates between
+  inputs and the hold counter of the RTL and of the selector model restarts
+  for each. The counter is to count held SCs over all inputs. Its other
+  checks pass at 4 ports: the copies for the stalled output reach every
+  middle buffer (162, 155, 161 and 170), the other outputs sent 2,257 of
+  2,259 offered cells, and every decision and match equals the model.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
   top-level run in this tree: the last `make coverage` built everything, but
   its top-level runs left no coverage data, so its report step failed.
