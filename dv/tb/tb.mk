@@ -47,8 +47,10 @@ TB_KNOWN_FAIL_16 ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_st
 TB_KNOWN_FAIL_4  ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_stall desc_reserve
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
-TB_VFLAGS    := --cc --exe --build -j $(TB_VJOBS) -O2 --assert --x-initial unique --x-assign unique \
-                -Wno-fatal -Wno-lint -Wno-style --top-module jx_top
+# Large generated functions are split, because gcc spends most of the build on
+# a few functions of tens of thousands of lines.
+TB_VFLAGS    := --cc --exe --build -j $(TB_VJOBS) --output-split-cfuncs 3000 -O2 --assert \
+                --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --top-module jx_top
 TB_CFLAGS_BASE := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR)
 TB_CFLAGS    := $(TB_CFLAGS_BASE) $(TB_DEFS)
 TB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
