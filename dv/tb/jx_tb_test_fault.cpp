@@ -37,7 +37,16 @@ constexpr uint32_t kInjectDouble = 1u << 8;
 constexpr uint32_t kTargetInput  = 0x10;
 constexpr uint32_t kTargetMid    = 0x20;
 constexpr uint32_t kTargetOutput = 0x30;
-constexpr uint32_t kTargetMidDesc = 0x60;
+
+// Array select and bit pattern of ECC_INJECT
+constexpr uint32_t kArrayDescriptor = 1;
+constexpr uint32_t kPatternDouble   = 0x03;
+
+// Makes the descriptor of the next copy written into middle buffer m
+// uncorrectable
+constexpr uint32_t destroy_descriptor(int mid) {
+  return (kTargetMid + static_cast<uint32_t>(mid)) | (kArrayDescriptor << 9) | (kPatternDouble << 16);
+}
 
 constexpr uint64_t kNoWatchdog = 1ull << 40;
 
@@ -558,7 +567,7 @@ void test_anon_timeout(Env& env) {
   env.opt.tready_prob = 0.0;
   mixed_traffic(env, tracker, groups, 0.3, 1500);
   const int mid = fold(3);
-  env.apb_write(kRegEccInject, (kTargetMidDesc + static_cast<uint32_t>(mid)) | kInjectDouble);
+  env.apb_write(kRegEccInject, destroy_descriptor(mid));
   mixed_traffic(env, tracker, groups, 0.3, 1500);
   uint64_t flip_cycle = env.cycle();
   size_t cells_at_flip = tracker.cells.size();
@@ -577,7 +586,7 @@ void test_anon_timeout(Env& env) {
               ", copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
               mid, flip_cycle, lost, hex(log).c_str(), hex(status).c_str());
   env.expect(lost == 1, std::to_string(lost) + " copies lost after one descriptor was destroyed");
-  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMidDesc + static_cast<uint32_t>(mid))) &&
+  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMid + static_cast<uint32_t>(mid))) &&
                  (log & 0x100u) != 0,
              "ECC_LOG reads " + hex(log) + " after the descriptor error");
   env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
@@ -713,7 +722,7 @@ void test_desc_reserve(Env& env) {
   // shared slots of the output buffer
   Tracker tracker;
   hold_credits(env, output);
-  env.apb_write(kRegEccInject, (kTargetMidDesc + static_cast<uint32_t>(mid)) | kInjectDouble);
+  env.apb_write(kRegEccInject, destroy_descriptor(mid));
   armed = true;
   for (int k = 0; k < burst; ++k) {
     tracker.send(env, env.new_cell(input, 0, false, output));
