@@ -31,6 +31,11 @@ checking that each admitted cell left every output of its fanout exactly once,
 in order per input. Port numbers are those of the 16-port build. The 4-port
 build folds them onto its ports and uses FCNs and fanouts that fit.
 
+Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
+``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
+ports the whole suite took 54 s of wall clock and 154 s of run time with three
+runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``).
+
 ====================  ===============================================================
 Test                  What it covers
 ====================  ===============================================================
