@@ -666,8 +666,8 @@ void test_desc_reserve(Env& env) {
   std::array<uint32_t, 32> loss_base = read_loss(env);
 
   // Copies for (output, low) per middle buffer in arrival order, as
-  // (input, sequence number). The first copy stored in the middle buffer after
-  // the injection is armed is the one whose descriptor is destroyed.
+  // (input, sequence number). The descriptor arm fires on the first copy
+  // stored in the middle buffer behind the head of its VOQ.
   struct Copy {
     int input;
     int seq;
@@ -703,7 +703,9 @@ void test_desc_reserve(Env& env) {
     }
     for (int m = 0; m < kPorts; ++m) {
       if (!((rec.cp_valid >> m) & 1u)) continue;
-      bool hit = armed && !stored && m == mid;
+      bool queued = rec.cp_output[m] == output && rec.cp_class[m] == low &&
+                    !voq[static_cast<size_t>(m)].empty();
+      bool hit = armed && !stored && m == mid && queued;
       if (hit) {
         stored = true;
         destroyed_seq = rec.cp_seq[m];
