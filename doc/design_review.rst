@@ -227,8 +227,8 @@ model, are listed in the table below.
 
 Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
 ``group_commit`` (DR-04) passes in full, and the ordering check of
-``prune_order`` (R2-5) passes. At 4 ports ``stall_output`` (R2-3) and
-``prune_order`` pass in full, and ``ecc_kill``, ``anon_timeout``,
+``prune_order`` (R2-5) passes. At 4 ports ``stall_output`` (R2-3),
+``prune_order`` and ``anon_timeout`` pass in full, and ``ecc_kill``,
 ``bcast_stall`` and ``desc_reserve`` fail. The failing tests run in ``make
 test`` and are listed with their reasons among the known issues of the
 README. The state of the three cases that need a stalled output
@@ -242,11 +242,12 @@ or a destroyed descriptor is as follows.
   fix counts held SCs over all inputs, and the test checks that no run is
   longer than ``hold_limit``.
 - R2-2 (``desc_reserve``). The descriptor is destroyed through the
-  descriptor array of ``ECC_INJECT``. The RTL accepts the write, but the
-  copy is still delivered whole, and the stimulus does not yet hold the
-  destroyed head back until 126 later copies fill the shared slots. The case
-  rests on ``make output-test``, ``model-check`` and ``make model``.
-- R2-4 (``anon_timeout``). The test destroys one descriptor through
-  ``ECC_INJECT`` and then pauses one output's downstream for longer than the
-  loss timeout. No copy is lost after the injection yet, so the case rests on
+  descriptor array of ``ECC_INJECT``. The copy is lost exactly once, takes
+  its class's reserved slot while the output buffer is full, and the class
+  goes on. The stimulus does not yet hold the destroyed head back until 126
+  later copies fill the shared slots, so the case as written still rests on
   ``make output-test``, ``model-check`` and ``make model``.
+- R2-4 (``anon_timeout``). The test destroys one descriptor through
+  ``ECC_INJECT``, the loss timer skips its number, and a later downstream
+  pause longer than the loss timeout loses no good copy. It passes at 4
+  ports.

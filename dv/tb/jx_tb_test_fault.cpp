@@ -618,7 +618,7 @@ void test_anon_timeout(Env& env) {
 
   // A downstream pause longer than the loss timeout loses no good copy
   const int paused = fold(6);
-  hold_credits(env, paused);
+  stall_output(env, paused);
   Tracker pause_cells;
   for (int round = 0; round < 40; ++round) {
     for (int i = 0; i < kPorts; i += 2) {
@@ -630,7 +630,7 @@ void test_anon_timeout(Env& env) {
   }
   env.run(8 * timeout + 2000);
   uint64_t held = env.tx(paused, 0) + env.tx(paused, 1);
-  return_credits(env, paused);
+  release_output(env, paused, 64);
   settle(env, tracker, 4000, 100000);
   status = int_take(env);
   std::printf("  output %d paused %u cycles: cells %zu, lost %d, INT_STATUS %s\n", paused,
@@ -656,7 +656,7 @@ void test_desc_reserve(Env& env) {
   const int output = fold(2);
   const int mid = fold(4);
   const int low = 1;
-  const int burst = 140;
+  const int burst = 200;
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
   start(env);

@@ -44,7 +44,7 @@ TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
 TB_KNOWN_FAIL_16 ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_stall desc_reserve
-TB_KNOWN_FAIL_4  ?= xoff ecc_kill anon_timeout prune_order stall_output bcast_stall desc_reserve
+TB_KNOWN_FAIL_4  ?= ecc_kill bcast_stall desc_reserve
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on

@@ -108,15 +108,13 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
 - `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
   mixed traffic before any error is injected (first case: SC 2525, output 6).
   The harness also cannot yet expect a cell marked bad with tuser.
-- `anon_timeout` (R2-4) and `desc_reserve` (R2-2) destroy one middle-buffer
-  descriptor with `ECC_INJECT` (array 1, pattern 0x03). The RTL accepts the
-  write, but no ECC event follows and no copy is lost (first case:
-  `desc_reserve`, 4 ports, `ECC_INJECT` 0x00030220 at about cycle 5140,
-  `ECC_LOG` still 0 at cycle 12466). The loss timeout after an anonymous kill
-  is therefore exercised only by `make output-test`. The stimulus of
-  `desc_reserve` also does not yet hold the destroyed head back: its buffer is
-  granted to the output before any later copy of its input, so the state with
-  126 later copies in the shared slots is not reached.
+- `desc_reserve` (R2-2) does not reach the state of the case. The copy with
+  the destroyed descriptor is lost exactly once, takes the reserved slot
+  with `reserve_ok` 1 while the output buffer is full, and the class goes on,
+  but no later copy of its input reaches the output buffer ahead of it (first
+  case: 4 ports, the destroyed copy is number 165 and is granted with 0 later
+  copies ahead), because the matcher serves its buffer before any of them.
+  At 4 ports `anon_timeout` (R2-4) passes.
 - `stall_output` and `prune_order` report cells sent without a downstream
   credit after the tests reload EG_CREDIT while credit returns are still
   pending. The harness's credit count after a reload has not been checked
