@@ -33,7 +33,7 @@ build folds them onto its ports and uses FCNs and fanouts that fit.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite took 54 s of wall clock and 154 s of run time with three
+ports the whole suite took 106 s of wall clock and 309 s of run time with three
 runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``).
 
 ====================  ===============================================================
