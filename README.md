@@ -128,7 +128,10 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
   for each. The counter is to count held SCs over all inputs. Its other
   checks pass at 4 ports: the copies for the stalled output reach every
   middle buffer (162, 155, 161 and 170), the other outputs sent 2,257 of
-  2,259 offered cells, and every decision and match equals the model.
+  2,259 offered cells, and every decision and match equals the model. At 16
+  ports the switch stops: no copy leaves any output for 40,000 cycles after
+  the overload while output 5 is stalled (watchdog at cycle 98872, 1,860
+  cells outstanding), which is the hang of R2-1.
 - `make coverage` and `make mutants` are not run in CI. Neither completed a
   top-level run in this tree: the last `make coverage` built everything, but
   its top-level runs left no coverage data, so its report step failed.
