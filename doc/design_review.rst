@@ -152,7 +152,7 @@ model, are listed in the table below.
      - critical
      - The allocation pointer moves one extra place every NUM_PORTS
        decisions, and the age hold ends after ``hold_limit`` SCs.
-     - ``stall_output`` (broadcast part)
+     - ``bcast_stall``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
        126 later copies from its input fill the shared slots. It is never in
@@ -160,7 +160,7 @@ model, are listed in the table below.
      - critical
      - A head with a destroyed descriptor, or with a number behind the
        expected one, may take its class's reserved slot.
-     - ``anon_timeout``
+     - ``desc_reserve``
    * - R2-3
      - With outputs 0 to 3 stalled and a factor of 1/2, 1,024 admitted copies
        still wait in input buffers when the threshold closes, and they later
@@ -225,12 +225,29 @@ model, are listed in the table below.
 3. Status of the Covering Tests
 ===============================
 
-Every fix above is in the RTL. The tests ``ecc_kill``, ``anon_timeout``,
-``stall_output`` and ``prune_order`` run in ``make test`` but fail on checks
-outside the case they cover, and they are listed with their reasons among the
-known issues of the README. Two cases are therefore not yet
-shown at the top level. The descriptor corruption of ``anon_timeout`` does not
-take effect, so R2-2 and R2-4 rest on ``make output-test``, ``model-check`` and
-``make model``. The broadcast part of ``stall_output`` never reaches an age
-hold, so the stuck-buffer state of R2-1 is not reached. The ordering check of
-``prune_order`` (R2-5) passes, and ``group_commit`` (DR-04) passes in full.
+Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
+``group_commit`` (DR-04) passes in full, and the ordering check of
+``prune_order`` (R2-5) passes. At 4 ports ``stall_output`` (R2-3),
+``prune_order`` and ``anon_timeout`` pass in full, and ``ecc_kill``,
+``bcast_stall`` and ``desc_reserve`` fail. The failing tests run in ``make
+test`` and are listed with their reasons among the known issues of the
+README. The state of the three cases that need a stalled output
+or a destroyed descriptor is as follows.
+
+- R2-1 (``bcast_stall``). The copies for the stalled output reach every
+  middle buffer, the other outputs keep their offered rate, and age holds are
+  reached once the middle buffers fill under overload. The RTL still lets a
+  run of holds last longer than ``hold_limit`` SCs when the holds come from
+  alternating inputs, because its hold counter restarts for each input. The
+  fix counts held SCs over all inputs, and the test checks that no run is
+  longer than ``hold_limit``.
+- R2-2 (``desc_reserve``). The descriptor is destroyed through the
+  descriptor array of ``ECC_INJECT``. The copy is lost exactly once, takes
+  its class's reserved slot while the output buffer is full, and the class
+  goes on. The stimulus does not yet hold the destroyed head back until 126
+  later copies fill the shared slots, so the case as written still rests on
+  ``make output-test``, ``model-check`` and ``make model``.
+- R2-4 (``anon_timeout``). The test destroys one descriptor through
+  ``ECC_INJECT``, the loss timer skips its number, and a later downstream
+  pause longer than the loss timeout loses no good copy. It passes at 4
+  ports.

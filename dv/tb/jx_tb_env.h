@@ -105,6 +105,9 @@ inline uint32_t port_reg(int port, uint32_t offset) {
 
 inline int popcount(uint32_t v) { return __builtin_popcount(v); }
 
+// Cell count of random traffic at 16 ports, scaled to the port count
+inline uint64_t per_port(uint64_t cells) { return cells * static_cast<uint64_t>(kPorts) / 16u; }
+
 struct TestFail : std::runtime_error {
   explicit TestFail(const std::string& what) : std::runtime_error(what) {}
 };
@@ -282,6 +285,7 @@ class Env {
   void run(uint64_t cycles);
   void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t cycle() const { return cycle_; }
+  uint64_t pcycle() const { return pcycle_; }
 
   // Resets
   void core_reset_assert();
@@ -315,6 +319,8 @@ class Env {
   uint64_t outstanding() const { return outstanding_; }
   void drain(uint64_t limit);
   void pulse_slot_sync(int width);
+  // An admitted cell whose missing copies the test has matched with CNT_LOSS
+  void write_off(Cell* cell);
 
   // Checks
   void error(const std::string& what);
@@ -389,6 +395,15 @@ class Env {
   uint64_t tx(int port, int cls) const { return exp_tx_[port][cls]; }
   bool closed_after_reset(int port) const { return !sinks_[port].expect_close; }
   std::array<bool, 32> hold_returns{};
+
+  // Age holds seen on sel_evt_hold, and runs of them in consecutive SCs
+  uint64_t hold_pulses = 0;
+  int hold_run = 0;
+  int hold_run_max = 0;
+  uint64_t hold_runs = 0;
+
+  // Called with every SC record after the environment's own checks
+  std::function<void(const ScRecord&)> sc_hook;
 
  private:
   void clk_rise();
@@ -531,6 +546,7 @@ class Env {
   int sc_since_reset_ = 0;
   uint32_t xoff_now_ = 0;
   uint64_t last_slot_cycle_ = 0;
+  bool hold_this_sc_ = false;
   std::array<std::array<uint64_t, 2>, 32> stored_above_{}, stored_below_{};
   std::array<std::array<uint64_t, 2>, 32> xoff_late_since_{};
   // Idle bookkeeping of copies, grants and output credits

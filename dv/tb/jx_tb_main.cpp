@@ -19,6 +19,9 @@ void test_group_commit(Env& env);
 void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
+void test_bcast_stall(Env& env);
+void test_desc_reserve(Env& env);
+void test_ecc_log(Env& env);
 void test_prune_order(Env& env);
 void test_group_ecc(Env& env);
 }  // namespace tb
@@ -137,10 +140,16 @@ void test_broadcast(Env& env) {
 void test_ptr_wrap(Env& env) {
   auto groups = balanced_groups(env);
   setup(env);
-  const int fcns[] = {3, 5, 7, 11};
+  // FCNs that rarely divide the port count; 2 and 3 at 4 ports
+  std::vector<int> fcns;
+  for (int f : {3, 5, 7, 11}) {
+    if (f < kPorts) fcns.push_back(f);
+  }
+  if (fcns.size() < 2) fcns = {2, kPorts - 1};
+  const int last = static_cast<int>(fcns.size()) - 1;
   for (int round = 0; round < 40; ++round) {
     for (int i = 0; i < 4; ++i) {
-      int f = fcns[env.randint(0, 3)];
+      int f = fcns[static_cast<size_t>(env.randint(0, last))];
       env.send(multicast(env, (round + i) % kPorts, groups[f][env.randint(0, kPorts - 1)]));
     }
     env.run(24);
@@ -179,9 +188,16 @@ void test_bcast_vs_unicast(Env& env) {
 // Header errors and admission drops, read back through the counters
 // ----------------------------------------------------------------------------
 void test_errors(Env& env) {
-  const int disabled = 5 % kPorts;
-  const int no_room = 6 % kPorts;
-  const int no_low = 7 % kPorts;
+  // Ports with special limits, and up to four other ports that send faulty
+  // cells. At 4 ports only port 0 is left for the faulty cells.
+  const int disabled = kPorts > 8 ? 5 : 1;
+  const int no_room = disabled + 1;
+  const int no_low = disabled + 2;
+  const int mcast_port = kPorts > 8 ? 8 : 0;
+  std::vector<int> senders;
+  for (int p = 0; p < kPorts && senders.size() < 4; ++p) {
+    if (p != disabled && p != no_room && p != no_low) senders.push_back(p);
+  }
   const int empty_group = 9;
   env.set_group(empty_group, 0);
   env.set_group(10, 0x3u & kAllPorts);
@@ -198,7 +214,7 @@ void test_errors(Env& env) {
                           Fault::kDest,    Fault::kShort, Fault::kLong,     Fault::kTuser};
   for (int round = 0; round < 3; ++round) {
     for (Fault f : faults) {
-      for (int i = 0; i < 4; ++i) {
+      for (int i : senders) {
         env.send(env.new_cell(i, random_prio(env), false, env.randint(0, kPorts - 1), f));
         env.send(unicast(env, i, env.randint(0, kPorts - 1)));
       }
@@ -212,13 +228,13 @@ void test_errors(Env& env) {
     low->expect_drop = kDropAdmit;
     env.send(low);
     env.send(env.new_cell(no_low, 7, false, 3));
-    env.send(env.new_cell(8 % kPorts, random_prio(env), true, empty_group));
-    env.send(env.new_cell(8 % kPorts, random_prio(env), true, 10));
+    env.send(env.new_cell(mcast_port, random_prio(env), true, empty_group));
+    env.send(env.new_cell(mcast_port, random_prio(env), true, 10));
     env.run(60);
   }
   finish_traffic(env);
   std::printf("  cells dropped at ingress: %" PRIu64 "\n", env.drops_seen);
-  env.expect(env.drops_seen == 3u * (8u * 4u + 4u), "wrong number of ingress drops");
+  env.expect(env.drops_seen == 3u * (8u * senders.size() + 4u), "wrong number of ingress drops");
   uint32_t irq = env.apb_read(kRegIntStatus);
   env.expect(((irq >> 9) & 1u) != 0, "INT_STATUS ingress drop bit not set");
   env.apb_write(kRegIntStatus, 1u << 9);
@@ -295,7 +311,7 @@ void test_random_mixed(Env& env) {
   finish_traffic(env, 400000);
   std::printf("  cells delivered %" PRIu64 ", copies %" PRIu64 ", ingress drops %" PRIu64 "\n",
               env.cells_delivered, env.copies_delivered, env.drops_seen);
-  expect_traffic(env, 1000);
+  expect_traffic(env, per_port(1000));
   report_sched(env);
 }
 
@@ -454,31 +470,70 @@ void test_reserve_return(Env& env) {
 // ----------------------------------------------------------------------------
 // Core reset in mid-traffic
 // ----------------------------------------------------------------------------
+void run_to_pclk(Env& env, uint64_t edge) {
+  while (env.pcycle() < edge) env.step_edge();
+}
+
+void run_to_clk(Env& env, uint64_t edge) {
+  while (env.cycle() < edge) env.step_edge();
+}
+
+// Starts a read of ID whose setup cycle ends at pclk edge `edge`
+void read_id_at(Env& env, uint64_t edge, const char* what) {
+  run_to_pclk(env, edge - 2);
+  env.apb_start(false, kRegId, 0);
+  env.apb_wait(400, what);
+}
+
+// Core reset with the APB window edges of the interface: A is the first clk
+// edge with rst_n 0, F the third pclk edge after it, E the sixth clk edge with
+// rst_n 1 again and L the second pclk edge after that. Returns the pclk edge L.
+uint64_t core_reset_window(Env& env, bool access_in_reset) {
+  env.core_reset_assert();
+  run_to_clk(env, env.cycle() + 1);
+  const uint64_t edge_f = env.pcycle() + 3;
+  if (access_in_reset) {
+    read_id_at(env, edge_f + 2, "read during core reset");
+    std::printf("  access during core reset: PSLVERR %d, data 0x%08x, %d access cycles\n",
+                env.apb_last_err() ? 1 : 0, env.apb_last_rdata(), env.apb_last_cycles());
+    env.expect(env.apb_last_err() && env.apb_last_rdata() == 0,
+               "access during core reset has no PSLVERR or nonzero data");
+    env.expect(env.apb_last_cycles() == 1, "access during core reset has wait states");
+  }
+
+  // rst_n low for more than 4 pclk cycles, released between two edges
+  run_to_pclk(env, edge_f + 6);
+  env.run(3);
+  env.core_reset_release();
+  run_to_clk(env, env.cycle() + 6);
+  return env.pcycle() + 2;
+}
+
 void test_core_reset(Env& env) {
   auto groups = balanced_groups(env);
   env.opt.allow_admission_drops = true;
   setup(env);
   random_traffic(env, groups, 0.5, 2400);
 
-  // Reset in mid-traffic, with an access while the core is in reset
-  env.core_reset_assert();
-  env.run(10);
-  env.apb_start(false, kRegId, 0);
-  env.apb_wait(400, "read during core reset");
-  std::printf("  access during core reset: PSLVERR %d after %d access cycles\n",
-              env.apb_last_err() ? 1 : 0, env.apb_last_cycles());
-  env.expect(env.apb_last_err(), "access during core reset has no PSLVERR");
-  env.expect(env.apb_last_cycles() <= 2, "access during core reset does not complete at once");
-  env.run(20);
+  // Reset in mid-traffic, one access inside the window and the last one that
+  // still fails, with its setup cycle ending at L
+  uint64_t edge_l = core_reset_window(env, true);
+  read_id_at(env, edge_l, "read ending its setup at L");
+  std::printf("  access with its setup ending at L: PSLVERR %d, data 0x%08x, %d access cycles\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_rdata(), env.apb_last_cycles());
+  env.expect(env.apb_last_err() && env.apb_last_rdata() == 0 && env.apb_last_cycles() == 1,
+             "access ending its setup at L does not fail at once with data 0");
 
-  // Release between two APB clock edges, then access in the next APB cycle
-  env.core_reset_release();
-  env.apb_start(false, kRegId, 0);
-  env.apb_wait(400, "read right after core reset");
-  bool err = env.apb_last_err();
-  uint32_t id = env.apb_last_rdata();
-  std::printf("  first access after core reset: PSLVERR %d, data 0x%08x\n", err ? 1 : 0, id);
-  env.expect(err || id == kIdBase + kPorts, "first access after core reset returns wrong data");
+  env.configure();
+  random_traffic(env, groups, 0.5, 2400);
+
+  // A second reset: the first access after the window works
+  edge_l = core_reset_window(env, false);
+  read_id_at(env, edge_l + 1, "read ending its setup after L");
+  std::printf("  access with its setup ending after L: PSLVERR %d, data 0x%08x\n",
+              env.apb_last_err() ? 1 : 0, env.apb_last_rdata());
+  env.expect(!env.apb_last_err() && env.apb_last_rdata() == kIdBase + kPorts,
+             "first access after the core reset window does not return ID");
 
   env.configure();
   random_traffic(env, groups, 0.5, 2400);
@@ -489,7 +544,7 @@ void test_core_reset(Env& env) {
               "\n",
               closed, kPorts, env.cells_cut_by_reset);
   env.expect(closed == kPorts, "not every egress port sent its closing beat after the reset");
-  expect_traffic(env, 200);
+  expect_traffic(env, per_port(200));
 }
 
 // ----------------------------------------------------------------------------
@@ -502,6 +557,8 @@ void test_apb_reset(Env& env) {
   env.apb_write(port_reg(3 % kPorts, kPortWeight), 77);
   random_traffic(env, groups, 0.4, 2400);
 
+  // The first access after the reset is started at once, so it waits for the
+  // fourth pclk edge with presetn 1 and must then work
   env.apb_reset_assert();
   random_traffic(env, groups, 0.4, 120);
   env.apb_reset_release();
@@ -509,14 +566,14 @@ void test_apb_reset(Env& env) {
   env.apb_wait(400, "read right after APB reset");
   std::printf("  first access after APB reset: PSLVERR %d, data 0x%08x\n",
               env.apb_last_err() ? 1 : 0, env.apb_last_rdata());
-  env.expect(env.apb_last_err() || env.apb_last_rdata() == (300u | (50u << 16)),
-             "first access after APB reset returns wrong data");
+  env.expect(!env.apb_last_err() && env.apb_last_rdata() == (300u | (50u << 16)),
+             "first access after APB reset does not return AGE");
   env.expect(env.apb_read(kRegAge) == (300u | (50u << 16)), "APB reset changed AGE");
   env.expect(env.apb_read(port_reg(3 % kPorts, kPortWeight)) == 77, "APB reset changed EG_WEIGHT");
   random_traffic(env, groups, 0.4, 2400);
   finish_traffic(env);
   env.expect(env.drops_seen == 0, "cells dropped around an APB reset");
-  expect_traffic(env, 200);
+  expect_traffic(env, per_port(200));
   report_sched(env);
 }
 
@@ -578,7 +635,7 @@ void test_slot_sync(Env& env) {
   finish_traffic(env);
   std::printf("  stretched SCs %" PRIu64 ", misaligned pulses %u\n", env.sc_stretched,
               env.apb_read(kRegCntMisalign));
-  expect_traffic(env, 100);
+  expect_traffic(env, per_port(100));
 }
 
 // ----------------------------------------------------------------------------
@@ -825,6 +882,9 @@ const TestEntry kTests[] = {
     {"stall_output", tb::test_stall_output, 120},
     {"prune_order", tb::test_prune_order, 121},
     {"reserve_return", test_reserve_return, 122},
+    {"bcast_stall", tb::test_bcast_stall, 125},
+    {"desc_reserve", tb::test_desc_reserve, 123},
+    {"ecc_log", tb::test_ecc_log, 124},
 };
 
 }  // namespace

@@ -159,8 +159,9 @@ had not finished.
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a part that is
-not built yet, with its reason. Failing top-level tests are listed in
-`TB_KNOWN_FAIL` (dv/tb/tb.mk), so they run in `make test` without failing it.
+not built yet, with its reason. Failing top-level tests are listed per size
+in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
+`make test` without failing it.
 
 - `ecc_kill` fails after its input-buffer 9 injection: ECC_LOG reads
   0x80000129 (middle buffer 9) and CNT_ECC_UNCORR rises by 2, so the poisoned
@@ -242,6 +243,55 @@ not built yet, with its reason. Failing top-level tests are listed in
   credit check, the XOFF timing check and the bound SVA checkers are not part
   of it. Each cell's ingress verdict is taken from the switch model, and the
   egress, order, data and counter checks are kept.
+<<VS
+- The copy selector misses 600 MHz: -606.6 ps worst setup slack at the slow
+  corner before placement (`make synth SYN_TOP=jx_copy_sel SYN_SIZE=full`).
+  Two attempts were made. The next step is a rank-based segment (per-level
+  capacity sums instead of the pairwise FCN order and adder tree) with segment
+  0 spread over two phases and segments 2 and 3 sharing the last phase.
+- `xoff` fails on the whole-switch model comparison: the model admits cells
+  that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
+  has not been settled.
+- `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
+  mixed traffic before any error is injected (first case: SC 2525, output 6).
+  The harness also cannot yet expect a cell marked bad with tuser.
+- `desc_reserve` (R2-2) does not reach the state of the case. The copy with
+  the destroyed descriptor is lost exactly once, takes the reserved slot
+  with `reserve_ok` 1 while the output buffer is full, and the class goes on,
+  but no later copy of its input reaches the output buffer ahead of it (first
+  case: 4 ports, the destroyed copy is number 165 and is granted with 0 later
+  copies ahead), because the matcher serves its buffer before any of them.
+  At 4 ports `anon_timeout` (R2-4) passes.
+- `stall_output` and `prune_order` report cells sent without a downstream
+  credit after the tests reload EG_CREDIT while credit returns are still
+  pending. The harness's credit count after a reload has not been checked
+  against the specification. `prune_order` also fails the model comparison of
+  the match at a full output (its order check passes: 1,045 flow cells, none
+  out of order).
+- `bcast_stall` (R2-1) fails on the length of the age hold: at 4 ports 410
+  holds, with runs of up to 11 consecutive SCs at `hold_limit` 4 (first
+  past the limit at cycle 52682), because the aged pointer alternates between
+  inputs and the hold counter of the RTL and of the selector model restarts
+  for each. The counter is to count held SCs over all inputs. Its other
+  checks pass at 4 ports: the copies for the stalled output reach every
+  middle buffer (162, 155, 161 and 170), the other outputs sent 2,257 of
+  2,259 offered cells, and every decision and match equals the model. At 16
+  ports the switch stops: no copy leaves any output for 40,000 cycles after
+  the overload while output 5 is stalled (watchdog at cycle 98872, 1,860
+  cells outstanding), which is the hang of R2-1.
+- `make coverage` and `make mutants` are not run in CI. Neither completed a
+  top-level run in this tree: the last `make coverage` built everything, but
+  its top-level runs left no coverage data, so its report step failed.
+  Coverage was measured on the unit testbenches only (98.5% of lines and 98.4%
+  of branches of the seven unit-tested files), and 12 of the 25 cover points
+  have no measurement. Of the 30 mutant rows, m03
+  and m05 were killed, m01 timed out and the other 27 have not run.
+- The matcher and copy selector proofs of `make formal` are bounded at depth
+  15. The middle buffer's cell ownership and the resequencer's order are not
+  proved.
+- `make synth` of the whole jx_top, `make pnr` and the gate-level check have
+  not run. Synthesis of the reduced build did not finish.
+VS>>
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
