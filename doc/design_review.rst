@@ -226,21 +226,18 @@ model, are listed in the table below.
 ===============================
 
 Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
-``group_commit`` (DR-04) passes in full, and the ordering check of
-``prune_order`` (R2-5) passes. At 4 ports ``stall_output`` (R2-3),
-``prune_order`` and ``anon_timeout`` pass in full, and ``ecc_kill``,
-``bcast_stall`` and ``desc_reserve`` fail. The failing tests run in ``make
-test`` and are listed with their reasons among the known issues of the
-README. The state of the three cases that need a stalled output
-or a destroyed descriptor is as follows.
+``group_commit`` (DR-04), ``stall_output`` (R2-3), ``prune_order`` (R2-5) and
+``core_reset`` (R2-6) pass at both sizes. The tests that still fail run in
+``make test`` and are listed with their reasons among the known issues of the
+README. The state of the three cases that need a stalled output or a destroyed
+descriptor is as follows.
 
-- R2-1 (``bcast_stall``). The copies for the stalled output reach every
-  middle buffer, the other outputs keep their offered rate, and age holds are
-  reached once the middle buffers fill under overload. The RTL still lets a
-  run of holds last longer than ``hold_limit`` SCs when the holds come from
-  alternating inputs, because its hold counter restarts for each input. The
-  fix counts held SCs over all inputs, and the test checks that no run is
-  longer than ``hold_limit``.
+- R2-1 (``bcast_stall``). The hold counter of the copy selector counts held
+  SCs over all inputs, so a run of holds from alternating inputs also ends
+  after ``hold_limit`` SCs. At 4 ports the test passes: age holds are reached
+  and end within ``hold_limit``, the copies for the stalled output reach every
+  middle buffer, and the other outputs keep their offered rate. At 16 ports
+  the switch stops delivering after the overload, so the case is not closed.
 - R2-2 (``desc_reserve``). The descriptor is destroyed through the
   descriptor array of ``ECC_INJECT``. The copy is lost exactly once, takes
   its class's reserved slot while the output buffer is full, and the class
@@ -250,4 +247,5 @@ or a destroyed descriptor is as follows.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, the loss timer skips its number, and a later downstream
   pause longer than the loss timeout loses no good copy. It passes at 4
-  ports.
+  ports. At 16 ports one copy of a cell admitted after the injection is lost,
+  so the case is not closed at full size.

@@ -8,7 +8,7 @@ FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 600
 
 # One proof per file: <sby name>
-FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher jx_copy_sel jx_mid_buf jx_ibm jx_reseq
+FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher jx_copy_sel jx_copy_sel_tail jx_mid_buf jx_ibm jx_reseq
 
 .PHONY: formal formal-list
 

@@ -66,7 +66,7 @@ test_kind() {
   esac
 }
 
-TOP4="TB_PORTS=4 TB_RTL_F=rtl/jx_reduced.f TB_BUILD=build/tb"
+TOP4="TB_PORTS=4 TB_VJOBS=$CC_JOBS"
 
 build_command() {
   case "$1" in
@@ -124,7 +124,7 @@ run_one() {
 
   # The top level and the resequencer spend most of their time in the C++
   # compiler and little in their test, so their copies compile unoptimized
-  sed -i -E "s/^(TB_CFLAGS +:= -std=c\+\+17) -O2/\1 $CXX_OPT/" "$dir"/dv/tb/tb.mk
+  sed -i -E "s/^(TB_CFLAGS_BASE +:= -std=c\+\+17) -O2/\1 $CXX_OPT/" "$dir"/dv/tb/tb.mk
   sed -i -E "/^OUTPUT_VFLAGS/,/^ *--top-module/s/-std=c\+\+17 -O2/-std=c++17 $CXX_OPT/" "$dir"/dv/unit/output/output.mk
 
   # The coverage runs are the same tests on the same seeds, so where they all

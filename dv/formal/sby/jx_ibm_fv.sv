@@ -24,8 +24,8 @@ module jx_ibm_fv (
     input wire [    `JX_CELL_W-1:0] rel_cell,
     input wire                      dq_valid,
     input wire [   `JX_QUEUE_W-1:0] dq_queue,
-    input wire                      inj_single,
-    input wire                      inj_double
+    input wire [`JX_INJ_IB_ARRAYS-1:0] inj_arm,
+    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern
 );
 
   localparam integer NQ = `JX_NUM_QUEUES;
@@ -116,8 +116,8 @@ module jx_ibm_fv (
       .rd_word_valid (rd_word_valid),
       .rd_word       (rd_word),
       .rd_word_poison(rd_word_poison),
-      .inj_single    (inj_single),
-      .inj_double    (inj_double),
+      .inj_arm    (inj_arm),
+      .inj_pattern    (inj_pattern),
       .evt_ecc_corr  (evt_ecc_corr),
       .evt_ecc_uncorr(evt_ecc_uncorr),
       .evt_fatal     (evt_fatal)

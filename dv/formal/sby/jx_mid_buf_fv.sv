@@ -23,8 +23,8 @@ module jx_mid_buf_fv (
     input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0]  bc_input,
     input wire [          `JX_NUM_PORTS-1:0]   bc_class,
     input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  bc_expected,
-    input wire                                 inj_single,
-    input wire                                 inj_double
+    input wire [`JX_INJ_MB_ARRAYS-1:0] inj_arm,
+    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern
 );
 
   localparam integer NQ = `JX_NUM_QUEUES;
@@ -105,8 +105,8 @@ module jx_mid_buf_fv (
       .reserve_ok    (reserve_ok),
       .head_ahead    (head_ahead),
       .occupancy     (occupancy),
-      .inj_single    (inj_single),
-      .inj_double    (inj_double),
+      .inj_arm    (inj_arm),
+      .inj_pattern    (inj_pattern),
       .evt_ecc_corr  (evt_ecc_corr),
       .evt_ecc_uncorr(evt_ecc_uncorr),
       .evt_fatal     (evt_fatal)

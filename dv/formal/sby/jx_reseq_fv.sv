@@ -24,8 +24,8 @@ module jx_reseq_fv (
     input wire [                          1:0] head_ok_any,
     input wire                                 eg_req,
     input wire                                 eg_req_class,
-    input wire                                 inj_single,
-    input wire                                 inj_double
+    input wire                                 inj_arm,
+    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern
 );
 
   localparam integer NP = `JX_NUM_PORTS;
@@ -108,8 +108,8 @@ module jx_reseq_fv (
       .eg_word_valid   (eg_word_valid),
       .eg_word         (eg_word),
       .eg_word_bad     (eg_word_bad),
-      .inj_single      (inj_single),
-      .inj_double      (inj_double),
+      .inj_arm      (inj_arm),
+      .inj_pattern      (inj_pattern),
       .evt_kill        (evt_kill),
       .evt_loss        (evt_loss),
       .evt_late        (evt_late),
