@@ -236,27 +236,25 @@ The figures below were measured with ``make coverage`` on the 4-port top
 level and the unit testbenches. Files in which every line and branch
 was hit are left out of the table.
 
-=======================  =======  =======  ========  ==========  ==========
-File                     Lines    Hit      Line %    Branches    Branch %
-=======================  =======  =======  ========  ==========  ==========
-jx_cong.v                100      100      100.0     23          95.7
-jx_ctrl_regs.v           212      206      97.2      112         90.2
-jx_group_table.v         185      184      99.5      78          96.2
-jx_ibm.v                 132      130      98.5      77          97.4
-jx_slot_timer.v          86       85       98.8      29          89.7
-All 22 files             2054     2044     99.5      857         97.7
-=======================  =======  =======  ========  ==========  ==========
+=========================  =======  =======  ========  ==========  ==========
+File                       Lines    Hit      Line %    Branches    Branch %
+=========================  =======  =======  ========  ==========  ==========
+jx_cong.v                  111      111      100.0     23          95.7
+jx_copy_sel_tail.v         84       84       100.0     35          97.1
+jx_ctrl_regs.v             210      203      96.7      111         92.8
+jx_group_table.v           176      175      99.4      77          96.1
+jx_ibm.v                   143      141      98.6      82          97.6
+jx_ingress.v               163      146      89.6      75          100.0
+jx_slot_timer.v            86       85       98.8      29          89.7
+All files                  2202     2174     98.7      901         98.0
+=========================  =======  =======  ========  ==========  ==========
 
 Every cover point of section 2.3 is hit. ``cp_mb_126_cells`` and
-``cp_mb_127_cells`` are hit by ``mid_buf_top``, which holds every output and
-class at one downstream credit at the largest ``cong_shift``. ``cp_age_hold``
-is hit by the copy selector testbench only, because the top-level tests run
-without ageing.
-
-The test ``ptr_wrap`` crashes at 4 ports before it writes data, so the check
-lists its run as a known gap (``dv/cover/known_gaps.txt``). Runs that fail
-their own checks still count, as stated in section 2.1.
-
+``cp_mb_127_cells`` are hit by ``mid_buf_top`` and ``bcast_stall``.
+``cp_age_hold`` is hit by the copy selector testbench and by ``bcast_stall``,
+the only top-level test that runs with ageing. The runs of ``ecc_kill`` and
+``desc_reserve`` fail their own checks (see the known issues of the README),
+and their data still counts, as stated in section 2.1.
 
 
 3. Formal Proofs
@@ -457,18 +455,20 @@ then adds rows, so the table keeps 30 live rows.
 
 The outcome of the 30 rows under ``make mutants`` is summarized in the table
 below. The result of each row, and the reason of each waiver, is in the
-table itself.
+table itself. Row m23 left the table when the copy selector was pipelined,
+because its line is gone, and row m31 was drawn in its place
+(``draw.py draw --count 1 --seed jx-mutants-2``). The copy selector rows and
+m31 were run again on the pipelined selector.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
 =========  ====  ============================================================
-killed     27    unit testbenches: m01, m03 to m06, m14, m23, m25; 4-port top
-                 level: 19 rows by ``random_mixed``, ``apb_reset``,
-                 ``group_ecc``, ``sync_lock`` and ``mid_buf_top``
+killed     28    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
+                 level: 20 rows by ``random_mixed``, ``apb_reset``,
+                 ``group_ecc``, ``sync_lock``, ``mid_buf_top`` and
+                 ``mid_buf_full``
 waived     2     m02 (equivalent in the design, not proved), m21 (shows only
                  with ageing and cells waiting across a stretch)
-survived   1     m24 (the copy selector testbench never fills the fourth
-                 segment)
 =========  ====  ============================================================
 
 In CI only the rows recorded as killed run, so a change that lets one of

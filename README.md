@@ -52,63 +52,58 @@ sw/jx_regs.h.
 ## Building and testing
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang,
-Yosys 0.69 with read_slang, SymbiYosys, g++ and GNU make. `make model` also
-needs rumur (Debian package rumur), and `make synth` the OpenROAD flow
-scripts in `$FLOW_HOME`.
+Yosys 0.69 with read_slang, SymbiYosys, g++ and GNU make. `.ci/run` installs
+the Debian package ccache where it is missing. `make model` also needs rumur
+(Debian package rumur), and `make synth` the OpenROAD flow scripts in
+`$FLOW_HOME`.
 
-`.ci/run` runs `make lint elab test formal coverage mutants`, installs the
-Debian package ccache first where it is missing, and ends with a line that
-counts the passed and failed targets. The targets are listed in the table
-below.
+The test command is `make lint elab test formal coverage mutants`, which
+`.ci/run` calls target by target before it prints one line that counts the
+passed and failed targets. The targets are listed in the table below.
 
-| command | what it does | in CI | last measured here |
-|---|---|---|---|
-| `make lint` | Verilator -Wall and slang on the full and reduced builds | yes | passed, 98 s |
-| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes | passed, 241 s |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests | yes | not run here with the six tests added for coverage and mutants |
-| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher and copy selector at small sizes | yes | 4 of 4 proofs passed, 90 s |
-| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes | passed before the last merge: 99.5% of lines, 97.7% of branches, 25 of 25 cover points, 857 s with its builds. Failed after it on `cp_age_hold` (see the known issues) |
-| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed | 27 killed, 2 waived, 1 survived, 1,731 s for all 30 rows two at a time |
-| `make model` | Murphi models of the ordering and credit protocol | no | |
-| `make synth`, `make pnr` | ASAP7 synthesis with timing, and layout of the reduced build | no | |
-
-The times were taken on a shared machine under a load average of 10 to 40,
-so the whole of `.ci/run` was not timed. From the parts, with the mutant run
-at three builds at a time and its baseline taken from coverage, the run
-without `make test` comes to about 40 minutes on such a machine. The 16-port
-`make test` was not timed, so the whole run is estimated at about an hour,
-over the half-hour aim and within the two-hour limit.
+| command | what it does | in CI |
+|---|---|---|
+| `make lint` | Verilator -Wall and slang on the full and reduced builds | yes |
+| `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports | yes |
+| `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher, copy selector and its tail, middle buffer, input buffer and resequencer at small sizes | yes |
+| `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed |
+| `make model` | Murphi models of the ordering and credit protocol | no |
+| `make synth`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing, layout of the reduced build unit by unit, and its sign-off figures | no |
+| `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check | no |
 
 In CI the mutant run takes its baseline (the unmutated design passing each
 named test) from the coverage runs, which are the same tests on the same
-seeds, and ccache lets the mutant copies reuse the compiled files that their
-one-line change leaves unchanged.
-
-The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
+seeds. The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
-The figures below were measured in this tree on the full 16-port build,
-unless a row names the reduced build, with the commands named in each row. The
-targets are the customer's.
+The figures below were measured in this tree with the commands named in each
+row, on the full 16-port build unless a row says otherwise. The targets are
+the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9991, no drop | `make tb-run-tput_uniform` |
+| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9996, no drop | `make tb-run-tput_uniform` |
 | delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
-| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,590 | the same two targets |
+| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
+| top-level tests, 16 ports | all pass | 26 of 31 pass, 5 listed as known issues | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 29 of 31 pass, 2 listed as known issues | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.5% (2,044 of 2,054) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 97.7% (837 of 857) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 27 killed, 2 waived (m02, m21), 1 survived (m24) | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The full jx_top has not been synthesized.
+queue. The mutant rows of the copy selector and m31 were run on this tree.
+The other rows were last run on the tree before the last merges, and CI runs
+every row recorded as killed again.
 
 ### Layout of the reduced build
 
@@ -161,137 +156,70 @@ had not finished.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it.
+`make test` without failing it. The first three lines are a hang and a loss
+of data, so the block is not ready for release.
 
-- `ecc_kill` fails after its input-buffer 9 injection: ECC_LOG reads
-  0x80000129 (middle buffer 9) and CNT_ECC_UNCORR rises by 2, so the poisoned
-  copy seems to be logged again at the middle buffer (cycle 33823, 16 ports).
-  The test also leaves the two cells with killed copies outstanding at its
-  end. The match comparison of mixed traffic now agrees with the model.
-- `anon_timeout` fails because its descriptor corruption does not take effect
-  (scope `jx_top.g_mid[3].u_mid_buf` not found), so the loss timeout after an
-  anonymous kill is exercised only by `make output-test`. Its model
-  comparison agrees with the RTL.
-- The broadcast part of `stall_output` never reached an age hold, so the
-  stuck-buffer case of the second review is not yet shown at the top level.
+- `bcast_stall` (the stuck-buffer case R2-1) hangs at 16 ports. Every input
+  sends broadcast cells while output 5 returns no credits, and after the
+  overload no cell leaves any output for 40,000 cycles (watchdog at cycle
+  98,872, 1,860 cells outstanding, seed 125). The hold counter of the copy
+  selector now counts held SCs over all inputs, and with it the test passes
+  at 4 ports (holds end after `hold_limit`, the stalled output's copies reach
+  every middle buffer, the other outputs keep their rate). The state that
+  holds the 16-port switch has not been found.
+- `anon_timeout` (R2-4) fails at 16 ports: cell 5/146, admitted after the
+  descriptors were destroyed, loses its copy for output 10 (cycle 28,862).
+  Whether the loss timer skipped a good copy or the test's expectation is
+  wrong has not been settled. The test passes at 4 ports.
+- `ecc_kill` fails at both sizes: the switch is not idle at the end of the
+  test, with the 2 cells whose copies were killed still outstanding in the
+  scoreboard (cycle 39,114 at 16 ports, 29,745 at 4). The model comparison of
+  every decision and match passes. Whether the killed copies are missing from
+  `CNT_LOSS` or the harness does not write them off has not been settled.
+- `commit_lookups` fails at 16 ports: 11 cells of the rewritten group are
+  dropped with reason ADMIT where the test expects none (cycle 19,808). It
+  passes at 4 ports.
+- `desc_reserve` (R2-2) does not reach the state of the case at either size.
+  The copy with the destroyed descriptor is lost exactly once, takes the
+  reserved slot with `reserve_ok` 1 while the output buffer is full, and the
+  class goes on, but no later copy of its input reaches the output buffer
+  ahead of it, because the matcher serves its buffer first. The case as
+  written rests on `make output-test`, `model-check` and `make model`.
+- The resequencer's release engine serves the lowest-numbered waiting (input,
+  class) pair first. A high-numbered pair may therefore wait longer than any
+  fixed bound at a fully loaded output. This follows from reading the RTL and
+  has not been shown by a test.
 - The proofs of `make formal` other than the FIFO and slot timer are bounded:
   matcher and copy selector at depth 15, middle buffer at 15, input buffer at
   8 (starting after the reset sweep) and resequencer at 17. These runs move
   only one or two cells or tags and never reuse a cell from a free ring. The
-  inductive forms of the last three (`JX_FV_INDUCTION` in their wrappers) did
-  not finish within ten minutes, so cell ownership and resequencer order are
-  not proved beyond those depths. The release bound of a held copy is checked
-  formally only to depth 17 (12 cycles) and otherwise in simulation (30
-  cycles).
-- `ptr_wrap` crashes at 4 ports before it writes coverage data, so
-  `make coverage` lists its run as a known gap (dv/cover/known_gaps.txt).
-- `mid_buf_full` failed the model comparison of the match at a full output
-  buffer before the grant change of the stage-two matcher was merged, and
-  passes at 4 ports since. It stays in `TB_KNOWN_FAIL` until it has passed at
-  16 ports.
-- `sync_lock_queued` failed the bound assertion `a_cp_held` of every middle
-  buffer right after the lock stretch, with cells waiting in the input
-  buffers. It passes at 4 ports since the copy fields were moved before the
-  idle cycles of a stretch, and stays in `TB_KNOWN_FAIL` until it has passed
-  at 16 ports.
-- `mid_buf_full`, `mid_buf_top`, `commit_lookups`, `group_ecc`, `sync_lock`
-  and `sync_lock_queued` have run on the 4-port build only. `make test` has
-  not run with them at 16 ports, because the full-size build did not get a
-  build slot on the shared machine.
-- After the last merge `make copy-sel-check` fails the bound assertion
-  `a_mb_count_range` in its aged runs, because the selector model now counts
-  age holds over all inputs and the copy selector RTL does not yet. The
-  mutant rows of the copy selector (m01, m03, m06, m23, m24) were last
-  checked on the tree before that merge, where the testbench passed.
-  The testbench stops at the first failing assertion, so `make coverage`
-  after that merge misses `cp_age_hold` (99.0% of lines, 96.9% of branches)
-  and fails. The figures of the results table were measured before it.
-- Mutant m24 (the FCN of the copy selector's fourth segment) survives
-  `make copy-sel-check`, because no decision of that testbench fills all four
-  segments. At 4 ports the fourth segment has no capacity, so no test of the
-  reduced top level can reach it. Rows m02 and m21 are waived, each with its
-  reason in the table. Rows not recorded as killed stay out of the CI run of
-  `make mutants`, which lists them.
-- The top-level harness runs at 16 ports only. At 4 ports it fails `errors`,
-  `xoff`, `slot_sync` and `latency`, and `ptr_wrap` crashes.
-- Only the copy selector and the matcher have a timing figure. The other
-  units (jx_alloc, jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl,
-  jx_ingress, jx_ibm, jx_egress, jx_slot_timer) have not been synthesized at
-  full size with `make synth SYN_TOP=<unit> SYN_SIZE=full`, so no figure
-  stands for them or for the whole jx_top.
-- The whole full-size jx_top has not been synthesized. Flattened synthesis of
-  the reduced jx_top was stopped after 45 minutes on a loaded machine, 38 of
-  them in ABC's mapping of its 460,000 generic gates, so its cell count and
-  slack are not known.
-  `make synth SYN_TOP=jx_top SYN_SIZE=reduced SYN_HIER=1` maps each unit
-  instance on its own instead.
-- `make pnr` has laid out only the units in the layout table. The others in
-  `PNR_UNITS` (syn/syn.mk) have not been laid out yet, and the pins of the
-  units with wide buses may not fit their dies at 40% utilization, as
-  happened to jx_alloc.
-- jx_egress (22,654 cells after synthesis) stopped at clock tree synthesis.
-  Hold repair reached the flow's buffer limit after inserting 4,732 buffers,
-  with 4,153 endpoints in hold violation and -119.1 ps worst hold slack
-  (endpoint token_reg). The paths have not been analysed yet. A minimum input
-  delay of 50 ps below the unit's clock insertion delay would give this
-  pattern, and a change to it must be made for every unit and the units laid
-  out again.
-- `make gate` has not run on a netlist. The hierarchical synthesis of the
-  reduced jx_top (`SYN_HIER=1`) was still mapping its per-port units.
-- The netlist build of `make gate` runs the harness on the ports alone, so the
-  scheduling monitor, its decision-by-decision model comparison, the idle
-  credit check, the XOFF timing check and the bound SVA checkers are not part
-  of it. Each cell's ingress verdict is taken from the switch model, and the
-  egress, order, data and counter checks are kept.
-<<VS
-- The copy selector misses 600 MHz: -606.6 ps worst setup slack at the slow
-  corner before placement (`make synth SYN_TOP=jx_copy_sel SYN_SIZE=full`).
-  Two attempts were made. The next step is a rank-based segment (per-level
-  capacity sums instead of the pairwise FCN order and adder tree) with segment
-  0 spread over two phases and segments 2 and 3 sharing the last phase.
-- `xoff` fails on the whole-switch model comparison: the model admits cells
-  that the RTL drops with reason ADMIT. Whether the model or the RTL is wrong
-  has not been settled.
-- `ecc_kill` and `anon_timeout` fail on the model comparison of the match in
-  mixed traffic before any error is injected (first case: SC 2525, output 6).
-  The harness also cannot yet expect a cell marked bad with tuser.
-- `desc_reserve` (R2-2) does not reach the state of the case. The copy with
-  the destroyed descriptor is lost exactly once, takes the reserved slot
-  with `reserve_ok` 1 while the output buffer is full, and the class goes on,
-  but no later copy of its input reaches the output buffer ahead of it (first
-  case: 4 ports, the destroyed copy is number 165 and is granted with 0 later
-  copies ahead), because the matcher serves its buffer before any of them.
-  At 4 ports `anon_timeout` (R2-4) passes.
-- `stall_output` and `prune_order` report cells sent without a downstream
-  credit after the tests reload EG_CREDIT while credit returns are still
-  pending. The harness's credit count after a reload has not been checked
-  against the specification. `prune_order` also fails the model comparison of
-  the match at a full output (its order check passes: 1,045 flow cells, none
-  out of order).
-- `bcast_stall` (R2-1) fails on the length of the age hold: at 4 ports 410
-  holds, with runs of up to 11 consecutive SCs at `hold_limit` 4 (first
-  past the limit at cycle 52682), because the aged pointer alternates between
-  inputs and the hold counter of the RTL and of the selector model restarts
-  for each. The counter is to count held SCs over all inputs. Its other
-  checks pass at 4 ports: the copies for the stalled output reach every
-  middle buffer (162, 155, 161 and 170), the other outputs sent 2,257 of
-  2,259 offered cells, and every decision and match equals the model. At 16
-  ports the switch stops: no copy leaves any output for 40,000 cycles after
-  the overload while output 5 is stalled (watchdog at cycle 98872, 1,860
-  cells outstanding), which is the hang of R2-1.
-- `make coverage` and `make mutants` are not run in CI. Neither completed a
-  top-level run in this tree: the last `make coverage` built everything, but
-  its top-level runs left no coverage data, so its report step failed.
-  Coverage was measured on the unit testbenches only (98.5% of lines and 98.4%
-  of branches of the seven unit-tested files), and 12 of the 25 cover points
-  have no measurement. Of the 30 mutant rows, m03
-  and m05 were killed, m01 timed out and the other 27 have not run.
-- The matcher and copy selector proofs of `make formal` are bounded at depth
-  15. The middle buffer's cell ownership and the resequencer's order are not
-  proved.
-- `make synth` of the whole jx_top, `make pnr` and the gate-level check have
-  not run. Synthesis of the reduced build did not finish.
-VS>>
+  inductive forms (`JX_FV_INDUCTION` in the wrappers) did not finish within
+  ten minutes, so cell ownership and resequencer order are not proved beyond
+  those depths.
+- Timing of the whole switch is not closed. Only the copy selector and the
+  matcher have been synthesized at full size. The other units (jx_alloc,
+  jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl, jx_ingress, jx_ibm,
+  jx_egress, jx_slot_timer) and the whole jx_top have no figure. The serial
+  sums of the congestion threshold, the unregistered read data of the middle
+  and output buffers toward the crossbars, and the 576-bit copy crossbar are
+  the expected critical paths.
+- The flattened synthesis of the reduced jx_top was stopped after 45 minutes,
+  38 of them in ABC's mapping of about 460,000 generic gates, and the
+  hierarchical one (`SYN_HIER=1`) did not finish either, so the reduced
+  build's cell count and slack are not known.
+- `make pnr` has laid out 4 of the 12 units of the reduced build (the table
+  above, from commit 2ac0dde, before this tree's RTL changes). jx_alloc
+  stopped at pin placement, and its die has been resized for its 4,759 pins
+  but not laid out again. jx_egress stopped at clock tree synthesis: hold
+  repair reached the flow's buffer limit with 4,153 endpoints failing and
+  -119.1 ps worst hold slack. The other units have not been laid out.
+- `make gate` has not run on a netlist, because no netlist of the reduced
+  jx_top exists. Its harness runs on the ports alone, so the scheduling
+  monitor, the model comparison of each decision and match and the bound
+  checkers are not part of it.
+- Mutant rows m02 and m21 are waived, each with its reason in
+  dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
+  with the old copy selector segment, and m31 was drawn in its place.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
