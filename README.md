@@ -156,8 +156,8 @@ had not finished.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first three lines are a hang and a loss
-of data, so the block is not ready for release.
+`make test` without failing it. The first line is a hang and the second a
+lost copy, so the block is not ready for release.
 
 - `bcast_stall` (the stuck-buffer case R2-1) hangs at 16 ports. Every input
   sends broadcast cells while output 5 returns no credits, and after the
