@@ -75,7 +75,9 @@ passed and failed targets. The targets are listed in the table below.
 
 In CI the mutant run takes its baseline (the unmutated design passing each
 named test) from the coverage runs, which are the same tests on the same
-seeds. The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
+seeds. A run of `.ci/run` on a clean clone of this tree passed every target in
+36 minutes on the 8-core machine (lint 79 s, elab 149 s, test 1,002 s, formal
+163 s, coverage 290 s, mutants 482 s). The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
@@ -220,6 +222,8 @@ lost copy, so the block is not ready for release.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
+- `.ci/run` takes 36 minutes, over the half-hour aim. `make test` is most of
+  it, with the 16-port build and the two 200,000-cycle throughput runs.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
