@@ -67,32 +67,58 @@ foreach port [all_outputs] {
 # ----------------------------------------------------------------------------
 # Port delays (ps)
 # ----------------------------------------------------------------------------
+# Every port of a unit faces a flop of a neighbouring unit on the same clock
+# tree, so port delays are taken from the clock arrival at one of the unit's
+# own flops (-reference_pin) rather than from the ideal edge. Taken from the
+# ideal edge, a minimum input delay has to cover the whole clock insertion
+# delay (about 125 to 190 ps at WC after CTS), and the hold repair of
+# jx_egress ran into the flow's buffer limit with thousands of inputs short
+# by up to 119 ps. Before CTS the clock is ideal and the reference adds
+# nothing. A unit with no flop on a clock keeps the ideal edge.
+#
+# The minimum delays are one budget. A driving unit holds its outputs for
+# 40 ps after its own clock arrives (clock-to-Q alone is about 50 ps at BC
+# and 100 ps at WC), and a receiving unit assumes exactly that.
 set core_in_max   500
-set core_in_min   50
+set core_in_min   40
 set core_out_max  500
-set core_out_min  0
+set core_out_min  -40
 set apb_in_max    3000
 set apb_in_min    100
 set apb_out_max   3000
-set apb_out_min   0
+set apb_out_min   -100
 
-set_input_delay  -max $core_in_max  -clock clk $core_inputs
-set_input_delay  -min $core_in_min  -clock clk $core_inputs
-set_output_delay -max $core_out_max -clock clk $core_outputs
-set_output_delay -min $core_out_min -clock clk $core_outputs
+proc jx_reference_pin {clock_name} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins -clock [get_clocks $clock_name]] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] == 0} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+}
+
+proc jx_port_delays {clock_name inputs outputs in_max in_min out_max out_min} {
+  set reference [jx_reference_pin $clock_name]
+  if {[llength $inputs] > 0} {
+    set_input_delay  -max $in_max  -clock $clock_name {*}$reference $inputs
+    set_input_delay  -min $in_min  -clock $clock_name {*}$reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $out_max -clock $clock_name {*}$reference $outputs
+    set_output_delay -min $out_min -clock $clock_name {*}$reference $outputs
+  }
+}
+
+jx_port_delays clk $core_inputs $core_outputs $core_in_max $core_in_min $core_out_max $core_out_min
 
 if {[llength $apb_clock_port] > 0} {
-  set_input_delay  -max $apb_in_max  -clock pclk $apb_inputs
-  set_input_delay  -min $apb_in_min  -clock pclk $apb_inputs
-  set_output_delay -max $apb_out_max -clock pclk $apb_outputs
-  set_output_delay -min $apb_out_min -clock pclk $apb_outputs
+  jx_port_delays pclk $apb_inputs $apb_outputs $apb_in_max $apb_in_min $apb_out_max $apb_out_min
 }
 
 # Asynchronous inputs get delays so that every port is constrained
-if {[llength $async_inputs] > 0} {
-  set_input_delay -max $core_in_max -clock clk $async_inputs
-  set_input_delay -min $core_in_min -clock clk $async_inputs
-}
+jx_port_delays clk $async_inputs {} $core_in_max $core_in_min 0 0
 
 # ----------------------------------------------------------------------------
 # Exceptions
