@@ -4,7 +4,8 @@
 
 GATE_BUILD   ?= build/gate
 GATE_PORTS   ?= 4
-GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v
+GATE_SYN     := $(CURDIR)/$(GATE_BUILD)/syn
+GATE_NETLIST ?= $(GATE_BUILD)/jx_top_$(PNR_SIZE).v
 GATE_TESTS   ?= unicast multicast
 GATE_SEED    ?= 7
 
@@ -18,6 +19,36 @@ GATE_COMB      := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
 GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
 GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v
+
+# ----------------------------------------------------------------------------
+# Hierarchical netlist
+# ----------------------------------------------------------------------------
+# The flat synthesis of the reduced jx_top does not finish, so each unit is
+# synthesized on its own and jx_top is synthesized with the units as black
+# boxes. The netlist is their concatenation, with one module per unit.
+GATE_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
+                jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
+GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_$(PNR_SIZE)/base/1_2_yosys.v)
+
+.PHONY: gate-netlist
+
+gate-netlist:
+	@mkdir -p $(GATE_SYN)
+	@for unit in $(GATE_UNITS); do \
+	   echo "=== synth $$unit"; \
+	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit synth \
+	     > $(GATE_SYN)/$$unit.log 2>&1 || { tail -20 $(GATE_SYN)/$$unit.log; exit 1; }; \
+	 done
+	@echo "=== synth jx_top"
+	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
+	   SYNTH_BLACKBOXES="$(GATE_UNITS)" synth \
+	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
+	cat $(GATE_PARTS) > $(GATE_NETLIST)
+	@grep -c '^module' $(GATE_NETLIST)
+
+# A missing netlist fails the netlist tests instead of starting a synthesis
+$(GATE_NETLIST):
+	@echo "no netlist at $@, run make gate-netlist first"; exit 1
 
 # ----------------------------------------------------------------------------
 # Top-level harness on the netlist
