@@ -25,7 +25,9 @@ GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v
 # ----------------------------------------------------------------------------
 # The flat synthesis of the reduced jx_top does not finish, so each unit is
 # synthesized on its own and jx_top is synthesized with the units as black
-# boxes. The netlist is their concatenation, with one module per unit.
+# boxes. The netlist is their concatenation, with one module per unit. The
+# black boxes keep the units' local parameters on their instances, which the
+# flat unit netlists do not declare, so they are removed.
 GATE_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
                 jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
 GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_$(PNR_SIZE)/base/1_2_yosys.v)
@@ -36,14 +38,15 @@ gate-netlist:
 	@mkdir -p $(GATE_SYN)
 	@for unit in $(GATE_UNITS); do \
 	   echo "=== synth $$unit"; \
-	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit synth \
+	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
+	     $(GATE_SYN)/results/asap7/$${unit}_$(PNR_SIZE)/base/1_2_yosys.v \
 	     > $(GATE_SYN)/$$unit.log 2>&1 || { tail -20 $(GATE_SYN)/$$unit.log; exit 1; }; \
 	 done
 	@echo "=== synth jx_top"
 	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
-	   SYNTH_BLACKBOXES="$(GATE_UNITS)" synth \
+	   SYNTH_BLACKBOXES="$(GATE_UNITS)" $(GATE_SYN)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v \
 	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
-	cat $(GATE_PARTS) > $(GATE_NETLIST)
+	cat $(GATE_PARTS) | perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' > $(GATE_NETLIST)
 	@grep -c '^module' $(GATE_NETLIST)
 
 # A missing netlist fails the netlist tests instead of starting a synthesis
