@@ -60,7 +60,7 @@ $(GATE_NETLIST):
 # bound checkers are left out and the harness runs on its ports alone.
 GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
 GATE_VFLAGS  := --cc --exe --build -j 3 -O2 --x-initial unique --x-assign unique \
-                --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGNORE \
+                --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
                 --top-module jx_top
 GATE_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
                 -DJX_PORTS=$(GATE_PORTS) -DJX_TB_PORT_ONLY -DJX_HAVE_SEL_MODEL -DJX_HAVE_SWITCH_MODEL

@@ -20,3 +20,13 @@ module DFFASRHQNx1_ASAP7_75t_R (
   end
 
 endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input wire D,
+    input wire CLK
+);
+
+  always @(posedge CLK) Q <= D;
+
+endmodule
