@@ -110,34 +110,52 @@ every row recorded as killed again.
 ### Layout of the reduced build
 
 The 4-port build is laid out unit by unit with `make pnr`, from one
-syn/config.mk and one syn/constraints.sdc. The clock is 600 MHz (1,667 ps) at
-the ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain,
-and every port has separate minimum and maximum delays. The whole reduced
-jx_top is past 40,000 cells, which is why it is not laid out in one piece. Its
-small memories, each below the 4,096-bit limit for a RAM macro (FIFOs, queue
-tables, output and egress buffers, about 98,000 bits in all), are built from
-flip-flops, and the flattened design reaches ABC as about 460,000 generic
-gates. The layout below was run on commit 2ac0dde, and its figures are
-printed by `make pnr-report`. The sign-off report of jx_matcher was written
-again from its final database after the corner lookup in syn/signoff.tcl was
-fixed (commit 42d0e35), and it agrees with the flow's own final report.
+syn/config.mk and one syn/constraints.sdc. The whole reduced jx_top is past
+40,000 cells, which is why it is not laid out in one piece. The clock is
+600 MHz (1,667 ps) at the ASAP7 WC and BC corners, the APB ports are timed in
+their own pclk domain, and every port has separate minimum and maximum
+delays.
 
-| unit | standard cells | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
-|---|---|---|---|---|---|---|
-| jx_matcher | 4,643 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
-| jx_copy_sel | 4,651 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
-| jx_slot_timer | 331 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
-| jx_cong | 2,351 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+Each port of a unit faces a flop of a neighbouring unit on the same clock
+tree, so the port delays are taken from the clock arrival at one of the
+unit's own flops (`-reference_pin`). The minimum delays are one budget. A
+driving unit holds its outputs for 40 ps after its clock arrives (minimum
+output delay -40 ps), and a receiving unit assumes the same (minimum input
+delay 40 ps). The maximum delays are 500 ps on both sides. The earlier
+constraints took a 50 ps minimum input delay from the ideal clock edge, so
+after clock tree synthesis every input path had to cover the unit's whole
+insertion delay, which is 125 to 150 ps at WC in jx_matcher. The hold repair
+of jx_egress then stopped at the flow's buffer limit of a fifth of the
+instance count, with 4,153 endpoints failing and -119.1 ps worst hold slack.
+With the new constraints its clock tree synthesis found no hold violation.
 
-No unit in the table has a macro. The allocator's first layout stopped at pin
-placement, because its 4,759 pins did not fit the die perimeter at 40%
-utilization. Its die is now sized for the pins (commit 584679e).
+The figures below are printed by `make pnr-report`, and each row names the
+commit its unit was laid out on. The rows on commit 2ac0dde were laid out
+before the RTL changes of this tree and with the earlier port delays. The
+sign-off report of jx_matcher was written again from its final database after
+the corner lookup in syn/signoff.tcl was fixed (commit 42d0e35).
+
+| unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
+|---|---|---|---|---|---|---|---|---|
+| jx_matcher | 2ac0dde | 4,643 | 0 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
+| jx_copy_sel | 2ac0dde | 4,651 | 0 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
+| jx_slot_timer | 2ac0dde | 331 | 0 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
+| jx_cong | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+
+The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
+sized for the pin perimeter (15% utilization) rather than for its cells.
 
 ### Netlist tests
 
-`make gate` takes the synthesized netlist of the reduced jx_top
-(`make synth SYN_TOP=jx_top SYN_SIZE=reduced`) with the ASAP7 cell models and
-the fakeram models of syn/. It has two parts, as follows.
+`make gate` takes the netlist of the reduced jx_top with the ASAP7 cell models
+and the fakeram models of syn/. The flat synthesis of the reduced jx_top was
+stopped after 45 minutes in ABC, and the hierarchical one (`SYN_HIER=1`) did
+not finish either, because its small memories are built from flip-flops
+(each is below the 4,096-bit limit for a RAM macro). `make gate-netlist`
+therefore synthesizes each of the 12 units on its own, and jx_top with the
+units as black boxes, and concatenates the 13 netlists into one hierarchical
+netlist of about 780,000 cells (440 of them fakeram macros). The netlist
+tests have two parts, as follows.
 
 | target | what it runs | checks kept |
 |---|---|---|
@@ -149,9 +167,14 @@ scheduling monitor and the bound SVA checkers, and the harness runs on its
 ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
 the idle credit check, the XOFF timing check and the EG_CREDIT load timing
 need the monitor and are not run there. Both tests pass this port-only
-harness on the reduced RTL, and the reset testbench passes on it in Icarus.
-The netlist run has not completed, because the synthesis of the reduced jx_top
-had not finished.
+harness on the reduced RTL.
+
+The results on the netlist are given below.
+
+| target | result | commit |
+|---|---|---|
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (30 minutes in Icarus) | 377a590 |
+| `make gate-tb` | not completed, the Verilator build of the netlist had not finished | 377a590 |
 
 ## Known issues
 
@@ -205,20 +228,23 @@ lost copy, so the block is not ready for release.
   sums of the congestion threshold, the unregistered read data of the middle
   and output buffers toward the crossbars, and the 576-bit copy crossbar are
   the expected critical paths.
-- The flattened synthesis of the reduced jx_top was stopped after 45 minutes,
-  38 of them in ABC's mapping of about 460,000 generic gates, and the
-  hierarchical one (`SYN_HIER=1`) did not finish either, so the reduced
-  build's cell count and slack are not known.
-- `make pnr` has laid out 4 of the 12 units of the reduced build (the table
-  above, from commit 2ac0dde, before this tree's RTL changes). jx_alloc
-  stopped at pin placement, and its die has been resized for its 4,759 pins
-  but not laid out again. jx_egress stopped at clock tree synthesis: hold
-  repair reached the flow's buffer limit with 4,153 endpoints failing and
-  -119.1 ps worst hold slack. The other units have not been laid out.
-- `make gate` has not run on a netlist, because no netlist of the reduced
-  jx_top exists. Its harness runs on the ports alone, so the scheduling
-  monitor, the model comparison of each decision and match and the bound
-  checkers are not part of it.
+- The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
+  of them in ABC's mapping of about 460,000 generic gates, and the
+  hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
+  netlist of `make gate-netlist` has about 780,000 cells, but the whole
+  reduced jx_top has not been timed.
+- `make pnr` has not laid out every unit of the reduced build. jx_matcher,
+  jx_slot_timer and jx_cong were laid out on commit 2ac0dde, before this
+  tree's RTL changes and the present port delays. jx_egress is being laid
+  out again after its hold failure at clock tree synthesis. jx_alloc,
+  jx_copy_sel (on its re-pipelined RTL), jx_mid_buf, jx_output, jx_ibm,
+  jx_ingress, jx_group_table and jx_ctrl have not been laid out on this
+  tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
+  40,000 cells on their own.
+- `make gate-tb` has not completed on the netlist, because the Verilator
+  build of the 780,000-cell netlist had not finished. Its harness runs on
+  the ports alone, so the scheduling monitor, the model comparison of each
+  decision and match and the bound checkers are not part of it.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
