@@ -850,6 +850,28 @@ uncorrectable at that read sets ``eg_word_bad``. Every freed slot gives one
 ``cr_valid`` pulse with its class. Frees that meet in one cycle are queued, so
 at most one pulse leaves per cycle.
 
+10.5 Release engine
+-------------------
+
+A pair is marked pending when its expected number steps, by an in-order
+arrival or a loss skip, or when it files a held tag. The release engine takes
+one pending pair at a time, searches the tag array for its expected number
+and releases the matching tag, then searches for the next number, one release
+per cycle, until a search misses. A search that releases ``k`` tags takes
+``k + 3`` cycles. The engine halts in phases 4 and 5 of an SC with a
+delivery, while the arrival is sorted and filed, and for one cycle where a
+token release meets an egress slot return.
+
+Pending pairs are served in rotating order. After pair ``q`` is issued, the
+next pick starts at pair ``q + 1``, so a pending pair is issued after at most
+``2P - 1`` issues of other pairs. At most one tag is filed per SC, the halts
+take at most 2 cycles per SC and 1 cycle per egress read, and egress reads
+are at least 12 cycles apart. With at most 128 tags held when the wait
+starts, a pending pair is therefore issued within
+``floor(12 * (6P + 132) / 5) + 1`` cycles, which is 548 cycles at 16 ports
+and 375 cycles at 4 ports. Both bounds are asserted in every top-level build
+by the checker ``dv/sva/jx_reseq_fair_sva.sv``.
+
 
 11. Egress
 ==========

@@ -190,6 +190,14 @@ model, are listed in the table below.
      - After a core reset each egress port sends one beat with tlast and tuser
        set before its first cell.
      - ``core_reset``, ``make output-test`` (egress closing beat)
+   * - R2-7
+     - At a fully loaded output, arrivals keep pairs 0 to 30 pending, and the
+       release engine serves the lowest pending pair first. Pair 31 then
+       holds an in-order tag for as long as the load lasts.
+     - major
+     - Pending pairs are served in rotating order, which bounds the wait to
+       ``2P - 1`` issues of other pairs (architecture section 10.5).
+     - the wait-bound checker in every top-level test
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
        input 0's copy 1 in one buffer, and input 1's copy 1 is a head of

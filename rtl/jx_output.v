@@ -290,17 +290,26 @@ module jx_output (
     end
   end
 
-  // Pending pair pick, lowest pair first
-  wire [CELLS-1:0] pend_wide = {{(CELLS - PAIRS) {1'b0}}, pend_reg};
+  // Pending pair pick, rotating from the pair after the last issue
+  // The pairs at or above the pointer sit in the low half and all pairs in
+  // the high half, so one lowest-bit search wraps around the pointer.
+  reg  [PAIR_W-1:0] pend_ptr_reg;
+  wire [ PAIRS-1:0] pend_upper = pend_reg & ({PAIRS{1'b1}} << pend_ptr_reg);
+  wire [ CELLS-1:0] pend_wide = {{(CELLS - 2 * PAIRS) {1'b0}}, pend_reg, pend_upper};
   // A pair index fills the low bits of the pick
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CW-1:0] pend_pick = lowest_index(pend_wide);
+  wire [   CW-1:0] pend_pick = lowest_index(pend_wide);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PAIR_W-1:0] pend_idx = pend_pick[PAIR_W-1:0];
 
   wire issue = !stall && !s1_valid_reg && !s2_valid_reg && (|pend_reg);
   wire release_append = release_fire && !release_token;
   wire token_free = release_fire && release_token;
+
+  always @(posedge clk) begin
+    if (rst) pend_ptr_reg <= {PAIR_W{1'b0}};
+    else if (issue) pend_ptr_reg <= pend_idx + 1'b1;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
