@@ -71,8 +71,10 @@ std::string cell_name(const Cell* cell) {
   return "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial);
 }
 
+// A cell written off after a counted loss is resolved as well
 bool resolved(const Cell* cell) {
-  return cell->state == CellState::kDone || cell->state == CellState::kDropped;
+  return cell->state == CellState::kDone || cell->state == CellState::kDropped ||
+         cell->state == CellState::kLost;
 }
 
 // Copies of admitted cells that have not reached their output
@@ -107,6 +109,15 @@ struct Tracker {
 
   bool all_resolved() const {
     return std::all_of(cells.begin(), cells.end(), [](const Cell* c) { return resolved(c); });
+  }
+
+  // Copies already matched with CNT_LOSS and taken off the scoreboard
+  std::array<int, 32> written_off{};
+
+  void write_off(Env& env, Cell* cell) {
+    uint32_t m = missing_of(cell);
+    for (int o = 0; o < kPorts; ++o) written_off[o] += (m >> o) & 1u;
+    env.write_off(cell);
   }
 };
 
@@ -152,9 +163,10 @@ void check_loss_counts(Env& env, const Tracker& tracker, const std::array<uint32
   std::array<int, 32> missing = tracker.missing_per_port();
   for (int p = 0; p < kPorts; ++p) {
     uint32_t counted = now[p] - base[p];
-    if (counted != static_cast<uint32_t>(missing[p])) {
+    int lost = missing[p] + tracker.written_off[p];
+    if (counted != static_cast<uint32_t>(lost)) {
       env.error(std::string(phase) + ": port " + std::to_string(p) + " CNT_LOSS rose by " +
-                std::to_string(counted) + ", copies missing " + std::to_string(missing[p]));
+                std::to_string(counted) + ", copies lost " + std::to_string(lost));
     }
   }
 }
@@ -214,11 +226,72 @@ void hold_credits(Env& env, int port) { env.hold_returns[port] = true; }
 void return_credits(Env& env, int port) { env.hold_returns[port] = false; }
 
 // Cells whose lost copies were matched with CNT_LOSS leave the scoreboard
-void write_off_lost(Env& env, const Tracker& tracker) {
+void write_off_lost(Env& env, Tracker& tracker) {
   for (Cell* c : tracker.cells) {
-    if (missing_of(c) != 0) env.write_off(c);
+    if (missing_of(c) != 0) tracker.write_off(env, c);
   }
 }
+
+// ----------------------------------------------------------------------------
+// Middle-buffer VOQs as the monitor sees them
+// ----------------------------------------------------------------------------
+struct VoqCopy {
+  int input = -1;
+  int output = -1;
+  int cls = -1;
+  int seq = -1;
+  bool destroyed = false;
+  uint64_t cycle = 0;
+};
+
+// Copies per (middle buffer, class, output) in arrival order. A grant in the
+// record of SC k reads its head in SC k, before the copies of that record are
+// linked. An armed descriptor array fires on the first copy its middle buffer
+// links behind the head of a VOQ.
+struct VoqTracker {
+  std::vector<std::deque<VoqCopy>> voq = std::vector<std::deque<VoqCopy>>(kPorts * kQueues);
+  int armed_mid = -1;
+  bool fired = false;
+  VoqCopy destroyed;
+  std::function<void(int, const VoqCopy&, const ScRecord&)> on_grant;
+
+  std::deque<VoqCopy>& at(int mid, int cls, int output) {
+    return voq[static_cast<size_t>(mid * kQueues + cls * kPorts + output)];
+  }
+
+  void arm(int mid) {
+    armed_mid = mid;
+    fired = false;
+  }
+
+  void on_sc(const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (!((rec.gnt_valid >> m) & 1u)) continue;
+      auto& queue = at(m, rec.gnt_class[m], rec.gnt_output[m]);
+      if (queue.empty()) continue;
+      VoqCopy head = queue.front();
+      queue.pop_front();
+      if (on_grant) on_grant(m, head, rec);
+    }
+    for (int m = 0; m < kPorts; ++m) {
+      if (!((rec.cp_valid >> m) & 1u)) continue;
+      auto& queue = at(m, rec.cp_class[m], rec.cp_output[m]);
+      VoqCopy copy;
+      copy.input = rec.cp_input[m];
+      copy.output = rec.cp_output[m];
+      copy.cls = rec.cp_class[m];
+      copy.seq = rec.cp_seq[m];
+      copy.cycle = rec.cycle;
+      copy.destroyed = m == armed_mid && !fired && !queue.empty();
+      if (copy.destroyed) {
+        fired = true;
+        armed_mid = -1;
+        destroyed = copy;
+      }
+      queue.push_back(copy);
+    }
+  }
+};
 
 void expect_delivered(Env& env, uint64_t cells) {
   env.expect(env.cells_delivered >= cells, "only " + std::to_string(env.cells_delivered) +
@@ -418,7 +491,7 @@ void test_ecc_kill(Env& env) {
     uint32_t uncorr_now = env.apb_read(kRegCntEccUncorr) - log_before;
     status = int_take(env);
     int killed = tracker.missing() - missing_before;
-    std::vector<const Cell*> hit;
+    std::vector<Cell*> hit;
     for (size_t k = 0; k < tracker.cells.size(); ++k) {
       uint32_t before = k < missing_mask_before.size() ? missing_mask_before[k] : 0;
       if (missing_of(tracker.cells[k]) != before) hit.push_back(tracker.cells[k]);
@@ -430,17 +503,24 @@ void test_ecc_kill(Env& env) {
     env.expect(killed >= 1, std::string(kill.name) + ": no copy was killed");
     env.expect(hit.size() == 1, std::string(kill.name) + ": copies missing in " +
                                     std::to_string(hit.size()) + " cells, expected one cell");
-    for (const Cell* c : hit) {
+    // A poisoned input-buffer cell loses every copy and a middle-buffer word
+    // one copy. Only a loss of that shape leaves the scoreboard.
+    std::vector<Cell*> spec_loss;
+    for (Cell* c : hit) {
       int lost = popcount(missing_of(c));
       std::printf("    %s fanout %s delivered %s\n", cell_name(c).c_str(), hex(c->pruned).c_str(),
                   hex(c->delivered).c_str());
+      bool as_spec;
       if (kill.target == kTargetInput + static_cast<uint32_t>(kill_input)) {
         env.expect(c->input == kill_input, cell_name(c) + " lost copies after an " + input_name + " error");
         env.expect(c->delivered == 0, cell_name(c) + " sent some copies after its input-buffer word failed");
+        as_spec = c->input == kill_input && c->delivered == 0;
       } else {
         env.expect(lost == 1, cell_name(c) + " lost " + std::to_string(lost) +
                                   " copies after one middle-buffer word failed");
+        as_spec = lost == 1;
       }
+      if (as_spec) spec_loss.push_back(c);
     }
     env.expect(uncorr_now >= 1, std::string(kill.name) + ": CNT_ECC_UNCORR did not rise");
     env.expect((log & 0x80000000u) && (log & 0x100u) && (log & 0xFFu) == kill.target,
@@ -458,6 +538,7 @@ void test_ecc_kill(Env& env) {
     env.expect(open.empty(), std::string(kill.name) + ": " + std::to_string(open.size()) +
                                  " cells still outstanding without a loss");
     check_loss_counts(env, tracker, loss_base, kill.name);
+    for (Cell* c : spec_loss) tracker.write_off(env, c);
   }
 
   // Every output's credits came back: a full burst to every output drains
@@ -562,29 +643,32 @@ void test_anon_timeout(Env& env) {
   Tracker tracker;
 
   // Traffic, then a stopped egress so cells queue in the middle buffers. One
-  // descriptor written while they queue is destroyed.
+  // descriptor written while they queue is destroyed, and the monitor names
+  // the copy it belongs to.
+  VoqTracker voqs;
+  env.sc_hook = [&](const ScRecord& rec) { voqs.on_sc(rec); };
   mixed_traffic(env, tracker, groups, 0.3, 2400);
   env.opt.tready_prob = 0.0;
   mixed_traffic(env, tracker, groups, 0.3, 1500);
   const int mid = fold(3);
   env.apb_write(kRegEccInject, destroy_descriptor(mid));
+  voqs.arm(mid);
   mixed_traffic(env, tracker, groups, 0.3, 1500);
   uint64_t flip_cycle = env.cycle();
-  size_t cells_at_flip = tracker.cells.size();
-  std::vector<uint8_t> admitted_at_flip(cells_at_flip, 0);
-  for (size_t k = 0; k < cells_at_flip; ++k) {
-    admitted_at_flip[k] = tracker.cells[k]->state == CellState::kAdmitted ||
-                          tracker.cells[k]->state == CellState::kDone;
-  }
   env.opt.tready_prob = 1.0;
   mixed_traffic(env, tracker, groups, 0.3, 2400);
   settle(env, tracker, 4 * timeout + 3000, 100000);
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   int lost = tracker.missing();
+  const VoqCopy& hit = voqs.destroyed;
   std::printf("  descriptor destroyed in middle buffer %d before cycle %" PRIu64
               ", copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
               mid, flip_cycle, lost, hex(log).c_str(), hex(status).c_str());
+  std::printf("  destroyed copy: input %d, output %d, class %d, number %d, linked at cycle %" PRIu64 "\n",
+              hit.input, hit.output, hit.cls, hit.seq, hit.cycle);
+  env.expect(voqs.fired && hit.cycle <= flip_cycle,
+             "the descriptor arm of middle buffer " + std::to_string(mid) + " did not fire while the egress was stopped");
   env.expect(lost == 1, std::to_string(lost) + " copies lost after one descriptor was destroyed");
   env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMid + static_cast<uint32_t>(mid))) &&
                  (log & 0x100u) != 0,
@@ -592,12 +676,16 @@ void test_anon_timeout(Env& env) {
   env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
   env.expect((status & kIntLate) == 0, "a copy was discarded late (bit 5)");
   env.expect((status & kIntFatal) == 0, "fatal cause raised with intact input numbers");
-  for (size_t k = 0; k < tracker.cells.size(); ++k) {
-    const Cell* c = tracker.cells[k];
-    if (missing_of(c) == 0) continue;
-    if (k >= cells_at_flip || !admitted_at_flip[k]) {
-      env.error(cell_name(c) + " admitted after the descriptors were destroyed lost copies " +
-                hex(missing_of(c)));
+  // The lost copy is the destroyed one: same input, output and class, and
+  // its cell was admitted before the copy was linked
+  for (const Cell* c : tracker.cells) {
+    uint32_t m = missing_of(c);
+    if (m == 0) continue;
+    if (!voqs.fired || c->input != hit.input || m != (1u << hit.output) || c->cls != hit.cls ||
+        c->ing_cycle > hit.cycle) {
+      env.error(cell_name(c) + " (class " + std::to_string(c->cls) + ", admitted at cycle " +
+                std::to_string(c->ing_cycle) + ") lost copies " + hex(m) +
+                ", not the copy whose descriptor was destroyed");
     }
   }
   std::vector<const Cell*> open;
@@ -616,12 +704,14 @@ void test_anon_timeout(Env& env) {
   env.expect(tracker.missing() == lost, "copies lost in the traffic after the destroyed descriptors");
   env.expect((status & (kIntTimeout | kIntLate)) == 0, "loss timeout or late discard without a loss");
 
-  // A downstream pause longer than the loss timeout loses no good copy
-  const int paused = fold(6);
+  // A downstream pause longer than the loss timeout, at the output that lost
+  // the copy, loses no good copy of any input in either class
+  env.sc_hook = nullptr;
+  const int paused = voqs.fired ? hit.output : fold(6);
   stall_output(env, paused);
   Tracker pause_cells;
   for (int round = 0; round < 40; ++round) {
-    for (int i = 0; i < kPorts; i += 2) {
+    for (int i = round % 2; i < kPorts; i += 2) {
       Cell* c = env.new_cell(i, env.randint(0, 7), false, round % 3 ? paused : (i + round) % kPorts);
       pause_cells.send(env, c);
       tracker.cells.push_back(c);
@@ -665,56 +755,27 @@ void test_desc_reserve(Env& env) {
   int_take(env);
   std::array<uint32_t, 32> loss_base = read_loss(env);
 
-  // Copies for (output, low) per middle buffer in arrival order, as
-  // (input, sequence number). The descriptor arm fires on the first copy
-  // stored in the middle buffer behind the head of its VOQ.
-  struct Copy {
-    int input;
-    int seq;
-    bool destroyed;
-  };
-  std::vector<std::deque<Copy>> voq(static_cast<size_t>(kPorts));
-  bool armed = false;
-  bool stored = false;
+  VoqTracker voqs;
   bool destroyed_moved = false;
-  int destroyed_seq = -1;
-  int destroyed_output = -1;
   int later_granted = 0;
   int later_at_move = -1;
   bool reserve_ok_at_move = false;
   ScRecord prev;
   bool have_prev = false;
+  voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
+    if (head.output != output || head.cls != low) return;
+    if (head.destroyed) {
+      destroyed_moved = true;
+      later_at_move = later_granted;
+      reserve_ok_at_move =
+          have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
+    } else if (voqs.fired && !destroyed_moved && head.input == input &&
+               ((head.seq - voqs.destroyed.seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1))) {
+      ++later_granted;
+    }
+  };
   env.sc_hook = [&](const ScRecord& rec) {
-    for (int m = 0; m < kPorts; ++m) {
-      if (!((rec.gnt_valid >> m) & 1u) || rec.gnt_output[m] != output || rec.gnt_class[m] != low) continue;
-      auto& queue = voq[static_cast<size_t>(m)];
-      if (queue.empty()) continue;
-      Copy head = queue.front();
-      queue.pop_front();
-      if (head.destroyed) {
-        destroyed_moved = true;
-        later_at_move = later_granted;
-        reserve_ok_at_move =
-            have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
-      } else if (stored && !destroyed_moved && head.input == input &&
-                 ((head.seq - destroyed_seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1))) {
-        ++later_granted;
-      }
-    }
-    for (int m = 0; m < kPorts; ++m) {
-      if (!((rec.cp_valid >> m) & 1u)) continue;
-      bool queued = rec.cp_output[m] == output && rec.cp_class[m] == low &&
-                    !voq[static_cast<size_t>(m)].empty();
-      bool hit = armed && !stored && m == mid && queued;
-      if (hit) {
-        stored = true;
-        destroyed_seq = rec.cp_seq[m];
-        destroyed_output = rec.cp_output[m];
-      }
-      if (rec.cp_output[m] == output && rec.cp_class[m] == low) {
-        voq[static_cast<size_t>(m)].push_back(Copy{rec.cp_input[m], rec.cp_seq[m], hit});
-      }
-    }
+    voqs.on_sc(rec);
     prev = rec;
     have_prev = true;
   };
@@ -725,7 +786,7 @@ void test_desc_reserve(Env& env) {
   Tracker tracker;
   hold_credits(env, output);
   env.apb_write(kRegEccInject, destroy_descriptor(mid));
-  armed = true;
+  voqs.arm(mid);
   for (int k = 0; k < burst; ++k) {
     tracker.send(env, env.new_cell(input, 0, false, output));
     env.run(kSlot);
@@ -739,11 +800,11 @@ void test_desc_reserve(Env& env) {
   uint32_t log = env.apb_read(kRegEccLog);
   std::printf("  destroyed copy: stored %d (output %d, number %d), moved %d with %d later copies "
               "granted ahead (%d by the end of the stall), reserve_ok %d\n",
-              stored ? 1 : 0, destroyed_output, destroyed_seq, destroyed_moved ? 1 : 0, later_at_move,
+              voqs.fired ? 1 : 0, voqs.destroyed.output, voqs.destroyed.seq, destroyed_moved ? 1 : 0, later_at_move,
               later_held, reserve_ok_at_move ? 1 : 0);
   std::printf("  cells %zu, copies lost %d, sent while stalled %" PRIu64 ", ECC_LOG %s, INT_STATUS %s\n",
               tracker.cells.size(), tracker.missing(), sent_stalled, hex(log).c_str(), hex(status).c_str());
-  env.expect(stored && destroyed_output == output,
+  env.expect(voqs.fired && voqs.destroyed.output == output && voqs.destroyed.cls == low,
              "the destroyed descriptor was not one of the burst's copies");
   env.expect(later_held >= 126, "only " + std::to_string(later_held) +
                                     " later copies reached the output buffer ahead of the destroyed one");
@@ -875,17 +936,24 @@ void test_bcast_stall(Env& env) {
     }
   };
 
-  // Rate of the other outputs at 0.9 load, after a warm-up that fills the
-  // stalled output's buffer and lets the threshold prune it
-  std::array<uint64_t, 32> tx_start{};
+  // Cells offered at 0.9 load over a window, and the fewest sent in it by
+  // an output other than the stalled one
+  auto rate_window = [&](uint64_t* offered, uint64_t* least) {
+    std::array<uint64_t, 32> tx_start{};
+    for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+    offer(0.9, 30000, offered);
+    *least = UINT64_MAX;
+    for (int o = 0; o < kPorts; ++o) {
+      if (o != stalled) *least = std::min(*least, env.tx(o, 0) + env.tx(o, 1) - tx_start[o]);
+    }
+  };
+
+  // Rate of the other outputs, after a warm-up that fills the stalled
+  // output's buffer and lets the threshold prune it
   offer(0.9, 6000, nullptr);
-  for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
   uint64_t offered = 0;
-  offer(0.9, 30000, &offered);
-  uint64_t min_sent = UINT64_MAX;
-  for (int o = 0; o < kPorts; ++o) {
-    if (o != stalled) min_sent = std::min(min_sent, env.tx(o, 0) + env.tx(o, 1) - tx_start[o]);
-  }
+  uint64_t min_sent = 0;
+  rate_window(&offered, &min_sent);
   uint64_t holds_at_rate = env.hold_pulses;
 
   // Overload until the middle buffers fill and aged heads hold the decision.
@@ -955,6 +1023,8 @@ void test_bcast_stall(Env& env) {
   env.expect(env.hold_run_max <= hold_limit,
              "age holds in " + std::to_string(env.hold_run_max) + " consecutive SCs, first past the " +
                  "limit at cycle " + std::to_string(long_run_cycle));
+  env.expect(env.hold_run_max == hold_limit,
+             "no run of age holds reached hold_limit, so no SC passed over a held input");
 
   // The extra pointer step every NUM_PORTS decisions moves the stalled
   // output's copies round all buffers, none more than twice its share
@@ -964,8 +1034,19 @@ void test_bcast_stall(Env& env) {
              "one middle buffer took " + std::to_string(most) + " of " + std::to_string(total) +
                  " copies for the stalled output");
 
-  return_credits(env, stalled);
+  // After the holds, with the output still stalled, the other outputs keep
+  // the offered rate
   env.sc_hook = nullptr;
+  uint64_t offered_after = 0;
+  uint64_t min_after = 0;
+  rate_window(&offered_after, &min_after);
+  std::printf("  after the holds: offered at 0.9 %" PRIu64 ", least sent by another output %" PRIu64 "\n",
+              offered_after, min_after);
+  env.expect(min_after * 100 >= offered_after * 95,
+             "after the age holds another output sent only " + std::to_string(min_after) + " of " +
+                 std::to_string(offered_after) + " offered broadcast cells");
+
+  return_credits(env, stalled);
   env.drain(400000);
   env.final_checks();
   env.check_counters();
