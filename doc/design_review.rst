@@ -160,7 +160,8 @@ model, are listed in the table below.
      - critical
      - A head with a destroyed descriptor, or with a number behind the
        expected one, may take its class's reserved slot.
-     - ``desc_reserve``
+     - ``desc_reserve`` (the reserved slot taken with the shared slots
+       held), ``make output-test``, ``model-check``, ``make model``
    * - R2-3
      - With outputs 0 to 3 stalled and a factor of 1/2, 1,024 admitted copies
        still wait in input buffers when the threshold closes, and they later
@@ -239,10 +240,24 @@ descriptor is as follows.
   middle buffer, and the other outputs keep their offered rate. At 16 ports
   the switch stops delivering after the overload, so the case is not closed.
 - R2-2 (``desc_reserve``). The descriptor is destroyed through the
-  descriptor array of ``ECC_INJECT``. The copy is lost exactly once, takes
-  its class's reserved slot while the output buffer is full, and the class
-  goes on. The stimulus does not yet hold the destroyed head back until 126
-  later copies fill the shared slots, so the case as written still rests on
+  descriptor array of ``ECC_INJECT``, and the monitor names the copy it
+  belongs to. The test reaches and checks the nearest state: the destroyed
+  head takes its class's reserved slot with ``reserve_ok`` 1 while all 126
+  shared slots are held, the copy is lost exactly once, and the class goes
+  on. The state of the case, with 126 later copies of the same input in the
+  output buffer ahead of the head, is not reached. A destroyed head has
+  ``reserve_ok`` 1 from the moment it heads its VOQ, so it requests in every
+  SC in which a shared slot or the reserved slot is free, and the wavefront
+  gives its pair first priority once in ``P`` SCs (architecture section
+  9.3). Later copies of one input arrive at most one per SC, so the head must
+  lose at least 126 SCs in a row. That needs a high-class copy on its
+  buffer or output in every SC of first priority, and a later copy queued at
+  the first buffer of the output's diagonal order in every other SC, while
+  the output buffer is never full. The stimuli tried at 4 ports (a stalled
+  output, background multicast to the other outputs, and high-class copies
+  timed to the SCs of first priority) let the head move with at most one
+  later copy ahead of it. This is no proof that the state cannot be
+  reached, so the test keeps the check and fails, and the rule also rests on
   ``make output-test``, ``model-check`` and ``make model``.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, the loss timer skips its number, and a later downstream

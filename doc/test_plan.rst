@@ -78,10 +78,15 @@ reserve_return        Four inputs overload one output, so grants take the reserv
 group_commit          Shadow writes and commits under traffic, refused accesses during
                       the commit copy, cells admitted before a rewrite keep their fanout
 ecc_kill              Single-bit errors corrected in the input, middle and output
-                      buffers, double-bit errors that kill copies, log and counters
-anon_timeout          One descriptor destroyed through ``ECC_INJECT``, the loss timer
-                      skips its number, and a later downstream pause longer than the
-                      timeout loses no good copy (R2-4)
+                      buffers, double-bit errors that kill one copy (middle buffer)
+                      or every copy of a cell (input buffer), counted in
+                      ``CNT_LOSS`` at each output and then written off, log,
+                      counters and an idle switch at the end
+anon_timeout          One descriptor destroyed through ``ECC_INJECT``, the lost copy
+                      matched with the one the monitor names, the loss timer skips
+                      its number, and a later downstream pause longer than the
+                      timeout at that output, with cells of every input in both
+                      classes, loses no good copy (R2-4)
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -90,12 +95,13 @@ stall_output          Outputs 0 to 3 stalled under FCN-4 traffic, pruning by the
 prune_order           Order of a multicast flow while one output of its group is
                       pruned and unpruned (R2-5)
 bcast_stall           Broadcast from every input with output 5 stalled: other outputs
-                      at their offered rate, the copies for output 5 spread over every
-                      middle buffer, age holds reached and ended by ``hold_limit``
-                      (R2-1)
+                      at their offered rate before and after the overload, the copies
+                      for output 5 spread over every middle buffer, age holds reached,
+                      runs of holds reaching ``hold_limit`` and ended by it (R2-1)
 desc_reserve          A low-class copy with a destroyed descriptor behind which 126
                       later copies of its input fill the shared output slots: it takes
-                      the reserved slot and the class does not hang (R2-2)
+                      the reserved slot with the shared slots held and
+                      ``reserve_ok``, and the class does not hang (R2-2)
 ====================  ===============================================================
 
 1.2 Unit tests

@@ -1436,6 +1436,11 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
       match_error(id + " without an output-buffer credit");
     }
   }
+  for (int m = 0; m < kPorts; ++m) {
+    int o = rec.gnt_output[m];
+    grant_kind[static_cast<size_t>(m)] = kind[static_cast<size_t>(m)];
+    grant_shared_held[static_cast<size_t>(m)] = credit_shared_[o][0] + credit_shared_[o][1];
+  }
   apply_returns();
   for (int m = 0; m < kPorts; ++m) {
     int o = rec.gnt_output[m];

@@ -356,6 +356,8 @@ class Env {
   uint64_t matches_checked = 0;
   uint64_t reserve_grants = 0;              // grants that took a reserved slot
   uint64_t reserve_grants_with_return = 0;  // the same, with a return of the pair in that SC
+  std::array<int, 32> grant_kind{};           // slot of each buffer's grant in this record: 1 shared, 2 reserved
+  std::array<int, 32> grant_shared_held{};    // shared slots of its output held by both classes before it
   uint64_t copies_delivered = 0;
   uint64_t cells_delivered = 0;
   uint64_t drops_seen = 0;

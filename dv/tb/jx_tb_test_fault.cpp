@@ -760,6 +760,8 @@ void test_desc_reserve(Env& env) {
   int later_granted = 0;
   int later_at_move = -1;
   bool reserve_ok_at_move = false;
+  int kind_at_move = 0;
+  int shared_at_move = -1;
   ScRecord prev;
   bool have_prev = false;
   voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
@@ -767,6 +769,8 @@ void test_desc_reserve(Env& env) {
     if (head.destroyed) {
       destroyed_moved = true;
       later_at_move = later_granted;
+      kind_at_move = env.grant_kind[static_cast<size_t>(m)];
+      shared_at_move = env.grant_shared_held[static_cast<size_t>(m)];
       reserve_ok_at_move =
           have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
     } else if (voqs.fired && !destroyed_moved && head.input == input &&
@@ -802,6 +806,8 @@ void test_desc_reserve(Env& env) {
               "granted ahead (%d by the end of the stall), reserve_ok %d\n",
               voqs.fired ? 1 : 0, voqs.destroyed.output, voqs.destroyed.seq, destroyed_moved ? 1 : 0, later_at_move,
               later_held, reserve_ok_at_move ? 1 : 0);
+  std::printf("  destroyed copy granted the %s slot with %d shared slots held\n",
+              kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "unknown", shared_at_move);
   std::printf("  cells %zu, copies lost %d, sent while stalled %" PRIu64 ", ECC_LOG %s, INT_STATUS %s\n",
               tracker.cells.size(), tracker.missing(), sent_stalled, hex(log).c_str(), hex(status).c_str());
   env.expect(voqs.fired && voqs.destroyed.output == output && voqs.destroyed.cls == low,
@@ -809,8 +815,10 @@ void test_desc_reserve(Env& env) {
   env.expect(later_held >= 126, "only " + std::to_string(later_held) +
                                     " later copies reached the output buffer ahead of the destroyed one");
   env.expect(destroyed_moved, "the copy with the destroyed descriptor never left its middle buffer");
-  env.expect(!destroyed_moved || later_at_move < 126 || reserve_ok_at_move,
-             "the destroyed head moved with the shared slots held but without reserve_ok");
+  // Nearest state reached: the destroyed head takes the reserved slot while
+  // the shared slots are held, which needs reserve_ok
+  env.expect(kind_at_move == 2 && shared_at_move == 126 && reserve_ok_at_move,
+             "the destroyed head did not take the reserved slot with the shared slots held and reserve_ok");
   env.expect(tracker.missing() == 1,
              std::to_string(tracker.missing()) + " copies lost, expected the destroyed one");
   env.expect((status & (kIntLate | kIntFatal)) == 0, "a late discard or a fatal cause was raised");
