@@ -160,8 +160,7 @@ model, are listed in the table below.
      - critical
      - A head with a destroyed descriptor, or with a number behind the
        expected one, may take its class's reserved slot.
-     - ``desc_reserve`` (the reserved slot taken with the shared slots
-       held), ``make output-test``, ``model-check``, ``make model``
+     - ``desc_reserve``
    * - R2-3
      - With outputs 0 to 3 stalled and a factor of 1/2, 1,024 admitted copies
        still wait in input buffers when the threshold closes, and they later
@@ -239,26 +238,17 @@ descriptor is as follows.
   and end within ``hold_limit``, the copies for the stalled output reach every
   middle buffer, and the other outputs keep their offered rate. At 16 ports
   the switch stops delivering after the overload, so the case is not closed.
-- R2-2 (``desc_reserve``). The descriptor is destroyed through the
-  descriptor array of ``ECC_INJECT``, and the monitor names the copy it
-  belongs to. The test reaches and checks the nearest state: the destroyed
-  head takes its class's reserved slot with ``reserve_ok`` 1 while all 126
-  shared slots are held, the copy is lost exactly once, and the class goes
-  on. The state of the case, with 126 later copies of the same input in the
-  output buffer ahead of the head, is not reached. A destroyed head has
-  ``reserve_ok`` 1 from the moment it heads its VOQ, so it requests in every
-  SC in which a shared slot or the reserved slot is free, and the wavefront
-  gives its pair first priority once in ``P`` SCs (architecture section
-  9.3). Later copies of one input arrive at most one per SC, so the head must
-  lose at least 126 SCs in a row. That needs a high-class copy on its
-  buffer or output in every SC of first priority, and a later copy queued at
-  the first buffer of the output's diagonal order in every other SC, while
-  the output buffer is never full. The stimuli tried at 4 ports (a stalled
-  output, background multicast to the other outputs, and high-class copies
-  timed to the SCs of first priority) let the head move with at most one
-  later copy ahead of it. This is no proof that the state cannot be
-  reached, so the test keeps the check and fails, and the rule also rests on
-  ``make output-test``, ``model-check`` and ``make model``.
+- R2-2 (``desc_reserve``). High-class cells first take the output while
+  low-class copies of one input queue in every middle buffer. One descriptor
+  is then destroyed through ``ECC_INJECT``, and the monitor names its copy.
+  From then on one high-class copy is sent each ``P`` SCs, at a phase that
+  the test moves towards the SC in which the pair of that middle buffer and
+  the output has first priority (architecture section 9.3), and a few more
+  come at random. The later copies of the input therefore pass through the other
+  middle buffers while the destroyed copy waits. At 4 ports 126 later copies
+  reach the output buffer ahead of it, and it then takes the reserved slot
+  of its class with all 126 shared slots held and ``reserve_ok`` 1. It is
+  lost exactly once, the loss timer skips its number, and the class goes on.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, the loss timer skips its number, and a later downstream
   pause longer than the loss timeout loses no good copy. It passes at 4

@@ -98,10 +98,11 @@ bcast_stall           Broadcast from every input with output 5 stalled: other ou
                       at their offered rate before and after the overload, the copies
                       for output 5 spread over every middle buffer, age holds reached,
                       runs of holds reaching ``hold_limit`` and ended by it (R2-1)
-desc_reserve          A low-class copy with a destroyed descriptor behind which 126
-                      later copies of its input fill the shared output slots: it takes
-                      the reserved slot with the shared slots held and
-                      ``reserve_ok``, and the class does not hang (R2-2)
+desc_reserve          A low-class copy with a destroyed descriptor held in its middle
+                      buffer by timed high-class copies while 126 later copies of its
+                      input fill the shared output slots: it takes the reserved slot
+                      with ``reserve_ok``, is lost once, and the class does not hang
+                      (R2-2)
 ====================  ===============================================================
 
 1.2 Unit tests

@@ -745,27 +745,69 @@ void test_desc_reserve(Env& env) {
   const int input = fold(1);
   const int output = fold(2);
   const int mid = fold(4);
+  const int burst_a = fold(0);
+  const int burst_b = fold(3);
+  const int blocker = kPorts > 4 ? fold(6) : fold(0);
+  const int extra = kPorts > 4 ? fold(7) : fold(3);
   const int low = 1;
-  const int burst = 200;
+  const int high = 0;
+  const int prio_low = 0;
+  const int prio_high = 7;
+  const int stock_slots = 80;
+  const int extra_percent = 10;
+  const int held_slots = 400;
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
+  env.opt.allow_admission_drops = true;
   start(env);
   const uint32_t timeout = 256;
   env.apb_write(kRegLossTimeout, timeout);
   int_take(env);
   std::array<uint32_t, 32> loss_base = read_loss(env);
 
+  // The pair (mid, output) has first priority in the matches M_j with
+  // j = diagonal mod P. M_j is seen in the record of SC j+1.
+  const int diagonal = ((output - mid) % kPorts + kPorts) % kPorts;
+
   VoqTracker voqs;
   bool destroyed_moved = false;
   int later_granted = 0;
   int later_at_move = -1;
+  int ahead_granted = 0;
   bool reserve_ok_at_move = false;
   int kind_at_move = 0;
   int shared_at_move = -1;
   ScRecord prev;
   bool have_prev = false;
-  voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
-    if (head.output != output || head.cls != low) return;
+  bool blocking = false;
+  int block_phase = 0;
+  std::vector<int> block_offsets(static_cast<size_t>(kPorts), 0);
+  int block_seen = 0;
+  int block_first = 0;
+  int block_total = 0;
+  Tracker tracker;
+  voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord& rec) {
+    if (head.output != output) return;
+
+    // Every three grants of the timed copies move the send phase by the
+    // offset most of them had from the first priority of the pair
+    if (head.cls == high) {
+      if (!blocking || head.input != blocker) return;
+      int offset = ((diagonal - (rec.count - 1)) % kPorts + kPorts) % kPorts;
+      ++block_total;
+      block_first += offset == 0;
+      ++block_offsets[static_cast<size_t>(offset)];
+      if (++block_seen == 3) {
+        int mode = static_cast<int>(std::max_element(block_offsets.begin(), block_offsets.end()) -
+                                    block_offsets.begin());
+        block_phase = (block_phase + mode) % kPorts;
+        std::fill(block_offsets.begin(), block_offsets.end(), 0);
+        block_seen = 0;
+      }
+      return;
+    }
+
+    if (head.cls != low || !voqs.fired || destroyed_moved) return;
     if (head.destroyed) {
       destroyed_moved = true;
       later_at_move = later_granted;
@@ -773,7 +815,9 @@ void test_desc_reserve(Env& env) {
       shared_at_move = env.grant_shared_held[static_cast<size_t>(m)];
       reserve_ok_at_move =
           have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
-    } else if (voqs.fired && !destroyed_moved && head.input == input &&
+    } else if (m == mid) {
+      ++ahead_granted;
+    } else if (head.input == voqs.destroyed.input &&
                ((head.seq - voqs.destroyed.seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1))) {
       ++later_granted;
     }
@@ -782,41 +826,58 @@ void test_desc_reserve(Env& env) {
     voqs.on_sc(rec);
     prev = rec;
     have_prev = true;
+    if (blocking && rec.count % kPorts == block_phase) {
+      tracker.send(env, env.new_cell(blocker, prio_high, false, output));
+    }
   };
 
-  // The output's downstream stops, the injection is armed and the input sends
-  // a burst of low-class cells, so the copies after the destroyed one fill the
-  // shared slots of the output buffer
-  Tracker tracker;
-  hold_credits(env, output);
-  env.apb_write(kRegEccInject, destroy_descriptor(mid));
-  voqs.arm(mid);
-  for (int k = 0; k < burst; ++k) {
-    tracker.send(env, env.new_cell(input, 0, false, output));
+  // High-class bursts take the output while the input's low-class copies
+  // queue in every middle buffer
+  for (int k = 0; k < stock_slots; ++k) {
+    tracker.send(env, env.new_cell(input, prio_low, false, output));
+    tracker.send(env, env.new_cell(burst_a, prio_high, false, output));
+    tracker.send(env, env.new_cell(burst_b, prio_high, false, output));
     env.run(kSlot);
   }
-  env.run(4000);
-  int later_held = later_granted;
-  uint64_t sent_stalled = env.tx(output, 0) + env.tx(output, 1);
-  return_credits(env, output);
+  for (int k = 0; k < 4; ++k) {
+    tracker.send(env, env.new_cell(input, prio_low, false, output));
+    env.run(kSlot);
+  }
+
+  // The arm fires on the next copy linked behind a VOQ head of the middle
+  // buffer, one of the input's. From then on one high-class copy is timed
+  // to the SCs in which the pair has first priority, and a few others come
+  // at random, so the later copies of the input pass through the other
+  // middle buffers.
+  blocking = true;
+  env.apb_write(kRegEccInject, destroy_descriptor(mid));
+  voqs.arm(mid);
+  for (int k = 0; k < held_slots && !destroyed_moved; ++k) {
+    tracker.send(env, env.new_cell(input, prio_low, false, output));
+    if (env.randint(0, 99) < extra_percent) tracker.send(env, env.new_cell(extra, prio_high, false, output));
+    env.run(kSlot);
+  }
+  blocking = false;
   settle(env, tracker, 4 * timeout + 3000, 60000);
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
-  std::printf("  destroyed copy: stored %d (output %d, number %d), moved %d with %d later copies "
-              "granted ahead (%d by the end of the stall), reserve_ok %d\n",
-              voqs.fired ? 1 : 0, voqs.destroyed.output, voqs.destroyed.seq, destroyed_moved ? 1 : 0, later_at_move,
-              later_held, reserve_ok_at_move ? 1 : 0);
-  std::printf("  destroyed copy granted the %s slot with %d shared slots held\n",
-              kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "unknown", shared_at_move);
-  std::printf("  cells %zu, copies lost %d, sent while stalled %" PRIu64 ", ECC_LOG %s, INT_STATUS %s\n",
-              tracker.cells.size(), tracker.missing(), sent_stalled, hex(log).c_str(), hex(status).c_str());
-  env.expect(voqs.fired && voqs.destroyed.output == output && voqs.destroyed.cls == low,
-             "the destroyed descriptor was not one of the burst's copies");
-  env.expect(later_held >= 126, "only " + std::to_string(later_held) +
-                                    " later copies reached the output buffer ahead of the destroyed one");
+  const VoqCopy& hit = voqs.destroyed;
+  std::printf("  destroyed copy: stored %d (input %d, output %d, class %d, number %d), moved %d after "
+              "%d copies ahead of it in its buffer and %d later copies of its input\n",
+              voqs.fired ? 1 : 0, hit.input, hit.output, hit.cls, hit.seq, destroyed_moved ? 1 : 0,
+              ahead_granted, later_at_move);
+  std::printf("  destroyed copy granted the %s slot with %d shared slots held, reserve_ok %d\n",
+              kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "no", shared_at_move,
+              reserve_ok_at_move ? 1 : 0);
+  std::printf("  timed high-class copies %d, %d of them at the first priority of the pair\n", block_total,
+              block_first);
+  std::printf("  cells %zu, copies lost %d, ECC_LOG %s, INT_STATUS %s\n", tracker.cells.size(),
+              tracker.missing(), hex(log).c_str(), hex(status).c_str());
+  env.expect(voqs.fired && hit.output == output && hit.cls == low && hit.input == input,
+             "the destroyed descriptor was not one of the input's low-class copies");
   env.expect(destroyed_moved, "the copy with the destroyed descriptor never left its middle buffer");
-  // Nearest state reached: the destroyed head takes the reserved slot while
-  // the shared slots are held, which needs reserve_ok
+  env.expect(later_at_move >= 126, std::to_string(later_at_move) +
+                                       " later copies reached the output buffer ahead of the destroyed one");
   env.expect(kind_at_move == 2 && shared_at_move == 126 && reserve_ok_at_move,
              "the destroyed head did not take the reserved slot with the shared slots held and reserve_ok");
   env.expect(tracker.missing() == 1,
@@ -828,7 +889,7 @@ void test_desc_reserve(Env& env) {
   env.sc_hook = nullptr;
   Tracker after;
   for (int k = 0; k < 40; ++k) {
-    after.send(env, env.new_cell(input, 0, false, output));
+    after.send(env, env.new_cell(input, prio_low, false, output));
     tracker.cells.push_back(after.cells.back());
     env.run(kSlot);
   }
