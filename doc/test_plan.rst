@@ -268,7 +268,8 @@ time (``FORMAL_JOBS``), each with a limit of 600 s. A proof passes only when
 SymbiYosys reports PASS. A counterexample, an error, an unknown result or the
 time limit fails it. Each unit is placed in a wrapper (``*_fv.sv``) that
 resets it in the first cycle, drives ``sc_start`` and ``sc_phase`` from a
-phase walk that may stretch an SC by idle cycles, leaves every other input
+phase walk that may stretch an SC by idle cycles (``jx_fv_phase.sv``, shared
+by the wrappers of the SC-driven units), leaves every other input
 free and adds only the assumptions listed in section 3.3. The cell data
 RAMs of the middle buffer, input buffer and output buffer are cut at their
 read data, which is then free in every cycle, because no property below reads

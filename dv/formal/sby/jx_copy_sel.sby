@@ -7,7 +7,7 @@ smtbmc boolector
 
 [script]
 read -formal -DJX_NUM_PORTS=4 -I. jx_copy_sel_seg.v jx_copy_sel_tail.v jx_copy_sel.v
-read -formal -DJX_NUM_PORTS=4 -I. jx_copy_sel_fv.sv
+read -formal -DJX_NUM_PORTS=4 -I. jx_fv_phase.sv jx_copy_sel_fv.sv
 prep -top jx_copy_sel_fv
 setundef -undriven -anyseq
 setundef -anyseq
@@ -17,4 +17,5 @@ setundef -anyseq
 ../../../rtl/jx_copy_sel_seg.v
 ../../../rtl/jx_copy_sel_tail.v
 ../../../rtl/jx_copy_sel.v
+jx_fv_phase.sv
 jx_copy_sel_fv.sv

@@ -23,29 +23,29 @@ module jx_copy_sel_fv (
   localparam integer QW = `JX_QUEUE_W;
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer CNT_W = `JX_CELL_CNT_W;
-  localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
-  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
 
   // --------------------------------------------------------------------------
-  // Reset at the start; a phase walk with optional idle stretch
+  // Reset at the start and the SC phase walk
   // --------------------------------------------------------------------------
-  reg init_reg = 1'b1;
-  always @(posedge clk) init_reg <= 1'b0;
-  always @(*) if (init_reg) assume (rst);
+  wire                   first;
+  wire [`JX_PHASE_W-1:0] phase;
+  wire                   sc_start;
+
+  jx_fv_phase #(
+      .START_IN_RESET(1)
+  ) u_phase (
+      .clk     (clk),
+      .rst     (rst),
+      .stretch (stretch),
+      .first   (first),
+      .phase   (phase),
+      .sc_start(sc_start)
+  );
 
   // Configuration held
   reg [11:0] hold_limit_reg;
   always @(posedge clk) hold_limit_reg <= cfg_hold_limit;
-  always @(*) if (!init_reg) assume (cfg_hold_limit == hold_limit_reg);
-
-  reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(posedge clk) begin
-    if (rst) phase_reg <= 3'd0;
-    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
-      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
-    else phase_reg <= phase_reg + 1'b1;
-  end
-  wire             sc_start = !rst && (phase_reg == 3'd0);
+  always @(*) if (!first) assume (cfg_hold_limit == hold_limit_reg);
 
   wire [   NP-1:0] dec_valid;
   wire [NP*QW-1:0] dec_queue;
@@ -59,7 +59,7 @@ module jx_copy_sel_fv (
       .clk           (clk),
       .rst           (rst),
       .sc_start      (sc_start),
-      .sc_phase      (phase_reg),
+      .sc_phase      (phase),
       .cfg_age_enable(cfg_age_enable),
       .cfg_hold_limit(cfg_hold_limit),
       .enq_valid     (enq_valid),
@@ -132,7 +132,7 @@ module jx_copy_sel_fv (
   // --------------------------------------------------------------------------
   // Properties, checked where a decision lands
   // --------------------------------------------------------------------------
-  wire landed = !init_reg && !rst && sc_start && dec_seen_reg;
+  wire landed = !first && !rst && sc_start && dec_seen_reg;
   wire [FW:0] fcn_of[0:NP-1];
   wire [FW:0] end_of[0:NP-1];
   reg [FW:0] fcn_sum;

@@ -49,25 +49,25 @@ module jx_ibm_fv (
   localparam [2:0] ST_COPY = 3'd7;
 
   // --------------------------------------------------------------------------
-  // Start as the reset sweep leaves the unit; a phase walk with optional
-  // idle stretch
+  // Start as the reset sweep leaves the unit, and the SC phase walk
   // --------------------------------------------------------------------------
   // The sweep takes 64 cycles, longer than a bounded run can afford, so the
   // run starts in the state that reset and the sweep reach, with every other
   // register free. The start state is listed below the unit.
-  reg start_reg = 1'b1;
-  always @(posedge clk) start_reg <= 1'b0;
-  always @(*) if (start_reg) assume (!rst);
+  wire                   first;
+  wire [`JX_PHASE_W-1:0] phase;
+  wire                   sc_start;
 
-  reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(*) if (start_reg) assume (phase_reg == 3'd0);
-  always @(posedge clk) begin
-    if (rst) phase_reg <= 3'd0;
-    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
-      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
-    else phase_reg <= phase_reg + 1'b1;
-  end
-  wire sc_start = !rst && (phase_reg == 3'd0);
+  jx_fv_phase #(
+      .START_IN_RESET(0)
+  ) u_phase (
+      .clk     (clk),
+      .rst     (rst),
+      .stretch (stretch),
+      .first   (first),
+      .phase   (phase),
+      .sc_start(sc_start)
+  );
 
   wire                      free_valid;
   wire [        CW-1:0]     free_cell;
@@ -88,7 +88,7 @@ module jx_ibm_fv (
       .clk           (clk),
       .rst           (rst),
       .sc_start      (sc_start),
-      .sc_phase      (phase_reg),
+      .sc_phase      (phase),
       .sc_count      (sc_count),
       .cfg_age_limit (cfg_age_limit),
       .free_valid    (free_valid),
@@ -145,7 +145,7 @@ module jx_ibm_fv (
   reg [TW-1:0] port_count_reg[0:NQ-1];
   integer pq;
   always @(*) begin
-    for (pq = 0; pq < NQ; pq = pq + 1) if (start_reg) assume (port_count_reg[pq] == {TW{1'b0}});
+    for (pq = 0; pq < NQ; pq = pq + 1) if (first) assume (port_count_reg[pq] == {TW{1'b0}});
   end
   always @(posedge clk) begin
     for (pq = 0; pq < NQ; pq = pq + 1) begin
@@ -191,12 +191,12 @@ module jx_ibm_fv (
   genvar gs;
   generate
     for (gs = 0; gs < CELLS; gs = gs + 1) begin : g_swept
-      always @(*) if (start_reg) assume (u_dut.ring_reg[gs] == code_of[gs]);
+      always @(*) if (first) assume (u_dut.ring_reg[gs] == code_of[gs]);
     end
   endgenerate
 
   always @(*) begin
-    if (start_reg) begin
+    if (first) begin
       assume (!u_dut.init_reg);
       assume (u_dut.ring_rd_ptr_reg == {CW{1'b0}} && u_dut.ring_wr_ptr_reg == {CW{1'b0}});
       assume (u_dut.ring_count_reg == CELLS);
@@ -222,11 +222,11 @@ module jx_ibm_fv (
   wire          alloc_valid = u_dut.alloc_valid_reg;
   wire [CW-1:0] alloc_cell = u_dut.alloc_cell_reg;
   wire [QW-1:0] alloc_queue = u_dut.alloc_queue_reg;
-  wire          deq_event = alloc_valid && (phase_reg == 3'd1);
-  wire          copy_event = alloc_valid && (phase_reg == PHASE_LAST);
+  wire          deq_event = alloc_valid && (phase == 3'd1);
+  wire          copy_event = alloc_valid && (phase == PHASE_LAST);
   wire          copy_valid = u_dut.copy_valid_reg;
   wire [CW-1:0] copy_cell = u_dut.copy_cell_reg;
-  wire          readout = copy_valid && (phase_reg == 3'd3);
+  wire          readout = copy_valid && (phase == 3'd3);
   wire [CW-1:0] readout_pos = rel_valid ? ring_wr + 1'b1 : ring_wr;
 
   // Enqueue and dequeue counts per queue
@@ -235,7 +235,7 @@ module jx_ibm_fv (
     for (gv = 0; gv < NQ; gv = gv + 1) begin : g_count
       reg [TW-1:0] enq_count_reg;
       reg [TW-1:0] deq_count_reg;
-      always @(*) if (start_reg) assume (enq_count_reg == {TW{1'b0}} && deq_count_reg == {TW{1'b0}});
+      always @(*) if (first) assume (enq_count_reg == {TW{1'b0}} && deq_count_reg == {TW{1'b0}});
       always @(posedge clk) begin
         if (rst) begin
           enq_count_reg <= {TW{1'b0}};
@@ -258,7 +258,7 @@ module jx_ibm_fv (
       reg [CW-1:0] pos_reg;
       reg [QW-1:0] queue_reg;
       reg [TW-1:0] tkt_reg;
-      always @(*) if (start_reg) assume (state_reg == ST_RING && pos_reg == go);
+      always @(*) if (first) assume (state_reg == ST_RING && pos_reg == go);
       always @(posedge clk) begin
         if (rst) begin
           state_reg <= ST_INIT;
@@ -322,6 +322,8 @@ module jx_ibm_fv (
   // --------------------------------------------------------------------------
   // Counts: nothing lost or duplicated
   // --------------------------------------------------------------------------
+  // The inductive form leaves the sum out, as the middle buffer proof does
+`ifndef JX_FV_INDUCTION
   reg [CNT_W-1:0] ring_cells;
   integer gk;
   always @(*) begin
@@ -330,6 +332,7 @@ module jx_ibm_fv (
   end
 
   always @(*) if (live) assert (ring_cells == ring_count);
+`endif
 
   // --------------------------------------------------------------------------
   // Inductive invariants
@@ -359,7 +362,7 @@ module jx_ibm_fv (
           end
           // the port count runs ahead by the dequeue not yet unlinked
           assert (port_count_reg[gq] == length[gq] -
-              (phase_reg == 3'd1 && alloc_valid && alloc_queue == gq));
+              (phase == 3'd1 && alloc_valid && alloc_queue == gq));
         end
       end
     end
@@ -368,7 +371,7 @@ module jx_ibm_fv (
   // Free ring, sweep and stages
   always @(*) begin
     if (live) begin
-      assert (phase_reg != 3'd7);
+      assert (phase != 3'd7);
       assert (ring_count <= CELLS);
       assert (ring_wr == ring_rd + ring_count[CW-1:0]);
       if (sweep) begin
@@ -377,7 +380,7 @@ module jx_ibm_fv (
         assert (ring_count == {1'b0, sweep_cell});
         assert (!u_dut.free_valid_reg && !staged && !alloc_valid && !copy_valid);
       end
-      if (phase_reg == 3'd1 && alloc_valid) begin
+      if (phase == 3'd1 && alloc_valid) begin
         assert (alloc_cell == u_dut.head_reg[alloc_queue]);
         assert (length[alloc_queue] != {TW{1'b0}});
       end
@@ -410,9 +413,9 @@ module jx_ibm_fv (
           assert ((st == ST_OUT) == (u_dut.free_valid_reg && u_dut.free_cell_reg == CELL));
           assert ((st == ST_STAGED) == (staged && staged_cell == CELL));
           assert ((st == ST_ALLOC) ==
-              (alloc_valid && alloc_cell == CELL && phase_reg >= 3'd2 && phase_reg <= PHASE_LAST));
+              (alloc_valid && alloc_cell == CELL && phase >= 3'd2 && phase <= PHASE_LAST));
           assert ((st == ST_COPY) == (copy_valid && copy_cell == CELL &&
-              (phase_reg <= 3'd3 || phase_reg == PHASE_IDLE)));
+              (phase <= 3'd3 || phase == PHASE_IDLE)));
           if (st == ST_RING) begin
             assert (in_ring);
             assert (u_dut.ring_reg[pos] == code_of[ga]);

@@ -23,32 +23,32 @@ module jx_matcher_fv (
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer LIMIT_W = 7;
   localparam integer NR = 2 * NP * NP;
-  localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
-  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
   localparam [LIMIT_W-1:0] SHARED_SLOTS = 7'd126;
 
   (* anyconst *) wire [2*LIMIT_W-1:0] cfg_class_limit;
 
   // --------------------------------------------------------------------------
-  // Reset at the start; a phase walk with optional idle stretch
+  // Reset at the start and the SC phase walk
   // --------------------------------------------------------------------------
-  reg init_reg = 1'b1;
-  always @(posedge clk) init_reg <= 1'b0;
-  always @(*) if (init_reg) assume (rst);
+  wire                   first;
+  wire [`JX_PHASE_W-1:0] phase;
+  wire                   sc_start;
+
+  jx_fv_phase #(
+      .START_IN_RESET(1)
+  ) u_phase (
+      .clk     (clk),
+      .rst     (rst),
+      .stretch (stretch),
+      .first   (first),
+      .phase   (phase),
+      .sc_start(sc_start)
+  );
 
   // Stretched SCs only where the proof asks for them
 `ifdef JX_FV_NO_STRETCH
   always @(*) assume (!stretch);
 `endif
-
-  reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(posedge clk) begin
-    if (rst) phase_reg <= 3'd0;
-    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
-      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
-    else phase_reg <= phase_reg + 1'b1;
-  end
-  wire             sc_start = !rst && (phase_reg == 3'd0);
 
   wire [   NP-1:0] gnt_valid;
   wire [NP*PW-1:0] gnt_output;
@@ -61,7 +61,7 @@ module jx_matcher_fv (
       .clk            (clk),
       .rst            (rst),
       .sc_start       (sc_start),
-      .sc_phase       (phase_reg),
+      .sc_phase       (phase),
       .cfg_class_limit(cfg_class_limit),
       .cp_valid       (cp_valid),
       .cp_output      (cp_output),
@@ -205,7 +205,7 @@ module jx_matcher_fv (
   end
 
   // credits never exceed the pool
-  wire check = !init_reg && !rst;
+  wire check = !first && !rst;
   wire landed = check && sc_start && req_seen_reg;
 
   always @(*) if (check && !sc_start) assert (gnt_valid == gnt_valid_reg);

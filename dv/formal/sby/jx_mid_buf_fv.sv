@@ -35,7 +35,6 @@ module jx_mid_buf_fv (
   localparam integer LINK_W = CW + 5;
   localparam integer TW = CNT_W;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
-  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
 
   // Ghost cell states
   localparam [1:0] ST_FRESH = 2'd0;
@@ -44,20 +43,22 @@ module jx_mid_buf_fv (
   localparam [1:0] ST_QUEUED = 2'd3;
 
   // --------------------------------------------------------------------------
-  // Reset at the start; a phase walk with optional idle stretch
+  // Reset at the start and the SC phase walk
   // --------------------------------------------------------------------------
-  reg init_reg = 1'b1;
-  always @(posedge clk) init_reg <= 1'b0;
-  always @(*) if (init_reg) assume (rst);
+  wire                   first;
+  wire [`JX_PHASE_W-1:0] phase;
+  wire                   sc_start;
 
-  reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(posedge clk) begin
-    if (rst) phase_reg <= 3'd0;
-    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
-      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
-    else phase_reg <= phase_reg + 1'b1;
-  end
-  wire sc_start = !rst && (phase_reg == 3'd0);
+  jx_fv_phase #(
+      .START_IN_RESET(1)
+  ) u_phase (
+      .clk     (clk),
+      .rst     (rst),
+      .stretch (stretch),
+      .first   (first),
+      .phase   (phase),
+      .sc_start(sc_start)
+  );
 
   wire                  dl_valid;
   wire [`JX_PORT_W-1:0] dl_input;
@@ -78,7 +79,7 @@ module jx_mid_buf_fv (
       .clk           (clk),
       .rst           (rst),
       .sc_start      (sc_start),
-      .sc_phase      (phase_reg),
+      .sc_phase      (phase),
       .cp_valid      (cp_valid),
       .cp_output     (cp_output),
       .cp_class      (cp_class),
@@ -130,7 +131,7 @@ module jx_mid_buf_fv (
     gnt_voq_reg   <= gnt_voq;
   end
   always @(*) begin
-    if (!init_reg && !rst && !sc_start) begin
+    if (!first && !rst && !sc_start) begin
       assume (cp_valid == cp_valid_reg);
       assume (gnt_valid == gnt_valid_reg);
       if (cp_valid) assume (cp_voq == cp_voq_reg);
@@ -182,10 +183,10 @@ module jx_mid_buf_fv (
       u_dut.free_mem[u_dut.free_rd_ptr_reg][CW-1:0];
   wire          read_event = sc_start && gnt_valid;
   wire [CW-1:0] read_cell = u_dut.head_ptr_reg[gnt_voq];
-  wire          unlink_event = (phase_reg == 3'd4) && u_dut.rd_active_reg;
+  wire          unlink_event = (phase == 3'd4) && u_dut.rd_active_reg;
   wire [CW-1:0] unlink_cell = u_dut.rd_cell_reg;
   wire [QW-1:0] unlink_voq = u_dut.rd_voq_reg;
-  wire          link_event = (phase_reg == PHASE_LAST) && cp_valid;
+  wire          link_event = (phase == PHASE_LAST) && cp_valid;
 
   // --------------------------------------------------------------------------
   // Ghost owner of every cell
@@ -257,7 +258,7 @@ module jx_mid_buf_fv (
   // --------------------------------------------------------------------------
   // Properties at the events
   // --------------------------------------------------------------------------
-  wire live = !init_reg && !rst;
+  wire live = !first && !rst;
   wire [1:0] alloc_state = own_state[alloc_cell];
   wire [1:0] read_state = own_state[read_cell];
   wire [1:0] unlink_state = own_state[unlink_cell];
@@ -286,6 +287,10 @@ module jx_mid_buf_fv (
   // --------------------------------------------------------------------------
   // Counts: nothing lost or duplicated
   // --------------------------------------------------------------------------
+  // The inductive form leaves the sums out. They follow from its one-to-one
+  // map of ring positions and cells, but a SAT solver cannot count its way
+  // there, as in the pigeonhole problem.
+`ifndef JX_FV_INDUCTION
   reg [CNT_W-1:0] ring_cells;
   reg [CNT_W-1:0] busy_cells;
   integer gk;
@@ -305,6 +310,7 @@ module jx_mid_buf_fv (
       assert (ring_cells + busy_cells + (CELLS - u_dut.fresh_reg) == CELLS);
     end
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Inductive invariants
@@ -315,8 +321,8 @@ module jx_mid_buf_fv (
   wire [CNT_W-1:0] fresh = u_dut.fresh_reg;
   wire [CNT_W-1:0] free_count = u_dut.free_count_reg;
   wire [CW-1:0] free_rd = u_dut.free_rd_ptr_reg;
-  wire phase_alloc = (phase_reg >= 3'd1) && (phase_reg <= PHASE_LAST);
-  wire phase_read = (phase_reg >= 3'd1) && (phase_reg <= 3'd4);
+  wire phase_alloc = (phase >= 3'd1) && (phase <= PHASE_LAST);
+  wire phase_read = (phase >= 3'd1) && (phase <= 3'd4);
   wire [TW-1:0] length[0:NQ-1];
   wire [TW-1:0] read_len = length[u_dut.rd_voq_reg];
 
@@ -340,8 +346,8 @@ module jx_mid_buf_fv (
           end
           // the port count runs ahead by the copy of this SC
           assert (port_count_reg[gq] == length[gq] +
-              (phase_alloc && cp_valid && cp_voq == gq && phase_reg != 3'd0) -
-              (phase_read && gnt_valid && gnt_voq == gq && phase_reg <= 3'd4));
+              (phase_alloc && cp_valid && cp_voq == gq && phase != 3'd0) -
+              (phase_read && gnt_valid && gnt_voq == gq && phase <= 3'd4));
         end
       end
     end
@@ -350,16 +356,16 @@ module jx_mid_buf_fv (
   // Copy and delivery pipelines
   always @(*) begin
     if (live) begin
-      assert (phase_reg != 3'd7);
+      assert (phase != 3'd7);
       assert (fresh <= CELLS);
       assert (free_count <= fresh);
       assert (u_dut.occupancy_reg == fresh - free_count);
       assert (u_dut.free_wr_ptr_reg == free_rd + free_count[CW-1:0]);
-      if (phase_reg == 3'd1 && cp_valid) begin
+      if (phase == 3'd1 && cp_valid) begin
         if (u_dut.alloc_fresh_reg) assert (u_dut.alloc_fresh_cell_reg == taken_cell_reg);
         else assert (u_dut.alloc_raw_reg == code_of[taken_cell_reg]);
       end
-      if (phase_reg >= 3'd2 && phase_reg <= PHASE_LAST && cp_valid)
+      if (phase >= 3'd2 && phase <= PHASE_LAST && cp_valid)
         assert (u_dut.alloc_cell_reg == taken_cell_reg);
       assert (u_dut.rd_active_reg == (phase_read && gnt_valid));
       if (u_dut.rd_active_reg) begin
@@ -367,9 +373,9 @@ module jx_mid_buf_fv (
         assert (u_dut.rd_cell_reg == u_dut.head_ptr_reg[gnt_voq]);
         assert (read_len != {TW{1'b0}});
         assert (u_dut.rd_last_reg == (read_len == 1));
-        if (phase_reg == 3'd2 && !u_dut.rd_last_reg)
+        if (phase == 3'd2 && !u_dut.rd_last_reg)
           assert (u_dut.link_raw_reg == u_dut.link_mem[u_dut.rd_cell_reg]);
-        if (phase_reg >= 3'd3 && !u_dut.rd_last_reg)
+        if (phase >= 3'd3 && !u_dut.rd_last_reg)
           assert (u_dut.next_cell_reg == u_dut.link_mem[u_dut.rd_cell_reg][CW-1:0]);
       end
     end

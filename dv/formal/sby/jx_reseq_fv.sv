@@ -39,26 +39,27 @@ module jx_reseq_fv (
   localparam integer RETURN_DELAY = 6;
   localparam integer WAIT_W = 6;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
-  localparam [`JX_PHASE_W-1:0] PHASE_IDLE = `JX_PHASE_IDLE;
 
   // Release bound of an in-order held copy, in cycles
   localparam [WAIT_W-1:0] RELEASE_BOUND = 6'd12;
 
   // --------------------------------------------------------------------------
-  // Reset at the start; a phase walk with optional idle stretch
+  // Reset at the start and the SC phase walk
   // --------------------------------------------------------------------------
-  reg start_reg = 1'b1;
-  always @(posedge clk) start_reg <= 1'b0;
-  always @(*) if (start_reg) assume (rst);
+  wire                   first;
+  wire [`JX_PHASE_W-1:0] phase;
+  wire                   sc_start;
 
-  reg [`JX_PHASE_W-1:0] phase_reg;
-  always @(posedge clk) begin
-    if (rst) phase_reg <= 3'd0;
-    else if (phase_reg == PHASE_LAST || phase_reg == PHASE_IDLE)
-      phase_reg <= stretch ? PHASE_IDLE : 3'd0;
-    else phase_reg <= phase_reg + 1'b1;
-  end
-  wire sc_start = !rst && (phase_reg == 3'd0);
+  jx_fv_phase #(
+      .START_IN_RESET(1)
+  ) u_phase (
+      .clk     (clk),
+      .rst     (rst),
+      .stretch (stretch),
+      .first   (first),
+      .phase   (phase),
+      .sc_start(sc_start)
+  );
 
   wire                  bc_valid;
   wire [        PW-1:0] bc_input;
@@ -81,7 +82,7 @@ module jx_reseq_fv (
       .clk             (clk),
       .rst             (rst),
       .sc_start        (sc_start),
-      .sc_phase        (phase_reg),
+      .sc_phase        (phase),
       .cfg_loss_timeout(cfg_loss_timeout),
       .in_valid        (in_valid),
       .in_src          (in_src),
@@ -121,7 +122,7 @@ module jx_reseq_fv (
   // --------------------------------------------------------------------------
   // Interface contract
   // --------------------------------------------------------------------------
-  wire live = !start_reg && !rst;
+  wire live = !first && !rst;
 
   // The match is held for the delivery SC
   reg          in_valid_reg;
@@ -159,7 +160,7 @@ module jx_reseq_fv (
   // number that is still held
   wire [PAIR_W-1:0] arrival_pair = {in_class, mb_dl_input[in_src*PW+:PW]};
   wire [SW-1:0] arrival_seq = mb_dl_seq[in_src*SW+:SW];
-  wire arrival = live && in_valid && phase_reg == 3'd1 && mb_dl_valid[in_src] && !mb_dl_anon[in_src];
+  wire arrival = live && in_valid && phase == 3'd1 && mb_dl_valid[in_src] && !mb_dl_anon[in_src];
   genvar gt;
   generate
     for (gt = 0; gt < CELLS; gt = gt + 1) begin : g_unique
@@ -275,11 +276,11 @@ module jx_reseq_fv (
   end
 
   // An arrival between its descriptor and its filing matches no held tag
-  wire filing = live && in_valid && phase_reg >= 3'd2 && phase_reg <= PHASE_LAST &&
+  wire filing = live && in_valid && phase >= 3'd2 && phase <= PHASE_LAST &&
       !u_dut.desc_anon_reg;
   wire [SW-1:0] file_diff = file_seq - u_dut.expected_reg[file_pair];
   always @(*) begin
-    if (live && in_valid && phase_reg == PHASE_LAST) begin
+    if (live && in_valid && phase == PHASE_LAST) begin
       assert (u_dut.sort_inorder_reg == (file_diff == {SW{1'b0}}));
       assert (u_dut.sort_late_reg == file_diff[SW-1]);
     end
