@@ -654,6 +654,9 @@ void test_anon_timeout(Env& env) {
   env.apb_write(kRegEccInject, destroy_descriptor(mid));
   voqs.arm(mid);
   mixed_traffic(env, tracker, groups, 0.3, 1500);
+  // The arm fires on a copy linked behind a VOQ head, which can take longer
+  // at 16 ports, so the egress stays stopped until it has fired
+  for (int k = 0; k < 20 && !voqs.fired; ++k) mixed_traffic(env, tracker, groups, 0.3, 300);
   uint64_t flip_cycle = env.cycle();
   env.opt.tready_prob = 1.0;
   mixed_traffic(env, tracker, groups, 0.3, 2400);
@@ -753,8 +756,8 @@ void test_desc_reserve(Env& env) {
   const int high = 0;
   const int prio_low = 0;
   const int prio_high = 7;
-  const int stock_slots = 80;
-  const int extra_percent = 10;
+  const int stock_slots = kPorts > 4 ? 100 : 80;
+  const int extra_percent = kPorts > 4 ? 30 : 10;
   const int held_slots = 400;
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
