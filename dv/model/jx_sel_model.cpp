@@ -186,8 +186,8 @@ SelDecision SelectorModel::decide(bool age_enable, int hold_limit) {
   if (static_cast<int>(d.reserved.size()) != d.total) errors_++;
   if (last_reserved >= 0) m = (last_reserved + 1) % num_mb;
 
-  // Decision counter and extra pointer step
-  decision_count_ = (decision_count_ + 1) % num_mb;
+  // Decision counter and extra pointer step after every fourth decision
+  decision_count_ = (decision_count_ + 1) % kExtraStepPeriod;
   if (decision_count_ == 0) m = (m + 1) % num_mb;
   alloc_ptr_ = m;
 

@@ -18,6 +18,9 @@ constexpr int kClasses   = 2;
 // Middle buffer occupancy up to which a buffer takes a new copy
 constexpr int kMbAvailMax = 126;
 
+// Decisions between extra steps of the allocation pointer
+constexpr int kExtraStepPeriod = 4;
+
 // One decision. Per-input vectors are indexed by input; cls, fcn and offset
 // are meaningful only where valid is set.
 struct SelDecision {

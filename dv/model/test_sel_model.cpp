@@ -91,7 +91,7 @@ void test_reservation() {
   check_eq(s.mb_count(1), 126, "release");
 }
 
-// Extra pointer step every NUM_PORTS decisions
+// Extra pointer step after every fourth decision, at 4 and 16 buffers
 void test_extra_step() {
   jx::SelectorModel s(4);
   for (int n = 0; n < 3; n++) s.decide(false, 0);
@@ -104,6 +104,14 @@ void test_extra_step() {
   s.enqueue(0, H, 1);
   s.decide(false, 0);
   check_eq(s.alloc_ptr(), 1, "reservation then extra step");
+
+  jx::SelectorModel wide(16);
+  for (int n = 0; n < 3; n++) wide.decide(false, 0);
+  check_eq(wide.alloc_ptr(), 0, "no step before the fourth decision at 16 buffers");
+  wide.decide(false, 0);
+  check_eq(wide.alloc_ptr(), 1, "extra step on the fourth decision at 16 buffers");
+  for (int n = 0; n < 4; n++) wide.decide(false, 0);
+  check_eq(wide.alloc_ptr(), 2, "extra step on the eighth decision at 16 buffers");
 }
 
 // Age override, hold and hold limit
