@@ -630,11 +630,14 @@ The ``k``-th reserved buffer (``k`` = 0 to ``dec_total - 1``) is the ``k``-th
 available buffer at or after ``dec_ptr`` in ascending order, with wrap. The
 selector adds one to the count of every reserved buffer. The new pointer is
 one past the last reserved buffer, or unchanged if none was reserved. Then the
-decision counter steps. When it wraps from ``P - 1`` to 0, that is after
-``D_{P-1}``, ``D_{2P-1}`` and so on, the pointer moves one extra place (mod
-``P``) whether or not anything was selected, which spreads the copies for a
-stalled output over all buffers. One decision is made every SC and none is
-skipped.
+decision counter steps. It counts modulo 4, and when it wraps to 0, that is
+after ``D_3``, ``D_7`` and so on, the pointer moves one extra place (mod
+``P``) whether or not anything was selected. Under broadcast traffic the
+pointer otherwise stays put, so the copies for one output would all go to the
+same buffer. With the extra step a buffer takes them from at most four
+decisions in a row, and the copies for a stalled output are spread over all
+buffers to within four of their mean (section 16). One decision is made every
+SC and none is skipped.
 
 6.6 Worked example
 ------------------
@@ -979,9 +982,30 @@ The switch cannot deadlock, for the reasons below.
    is class priority and ends with the high-class load.
 
 So the oldest copy of every (output, class) always moves, and no cycle of
-waits can form. On the copy side the age hold ends after ``hold_limit`` SCs,
-and the dynamic threshold keeps stalled outputs from filling the middle
-buffers, so the capacity ``C`` recovers.
+waits can form.
+
+On the copy side a cell is placed only when ``C`` is at least its FCN, and a
+broadcast cell needs every buffer. A buffer whose cells all hold copies for
+outputs that are stalled downstream never becomes available again, and then
+no cell of FCN ``P`` is ever placed. The copy side is therefore free of
+deadlock only while the copies for stalled outputs leave room in every
+buffer, which rests on the two rules below.
+
+1. The dynamic threshold (interface section 4.4) bounds the copies held for
+   stalled (output, class) pairs. With ``k`` stalled pairs and the factor
+   ``f`` they settle at ``S = 128 * P * k * f / (1 + k * f)``.
+2. The extra pointer step after every fourth decision (section 6.5) lets a
+   buffer take the copies of one output from at most four decisions in a
+   row, so every buffer holds about ``S / P`` of them, within four.
+
+A buffer is available at 126 cells or fewer, so every buffer stays available
+to the other outputs while ``S / P + 4`` is at most 126. At 16 ports that
+holds for ``k * f`` up to 16 (``S`` = 1,927), which covers any number of
+stalled pairs at the reset factor of 1/2 and one stalled output with both
+classes at the largest factor of 4 (``S`` = 1,820). The other outputs then
+drain their copies, ``C`` returns to ``P``, and an age hold ends after
+``hold_limit`` SCs in any case. Larger values of ``k * f``, such as three
+stalled outputs at the factor of 4, are not covered by this argument.
 
 
 17. Ordering Protocol Model

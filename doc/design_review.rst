@@ -150,8 +150,8 @@ model, are listed in the table below.
        buffer every decision. Output 5 stalls, that buffer reaches 127 cells,
        and every aged FCN-16 head holds the decision, so all outputs stop.
      - critical
-     - The allocation pointer moves one extra place every NUM_PORTS
-       decisions, and the age hold ends after ``hold_limit`` SCs.
+     - The allocation pointer moves one extra place after every fourth
+       decision, and the age hold ends after ``hold_limit`` SCs.
      - ``bcast_stall``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
@@ -190,6 +190,19 @@ model, are listed in the table below.
      - After a core reset each egress port sends one beat with tlast and tuser
        set before its first cell.
      - ``core_reset``, ``make output-test`` (egress closing beat)
+   * - R2-7
+     - With an extra pointer step only every NUM_PORTS decisions, a buffer
+       takes the copies for output 5 from 16 decisions in a row. At the
+       largest congestion factor the two classes of output 5 hold 1,710
+       copies in the middle buffers, 107 per buffer, and one buffer holds
+       127 of them. It never drains, no FCN-16 cell fits again, and no
+       output sends for 40,000 cycles.
+     - critical
+     - The extra step comes after every fourth decision. The copies for a
+       stalled output that the threshold admits, spread to within four of
+       their mean, leave every buffer available while ``k * f`` is at most
+       16 (architecture section 16).
+     - ``bcast_stall`` at 16 ports
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
        input 0's copy 1 in one buffer, and input 1's copy 1 is a head of

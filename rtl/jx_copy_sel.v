@@ -54,7 +54,12 @@ module jx_copy_sel (
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
 
   localparam [CNT_W-1:0] AVAIL_MAX = `JX_MB_AVAIL_MAX;
-  localparam [PW-1:0] PTR_LAST = {PW{1'b1}};
+
+  // The allocation pointer takes its extra step after every fourth decision,
+  // so that one buffer takes at most four consecutive copies for a stalled
+  // output at any port count.
+  localparam integer STEP_W = (PW < 2) ? PW : 2;
+  localparam [STEP_W-1:0] STEP_LAST = {STEP_W{1'b1}};
 
   // Capacity bound of each segment. A segment that stops at FCN b leaves less
   // than b, and less than half of what it started with.
@@ -97,8 +102,8 @@ module jx_copy_sel (
   reg     [    2*NP*PW-1:0] lptr_next;
   reg     [         PW-1:0] alloc_ptr_reg;
   reg     [         PW-1:0] alloc_ptr_next;
-  reg     [         PW-1:0] dec_cnt_reg;
-  reg     [         PW-1:0] dec_cnt_next;
+  reg     [     STEP_W-1:0] dec_cnt_reg;
+  reg     [     STEP_W-1:0] dec_cnt_next;
 
   reg     [         PW-1:0] aged_ptr_reg;
   reg     [         PW-1:0] aged_ptr_next;
@@ -250,7 +255,7 @@ module jx_copy_sel (
       end
       alloc_moved  = past_last(res_reg, dec_ptr_reg);
       dec_cnt_next = dec_cnt_reg + 1'b1;
-      if (dec_cnt_reg == PTR_LAST) alloc_ptr_next = alloc_moved + 1'b1;
+      if (dec_cnt_reg == STEP_LAST) alloc_ptr_next = alloc_moved + 1'b1;
       else alloc_ptr_next = alloc_moved;
     end
   end
@@ -569,7 +574,7 @@ module jx_copy_sel (
       rank_reg      <= {(NP * FW) {1'b0}};
       lptr_reg      <= {(2 * NP * PW) {1'b0}};
       alloc_ptr_reg <= {PW{1'b0}};
-      dec_cnt_reg   <= {PW{1'b0}};
+      dec_cnt_reg   <= {STEP_W{1'b0}};
       aged_ptr_reg  <= {PW{1'b0}};
       hold_cnt_reg  <= {HOLD_W{1'b0}};
       pipe_reg      <= 1'b0;
