@@ -191,6 +191,14 @@ model, are listed in the table below.
        set before its first cell.
      - ``core_reset``, ``make output-test`` (egress closing beat)
    * - R2-7
+     - At a fully loaded output, arrivals keep pairs 0 to 30 pending, and the
+       release engine serves the lowest pending pair first. Pair 31 then
+       holds an in-order tag for as long as the load lasts.
+     - major
+     - Pending pairs are served in rotating order, which bounds the wait to
+       ``2P - 1`` issues of other pairs (architecture section 10.5).
+     - the wait-bound checker in every top-level test
+   * - R2-8
      - With an extra pointer step only every NUM_PORTS decisions, a buffer
        takes the copies for output 5 from 16 decisions in a row. At the
        largest congestion factor the two classes of output 5 hold 1,710
@@ -251,12 +259,17 @@ descriptor is as follows.
   and end within ``hold_limit``, the copies for the stalled output reach every
   middle buffer, and the other outputs keep their offered rate. At 16 ports
   the switch stops delivering after the overload, so the case is not closed.
-- R2-2 (``desc_reserve``). The descriptor is destroyed through the
-  descriptor array of ``ECC_INJECT``. The copy is lost exactly once, takes
-  its class's reserved slot while the output buffer is full, and the class
-  goes on. The stimulus does not yet hold the destroyed head back until 126
-  later copies fill the shared slots, so the case as written still rests on
-  ``make output-test``, ``model-check`` and ``make model``.
+- R2-2 (``desc_reserve``). High-class cells first take the output while
+  low-class copies of one input queue in every middle buffer. One descriptor
+  is then destroyed through ``ECC_INJECT``, and the monitor names its copy.
+  From then on one high-class copy is sent each ``P`` SCs, at a phase that
+  the test moves towards the SC in which the pair of that middle buffer and
+  the output has first priority (architecture section 9.3), and a few more
+  come at random. The later copies of the input therefore pass through the other
+  middle buffers while the destroyed copy waits. At 4 ports 126 later copies
+  reach the output buffer ahead of it, and it then takes the reserved slot
+  of its class with all 126 shared slots held and ``reserve_ok`` 1. It is
+  lost exactly once, the loss timer skips its number, and the class goes on.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, the loss timer skips its number, and a later downstream
   pause longer than the loss timeout loses no good copy. It passes at 4
