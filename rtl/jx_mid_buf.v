@@ -322,6 +322,25 @@ module jx_mid_buf (
   wire [BANKS-1:0] bank_wr_sel;
   wire [BANKS-1:0] bank_rd_sel;
 
+  // Bank phases from registers. The address select of a bank is decoded one
+  // cycle ahead, and the bank of the word out is the one read in the
+  // previous cycle, to keep sc_phase off the macro address and word paths.
+  // Phases 1 to 5 always follow their predecessor, so both are exact.
+  reg [BANKS-1:0] bank_wr_slot_reg;
+  reg [1:0] out_bank_reg;
+
+  always @(posedge clk) begin : bank_phase
+    integer b;
+    if (rst) begin
+      bank_wr_slot_reg <= {BANKS{1'b0}};
+      out_bank_reg     <= 2'd0;
+    end else begin
+      for (b = 0; b < BANKS; b = b + 1)
+      bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + PHASE_1);
+      out_bank_reg <= rd_bank;
+    end
+  end
+
   genvar gb;
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
@@ -335,7 +354,7 @@ module jx_mid_buf (
           .clk  (clk),
           .ce   (bank_wr_sel[gb] || bank_rd_sel[gb]),
           .we   (bank_wr_sel[gb]),
-          .addr (bank_wr_sel[gb] ? alloc_cell_reg : rd_addr),
+          .addr (bank_wr_slot_reg[gb] ? alloc_cell_reg : rd_addr),
           .wdata(wr_word),
           .rdata(bank_rdata[gb])
       );
@@ -343,7 +362,6 @@ module jx_mid_buf (
   endgenerate
 
   // Word read in the previous phase
-  wire [1:0] out_bank = sc_phase[1:0] - 2'd1;
   wire out_phase = (sc_phase >= PHASE_1) && (sc_phase <= PHASE_4);
   wire word_out_valid = out_phase && dl_word_valid_reg;
   wire word_own = word_out_valid && !(dl_poison_reg && !dl_anon_reg);
@@ -351,7 +369,7 @@ module jx_mid_buf (
   wire word_uncorr;
 
   jx_word_dec u_word_dec (
-      .word_in   (bank_rdata[out_bank]),
+      .word_in   (bank_rdata[out_bank_reg]),
       .word_out  (dl_word),
       .err_corr  (word_corr),
       .err_uncorr(word_uncorr)

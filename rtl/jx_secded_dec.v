@@ -68,28 +68,19 @@ module jx_secded_dec #(
   // --------------------------------------------------------------------------
   // Correction
   // --------------------------------------------------------------------------
+  // A data position is never a power of two, so a flip bit is set only for a
+  // correctable data error once the parity error is known. The flip mask is
+  // applied without a priority chain to keep the data path short.
+  wire any_flip = |flip;
+  wire syndrome_zero = (syndrome == {HAM_W{1'b0}});
+  wire single = parity_err && (syndrome_one_hot || any_flip);
+
   always @* begin
-    data_out   = data_in;
-    check_out  = check_in;
-    err_corr   = 1'b0;
-    err_uncorr = 1'b0;
-    if (syndrome == {HAM_W{1'b0}}) begin
-      if (parity_err) begin
-        check_out[HAM_W] = ~check_in[HAM_W];
-        err_corr         = 1'b1;
-      end
-    end else if (!parity_err) begin
-      err_uncorr = 1'b1;
-    end else if (syndrome_one_hot) begin
-      check_out[HAM_W-1:0] = check_in[HAM_W-1:0] ^ syndrome;
-      err_corr             = 1'b1;
-    end else if (|flip) begin
-      data_out = data_in ^ flip;
-      err_corr = 1'b1;
-    end else begin
-      // Syndrome points past the codeword
-      err_uncorr = 1'b1;
-    end
+    data_out = data_in ^ (flip & {DATA_W{parity_err}});
+    check_out[HAM_W-1:0] = check_in[HAM_W-1:0] ^ (syndrome & {HAM_W{parity_err && syndrome_one_hot}});
+    check_out[HAM_W] = check_in[HAM_W] ^ (parity_err && syndrome_zero);
+    err_corr = single;
+    err_uncorr = !single && (parity_err || !syndrome_zero);
   end
 
 endmodule

@@ -20,8 +20,10 @@ if {[llength $reset_flops] > 0} {
 set report_dir $::env(JX_REPORT_DIR)
 set tag        $::env(JX_TAG)
 
-# Worst slack
+# Worst slack and size
 set worst [sta::worst_slack -max]
+set cells [llength [get_cells -hierarchical *]]
+set macros [llength [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]]
 set out [open $report_dir/${tag}_slack.txt w]
 puts $out "design      $::env(JX_TOP)"
 puts $out "netlist     $::env(JX_NETLIST)"
@@ -29,8 +31,10 @@ puts $out "corner      slow (SS libraries)"
 puts $out "clock       clk 1667 ps"
 puts $out [format "worst setup slack %.1f ps" $worst]
 puts $out [format "total negative slack %.1f ps" [sta::total_negative_slack -max]]
+puts $out "cells       $cells"
+puts $out "macros      $macros"
 close $out
-puts [format "%s worst setup slack %.1f ps" $tag $worst]
+puts [format "%s worst setup slack %.1f ps, %d cells, %d macros" $tag $worst $cells $macros]
 
 # Top paths
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
