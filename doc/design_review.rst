@@ -255,5 +255,9 @@ descriptor is as follows.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, the loss timer skips its number, and a later downstream
   pause longer than the loss timeout loses no good copy. It passes at 4
-  ports. At 16 ports one copy of a cell admitted after the injection is lost,
-  so the case is not closed at full size.
+  ports. At 16 ports exactly one copy is lost, with no late discard and
+  ``CNT_LOSS`` in agreement, so the timer skipped only the destroyed number.
+  The test still fails there, because it takes the destroyed copy to belong
+  to a cell admitted before the end of the stopped window, while the arm
+  waits for the next copy queued in the buffer, which at 16 ports comes only
+  after the egress resumes.

@@ -158,8 +158,8 @@ had not finished.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first line is a hang and the second a
-lost copy, so the block is not ready for release.
+`make test` without failing it. The first line is a hang, so the block is not
+ready for release.
 
 - `bcast_stall` (the stuck-buffer case R2-1) hangs at 16 ports. Every input
   sends broadcast cells while output 5 returns no credits, and after the
@@ -169,28 +169,35 @@ lost copy, so the block is not ready for release.
   at 4 ports (holds end after `hold_limit`, the stalled output's copies reach
   every middle buffer, the other outputs keep their rate). The state that
   holds the 16-port switch has not been found.
-- `anon_timeout` (R2-4) fails at 16 ports: cell 5/146, admitted after the
-  descriptors were destroyed, loses its copy for output 10 (cycle 28,862).
-  Whether the loss timer skipped a good copy or the test's expectation is
-  wrong has not been settled. The test passes at 4 ports.
+- `anon_timeout` (R2-4) fails at 16 ports: cell 5/146 loses its copy for
+  output 10 (cycle 28,862, seed 119), and the test counts it as admitted after
+  the descriptor was destroyed. It is the only copy lost in the run, no copy
+  is discarded late and `CNT_LOSS` matches, so it is the copy whose
+  descriptor was destroyed, and the loss timer skipped exactly its number.
+  The arm fires on the next copy queued behind a VOQ head of the buffer
+  (interface section 9.3). At 16 ports the stopped egress closes every
+  output at admission (section 4.4) before the arm, so no copy reaches the
+  buffer until the egress resumes, while the test dates the destruction to
+  the end of the stopped window. The test passes at 4 ports.
 - `ecc_kill` fails at both sizes: the switch is not idle at the end of the
   test, with the 2 cells whose copies were killed still outstanding in the
-  scoreboard (cycle 39,114 at 16 ports, 29,745 at 4). The model comparison of
-  every decision and match passes. Whether the killed copies are missing from
-  `CNT_LOSS` or the harness does not write them off has not been settled.
-- `commit_lookups` fails at 16 ports: 11 cells of the rewritten group are
-  dropped with reason ADMIT where the test expects none (cycle 19,808). It
-  passes at 4 ports.
+  scoreboard (cycle 39,114 at 16 ports, 29,745 at 4). `CNT_LOSS` of every
+  port rises by the killed copies and interrupt bits 1 and 3 are set, as
+  interface section 6.2 requires, but the test does not write the killed
+  cells off before its final check.
+- `commit_lookups` fails at 16 ports: from cycle 19,808 (seed 123, first
+  cell 0/11) broadcast cells of the opening burst are dropped with reason
+  ADMIT where the test expects none. The burst offers 16 broadcast cells per
+  slot against the two that the copy selector takes, so the threshold of
+  interface section 4.4 prunes every output, and the model gives the same
+  drops. The test passes at 4 ports, where the burst is twice what the
+  selector takes.
 - `desc_reserve` (R2-2) does not reach the state of the case at either size.
   The copy with the destroyed descriptor is lost exactly once, takes the
   reserved slot with `reserve_ok` 1 while the output buffer is full, and the
   class goes on, but no later copy of its input reaches the output buffer
   ahead of it, because the matcher serves its buffer first. The case as
   written rests on `make output-test`, `model-check` and `make model`.
-- The resequencer's release engine serves the lowest-numbered waiting (input,
-  class) pair first. A high-numbered pair may therefore wait longer than any
-  fixed bound at a fully loaded output. This follows from reading the RTL and
-  has not been shown by a test.
 - The proofs of `make formal` other than the FIFO and slot timer are bounded:
   matcher and copy selector at depth 15, middle buffer at 15, input buffer at
   8 (starting after the reset sweep) and resequencer at 17. These runs move
