@@ -271,7 +271,11 @@ module jx_alloc (
   // --------------------------------------------------------------------------
   // Sequence counters, one per (input, output, class)
   // --------------------------------------------------------------------------
-  reg [SW-1:0] seq_reg[0:NCTR-1];
+  // The counters are one flat vector, and the class picks between two fixed
+  // counters. As an array of 512 words the flow takes them for a 6,144-bit
+  // memory, over its limit for flops, though a RAM cannot make 256
+  // increments in one cycle.
+  reg [NCTR*SW-1:0] seq_reg;
   reg [P-1:0] placed[0:P-1];
   reg [SW-1:0] seq_pick[0:P*P-1];
 
@@ -279,7 +283,8 @@ module jx_alloc (
     for (i = 0; i < P; i = i + 1) begin
       placed[i] = {P{1'b0}};
       for (m = 0; m < P; m = m + 1) placed[i] = placed[i] | ({P{owner_reg[m][i]}} & route_reg[m]);
-      for (o = 0; o < P; o = o + 1) seq_pick[i*P+o] = seq_reg[(i*P+o)*2+{31'd0, class_vec[i]}];
+      for (o = 0; o < P; o = o + 1)
+      seq_pick[i*P+o] = class_vec[i] ? seq_reg[((i*P+o)*2+1)*SW+:SW] : seq_reg[(i*P+o)*2*SW+:SW];
     end
   end
 
@@ -287,9 +292,9 @@ module jx_alloc (
     for (i = 0; i < P; i = i + 1) begin
       for (o = 0; o < P; o = o + 1) begin
         for (k = 0; k < 2; k = k + 1) begin
-          if (rst) seq_reg[(i*P+o)*2+k] <= {SW{1'b0}};
+          if (rst) seq_reg[((i*P+o)*2+k)*SW+:SW] <= {SW{1'b0}};
           else if (primed_reg && (sc_phase == PHASE_ISSUE) && placed[i][o] && (class_vec[i] == k[0]))
-            seq_reg[(i*P+o)*2+k] <= seq_reg[(i*P+o)*2+k] + 1'b1;
+            seq_reg[((i*P+o)*2+k)*SW+:SW] <= seq_reg[((i*P+o)*2+k)*SW+:SW] + 1'b1;
         end
       end
     end
