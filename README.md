@@ -127,7 +127,11 @@ after clock tree synthesis every input path had to cover the unit's whole
 insertion delay, which is 125 to 150 ps at WC in jx_matcher. The hold repair
 of jx_egress then stopped at the flow's buffer limit of a fifth of the
 instance count, with 4,153 endpoints failing and -119.1 ps worst hold slack.
-With the new constraints its clock tree synthesis found no hold violation.
+With the new constraints its clock tree synthesis found no hold violation,
+and the flow's global route report of `make pnr` (commit 24834bf) gives no
+setup or hold violation at either corner, with +148.6 ps worst setup slack
+(WC) and +25.2 ps worst hold slack (BC). Its detailed routing has not
+finished, so it has no row in the table below.
 
 The figures below are printed by `make pnr-report`, and each row names the
 commit its unit was laid out on. The rows on commit 2ac0dde were laid out
@@ -174,7 +178,7 @@ The results on the netlist are given below.
 | target | result | commit |
 |---|---|---|
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (30 minutes in Icarus) | 377a590 |
-| `make gate-tb` | not completed, the Verilator build of the netlist had not finished | 377a590 |
+| `make gate-tb` | not run, the Verilator build of the netlist was stopped after 55 minutes in Verilator itself | 377a590 |
 
 ## Known issues
 
@@ -242,14 +246,18 @@ ready for release.
   reduced jx_top has not been timed.
 - `make pnr` has not laid out every unit of the reduced build. jx_matcher,
   jx_slot_timer and jx_cong were laid out on commit 2ac0dde, before this
-  tree's RTL changes and the present port delays. jx_egress is being laid
-  out again after its hold failure at clock tree synthesis. jx_alloc,
+  tree's RTL changes and the present port delays. jx_egress passes clock tree synthesis and global
+  routing with no violation, but its detailed routing has not finished. The
+  first try was stopped by the machine running out of memory at 6.9 GB in
+  the router's first iteration, with 2,250 violations left at 90%. jx_alloc,
   jx_copy_sel (on its re-pipelined RTL), jx_mid_buf, jx_output, jx_ibm,
   jx_ingress, jx_group_table and jx_ctrl have not been laid out on this
   tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
   40,000 cells on their own.
-- `make gate-tb` has not completed on the netlist, because the Verilator
-  build of the 780,000-cell netlist had not finished. Its harness runs on
+- `make gate-tb` has not run on the netlist. The Verilator build of the
+  780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
+  was written) after 55 minutes, and it was stopped to leave memory to the
+  layout. Its harness runs on
   the ports alone, so the scheduling monitor, the model comparison of each
   decision and match and the bound checkers are not part of it.
 - Mutant rows m02 and m21 are waived, each with its reason in
