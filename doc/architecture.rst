@@ -635,9 +635,9 @@ after ``D_3``, ``D_7`` and so on, the pointer moves one extra place (mod
 ``P``) whether or not anything was selected. Under broadcast traffic the
 pointer otherwise stays put, so the copies for one output would all go to the
 same buffer. With the extra step a buffer takes them from at most four
-decisions in a row, and the copies for a stalled output are spread over all
-buffers to within four of their mean (section 16). One decision is made every
-SC and none is skipped.
+decisions in a row, so the copies for a stalled output are spread over all
+buffers in short turns (section 16). One decision is made every SC and none
+is skipped.
 
 6.6 Worked example
 ------------------
@@ -1018,16 +1018,23 @@ buffer, which rests on the two rules below.
    ``f`` they settle at ``S = 128 * P * k * f / (1 + k * f)``.
 2. The extra pointer step after every fourth decision (section 6.5) lets a
    buffer take the copies of one output from at most four decisions in a
-   row, so every buffer holds about ``S / P`` of them, within four.
+   row, so every buffer holds about ``S / P`` of them.
 
 A buffer is available at 126 cells or fewer, so every buffer stays available
-to the other outputs while ``S / P + 4`` is at most 126. At 16 ports that
-holds for ``k * f`` up to 16 (``S`` = 1,927), which covers any number of
-stalled pairs at the reset factor of 1/2 and one stalled output with both
-classes at the largest factor of 4 (``S`` = 1,820). The other outputs then
-drain their copies, ``C`` returns to ``P``, and an age hold ends after
-``hold_limit`` SCs in any case. Larger values of ``k * f``, such as three
-stalled outputs at the factor of 4, are not covered by this argument.
+to the other outputs while ``S / P`` plus the spread is at most 126. One
+stalled output with both classes at the largest factor of 4 (``k * f`` = 8)
+gives ``S / P`` = 114 at 16 ports, which leaves 12 cells per buffer for the
+spread. At the reset factor of 1/2 ``S / P`` stays below 121 for any number of
+stalled pairs. The other outputs then drain their copies, ``C`` returns to
+``P``, and an age hold ends after ``hold_limit`` SCs in any case. The margin
+shrinks as ``k * f`` grows, and above 16 (three stalled outputs at the factor
+of 4, for example) it is smaller than one turn of four decisions, so this
+argument does not cover those cases.
+
+An extra step only every ``P`` decisions gave turns of 16 decisions at 16
+ports. In ``bcast_stall`` the middle buffers then held 1,710 copies for the
+stalled output, 107 per buffer on average, one buffer held 127 of them, and no
+cell of FCN 16 could be placed again.
 
 
 17. Ordering Protocol Model

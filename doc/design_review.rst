@@ -206,10 +206,10 @@ model, are listed in the table below.
        127 of them. It never drains, no FCN-16 cell fits again, and no
        output sends for 40,000 cycles.
      - critical
-     - The extra step comes after every fourth decision. The copies for a
-       stalled output that the threshold admits, spread to within four of
-       their mean, leave every buffer available while ``k * f`` is at most
-       16 (architecture section 16).
+     - The extra step comes after every fourth decision, so a buffer takes
+       the copies of one output in turns of at most four decisions. The
+       copies that the threshold admits for stalled pairs then leave room in
+       every buffer while ``k * f`` is at most 16 (architecture section 16).
      - ``bcast_stall`` at 16 ports
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
@@ -253,12 +253,14 @@ Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
 README. The state of the three cases that need a stalled output or a destroyed
 descriptor is as follows.
 
-- R2-1 (``bcast_stall``). The hold counter of the copy selector counts held
-  SCs over all inputs, so a run of holds from alternating inputs also ends
-  after ``hold_limit`` SCs. At 4 ports the test passes: age holds are reached
-  and end within ``hold_limit``, the copies for the stalled output reach every
-  middle buffer, and the other outputs keep their offered rate. At 16 ports
-  the switch stops delivering after the overload, so the case is not closed.
+- R2-1 and R2-8 (``bcast_stall``). The hold counter of the copy selector
+  counts held SCs over all inputs, so a run of holds from alternating inputs
+  also ends after ``hold_limit`` SCs, and the allocation pointer steps after
+  every fourth decision. The test passes at both sizes. At 16 ports it
+  reaches 402 age holds in runs of at most 4 SCs with ``hold_limit`` 4, the
+  copies for output 5 reach all 16 middle buffers (106 to 136 each over the
+  run), and the fewest cells sent by another output are 2,312 of 2,316
+  offered before the holds and 2,195 of 2,201 after them.
 - R2-2 (``desc_reserve``). High-class cells first take the output while
   low-class copies of one input queue in every middle buffer. One descriptor
   is then destroyed through ``ECC_INJECT``, and the monitor names its copy.

@@ -93,7 +93,7 @@ the customer's.
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 26 of 31 pass, 5 listed as known issues | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 29 of 31 pass, 2 listed as known issues | `make tb-test TB_SIZES=4` |
+| top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
@@ -158,17 +158,19 @@ had not finished.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first line is a hang and the second a
-lost copy, so the block is not ready for release.
+`make test` without failing it. The first line is a possible hang and the
+second a lost copy, so the block is not ready for release.
 
-- `bcast_stall` (the stuck-buffer case R2-1) hangs at 16 ports. Every input
-  sends broadcast cells while output 5 returns no credits, and after the
-  overload no cell leaves any output for 40,000 cycles (watchdog at cycle
-  98,872, 1,860 cells outstanding, seed 125). The hold counter of the copy
-  selector now counts held SCs over all inputs, and with it the test passes
-  at 4 ports (holds end after `hold_limit`, the stalled output's copies reach
-  every middle buffer, the other outputs keep their rate). The state that
-  holds the 16-port switch has not been found.
+- The copy side is free of deadlock only while the copies held for stalled
+  outputs leave room in every middle buffer (doc/architecture.rst section 16).
+  The argument covers `k * f` up to 16, where `k` is the number of stalled
+  (output, class) pairs and `f` the congestion factor, which includes every
+  number of stalled pairs at the reset factor of 1/2. Above it, for example
+  three outputs stalled downstream with `cong_shift` 5, the threshold of
+  interface section 4.4 admits copies that can fill a buffer, after which no
+  cell of FCN 16 is placed until those outputs resume. No test runs such a
+  case. A cell budget below 128 x NUM_PORTS in that threshold would bound
+  the held copies for any `k`, but it has not been specified or run.
 - `anon_timeout` (R2-4) fails at 16 ports: cell 5/146, admitted after the
   descriptors were destroyed, loses its copy for output 10 (cycle 28,862).
   Whether the loss timer skipped a good copy or the test's expectation is
