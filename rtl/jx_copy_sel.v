@@ -58,7 +58,7 @@ module jx_copy_sel (
   // The allocation pointer takes its extra step after every fourth decision,
   // so that one buffer takes at most four consecutive copies for a stalled
   // output at any port count.
-  localparam integer STEP_W = (PW < 2) ? PW : 2;
+  localparam integer STEP_W = 2;
   localparam [STEP_W-1:0] STEP_LAST = {STEP_W{1'b1}};
 
   // Capacity bound of each segment. A segment that stops at FCN b leaves less
