@@ -69,12 +69,11 @@ foreach port [all_outputs] {
 # ----------------------------------------------------------------------------
 # Every port of a unit faces a flop of a neighbouring unit on the same clock
 # tree, so port delays are taken from the clock arrival at one of the unit's
-# own flops (-reference_pin) rather than from the ideal edge. Taken from the
-# ideal edge, a minimum input delay has to cover the whole clock insertion
-# delay (about 125 to 190 ps at WC after CTS), and the hold repair of
-# jx_egress ran into the flow's buffer limit with thousands of inputs short
-# by up to 119 ps. Before CTS the clock is ideal and the reference adds
-# nothing. A unit with no flop on a clock keeps the ideal edge.
+# own flops (-reference_pin). From the ideal edge, a minimum input delay has
+# to cover the whole clock insertion delay (125 to 260 ps at WC), which the
+# hold repair cannot buffer within the flow's limit. Before CTS the clock is
+# ideal and the reference adds nothing. A unit with no flop on a clock keeps
+# the ideal edge.
 #
 # The minimum delays are one budget. A driving unit holds its outputs for
 # 40 ps after its own clock arrives (clock-to-Q alone is about 50 ps at BC

@@ -124,7 +124,8 @@ output delay -40 ps), and a receiving unit assumes the same (minimum input
 delay 40 ps). The maximum delays are 500 ps on both sides. The earlier
 constraints took a 50 ps minimum input delay from the ideal clock edge, so
 after clock tree synthesis every input path had to cover the unit's whole
-insertion delay, which is 125 to 150 ps at WC in jx_matcher. The hold repair
+insertion delay. The clock tree reports of `make pnr` give 125 to 150 ps at
+WC in jx_matcher and 229 to 261 ps in jx_egress. The hold repair
 of jx_egress then stopped at the flow's buffer limit of a fifth of the
 instance count, with 4,153 endpoints failing and -119.1 ps worst hold slack.
 With the new constraints its clock tree synthesis found no hold violation,
