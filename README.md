@@ -169,9 +169,10 @@ ready for release.
   at 4 ports (holds end after `hold_limit`, the stalled output's copies reach
   every middle buffer, the other outputs keep their rate). The state that
   holds the 16-port switch has not been found.
-- `anon_timeout` (R2-4) fails at 16 ports on its check that the descriptor
+- `anon_timeout` (R2-4) failed at 16 ports on its check that the descriptor
   arm of middle buffer 3 fires while the egress is stopped (cycle 28,862,
-  seed 119). The monitor names the destroyed copy (input 5, output 10, class
+  seed 119). That check has since been relaxed to let the arm fire after the
+  egress restarts, and the new form has not yet been run at 16 ports. The monitor names the destroyed copy (input 5, output 10, class
   0, number 24), linked at cycle 18,902, after the stopped window ends at
   18,800. It is the only copy lost, no copy is discarded late, `CNT_LOSS`
   matches and output 10 loses nothing across its later pause, so the loss
