@@ -270,12 +270,12 @@ descriptor is as follows.
   reach the output buffer ahead of it, and it then takes the reserved slot
   of its class with all 126 shared slots held and ``reserve_ok`` 1. It is
   lost exactly once, the loss timer skips its number, and the class goes on.
+  At 16 ports 63 later copies arrive before the shared slots fill with other
+  cells, so the case is not closed at full size.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
-  ``ECC_INJECT``, the loss timer skips its number, and a later downstream
-  pause longer than the loss timeout loses no good copy. It passes at 4
-  ports. At 16 ports exactly one copy is lost, with no late discard and
-  ``CNT_LOSS`` in agreement, so the timer skipped only the destroyed number.
-  The test still fails there, because it takes the destroyed copy to belong
-  to a cell admitted before the end of the stopped window, while the arm
-  waits for the next copy queued in the buffer, which at 16 ports comes only
-  after the egress resumes.
+  ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
+  copy is lost, the loss timer skips its number, and a later downstream
+  pause longer than the loss timeout, at the output that lost it and with
+  cells of every input in both classes, loses no good copy. At 16 ports the
+  arm fires only after the egress resumes, because the stopped egress closes
+  admission first. The test passes at both sizes.

@@ -93,7 +93,7 @@ the customer's.
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 26 of 31 pass, 5 listed as known issues | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 29 of 31 pass, 2 listed as known issues | `make tb-test TB_SIZES=4` |
+| top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
 | the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
@@ -169,22 +169,6 @@ ready for release.
   at 4 ports (holds end after `hold_limit`, the stalled output's copies reach
   every middle buffer, the other outputs keep their rate). The state that
   holds the 16-port switch has not been found.
-- `anon_timeout` (R2-4) fails at 16 ports: cell 5/146 loses its copy for
-  output 10 (cycle 28,862, seed 119), and the test counts it as admitted after
-  the descriptor was destroyed. It is the only copy lost in the run, no copy
-  is discarded late and `CNT_LOSS` matches, so it is the copy whose
-  descriptor was destroyed, and the loss timer skipped exactly its number.
-  The arm fires on the next copy queued behind a VOQ head of the buffer
-  (interface section 9.3). At 16 ports the stopped egress closes every
-  output at admission (section 4.4) before the arm, so no copy reaches the
-  buffer until the egress resumes, while the test dates the destruction to
-  the end of the stopped window. The test passes at 4 ports.
-- `ecc_kill` fails at both sizes: the switch is not idle at the end of the
-  test, with the 2 cells whose copies were killed still outstanding in the
-  scoreboard (cycle 39,114 at 16 ports, 29,745 at 4). `CNT_LOSS` of every
-  port rises by the killed copies and interrupt bits 1 and 3 are set, as
-  interface section 6.2 requires, but the test does not write the killed
-  cells off before its final check.
 - `commit_lookups` fails at 16 ports: from cycle 19,808 (seed 123, first
   cell 0/11) broadcast cells of the opening burst are dropped with reason
   ADMIT where the test expects none. The burst offers 16 broadcast cells per
@@ -192,12 +176,14 @@ ready for release.
   interface section 4.4 prunes every output, and the model gives the same
   drops. The test passes at 4 ports, where the burst is twice what the
   selector takes.
-- `desc_reserve` (R2-2) does not reach the state of the case at either size.
-  The copy with the destroyed descriptor is lost exactly once, takes the
-  reserved slot with `reserve_ok` 1 while the output buffer is full, and the
-  class goes on, but no later copy of its input reaches the output buffer
-  ahead of it, because the matcher serves its buffer first. The case as
-  written rests on `make output-test`, `model-check` and `make model`.
+- `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
+  High-class copies timed to the SCs in which the destroyed copy's middle
+  buffer has first priority for its output hold it while 63 later copies of
+  its input reach the output buffer (seed 123). The shared slots then fill
+  with other cells, so it takes the reserved slot with `reserve_ok` 1 before
+  126 later copies are in. It is lost exactly once and the class goes on. At
+  4 ports the test reaches the state and passes, and with 20 other seeds 17
+  reach it and 3 let the copy move after 109 to 125 later copies.
 - The proofs of `make formal` other than the FIFO and slot timer are bounded:
   matcher and copy selector at depth 15, middle buffer at 15, input buffer at
   8 (starting after the reset sweep) and resequencer at 17. These runs move
