@@ -199,18 +199,6 @@ block is not ready for release.
   cell of FCN 16 is placed until those outputs resume. No test runs such a
   case. A cell budget below 128 x NUM_PORTS in that threshold would bound
   the held copies for any `k`, but it has not been specified or run.
-- `anon_timeout` (R2-4) failed at 16 ports on its check that the descriptor
-  arm of middle buffer 3 fires while the egress is stopped (cycle 28,862,
-  seed 119). That check has since been relaxed to let the arm fire after the
-  egress restarts, and the new form has not yet been run at 16 ports. The monitor names the destroyed copy (input 5, output 10, class
-  0, number 24), linked at cycle 18,902, after the stopped window ends at
-  18,800. It is the only copy lost, no copy is discarded late, `CNT_LOSS`
-  matches and output 10 loses nothing across its later pause, so the loss
-  timer skipped exactly the destroyed number. The arm waits for the next
-  copy queued behind a VOQ head of its buffer (interface section 9.3), and
-  at 16 ports the stopped egress closes every output at admission (section
-  4.4), so that copy comes only after the egress resumes. The test passes at
-  4 ports.
 - `commit_lookups` fails at 16 ports: from cycle 19,808 (seed 123, first
   cell 0/11) broadcast cells of the opening burst are dropped with reason
   ADMIT where the test expects none. The burst offers 16 broadcast cells per
@@ -218,11 +206,14 @@ block is not ready for release.
   interface section 4.4 prunes every output, and the model gives the same
   drops. The test passes at 4 ports, where the burst is twice what the
   selector takes.
-- `desc_reserve` (R2-2) fails at 16 ports with "19 later copies reached the
-  output buffer ahead of the destroyed one" (cycle 15,667, seed 123). In
-  that run the destroyed copy (input 1, output 2, low class) takes the
-  reserved slot with 126 shared slots held and `reserve_ok` 1, and exactly
-  one copy is lost. The test passes at 4 ports.
+- `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
+  High-class copies timed to the SCs in which the destroyed copy's middle
+  buffer has first priority for its output hold it while 63 later copies of
+  its input reach the output buffer (seed 123). The shared slots then fill
+  with other cells, so it takes the reserved slot with `reserve_ok` 1 before
+  126 later copies are in. It is lost exactly once and the class goes on. At
+  4 ports the test reaches the state and passes, and with 20 other seeds 17
+  reach it and 3 let the copy move after 109 to 125 later copies.
 - The proofs of `make formal` other than the FIFO and slot timer are bounded:
   matcher and copy selector at depth 15, middle buffer at 15, input buffer at
   8 (starting after the reset sweep) and resequencer at 17. These runs move
