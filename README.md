@@ -94,9 +94,7 @@ the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 28 of 31 pass, 3 listed as known issues | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
-| the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
-| the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own | at least 0 | +16.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
@@ -106,6 +104,58 @@ The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. The mutant rows of the copy selector and m31 were run on this tree.
 The other rows were last run on the tree before the last merges, and CI runs
 every row recorded as killed again.
+
+### Synthesis of the full build
+
+Every unit of the 16-port build is synthesized on its own by `make synth
+SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2`, from the one syn/config.mk and
+syn/constraints.sdc of the layout. The clock is 600 MHz (1,667 ps), and every
+core port has 500 ps of input or output delay. The RAM wrapper maps every
+buffer over 4,096 bits to fakeram7 macros. Slack is taken at the slow (SS)
+corner with ideal clocks before placement, and only data paths are timed,
+because the reset net is not yet buffered. `make synth` writes both figures to
+build/syn/<unit>_full_slack.txt. The results are listed in the following
+table.
+
+| unit | worst setup slack (ps) | standard cells | RAM macros | measured by |
+|---|---|---|---|---|
+| jx_copy_sel | +235.1 | 76,122 | 0 | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
+| jx_matcher | +262.0 | 58,788 | 0 | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| jx_alloc | +524.2 | 249,571 | 0 | `make synth SYN_TOP=jx_alloc SYN_SIZE=full` |
+| jx_mid_buf | +16.1 | 58,554 | 36 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
+| jx_output | +120.2 | 64,010 | 36 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
+| jx_ibm | +43.4 | 80,479 | 36 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
+| jx_group_table | +174.6 | 3,091 | 8 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
+| jx_egress | +283.9 | 22,669 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+| jx_ingress | +369.3 | 13,602 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
+| jx_ctrl | +656.4 | 32,155 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
+| jx_cong | +685.4 | 15,418 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
+| jx_slot_timer | +844.5 | 308 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
+
+The copy selector of the 4-port reduced build has +675.6 ps and 4,789 cells
+(`make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced`).
+
+The first runs of the middle buffer and the output buffer failed, at
+-411.2 ps and -8.5 ps. Both read a 576-bit word from the macros, correct it
+and drive it toward a crossbar in the same cycle. The middle buffer selected
+the bank of that word and the address of each bank from sc_phase, which
+arrives late, so both selects now come from registers that are loaded one
+cycle ahead. The SEC-DED corrector now applies its flip mask without a
+priority chain, and with it the output buffer passed. No stage was added, so
+the unicast latency stays at 38 cycles and the broadcast skew at 0
+(`make tb-run-latency` and `make tb-run-bcast_skew`). The allocator did not
+pass the flow at first, because its 512 sequence counters were declared as
+an array and taken for a 6,144-bit memory. They are now one flat vector.
+
+The whole jx_top at full size was run once
+(`make synth SYN_TOP=jx_top SYN_SIZE=full`) with a wall-clock limit of 60
+minutes and did not finish. It passed the memory check of the flow, so every
+array over 4,096 bits of the whole design is in a RAM macro. After 54
+minutes, while Yosys was optimizing the flattened design in generic gates
+and before ABC maps it to ASAP7 cells, the kernel stopped Yosys for lack of
+memory on the shared 24 GB machine, at 9.4 GB resident. The units were
+therefore synthesized one by one from the same configuration and
+constraints, as described above.
 
 ### Layout of the reduced build
 
@@ -221,13 +271,12 @@ block is not ready for release.
   inductive forms (`JX_FV_INDUCTION` in the wrappers) did not finish within
   ten minutes, so cell ownership and resequencer order are not proved beyond
   those depths.
-- Timing of the whole switch is not closed. Only the copy selector and the
-  matcher have been synthesized at full size. The other units (jx_alloc,
-  jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl, jx_ingress, jx_ibm,
-  jx_egress, jx_slot_timer) and the whole jx_top have no figure. The serial
-  sums of the congestion threshold, the unregistered read data of the middle
-  and output buffers toward the crossbars, and the 576-bit copy crossbar are
-  the expected critical paths.
+- The full-size jx_top has no synthesis figure. Its flattened run ran out of
+  memory after 54 minutes, before the mapping to ASAP7 cells, so timing is
+  known per unit only. The tightest paths before placement are the corrected
+  word of the middle buffer toward the delivery crossbar (+16.1 ps) and
+  sc_phase to the macro address of the input buffer (+43.4 ps). No unit of
+  the full build has been timed after placement.
 - The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
