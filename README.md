@@ -92,7 +92,7 @@ the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 26 of 31 pass, 5 listed as known issues | `make tb-test TB_SIZES=16` |
+| top-level tests, 16 ports | all pass | 28 of 31 pass, 3 listed as known issues | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
@@ -105,7 +105,10 @@ the customer's.
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. The mutant rows of the copy selector and m31 were run on this tree.
 The other rows were last run on the tree before the last merges, and CI runs
-every row recorded as killed again.
+every row recorded as killed again. The 16-port top-level figure was measured
+before the last merge, which brought small changes to jx_alloc, jx_mid_buf
+and jx_secded_dec, and with the selector model's extra step after every
+fourth decision.
 
 ### Layout of the reduced build
 
