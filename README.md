@@ -103,7 +103,10 @@ the customer's.
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. The mutant rows of the copy selector and m31 were run on this tree.
 The other rows were last run on the tree before the last merges, and CI runs
-every row recorded as killed again.
+every row recorded as killed again. The 16-port top-level figure was measured
+before the last merge, which brought small changes to jx_alloc, jx_mid_buf
+and jx_secded_dec, and with the selector model's extra step after every
+fourth decision.
 
 ### Synthesis of the full build
 
