@@ -408,10 +408,13 @@ void test_commit_lookups(Env& env) {
   env.set_group(group_new, 1u);
   setup(env);
 
-  // Broadcast from every input, twice what the selector takes, so cells
-  // wait in the input buffers when the commit starts
+  // Four broadcast cells a slot from inputs in turn, twice what the selector
+  // takes at every size, so cells wait in the input buffers when the commit
+  // starts. The backlog stays below the congestion threshold, which a
+  // broadcast from every input overruns at 16 ports.
+  const int per_slot = 4;
   for (int t = 0; t < 40; ++t) {
-    for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
+    for (int k = 0; k < per_slot; ++k) env.send(multicast(env, (t * per_slot + k) % kPorts, kGroupAll));
     env.run(kSlot);
   }
   env.apb_write(kGroupShadow + 4u * group_new, fanout_new);
