@@ -205,7 +205,8 @@ block is not ready for release.
   slot against the two that the copy selector takes, so the threshold of
   interface section 4.4 prunes every output, and the model gives the same
   drops. The test passes at 4 ports, where the burst is twice what the
-  selector takes.
+  selector takes. The burst now sends four broadcast cells a slot at every
+  size, twice what the selector takes, and has not yet been run at 16 ports.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
