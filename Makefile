@@ -5,6 +5,7 @@
 SHELL        := /bin/bash
 FILELISTS    := rtl/jx_full.f rtl/jx_reduced.f
 LINT_WAIVERS := rtl/jx_lint.vlt
+TB_VJOBS     ?= 3
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang elab test model help
@@ -23,31 +24,38 @@ help:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# One target per build and tool, so that make -j runs them side by side
+BUILDS          := $(basename $(notdir $(FILELISTS)))
+LINT_VERILATOR  := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG      := $(addprefix lint-slang-,$(BUILDS))
+ELAB_BUILDS     := $(addprefix elab-,$(BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
+
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for f in $(FILELISTS); do \
-	  echo "verilator -Wall $$f"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $$f --top-module jx_top || exit 1; \
-	done
+lint-verilator: $(LINT_VERILATOR)
 
-lint-slang:
-	@for f in $(FILELISTS); do \
-	  echo "slang $$f"; \
-	  slang -f $$f --top jx_top --error-limit 20 -Werror || exit 1; \
-	done
+lint-slang: $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "verilator -Wall rtl/$*.f"
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module jx_top
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "slang rtl/$*.f"
+	@slang -f rtl/$*.f --top jx_top --error-limit 20 -Werror
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
-elab:
+elab: $(ELAB_BUILDS)
+
+$(ELAB_BUILDS): elab-%:
 	@mkdir -p build/elab
-	@for f in $(FILELISTS); do \
-	  name=$$(basename $$f .f); \
-	  echo "yosys elab $$f"; \
-	  JX_FILELIST=$$f yosys -q -l build/elab/$$name.log -c syn/elab.tcl > /dev/null || \
-	    { grep -iE "error|warning" build/elab/$$name.log | head -20; exit 1; }; \
-	done
+	@echo "yosys elab rtl/$*.f"
+	@JX_FILELIST=rtl/$*.f yosys -q -l build/elab/$*.log -c syn/elab.tcl > /dev/null || \
+	  { grep -iE "error|warning" build/elab/$*.log | head -20; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -62,12 +70,28 @@ include dv/mutants/mutants.mk
 include syn/syn.mk
 include dv/gate/gate.mk
 
+# The 16-port top-level runs take longest, so they start at once at normal
+# priority. The model, unit and 4-port tests run beside them at a lower one.
+TEST_BUILD := build/test
+TEST_NICE  ?= 5
+TEST_UNITS := model-check copy-sel-check output-test
+
 test:
-	@status=0; \
-	 for t in model-check copy-sel-check output-test tb-test; do \
-	   echo "=== $$t"; $(MAKE) --no-print-directory $$t || status=1; \
-	 done; \
-	 exit $$status
+	@mkdir -p $(TEST_BUILD); start=$$(date +%s); \
+	 $(MAKE) --no-print-directory tb-test TB_SIZES=16 > $(TEST_BUILD)/top16.log 2>&1 & top16=$$!; \
+	 ( nice -n $(TEST_NICE) $(MAKE) --no-print-directory -j 3 model-tests copy-sel-build output-tb egress-tb \
+	     $(TB_ROOT)4/Vjx_top TB_SIZES=4 || exit 1; \
+	   status=0; \
+	   for t in $(TEST_UNITS); do \
+	     echo "=== $$t"; nice -n $(TEST_NICE) $(MAKE) --no-print-directory $$t || status=1; \
+	   done; \
+	   echo "=== tb-test (4 ports)"; \
+	   nice -n $(TEST_NICE) $(MAKE) --no-print-directory tb-test TB_SIZES=4 || status=1; \
+	   exit $$status ) > $(TEST_BUILD)/rest.log 2>&1 & rest=$$!; \
+	 wait $$rest; rest_status=$$?; wait $$top16; top16_status=$$?; \
+	 cat $(TEST_BUILD)/rest.log; echo "=== tb-test (16 ports)"; cat $(TEST_BUILD)/top16.log; \
+	 echo "test took $$(( $$(date +%s) - start )) s"; \
+	 [ $$rest_status -eq 0 ] && [ $$top16_status -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Protocol model (outside CI)

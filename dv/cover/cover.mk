@@ -36,7 +36,7 @@ COVER_EG_BIN  := $(COVER_BUILD)/egress/Vjx_egress
 COVER_MAKE    = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
 coverage:
-	@start=$$(date +%s); \
+	@rm -f $(COVER_BUILD)/runs.txt; start=$$(date +%s); \
 	 $(COVER_MAKE) -j 2 cover-build && $(COVER_MAKE) cover-run && $(COVER_MAKE) cover-report; \
 	 status=$$?; echo "coverage took $$(( $$(date +%s) - start )) s"; exit $$status
 
@@ -83,7 +83,8 @@ $(COVER_EG_BIN): rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egr
 # Runs
 # ----------------------------------------------------------------------------
 # Every top-level test and unit bench runs COVER_JOBS at a time. A failing run
-# still leaves its data and is listed in the summary.
+# still leaves its data and is listed in the summary. The summary appears only
+# when every run has ended, because the mutant run waits for it.
 cover-run: cover-build
 	@rm -rf $(COVER_BUILD)/data; mkdir -p $(COVER_BUILD)/data $(COVER_BUILD)/logs
 	@( for t in $(TB_TESTS); do \
@@ -97,7 +98,8 @@ cover-run: cover-build
 	 xargs -P $(COVER_JOBS) -L 1 sh -c \
 	   'name=$$0; JX_COVER_FILE=$(COVER_BUILD)/data/$$name "$$@" > $(COVER_BUILD)/logs/$$name.log 2>&1; \
 	    if [ $$? -eq 0 ]; then echo "PASS $$name"; else echo "FAIL $$name"; fi' | \
-	 sort | tee $(COVER_BUILD)/runs.txt
+	 sort | tee $(COVER_BUILD)/runs.tmp
+	@mv $(COVER_BUILD)/runs.tmp $(COVER_BUILD)/runs.txt
 
 # ----------------------------------------------------------------------------
 # Merge and check

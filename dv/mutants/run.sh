@@ -19,6 +19,7 @@ BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1200}
 RUN_TIMEOUT=${MUTANT_RUN_TIMEOUT:-900}
 CXX_OPT=${MUTANT_CXX_OPT:--O0}
 BASE_RESULTS=${MUTANT_BASE_RESULTS:-}
+BASE_WAIT=${MUTANT_BASE_WAIT:-0}
 RECORD=0
 KILLED_ONLY=0
 while [ $# -gt 0 ]; do
@@ -128,7 +129,15 @@ run_one() {
   sed -i -E "/^OUTPUT_VFLAGS/,/^ *--top-module/s/-std=c\+\+17 -O2/-std=c++17 $CXX_OPT/" "$dir"/dv/unit/output/output.mk
 
   # The coverage runs are the same tests on the same seeds, so where they all
-  # passed the unmutated design need not be built again
+  # passed the unmutated design need not be built again. The base jobs run
+  # last and wait up to BASE_WAIT seconds for the coverage runs to finish.
+  if [ "${id#base}" != "$id" ] && [ -n "$BASE_RESULTS" ]; then
+    local waited=0
+    while [ ! -f "$BASE_RESULTS" ] && [ "$waited" -lt "$BASE_WAIT" ]; do
+      sleep 10
+      waited=$((waited + 10))
+    done
+  fi
   if [ "${id#base}" != "$id" ] && [ -n "$BASE_RESULTS" ] && [ -f "$BASE_RESULTS" ]; then
     local test name all=""
     for test in "$@"; do
@@ -172,10 +181,10 @@ run_one() {
   rm -rf "$dir/build"
 }
 export -f run_one test_kind build_command run_command verdict cover_runs
-export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS TOP4 CXX_OPT
+export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS BASE_WAIT TOP4 CXX_OPT
 
 # ----------------------------------------------------------------------------
-# Jobs: the unmutated design once per kind, then every mutant
+# Jobs: every mutant, then the unmutated design once per kind
 # ----------------------------------------------------------------------------
 rows=$(grep -v -e '^#' -e '^id	' "$TABLE" | awk -F'\t' 'NF >= 9')
 if [ -n "$ONLY" ]; then
@@ -193,15 +202,15 @@ fi
 jobs_file=$OUT/jobs.txt
 tests=$(echo "$rows" | cut -f8 | sort -u)
 {
+  echo "$rows" | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+    echo "$id $(test_kind "$test" || echo unknown) $test"
+  done
   for kind in $(for t in $tests; do test_kind "$t"; done | sort -u); do
     line="base-$kind $kind"
     for t in $tests; do
       [ "$(test_kind "$t")" = "$kind" ] && line="$line $t"
     done
     echo "$line"
-  done
-  echo "$rows" | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
-    echo "$id $(test_kind "$test" || echo unknown) $test"
   done
 } > "$jobs_file"
 

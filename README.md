@@ -57,9 +57,10 @@ the Debian package ccache where it is missing. `make model` also needs rumur
 (Debian package rumur), and `make synth` the OpenROAD flow scripts in
 `$FLOW_HOME`.
 
-The test command is `make lint elab test formal coverage mutants`, which
-`.ci/run` calls target by target before it prints one line that counts the
-passed and failed targets. The targets are listed in the table below.
+The test command is `make lint elab test formal coverage mutants`. `.ci/run`
+runs these targets side by side, each with its own log, result and time, and
+then prints the logs in that order and one line that counts the passed and
+failed targets. The targets are listed in the table below.
 
 | command | what it does | in CI |
 |---|---|---|
@@ -68,16 +69,24 @@ passed and failed targets. The targets are listed in the table below.
 | `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports | yes |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher, copy selector and its tail, middle buffer, input buffer and resequencer at small sizes | yes |
 | `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
-| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | yes, every row |
 | `make model` | Murphi models of the ordering and credit protocol | no |
 | `make synth`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing, layout of the reduced build unit by unit, and its sign-off figures | no |
 | `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check | no |
 
-In CI the mutant run takes its baseline (the unmutated design passing each
-named test) from the coverage runs, which are the same tests on the same
-seeds. A run of `.ci/run` on a clean clone of this tree passed every target in
-36 minutes on the 8-core machine (lint 79 s, elab 149 s, test 1,002 s, formal
-163 s, coverage 290 s, mutants 482 s). The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
+In CI, `make test` builds the 16-port top level first and starts its runs,
+longest first, as soon as the build is done, while the model, unit and 4-port
+tests run beside them at a lower priority. Lint, elab, formal and coverage
+start at the same time, and the mutant builds start when lint and elab are
+done. The 16-port build of `make test` is the only full-size Verilator build,
+and every Verilator build compiles through ccache, so a mutant recompiles only
+the files that its line changes. The mutant run takes its baseline (the
+unmutated design passing each named test) from the coverage runs, which are
+the same tests on the same seeds, and waits for them at its end.
+The last clean-clone run of `.ci/run` that was measured ran the targets one
+after the other and took 36 minutes on the 8-core machine (lint 79 s, elab
+149 s, test 1,002 s, formal 163 s, coverage 290 s, mutants 482 s).
+The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
