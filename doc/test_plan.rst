@@ -270,18 +270,18 @@ and their data still counts, as stated in section 2.1.
 3.1 Method
 ----------
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal/sby``, two at a
-time (``FORMAL_JOBS``), each with a limit of 600 s. A proof passes only when
-SymbiYosys reports PASS. A counterexample, an error, an unknown result or the
-time limit fails it. Each unit is placed in a wrapper (``*_fv.sv``) that
-resets it in the first cycle, drives ``sc_start`` and ``sc_phase`` from a
-phase walk that may stretch an SC by idle cycles (``jx_fv_phase.sv``, shared
-by the wrappers of the SC-driven units), leaves every other input
-free and adds only the assumptions listed in section 3.3. The cell data
-RAMs of the middle buffer, input buffer and output buffer are cut at their
-read data, which is then free in every cycle, because no property below reads
-cell data. A bounded proof checks every trace from reset up to its depth in
-cycles. An induction proof holds in every reachable state.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/sby``, two at a time
+by default and three in CI (``FORMAL_JOBS``), each with a limit of 600 s. A
+proof passes only when SymbiYosys reports PASS. A counterexample, an error, an
+unknown result or the time limit fails it. Each unit is placed in a wrapper
+(``*_fv.sv``) that resets it in the first cycle, drives ``sc_start`` and
+``sc_phase`` from a phase walk that may stretch an SC by idle cycles
+(``jx_fv_phase.sv``, shared by the wrappers of the SC-driven units), leaves
+every other input free and adds only the assumptions listed in section 3.3.
+The cell data RAMs of the middle buffer, input buffer and output buffer are
+cut at their read data, which is then free in every cycle, because no property
+below reads cell data. A bounded proof checks every trace from reset up to its
+depth in cycles. An induction proof holds in every reachable state.
 
 The ownership proofs keep a ghost owner for each of the 128 cells, moved by
 the unit's own allocation, enqueue, dequeue and free events. A queued cell
@@ -313,29 +313,41 @@ ticket, no two held tags with one number). They are compiled with
 middle buffer passed its base case and had not finished its induction step
 after 9 minutes, and one of the resequencer had not finished after 10
 minutes. The ``abc pdr`` runs of these forms needed more than 4 GB to write
-their netlists, and one was stopped by the out-of-memory killer. So the
-proofs in ``make formal`` are bounded, and their depths are set to finish
-within the time limit.
+their netlists, and one was stopped by the out-of-memory killer.
+
+Two more forms of the middle buffer were run later, each stopped after at
+most 13 minutes. The first left out the cell sums, which follow from the
+one-to-one map of ring positions and cells but make a SAT solver count. Its
+induction step had not finished after 7 minutes with yices or 13 minutes with
+bitwuzla. The second ran that form with 32 cells, from a copy of
+``rtl/jx_defs.vh`` with ``JX_CELLS`` lowered, and had not finished after 6
+minutes with yices, 10 minutes with bitwuzla or 13 minutes with ``abc pdr``,
+which had proved 1 of its assertions by then. So the proofs in ``make
+formal`` are bounded. Their depths were then raised at a cost of 25 to 81 s
+of processor time each: the middle buffer from 15 to 18, the input buffer
+from 8 to 9 and the resequencer from 17 to 18.
 
 3.2 Proofs
 ----------
 
 The proofs are listed below. The time is the wall-clock time of the last
-``make formal`` run (``FORMAL_JOBS=2``) on the shared 8-core machine under a
-load of about 17. The processor times of the same run were 3 s, 1 s, 21 s,
-76 s, 58 s, 157 s and 151 s in the order of the table.
+``make formal`` run (``FORMAL_JOBS=3``, as in CI) on the shared 8-core machine
+under a load of about 19. The processor times of the same run were 3 s, 1 s,
+21 s, 25 s, 63 s, 119 s, 206 s and 161 s in the order of the table, and the
+whole target took 401 s.
 
-=============  =============  ============================  =================  ======  =====
-Proof          Unit           Size                          Method             Result  Time
-=============  =============  ============================  =================  ======  =====
-jx_fifo        FIFO           4 entries of 8 bits           induction          PASS    7 s
-jx_slot_timer  slot timer     full                          induction          PASS    3 s
-jx_matcher     matcher        4 ports                       bounded, depth 15  PASS    39 s
-jx_copy_sel    copy selector  4 ports                       bounded, depth 15  PASS    180 s
-jx_mid_buf     middle buffer  4 ports, 128 cells, 8 VOQs    bounded, depth 15  PASS    143 s
-jx_ibm         input buffer   4 ports, 128 cells, 8 queues  bounded, depth 8   PASS    388 s
-jx_reseq       resequencer    4 ports, 128 tags, 8 pairs    bounded, depth 17  PASS    363 s
-=============  =============  ============================  =================  ======  =====
+================  ==================  ============================  =================  ======  =====
+Proof             Unit                Size                          Method             Result  Time
+================  ==================  ============================  =================  ======  =====
+jx_fifo           FIFO                4 entries of 8 bits           induction          PASS    7 s
+jx_slot_timer     slot timer          full                          induction          PASS    3 s
+jx_copy_sel_tail  copy selector tail  4 ports                       induction          PASS    27 s
+jx_matcher        matcher             4 ports                       bounded, depth 15  PASS    57 s
+jx_copy_sel       copy selector       4 ports                       bounded, depth 15  PASS    127 s
+jx_mid_buf        middle buffer       4 ports, 128 cells, 8 VOQs    bounded, depth 18  PASS    262 s
+jx_ibm            input buffer        4 ports, 128 cells, 8 queues  bounded, depth 9   PASS    344 s
+jx_reseq          resequencer         4 ports, 128 tags, 8 pairs    bounded, depth 18  PASS    259 s
+================  ==================  ============================  =================  ======  =====
 
 The properties of the three newer proofs are the following.
 
@@ -445,10 +457,13 @@ edits elsewhere in a file do not move a row.
 
 The unmutated design is built once for each kind of testbench and must pass
 every test of the table. Where the coverage runs of the same tree passed
-those tests on the same seeds, they stand for it. ``MUTANT_JOBS`` copies
-build at a time (two by default, three in CI), and the top-level and
-resequencer copies compile their C++ without optimization, because their
-build takes far longer than their test.
+those tests on the same seeds, they stand for it. These baseline jobs run
+after the mutants, and in CI they wait for the coverage runs, which run at
+the same time (``MUTANT_BASE_WAIT``). ``MUTANT_JOBS`` copies build at a time
+(two by default, three in CI), and the top-level and resequencer copies
+compile their C++ without optimization, because their build takes far longer
+than their test. Where ccache is installed, every copy compiles through it,
+and a copy recompiles only the generated files that its line changes.
 
 A row is killed when its test reports the failure itself: its failure
 verdict, a bound assertion or the cycle watchdog of the harness. A build
@@ -479,5 +494,5 @@ waived     2     m02 (equivalent in the design, not proved), m21 (shows only
                  with ageing and cells waiting across a stretch)
 =========  ====  ============================================================
 
-In CI only the rows recorded as killed run, so a change that lets one of
-them survive fails the run. The unmutated design passes every named test.
+In CI every row runs. A row recorded as killed that survives fails the run,
+and a waived row may survive. The unmutated design passes every named test.

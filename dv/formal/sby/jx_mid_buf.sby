@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 15
+depth 18
 
 [engines]
 abc bmc3

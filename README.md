@@ -200,13 +200,14 @@ lost copy, so the block is not ready for release.
   class) pair first. A high-numbered pair may therefore wait longer than any
   fixed bound at a fully loaded output. This follows from reading the RTL and
   has not been shown by a test.
-- The proofs of `make formal` other than the FIFO and slot timer are bounded:
-  matcher and copy selector at depth 15, middle buffer at 15, input buffer at
-  8 (starting after the reset sweep) and resequencer at 17. These runs move
-  only one or two cells or tags and never reuse a cell from a free ring. The
-  inductive forms (`JX_FV_INDUCTION` in the wrappers) did not finish within
-  ten minutes, so cell ownership and resequencer order are not proved beyond
-  those depths.
+- The proofs of `make formal` other than the FIFO, slot timer and copy
+  selector tail are bounded: matcher and copy selector at depth 15, middle
+  buffer at 18, input buffer at 9 (starting after the reset sweep) and
+  resequencer at 18. These runs move only a few cells or tags and never
+  reuse a cell from a free ring. The inductive forms (`JX_FV_INDUCTION` in
+  the wrappers) did not finish within ten minutes, also with the cell sums
+  left out or with 32 cells (doc/test_plan.rst, section 3.1), so cell
+  ownership and resequencer order are not proved beyond those depths.
 - Timing of the whole switch is not closed. Only the copy selector and the
   matcher have been synthesized at full size. The other units (jx_alloc,
   jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl, jx_ingress, jx_ibm,
