@@ -280,6 +280,12 @@ def draw(args):
     if args.header:
         print(HEADER + "\t".join(COLUMNS))
     quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+
+    # An odd draw gives its extra row to the class that the table has fewer
+    # of, so that a row drawn to replace a gone one keeps the halves even
+    classes = [row["class"] for row in table]
+    if args.count % 2 and classes.count("control") < classes.count("datapath"):
+        quota = {"control": args.count - args.count // 2, "datapath": args.count // 2}
     for item in shuffled:
         path, number = item.rsplit(":", 1)
         if (path, number) in used or not any(quota.values()):
