@@ -480,8 +480,11 @@ The outcome of the 30 rows under ``make mutants`` is summarized in the table
 below. The result of each row, and the reason of each waiver, is in the
 table itself. Row m23 left the table when the copy selector was pipelined,
 because its line is gone, and row m31 was drawn in its place
-(``draw.py draw --count 1 --seed jx-mutants-2``). The copy selector rows and
-m31 were run again on the pipelined selector.
+(``draw.py draw --count 1 --seed jx-mutants-2``). Row m08 left it when the
+allocator's sequence counters became one flat vector, and row m32 was drawn
+in its place (``draw.py draw --count 1 --seed jx-mutants-3``). A draw of an
+odd count gives its extra row to the class that the table has fewer of, so
+the table keeps 15 control and 15 datapath rows.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
