@@ -259,9 +259,8 @@ All files                  2202     2174     98.7      901         98.0
 Every cover point of section 2.3 is hit. ``cp_mb_126_cells`` and
 ``cp_mb_127_cells`` are hit by ``mid_buf_top`` and ``bcast_stall``.
 ``cp_age_hold`` is hit by the copy selector testbench and by ``bcast_stall``,
-the only top-level test that runs with ageing. The runs of ``ecc_kill`` and
-``desc_reserve`` fail their own checks (see the known issues of the README),
-and their data still counts, as stated in section 2.1.
+the only top-level test that runs with ageing. Every run passed its own
+checks in the last ``make coverage`` (commit bec83db).
 
 
 3. Formal Proofs
@@ -489,12 +488,13 @@ the table keeps 15 control and 15 datapath rows.
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
 =========  ====  ============================================================
-killed     28    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
-                 level: 20 rows by ``random_mixed``, ``apb_reset``,
+killed     27    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
+                 level: 19 rows by ``random_mixed``, ``apb_reset``,
                  ``group_ecc``, ``sync_lock``, ``mid_buf_top`` and
                  ``mid_buf_full``
 waived     2     m02 (equivalent in the design, not proved), m21 (shows only
                  with ageing and cells waiting across a stretch)
+not run    1     m32 (``random_mixed``), drawn in place of m08
 =========  ====  ============================================================
 
 In CI every row runs. A row recorded as killed that survives fails the run,
