@@ -199,14 +199,6 @@ block is not ready for release.
   cell of FCN 16 is placed until those outputs resume. No test runs such a
   case. A cell budget below 128 x NUM_PORTS in that threshold would bound
   the held copies for any `k`, but it has not been specified or run.
-- `commit_lookups` fails at 16 ports: from cycle 19,808 (seed 123, first
-  cell 0/11) broadcast cells of the opening burst are dropped with reason
-  ADMIT where the test expects none. The burst offers 16 broadcast cells per
-  slot against the two that the copy selector takes, so the threshold of
-  interface section 4.4 prunes every output, and the model gives the same
-  drops. The test passes at 4 ports, where the burst is twice what the
-  selector takes. The burst now sends four broadcast cells a slot at every
-  size, twice what the selector takes, and has not yet been run at 16 ports.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
