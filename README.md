@@ -137,15 +137,16 @@ finished, so it has no row in the table below.
 The figures below are printed by `make pnr-report`, and each row names the
 commit its unit was laid out on. The rows on commit 2ac0dde were laid out
 before the RTL changes of this tree and with the earlier port delays. The
+jx_copy_sel row is its re-pipelined RTL with the present port delays. The
 sign-off report of jx_matcher was written again from its final database after
 the corner lookup in syn/signoff.tcl was fixed (commit 42d0e35).
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
 | jx_matcher | 2ac0dde | 4,643 | 0 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
-| jx_copy_sel | 2ac0dde | 4,651 | 0 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
 | jx_slot_timer | 2ac0dde | 331 | 0 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
 | jx_cong | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+| jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
 sized for the pin perimeter (15% utilization) rather than for its cells.
@@ -241,15 +242,16 @@ block is not ready for release.
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
   reduced jx_top has not been timed.
-- `make pnr` has not laid out every unit of the reduced build. jx_matcher,
-  jx_slot_timer and jx_cong were laid out on commit 2ac0dde, before this
-  tree's RTL changes and the present port delays. jx_egress passes clock tree synthesis and global
+- `make pnr` has not laid out every unit of the reduced build. jx_copy_sel
+  meets every figure on commit 71e7506. jx_matcher, jx_slot_timer and jx_cong
+  were laid out on commit 2ac0dde, before this tree's RTL changes and the
+  present port delays. jx_egress passes clock tree synthesis and global
   routing with no violation, but its detailed routing has not finished. The
   first try was stopped by the machine running out of memory at 6.9 GB in
-  the router's first iteration, with 2,250 violations left at 90%. jx_alloc,
-  jx_copy_sel (on its re-pipelined RTL), jx_mid_buf, jx_output, jx_ibm,
-  jx_ingress, jx_group_table and jx_ctrl have not been laid out on this
-  tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
+  the router's first iteration, with 2,250 violations left at 90%, and the
+  second was stopped because it could not finish in the time left. jx_alloc,
+  jx_mid_buf, jx_output, jx_ibm, jx_ingress, jx_group_table and jx_ctrl have
+  not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
   40,000 cells on their own.
 - `make gate-tb` has not run on the netlist. The Verilator build of the
   780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
