@@ -57,9 +57,10 @@ the Debian package ccache where it is missing. `make model` also needs rumur
 (Debian package rumur), and `make synth` the OpenROAD flow scripts in
 `$FLOW_HOME`.
 
-The test command is `make lint elab test formal coverage mutants`, which
-`.ci/run` calls target by target before it prints one line that counts the
-passed and failed targets. The targets are listed in the table below.
+The test command is `make lint elab test formal coverage mutants`. `.ci/run`
+runs these targets side by side, each with its own log, result and time, and
+then prints the logs in that order and one line that counts the passed and
+failed targets. The targets are listed in the table below.
 
 | command | what it does | in CI |
 |---|---|---|
@@ -68,16 +69,24 @@ passed and failed targets. The targets are listed in the table below.
 | `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports | yes |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher, copy selector and its tail, middle buffer, input buffer and resequencer at small sizes | yes |
 | `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
-| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | the rows recorded as killed |
+| `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | yes, every row |
 | `make model` | Murphi models of the ordering and credit protocol | no |
 | `make synth`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing, layout of the reduced build unit by unit, and its sign-off figures | no |
 | `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check | no |
 
-In CI the mutant run takes its baseline (the unmutated design passing each
-named test) from the coverage runs, which are the same tests on the same
-seeds. A run of `.ci/run` on a clean clone of this tree passed every target in
-36 minutes on the 8-core machine (lint 79 s, elab 149 s, test 1,002 s, formal
-163 s, coverage 290 s, mutants 482 s). The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
+In CI, `make test` builds the 16-port top level first and starts its runs,
+longest first, as soon as the build is done, while the model, unit and 4-port
+tests run beside them at a lower priority. Lint, elab, formal and coverage
+start at the same time, and the mutant builds start when lint and elab are
+done. The 16-port build of `make test` is the only full-size Verilator build,
+and every Verilator build compiles through ccache, so a mutant recompiles only
+the files that its line changes. The mutant run takes its baseline (the
+unmutated design passing each named test) from the coverage runs, which are
+the same tests on the same seeds, and waits for them at its end.
+The last clean-clone run of `.ci/run` that was measured ran the targets one
+after the other and took 36 minutes on the 8-core machine (lint 79 s, elab
+149 s, test 1,002 s, formal 163 s, coverage 290 s, mutants 482 s).
+The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
 
@@ -94,9 +103,7 @@ the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 28 of 31 pass, 3 listed as known issues | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, copy selector | at least 0 | +267.5 ps, 76,750 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
-| the same, copy selector of the 4-port reduced build | at least 0 | +675.6 ps, 4,789 cells | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced` |
-| the same, stage-two matcher | at least 0 | +262.0 ps | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own | at least 0 | +16.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
@@ -105,7 +112,62 @@ the customer's.
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. The mutant rows of the copy selector and m31 were run on this tree.
 The other rows were last run on the tree before the last merges, and CI runs
-every row recorded as killed again.
+every row recorded as killed again. The 16-port top-level figure was measured
+before the last merge, which brought small changes to jx_alloc, jx_mid_buf
+and jx_secded_dec, and with the selector model's extra step after every
+fourth decision.
+
+### Synthesis of the full build
+
+Every unit of the 16-port build is synthesized on its own by `make synth
+SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2`, from the one syn/config.mk and
+syn/constraints.sdc of the layout. The clock is 600 MHz (1,667 ps), and every
+core port has 500 ps of input or output delay. The RAM wrapper maps every
+buffer over 4,096 bits to fakeram7 macros. Slack is taken at the slow (SS)
+corner with ideal clocks before placement, and only data paths are timed,
+because the reset net is not yet buffered. `make synth` writes both figures to
+build/syn/<unit>_full_slack.txt. The results are listed in the following
+table.
+
+| unit | worst setup slack (ps) | standard cells | RAM macros | measured by |
+|---|---|---|---|---|
+| jx_copy_sel | +235.1 | 76,122 | 0 | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
+| jx_matcher | +262.0 | 58,788 | 0 | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| jx_alloc | +524.2 | 249,571 | 0 | `make synth SYN_TOP=jx_alloc SYN_SIZE=full` |
+| jx_mid_buf | +16.1 | 58,554 | 36 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
+| jx_output | +120.2 | 64,010 | 36 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
+| jx_ibm | +43.4 | 80,479 | 36 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
+| jx_group_table | +174.6 | 3,091 | 8 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
+| jx_egress | +283.9 | 22,669 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+| jx_ingress | +369.3 | 13,602 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
+| jx_ctrl | +656.4 | 32,155 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
+| jx_cong | +685.4 | 15,418 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
+| jx_slot_timer | +844.5 | 308 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
+
+The copy selector of the 4-port reduced build has +675.6 ps and 4,789 cells
+(`make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced`).
+
+The first runs of the middle buffer and the output buffer failed, at
+-411.2 ps and -8.5 ps. Both read a 576-bit word from the macros, correct it
+and drive it toward a crossbar in the same cycle. The middle buffer selected
+the bank of that word and the address of each bank from sc_phase, which
+arrives late, so both selects now come from registers that are loaded one
+cycle ahead. The SEC-DED corrector now applies its flip mask without a
+priority chain, and with it the output buffer passed. No stage was added, so
+the unicast latency stays at 38 cycles and the broadcast skew at 0
+(`make tb-run-latency` and `make tb-run-bcast_skew`). The allocator did not
+pass the flow at first, because its 512 sequence counters were declared as
+an array and taken for a 6,144-bit memory. They are now one flat vector.
+
+The whole jx_top at full size was run once
+(`make synth SYN_TOP=jx_top SYN_SIZE=full`) with a wall-clock limit of 60
+minutes and did not finish. It passed the memory check of the flow, so every
+array over 4,096 bits of the whole design is in a RAM macro. After 54
+minutes, while Yosys was optimizing the flattened design in generic gates
+and before ABC maps it to ASAP7 cells, the kernel stopped Yosys for lack of
+memory on the shared 24 GB machine, at 9.4 GB resident. The units were
+therefore synthesized one by one from the same configuration and
+constraints, as described above.
 
 ### Layout of the reduced build
 
@@ -137,15 +199,16 @@ finished, so it has no row in the table below.
 The figures below are printed by `make pnr-report`, and each row names the
 commit its unit was laid out on. The rows on commit 2ac0dde were laid out
 before the RTL changes of this tree and with the earlier port delays. The
+jx_copy_sel row is its re-pipelined RTL with the present port delays. The
 sign-off report of jx_matcher was written again from its final database after
 the corner lookup in syn/signoff.tcl was fixed (commit 42d0e35).
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
 | jx_matcher | 2ac0dde | 4,643 | 0 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
-| jx_copy_sel | 2ac0dde | 4,651 | 0 | 618.0 | +273.3 / +8.4 | +819.3 / +24.1 | 0 | 0 |
 | jx_slot_timer | 2ac0dde | 331 | 0 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
 | jx_cong | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+| jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
 sized for the pin perimeter (15% utilization) rather than for its cells.
@@ -207,34 +270,35 @@ block is not ready for release.
   126 later copies are in. It is lost exactly once and the class goes on. At
   4 ports the test reaches the state and passes, and with 20 other seeds 17
   reach it and 3 let the copy move after 109 to 125 later copies.
-- The proofs of `make formal` other than the FIFO and slot timer are bounded:
-  matcher and copy selector at depth 15, middle buffer at 15, input buffer at
-  8 (starting after the reset sweep) and resequencer at 17. These runs move
-  only one or two cells or tags and never reuse a cell from a free ring. The
-  inductive forms (`JX_FV_INDUCTION` in the wrappers) did not finish within
-  ten minutes, so cell ownership and resequencer order are not proved beyond
-  those depths.
-- Timing of the whole switch is not closed. Only the copy selector and the
-  matcher have been synthesized at full size. The other units (jx_alloc,
-  jx_mid_buf, jx_output, jx_group_table, jx_cong, jx_ctrl, jx_ingress, jx_ibm,
-  jx_egress, jx_slot_timer) and the whole jx_top have no figure. The serial
-  sums of the congestion threshold, the unregistered read data of the middle
-  and output buffers toward the crossbars, and the 576-bit copy crossbar are
-  the expected critical paths.
+- The proofs of `make formal` other than the FIFO, slot timer and copy
+  selector tail are bounded: matcher and copy selector at depth 15, middle
+  buffer at 18, input buffer at 9 (starting after the reset sweep) and
+  resequencer at 18. These runs move only a few cells or tags and never
+  reuse a cell from a free ring. The inductive forms (`JX_FV_INDUCTION` in
+  the wrappers) did not finish within ten minutes, also with the cell sums
+  left out or with 32 cells (doc/test_plan.rst, section 3.1), so cell
+  ownership and resequencer order are not proved beyond those depths.
+- The full-size jx_top has no synthesis figure. Its flattened run ran out of
+  memory after 54 minutes, before the mapping to ASAP7 cells, so timing is
+  known per unit only. The tightest paths before placement are the corrected
+  word of the middle buffer toward the delivery crossbar (+16.1 ps) and
+  sc_phase to the macro address of the input buffer (+43.4 ps). No unit of
+  the full build has been timed after placement.
 - The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
   reduced jx_top has not been timed.
-- `make pnr` has not laid out every unit of the reduced build. jx_matcher,
-  jx_slot_timer and jx_cong were laid out on commit 2ac0dde, before this
-  tree's RTL changes and the present port delays. jx_egress passes clock tree synthesis and global
+- `make pnr` has not laid out every unit of the reduced build. jx_copy_sel
+  meets every figure on commit 71e7506. jx_matcher, jx_slot_timer and jx_cong
+  were laid out on commit 2ac0dde, before this tree's RTL changes and the
+  present port delays. jx_egress passes clock tree synthesis and global
   routing with no violation, but its detailed routing has not finished. The
   first try was stopped by the machine running out of memory at 6.9 GB in
-  the router's first iteration, with 2,250 violations left at 90%. jx_alloc,
-  jx_copy_sel (on its re-pipelined RTL), jx_mid_buf, jx_output, jx_ibm,
-  jx_ingress, jx_group_table and jx_ctrl have not been laid out on this
-  tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
+  the router's first iteration, with 2,250 violations left at 90%, and the
+  second was stopped because it could not finish in the time left. jx_alloc,
+  jx_mid_buf, jx_output, jx_ibm, jx_ingress, jx_group_table and jx_ctrl have
+  not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
   40,000 cells on their own.
 - `make gate-tb` has not run on the netlist. The Verilator build of the
   780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
