@@ -119,14 +119,14 @@ the customer's.
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 27 killed, 2 waived (m02, m21), m32 not run yet | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The coverage figures and the mutant rows m01 to m07, m09 to m20 and m24
-were run on this tree (commit bec83db) in the clean-clone CI run, where m02
-survived as waived and the others were killed. Rows m21, m22 and m25 to m31
-were last run on the tree before the last merges, and m32, drawn when m08's
-line left the allocator, has not run yet. The 16-port top-level figure was measured
-before the last merge, which brought small changes to jx_alloc, jx_mid_buf
-and jx_secded_dec, and with the selector model's extra step after every
-fourth decision.
+queue. The coverage figures and the mutant rows m01 to m07, m09 to m22 and m24
+to m29 were run on this tree (commit bec83db) in the clean-clone CI run, where
+the waived rows m02 and m21 survived and the others were killed. Rows m30 and
+m31 were last run on the tree before the last merges, and m32, drawn when
+m08's line left the allocator, had not finished its run. The 16-port top-level
+figure was measured before the last merge, which brought small changes to
+jx_alloc, jx_mid_buf and jx_secded_dec, and with the selector model's extra
+step after every fourth decision.
 
 ### Synthesis of the full build
 
