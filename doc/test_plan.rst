@@ -488,13 +488,12 @@ the table keeps 15 control and 15 datapath rows.
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
 =========  ====  ============================================================
-killed     27    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
-                 level: 19 rows by ``random_mixed``, ``apb_reset``,
+killed     28    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
+                 level: 20 rows by ``random_mixed``, ``apb_reset``,
                  ``group_ecc``, ``sync_lock``, ``mid_buf_top`` and
                  ``mid_buf_full``
 waived     2     m02 (equivalent in the design, not proved), m21 (shows only
                  with ageing and cells waiting across a stretch)
-not run    1     m32 (``random_mixed``), drawn in place of m08
 =========  ====  ============================================================
 
 In CI every row runs. A row recorded as killed that survives fails the run,

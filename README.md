@@ -83,18 +83,18 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` that ran the targets one after the
-other took 36 minutes on the 8-core machine (lint 79 s, elab 149 s, test
-1,002 s, formal 163 s, coverage 290 s, mutants 482 s). A clean-clone run of
-the side-by-side arrangement (commit bec83db), on the same machine under a
-load average of 15 to 22 from other work, passed lint in 319 s, elab in
-748 s and coverage in 1,927 s. Its formal target failed in 843 s, because
-the middle-buffer, input-buffer and resequencer proofs reached the 600 s
+The last clean-clone run of `.ci/run` that ran the targets one after the other
+took 36 minutes on the 8-core machine (lint 79 s, elab 149 s, test 1,002 s,
+formal 163 s, coverage 290 s, mutants 482 s). A clean-clone run of the
+side-by-side arrangement (commit bec83db), on the same machine under a load
+average of 15 to 22 from other work, passed lint in 319 s, elab in 748 s and
+coverage in 1,927 s. Its formal target failed in 843 s, because the
+middle-buffer, input-buffer and resequencer proofs reached the 600 s
 wall-clock limit while sharing the machine, so CI now gives each proof
-1,800 s. On their own the three proofs pass on that tree in 416 s, 593 s and
-393 s (`make formal`). The 16-port build of `make test` took 31.5 minutes in
-that run, and its test and mutant targets had not ended after 36 minutes, so
-the half-hour aim was not met under that load.
+1,800 s. On their own the three proofs pass on that tree in 416 s, 593 s and 393 s
+(`make formal`). The whole run took 41 minutes (test 2,468 s, of which 31.5
+minutes the 16-port build, mutants 1,679 s), so the half-hour aim was not met
+under that load.
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
@@ -116,17 +116,15 @@ the customer's.
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 27 killed, 2 waived (m02, m21), m32 not run yet | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The coverage figures and the mutant rows m01 to m07, m09 to m22 and m24
-to m29 were run on this tree (commit bec83db) in the clean-clone CI run, where
-the waived rows m02 and m21 survived and the others were killed. Rows m30 and
-m31 were last run on the tree before the last merges, and m32, drawn when
-m08's line left the allocator, had not finished its run. The 16-port top-level
-figure was measured before the last merge, which brought small changes to
-jx_alloc, jx_mid_buf and jx_secded_dec, and with the selector model's extra
-step after every fourth decision.
+queue. The coverage figures and every mutant row were run on this tree (commit
+bec83db) in the clean-clone CI run, where the waived rows m02 and m21 survived
+and the others were killed. The 16-port top-level figure was measured before
+the last merge, which brought small changes to jx_alloc, jx_mid_buf and
+jx_secded_dec, and with the selector model's extra step after every fourth
+decision.
 
 ### Synthesis of the full build
 
@@ -320,9 +318,9 @@ block is not ready for release.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
-- `.ci/run` has not been measured under the half-hour aim. In its last
-  clean-clone run, on the shared machine under a load average of 15 to 22,
-  the 16-port build of `make test` alone took 31.5 minutes.
+- `.ci/run` has not been measured under the half-hour aim. Its last
+  clean-clone run took 41 minutes on the shared machine under a load average
+  of 15 to 22, of which 31.5 minutes the 16-port build of `make test`.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
