@@ -1024,7 +1024,9 @@ A buffer is available at 126 cells or fewer, so every buffer stays available
 to the other outputs while ``S / P`` plus the spread is at most 126. One
 stalled output with both classes at the largest factor of 4 (``k * f`` = 8)
 gives ``S / P`` = 114 at 16 ports, which leaves 12 cells per buffer for the
-spread. At the reset factor of 1/2 ``S / P`` stays below 121 for any number of
+spread. In ``bcast_stall`` that margin was enough with seed 125 but not with
+seeds 126 to 128, where the other outputs nearly stopped while output 5 was
+stalled, so this case is not closed. At the reset factor of 1/2 ``S / P`` stays below 121 for any number of
 stalled pairs. The other outputs then drain their copies, ``C`` returns to
 ``P``, and an age hold ends after ``hold_limit`` SCs in any case. The margin
 shrinks as ``k * f`` grows, and above 16 (three stalled outputs at the factor

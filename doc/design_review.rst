@@ -256,7 +256,9 @@ descriptor is as follows.
 - R2-1 and R2-8 (``bcast_stall``). The hold counter of the copy selector
   counts held SCs over all inputs, so a run of holds from alternating inputs
   also ends after ``hold_limit`` SCs, and the allocation pointer steps after
-  every fourth decision. The test passes at both sizes. At 16 ports it
+  every fourth decision. The test passes at both sizes with its seed 125,
+  but at 16 ports it fails with seeds 126 to 128 (README known issues), so
+  R2-8 is not closed. With seed 125 at 16 ports it
   reaches 402 age holds in runs of at most 4 SCs with ``hold_limit`` 4, the
   copies for output 5 reach all 16 middle buffers (106 to 136 each over the
   run), and the fewest cells sent by another output are 2,312 of 2,316

@@ -189,9 +189,18 @@ The results on the netlist are given below.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first line is a possible hang, so the
-block is not ready for release.
+`make test` without failing it. The first line is a hang and the second a
+possible hang, so the block is not ready for release.
 
+- `bcast_stall` (R2-1, R2-8) passes at 16 ports with its seed 125 but fails
+  with `+seed=126`, `+seed=127` and `+seed=128`: after the age holds, with
+  output 5 still stalled, the slowest other output sends only 721 of 2,149
+  offered cells (seed 126), 131 of 2,265 (seed 127) and 1,572 of 2,192
+  (seed 128), checked at cycle 90,970, and the
+  switch drains once output 5 gets its credits back. The middle-buffer
+  occupancies of these runs have not been read out. With seed 125 before the
+  extra step was moved to every fourth decision, buffer 3 held 127 copies for
+  output 5 (mean 107) and no cell of FCN 16 fit again.
 - The copy side is free of deadlock only while the copies held for stalled
   outputs leave room in every middle buffer (doc/architecture.rst section 16).
   The argument covers `k * f` up to 16, where `k` is the number of stalled
