@@ -98,6 +98,7 @@ bcast_stall           Broadcast from every input with output 5 stalled: other ou
                       at their offered rate before and after the overload, the copies
                       for output 5 spread over every middle buffer, age holds reached,
                       runs of holds reaching ``hold_limit`` and ended by it (R2-1)
+bcast_stall_seed127   The same with seed 127 (R2-8)
 desc_reserve          A low-class copy with a destroyed descriptor held in its middle
                       buffer by timed high-class copies while 126 later copies of its
                       input fill the shared output slots: it takes the reserved slot

@@ -886,6 +886,7 @@ const TestEntry kTests[] = {
     {"prune_order", tb::test_prune_order, 121},
     {"reserve_return", test_reserve_return, 122},
     {"bcast_stall", tb::test_bcast_stall, 125},
+    {"bcast_stall_seed127", tb::test_bcast_stall, 127},
     {"desc_reserve", tb::test_desc_reserve, 123},
     {"ecc_log", tb::test_ecc_log, 124},
 };

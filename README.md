@@ -262,7 +262,8 @@ in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
 possible hang, so the block is not ready for release.
 
 - `bcast_stall` (R2-1, R2-8) passes at 16 ports with its seed 125 but fails
-  with `+seed=126`, `+seed=127` and `+seed=128`: after the age holds, with
+  with `+seed=126`, `+seed=127` and `+seed=128`. The seed-127 case runs in
+  `make test` as `bcast_stall_seed127`, listed in `TB_KNOWN_FAIL_16`: after the age holds, with
   output 5 still stalled, the slowest other output sends only 721 of 2,149
   offered cells (seed 126), 131 of 2,265 (seed 127) and 1,572 of 2,192
   (seed 128), checked at cycle 90,970, and the
@@ -279,7 +280,14 @@ possible hang, so the block is not ready for release.
   interface section 4.4 admits copies that can fill a buffer, after which no
   cell of FCN 16 is placed until those outputs resume. No test runs such a
   case. A cell budget below 128 x NUM_PORTS in that threshold would bound
-  the held copies for any `k`, but it has not been specified or run.
+  the held copies for any `k`. It is not in this tree. Tried on a copy with
+  a budget of 96 x NUM_PORTS (RTL and model), `bcast_stall` at 16 ports kept
+  the other outputs at their rate with seeds 125 to 128 (at least 2,201 of
+  2,209 offered cells sent after the holds) and `tput_two_ports` passed, but
+  no age hold was reached any more, so the test's checks of R2-1 failed.
+  With 80 x NUM_PORTS at 4 ports the same happened, and the opening burst of
+  `commit_lookups` was pruned. The budget needs those two stimuli reworked
+  before it can go in.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
