@@ -83,18 +83,19 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` that ran the targets one after the other
-took 36 minutes on the 8-core machine (lint 79 s, elab 149 s, test 1,002 s,
-formal 163 s, coverage 290 s, mutants 482 s). A clean-clone run of the
-side-by-side arrangement (commit bec83db), on the same machine under a load
-average of 15 to 22 from other work, passed lint in 319 s, elab in 748 s and
-coverage in 1,927 s. Its formal target failed in 843 s, because the
-middle-buffer, input-buffer and resequencer proofs reached the 600 s
-wall-clock limit while sharing the machine, so CI now gives each proof
-1,800 s. On their own the three proofs pass on that tree in 416 s, 593 s and 393 s
-(`make formal`). The whole run took 41 minutes (test 2,468 s, of which 31.5
-minutes the 16-port build, mutants 1,679 s), so the half-hour aim was not met
-under that load.
+The last clean-clone run of `.ci/run` (commit fdf8cb1, empty HOME, the
+8-core machine otherwise idle) passed all six targets in 1,636 s. Each
+target's time, side by side, is given below.
+
+| target | time (s) |
+|---|---|
+| `make lint` | 106 |
+| `make elab` | 313 |
+| `make test` | 1,137 |
+| `make formal` | 584 |
+| `make coverage` | 1,276 |
+| `make mutants` | 1,323 |
+
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
 ## Measured results
@@ -105,13 +106,13 @@ the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9996, no drop | `make tb-run-tput_uniform` |
+| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9993, no drop | `make tb-run-tput_uniform` |
 | delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
-| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
+| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,664 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 28 of 31 pass, 3 listed as known issues | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 31 of 31 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 30 of 32 pass, 2 listed as known issues | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 32 of 32 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own | at least 0 | +16.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
@@ -119,12 +120,9 @@ the customer's.
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The coverage figures and every mutant row were run on this tree (commit
-bec83db) in the clean-clone CI run, where the waived rows m02 and m21 survived
-and the others were killed. The 16-port top-level figure was measured before
-the last merge, which brought small changes to jx_alloc, jx_mid_buf and
-jx_secded_dec, and with the selector model's extra step after every fourth
-decision.
+queue. Every figure of the table except the synthesis row comes from the
+clean-clone CI run of commit fdf8cb1, where the waived mutant rows m02 and m21
+survived and the other 28 were killed.
 
 ### Synthesis of the full build
 
@@ -335,9 +333,6 @@ possible hang, so the block is not ready for release.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
-- `.ci/run` has not been measured under the half-hour aim. Its last
-  clean-clone run took 41 minutes on the shared machine under a load average
-  of 15 to 22, of which 31.5 minutes the 16-port build of `make test`.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
