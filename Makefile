@@ -5,7 +5,6 @@
 SHELL        := /bin/bash
 FILELISTS    := rtl/jx_full.f rtl/jx_reduced.f
 LINT_WAIVERS := rtl/jx_lint.vlt
-TB_VJOBS     ?= 3
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang elab test model help

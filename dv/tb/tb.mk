@@ -14,7 +14,7 @@ TB_RTL_F_4   ?= rtl/jx_reduced.f
 TB_RTL_F     ?= $(TB_RTL_F_$(TB_PORTS))
 TB_SEED      ?= 7
 TB_JOBS      ?= 4
-TB_VJOBS     ?= 4
+TB_VJOBS     ?= 3
 TB_SVA       ?= $(wildcard dv/sva/*.sv)
 TB_MODEL_DIR ?= dv/model
 
