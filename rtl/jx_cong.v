@@ -38,8 +38,10 @@ module jx_cong (
   localparam integer NGROUPS = (NQ + GROUP - 1) / GROUP;
   localparam integer PART_W = CNT_W + 3;
   localparam integer TOTAL_W = CNT_W + $clog2(NQ) + 1;
-  // Middle-buffer cells of the whole switch and the per-queue cap
-  localparam integer MB_CELLS = `JX_CELLS * P;
+  // Threshold budget and per-queue cap. The budget stays below the
+  // middle-buffer cells so that copies held for outputs stalled downstream
+  // can never fill a middle buffer.
+  localparam integer BUDGET = `JX_CONG_BUDGET * P;
   localparam integer CAP = `JX_CONG_CAP;
   localparam integer THR_W = CNT_W;
   localparam [2:0] SHIFT_UNITY = 3'd3;
@@ -234,7 +236,7 @@ module jx_cong (
       snap_reg   <= {(NQ * CNT_W) {1'b0}};
       part_reg   <= {(NGROUPS * PART_W) {1'b0}};
       total_reg  <= {TOTAL_W{1'b0}};
-      free_reg   <= MB_CELLS[TOTAL_W-1:0];
+      free_reg   <= BUDGET[TOTAL_W-1:0];
       thresh_reg <= CAP[THR_W-1:0];
     end else begin
       if (start_d2_reg) begin
@@ -242,7 +244,7 @@ module jx_cong (
         part_reg <= part_next;
       end
       total_reg <= total_next;
-      free_reg   <= (total_reg >= MB_CELLS[TOTAL_W-1:0]) ? {TOTAL_W{1'b0}} : MB_CELLS[TOTAL_W-1:0] - total_reg;
+      free_reg   <= (total_reg >= BUDGET[TOTAL_W-1:0]) ? {TOTAL_W{1'b0}} : BUDGET[TOTAL_W-1:0] - total_reg;
       thresh_reg <= thresh_next;
     end
   end

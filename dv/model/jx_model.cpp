@@ -41,7 +41,7 @@ void SwitchModel::reset_config() {
   config_.class_map.assign(ports_, 0x0F);
   config_.port_limit.assign(ports_, 128);
   config_.class_limit.assign(ports_, {128, 128});
-  config_.cong_total = kCellsPerStore * ports_;
+  config_.cong_total = kCongBudget * ports_;
   config_.xoff_on.assign(ports_, {96, 96});
   config_.xoff_off.assign(ports_, {64, 64});
 }

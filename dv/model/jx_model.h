@@ -31,6 +31,7 @@ constexpr int kDropDisabled = 7;
 constexpr int kDropNone     = -1;
 
 constexpr int kCellsPerStore   = 128;
+constexpr int kCongBudget      = 96;   // threshold budget per port, interface 4.4
 constexpr int kOutSharedSlots  = 126;
 constexpr int kCongCap         = 1024;
 constexpr int kGroups          = 4096;
@@ -48,7 +49,7 @@ struct ModelConfig {
   bool age_enable = false;
   int hold_limit = 64;
   int cong_shift = 2;                      // factor 2^(cong_shift-3)
-  int cong_total = 0;                      // middle-buffer cells in the threshold, 128 * ports
+  int cong_total = 0;                      // cell budget of the threshold, 96 * ports
   std::array<int, 2> out_class_limit = {126, 126};
   int diagonal_offset = 0;                 // start diagonal of M_j is (j + offset) mod ports
   std::vector<std::array<int, 2>> xoff_on;   // per port and class, stored cells

@@ -323,11 +323,11 @@ void test_xoff() {
 // Congestion threshold and pruning
 void test_congestion() {
   jx::SwitchModel m(4);
-  check_eq(m.cong_threshold(), 256, "threshold 512 free x 1/2");
+  check_eq(m.cong_threshold(), 192, "threshold 384 budget x 1/2");
   m.config().cong_shift = 5;
   check_eq(m.cong_threshold(), 1024, "threshold cap");
   m.config().cong_shift = 0;
-  check_eq(m.cong_threshold(), 64, "threshold 1/8");
+  check_eq(m.cong_threshold(), 48, "threshold 1/8");
 
   // Stall output 3: no credits ever return, so its copies pile up
   m.config().cong_shift = 2;
