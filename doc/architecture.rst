@@ -631,13 +631,23 @@ available buffer at or after ``dec_ptr`` in ascending order, with wrap. The
 selector adds one to the count of every reserved buffer. The new pointer is
 one past the last reserved buffer, or unchanged if none was reserved. Then the
 decision counter steps. It counts modulo 4, and when it wraps to 0, that is
-after ``D_3``, ``D_7`` and so on, the pointer moves one extra place (mod
-``P``) whether or not anything was selected. Under broadcast traffic the
-pointer otherwise stays put, so the copies for one output would all go to the
-same buffer. With the extra step a buffer takes them from at most four
-decisions in a row, so the copies for a stalled output are spread over all
-buffers in short turns (section 16). One decision is made every SC and none
-is skipped.
+after ``D_3``, ``D_7`` and so on, the pointer moves an extra step (mod ``P``)
+whether or not anything was selected.
+
+The size of the extra step is taken from a 16-bit Galois LFSR ``v``, which
+is set to ``0xACE1`` by reset. At each wrap the pointer moves by the low
+``log2(P)`` bits of ``v`` (0 to ``P - 1``), and then ``v`` advances once to
+``(v >> 1) XOR (v[0] ? 0xB400 : 0)``, the polynomial
+``x^16 + x^14 + x^13 + x^11 + 1`` with a period of 65,535. The sequence of
+step sizes at 16 ports therefore starts 1, 0, 8, 12, 14, 7.
+
+Under broadcast traffic the pointer would otherwise stay put, so the copies
+for one output would all go to the same buffer. With the extra step a buffer
+takes them in turns of four decisions. A fixed step size would not be enough,
+because traffic that repeats every four SCs with FCN totals summing to
+``-1`` modulo ``P`` cancels it and again sends a stalled output's copies to
+one buffer (section 16.2). One decision is made every SC and none is
+skipped.
 
 6.6 Worked example
 ------------------
@@ -1007,36 +1017,125 @@ So the oldest copy of every (output, class) always moves, and no cycle of
 waits can form.
 
 On the copy side a cell is placed only when ``C`` is at least its FCN, and a
-broadcast cell needs every buffer. A buffer whose cells all hold copies for
-outputs that are stalled downstream never becomes available again, and then
-no cell of FCN ``P`` is ever placed. The copy side is therefore free of
-deadlock only while the copies for stalled outputs leave room in every
-buffer, which rests on the two rules below.
+broadcast cell needs every buffer. A buffer is available at 126 cells or
+fewer. A buffer whose cells hold copies for outputs that are stalled
+downstream stays out until those outputs resume, and while it is out no cell
+of FCN above ``C`` is placed. The copies held for stalled outputs are bounded
+in total by the congestion threshold and spread over the buffers by the
+allocation pointer, as described below.
 
-1. The dynamic threshold (interface section 4.4) bounds the copies held for
-   stalled (output, class) pairs. With ``k`` stalled pairs and the factor
-   ``f`` they settle at ``S = 128 * P * k * f / (1 + k * f)``.
-2. The extra pointer step after every fourth decision (section 6.5) lets a
-   buffer take the copies of one output from at most four decisions in a
-   row, so every buffer holds about ``S / P`` of them.
+16.1 Held copies
+----------------
 
-A buffer is available at 126 cells or fewer, so every buffer stays available
-to the other outputs while ``S / P`` plus the spread is at most 126. One
-stalled output with both classes at the largest factor of 4 (``k * f`` = 8)
-gives ``S / P`` = 114 at 16 ports, which leaves 12 cells per buffer for the
-spread. In ``bcast_stall`` that margin was enough with seed 125 but not with
-seeds 126 to 128, where the other outputs nearly stopped while output 5 was
-stalled, so this case is not closed. At the reset factor of 1/2 ``S / P`` stays below 121 for any number of
-stalled pairs. The other outputs then drain their copies, ``C`` returns to
-``P``, and an age hold ends after ``hold_limit`` SCs in any case. The margin
-shrinks as ``k * f`` grows, and above 16 (three stalled outputs at the factor
-of 4, for example) it is smaller than one turn of four decisions, so this
-argument does not cover those cases.
+The threshold of interface section 4.4 is taken from a budget of
+``B = 96 * P`` cells. With ``k`` stalled (output, class) pairs, the factor
+``f`` and ``O`` copies of the other pairs not yet delivered, each stalled pair
+stops at ``T = f * (B - A_total)``, so the copies held for the stalled pairs
+settle at
 
-An extra step only every ``P`` decisions gave turns of 16 decisions at 16
-ports. In ``bcast_stall`` the middle buffers then held 1,710 copies for the
-stalled output, 107 per buffer on average, one buffer held 127 of them, and no
-cell of FCN 16 could be placed again.
+    ``S = (B - O) * k * f / (1 + k * f)``
+
+which is below ``B`` for every ``k`` and ``f``. The copies in the middle
+buffers are part of ``A_total``, and every output is pruned once ``A_total``
+reaches ``B``, so the middle buffers hold fewer than ``B`` cells in all,
+fewer than 96 per buffer on average. Only cells decided before the pruning
+mask reflects the counts (interface section 4.4) can take ``A_total`` past
+``B``. Apart from those, at most ``floor(96 * P / 127)`` buffers can be out
+at once, so ``C`` stays at 4 or more at 16 ports and at 1 or more at 4
+ports, and a cell of that FCN or smaller is always placed.
+
+The mean held per buffer at 16 ports with ``O`` = 0 is given in the table
+below. A single pair also stops at the cap of 1,024 on ``T``.
+
+======  ======  =====================  ===============
+``k``   ``f``   ``S``                  ``S / P``
+======  ======  =====================  ===============
+1       1/2     512                    32.0
+2       1/2     768                    48.0
+1       4       1,024 (cap)            64.0
+2       4       1,365                  85.3
+6       4       1,475                  92.2
+any     any     below 1,536            below 96
+======  ======  =====================  ===============
+
+16.2 Spread over the buffers
+----------------------------
+
+While every buffer is available a decision moves the pointer by its FCN
+total, and the extra step after every fourth decision adds the LFSR step of
+section 6.5. Under broadcast traffic every selected cell has FCN ``P`` and
+takes every buffer, so only the extra steps move the pointer. The copy for
+output ``o`` then goes to buffer ``p + r + E_j`` (mod ``P``) in every
+decision of turn ``j``, where ``p`` is the pointer at turn 0, ``r`` is the
+rank of ``o`` in the pruned fanout and ``E_j`` is the sum of the first ``j``
+step sizes. Each turn of four decisions therefore puts the copies of a
+stalled output into one buffer, and the buffer of a turn follows the running
+sum of the LFSR steps. No bound is proved on how far one buffer's share of
+the held copies exceeds the mean ``S / P``. The spread depends on the step
+sequence alone when every turn carries the same number of copies, and the
+table below gives it as computed from that sequence. It lists the most turns
+that one buffer takes within a window of ``N`` turns, above the mean
+``N / P``, over every window of the LFSR period and over the window that
+starts at reset.
+
+=========  ============  ======================  =======================
+Ports      ``N``         Worst window            Window from reset
+=========  ============  ======================  =======================
+16         64            +14                     +2
+16         256           +19                     +9
+16         1,024         +35                     +9
+4          64            +19                     +1
+4          256           +36                     +4
+4          1,024         +52                     +13
+=========  ============  ======================  =======================
+
+The copies held for the stalled output in each middle buffer at the end of
+the stall of ``bcast_stall`` (output 5 folded into the port count, both
+classes, factor 4) are given in the table below. They are the copies placed
+for that output less those granted to it, as seen by the scheduling monitor
+(``make TB_PORTS=<ports> tb-run-bcast_stall``, with ``+seed=<seed>``). No
+middle buffer was out in any SC of these runs.
+
+=====  =====  ======  ======  ======  ===================================
+Ports  Seed   Held    Mean    Most    Largest buffer count during the run
+=====  =====  ======  ======  ======  ===================================
+4      125    343     85.8    93      107
+4      127    342     85.5    96      109
+=====  =====  ======  ======  ======  ===================================
+
+The worst windows come from runs of small steps. Consecutive LFSR values
+share all but one bit, so the longest run of step 0 is 12 turns at 16 ports
+and 14 at 4 ports. A fixed step of one would spread broadcast traffic
+evenly, but traffic that repeats every four SCs with FCN totals summing to
+``-1`` modulo ``P`` cancels it, and then every copy of a stalled output at a
+fixed rank goes to one buffer. One input sending a cell to ``P - 1``
+outputs every four SCs is such traffic. At the reset factor of 1/2 the
+stalled output's pair then holds up to ``B / 3`` copies, enough to fill four
+buffers at 16 ports. The LFSR step breaks that pattern for any traffic that
+does not follow the LFSR.
+
+16.3 Age hold
+-------------
+
+An age hold needs an aged head whose FCN is above ``C``, so it is reached
+only while a buffer holds 127 cells or more. No bound keeps traffic that
+is not aimed at the pointer below that, but in the runs measured in section
+16.2 no buffer came near it. A stimulus that follows the decisions and the LFSR can
+still choose fanouts that send a stalled output's copies to one buffer, and
+it then reaches the hold at the top level. In that case the hold limit
+passes over the held input after ``hold_limit`` SCs, so every cell of FCN
+up to ``C`` keeps moving, and the cells of larger FCN wait until the
+stalled output resumes. The hold and its limit stay in the design as the
+protection against such imbalance. The copy selector testbench
+(``make copy-sel-check``) also reaches holds and the hold limit directly.
+
+Earlier forms of the design failed in ``bcast_stall``. With a fixed extra
+step only every ``P`` decisions, one buffer took the copies of 16 decisions
+in a row, held 127 copies for the stalled output (107 per buffer on average)
+and never became available again. With a fixed step after every fourth
+decision but the threshold taken from all ``128 * P`` cells, ``S / P`` was
+114 for two stalled pairs at the factor 4, and with three of four seeds the
+other outputs nearly stopped during the stall.
 
 
 17. Ordering Protocol Model

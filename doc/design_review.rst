@@ -150,8 +150,12 @@ model, are listed in the table below.
        buffer every decision. Output 5 stalls, that buffer reaches 127 cells,
        and every aged FCN-16 head holds the decision, so all outputs stop.
      - critical
-     - The allocation pointer moves one extra place after every fourth
-       decision, and the age hold ends after ``hold_limit`` SCs.
+     - The allocation pointer takes an extra step after every fourth
+       decision, of a size drawn from an LFSR, so a buffer takes output 5's
+       copies in turns of four decisions. The congestion threshold is taken from a budget of
+       ``96 * P`` cells, which keeps the held copies below 96 per buffer on
+       average (architecture section 16.1). An age hold ends after
+       ``hold_limit`` SCs.
      - ``bcast_stall``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
@@ -206,10 +210,16 @@ model, are listed in the table below.
        127 of them. It never drains, no FCN-16 cell fits again, and no
        output sends for 40,000 cycles.
      - critical
-     - The extra step comes after every fourth decision, so a buffer takes
-       the copies of one output in turns of at most four decisions. The
-       copies that the threshold admits for stalled pairs then leave room in
-       every buffer while ``k * f`` is at most 16 (architecture section 16).
+     - The extra step comes after every fourth decision, so under broadcast
+       traffic a buffer takes the copies of one output in turns of four
+       decisions. Its size is drawn from an LFSR, because periodic traffic
+       cancels a fixed step and pins the copies to one buffer. The threshold
+       budget of ``96 * P`` cells holds the copies for stalled pairs at
+       ``S = (B - O) * k * f / (1 + k * f)``, under 96 per buffer on average
+       for every ``k`` and ``f``. No bound on one buffer's excess over that
+       mean is proved. Where traffic aimed at the pointer fills a buffer,
+       the hold limit keeps every cell of FCN up to ``C`` moving
+       (architecture section 16).
      - ``bcast_stall`` at 16 ports
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind

@@ -55,11 +55,15 @@ module jx_copy_sel (
 
   localparam [CNT_W-1:0] AVAIL_MAX = `JX_MB_AVAIL_MAX;
 
-  // The allocation pointer takes its extra step after every fourth decision,
-  // so that one buffer takes at most four consecutive copies for a stalled
-  // output at any port count.
+  // The allocation pointer takes its extra step after every fourth decision.
+  // The step size comes from an LFSR, because a fixed step can be cancelled
+  // by periodic traffic, which then pins a stalled output's copies to one
+  // buffer.
   localparam integer STEP_W = 2;
   localparam [STEP_W-1:0] STEP_LAST = {STEP_W{1'b1}};
+  localparam integer LFSR_W = 16;
+  localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+  localparam [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
 
   // Capacity bound of each segment. A segment that stops at FCN b leaves less
   // than b, and less than half of what it started with.
@@ -104,6 +108,8 @@ module jx_copy_sel (
   reg     [         PW-1:0] alloc_ptr_next;
   reg     [     STEP_W-1:0] dec_cnt_reg;
   reg     [     STEP_W-1:0] dec_cnt_next;
+  reg     [     LFSR_W-1:0] step_lfsr_reg;
+  reg     [     LFSR_W-1:0] step_lfsr_next;
 
   reg     [         PW-1:0] aged_ptr_reg;
   reg     [         PW-1:0] aged_ptr_next;
@@ -241,6 +247,7 @@ module jx_copy_sel (
     lptr_next      = lptr_reg;
     alloc_ptr_next = alloc_ptr_reg;
     dec_cnt_next   = dec_cnt_reg;
+    step_lfsr_next = step_lfsr_reg;
     level_mask     = {NP{1'b0}};
     alloc_moved    = alloc_ptr_reg;
     if (commit) begin
@@ -255,8 +262,12 @@ module jx_copy_sel (
       end
       alloc_moved  = past_last(res_reg, dec_ptr_reg);
       dec_cnt_next = dec_cnt_reg + 1'b1;
-      if (dec_cnt_reg == STEP_LAST) alloc_ptr_next = alloc_moved + 1'b1;
-      else alloc_ptr_next = alloc_moved;
+      if (dec_cnt_reg == STEP_LAST) begin
+        alloc_ptr_next = alloc_moved + step_lfsr_reg[PW-1:0];
+        step_lfsr_next = (step_lfsr_reg >> 1) ^ (step_lfsr_reg[0] ? LFSR_TAPS : {LFSR_W{1'b0}});
+      end else begin
+        alloc_ptr_next = alloc_moved;
+      end
     end
   end
 
@@ -575,6 +586,7 @@ module jx_copy_sel (
       lptr_reg      <= {(2 * NP * PW) {1'b0}};
       alloc_ptr_reg <= {PW{1'b0}};
       dec_cnt_reg   <= {STEP_W{1'b0}};
+      step_lfsr_reg <= LFSR_SEED;
       aged_ptr_reg  <= {PW{1'b0}};
       hold_cnt_reg  <= {HOLD_W{1'b0}};
       pipe_reg      <= 1'b0;
@@ -589,6 +601,7 @@ module jx_copy_sel (
       lptr_reg      <= lptr_next;
       alloc_ptr_reg <= alloc_ptr_next;
       dec_cnt_reg   <= dec_cnt_next;
+      step_lfsr_reg <= step_lfsr_next;
       aged_ptr_reg  <= aged_ptr_next;
       hold_cnt_reg  <= hold_cnt_next;
       if (phase_snap) pipe_reg <= 1'b1;

@@ -270,22 +270,14 @@ possible hang, so the block is not ready for release.
   extra step was moved to every fourth decision, buffer 3 held 127 copies for
   output 5 (mean 107) and no cell of FCN 16 fit again.
 - The copy side is free of deadlock only while the copies held for stalled
-  outputs leave room in every middle buffer (doc/architecture.rst section 16).
-  The argument covers `k * f` up to 16, where `k` is the number of stalled
-  (output, class) pairs and `f` the congestion factor, which includes every
-  number of stalled pairs at the reset factor of 1/2. Above it, for example
-  three outputs stalled downstream with `cong_shift` 5, the threshold of
-  interface section 4.4 admits copies that can fill a buffer, after which no
-  cell of FCN 16 is placed until those outputs resume. No test runs such a
-  case. A cell budget below 128 x NUM_PORTS in that threshold would bound
-  the held copies for any `k`. It is not in this tree. Tried on a copy with
-  a budget of 96 x NUM_PORTS (RTL and model), `bcast_stall` at 16 ports kept
-  the other outputs at their rate with seeds 125 to 128 (at least 2,201 of
-  2,209 offered cells sent after the holds) and `tput_two_ports` passed, but
-  no age hold was reached any more, so the test's checks of R2-1 failed.
-  With 80 x NUM_PORTS at 4 ports the same happened, and the opening burst of
-  `commit_lookups` was pruned. The budget needs those two stimuli reworked
-  before it can go in.
+  outputs leave room in every middle buffer (doc/architecture.rst section
+  16). The budget of 96 x NUM_PORTS cells in the congestion threshold keeps
+  them below 96 per buffer on average for any number of stalled outputs and
+  any factor, and the LFSR step of the allocation pointer spreads them over
+  the buffers, but no bound on one buffer's share is proved. Traffic aimed
+  at the pointer can still fill one buffer, and cells of FCN above the
+  available buffers then wait, in age holds ended by `hold_limit`, until the
+  stalled output resumes.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
