@@ -32,7 +32,8 @@ module jx_copy_sel_sva (
     input wire [                                3*`JX_FCN_W-1:0] seg_cap_reg,
     input wire [                                3*`JX_FCN_W-1:0] seg_used,
     input wire [                                  `JX_FCN_W-1:0] cap_reg,
-    input wire [                              `JX_NUM_PORTS-1:0] avail_reg
+    input wire [                              `JX_NUM_PORTS-1:0] avail_reg,
+    input wire [                                           15:0] step_lfsr_reg
 );
 
   localparam integer NP = `JX_NUM_PORTS;
@@ -136,6 +137,10 @@ module jx_copy_sel_sva (
   a_mb_count_range :
   assert property (@(posedge clk) disable iff (rst) !mb_over);
 
+  // An LFSR at zero stays there, and every extra pointer step would be 0
+  a_step_lfsr_nonzero :
+  assert property (@(posedge clk) disable iff (rst) step_lfsr_reg != '0);
+
   a_cap_is_avail :
   assert property (@(posedge clk) disable iff (rst) sc_phase == 3'd1 |-> int'(cap_reg) == avail_ones);
 
@@ -186,5 +191,6 @@ bind jx_copy_sel jx_copy_sel_sva u_sva (
     .seg_cap_reg   (seg_cap_reg),
     .seg_used      (seg_used),
     .cap_reg       (cap_reg),
-    .avail_reg     (avail_reg)
+    .avail_reg     (avail_reg),
+    .step_lfsr_reg (step_lfsr_reg)
 );
