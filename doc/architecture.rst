@@ -1089,19 +1089,28 @@ Ports      ``N``         Worst window            Window from reset
 4          1,024         +52                     +13
 =========  ============  ======================  =======================
 
-The copies held for the stalled output in each middle buffer at the end of
-the stall of ``bcast_stall`` (output 5 folded into the port count, both
-classes, factor 4) are given in the table below. They are the copies placed
-for that output less those granted to it, as seen by the scheduling monitor
-(``make TB_PORTS=<ports> tb-run-bcast_stall``, with ``+seed=<seed>``). No
-middle buffer was out in any SC of these runs.
+The copies held for the stalled output at the end of the 1.25 load phase of
+``bcast_stall`` (output 5 folded into the port count, both classes, factor
+4, before the test's aimed phase was added) are given in the table below.
+They are the copies placed for that output less those granted to it, read
+from the scheduling monitor in runs of ``tb-run-bcast_stall`` with
+``+seed=<seed>``. The last two columns give the largest count of any middle
+buffer during the run and the number of SCs in which a buffer was out.
 
-=====  =====  ======  ======  ======  ===================================
-Ports  Seed   Held    Mean    Most    Largest buffer count during the run
-=====  =====  ======  ======  ======  ===================================
-4      125    343     85.8    93      107
-4      127    342     85.5    96      109
-=====  =====  ======  ======  ======  ===================================
+=====  =====  ======  ======  ======  =============  ===============
+Ports  Seed   Held    Mean    Most    Largest count  SCs with C < P
+=====  =====  ======  ======  ======  =============  ===============
+16     125    1,342   83.9    108     122            0
+16     126    1,315   82.2    114     127            232
+16     127    1,268   79.2    105     125            0
+16     128    1,326   82.9    107     122            0
+4      125    343     85.8    93      107            0
+4      127    342     85.5    96      109            0
+=====  =====  ======  ======  ======  =============  ===============
+
+With seed 126 a buffer reached 127 cells, and the run made 76 age holds in
+runs of at most 3 SCs. In every run the other outputs sent at least 99% of
+their offered cells during the stall.
 
 The worst windows come from runs of small steps. Consecutive LFSR values
 share all but one bit, so the longest run of step 0 is 12 turns at 16 ports
@@ -1119,8 +1128,8 @@ does not follow the LFSR.
 
 An age hold needs an aged head whose FCN is above ``C``, so it is reached
 only while a buffer holds 127 cells or more. No bound keeps traffic that
-is not aimed at the pointer below that, but in the runs measured in section
-16.2 no buffer came near it. A stimulus that follows the decisions and the LFSR can
+is not aimed at the pointer below that, and one of the broadcast runs of
+section 16.2 reached it. A stimulus that follows the decisions and the LFSR can
 still choose fanouts that send a stalled output's copies to one buffer, and
 it then reaches the hold at the top level. In that case the hold limit
 passes over the held input after ``hold_limit`` SCs, so every cell of FCN
