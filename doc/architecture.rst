@@ -883,7 +883,12 @@ are at least 12 cycles apart. With at most 128 tags held when the wait
 starts, a pending pair is therefore issued within
 ``floor(12 * (6P + 132) / 5) + 1`` cycles, which is 548 cycles at 16 ports
 and 375 cycles at 4 ports. Both bounds are asserted in every top-level build
-by the checker ``dv/sva/jx_reseq_fair_sva.sv``.
+by the checker ``dv/sva/jx_reseq_fair_sva.sv``. A held tag that is in order
+is released within 6 cycles after its pair is issued, 3 for the search that
+finds it and at most 3 halted cycles, so within 554 cycles at 16 ports and
+381 at 4 ports. The checker ``dv/sva/jx_reseq_order_sva.sv`` asserts that
+bound. Many pairs are pending at once while an output drains after a long
+stall, so tags in order then wait for tens of cycles.
 
 
 11. Egress

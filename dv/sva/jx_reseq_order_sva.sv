@@ -39,10 +39,13 @@ module jx_reseq_order_sva (
   localparam int PAIR_W = PW + 1;
   localparam int SW = `JX_SEQ_W;
   localparam int CELLS = `JX_CELLS;
-  localparam int WAIT_W = 8;
+  localparam int P = `JX_NUM_PORTS;
+  localparam int WAIT_W = 10;
 
-  // Release bound of an in-order held copy, in cycles
-  localparam int RELEASE_BOUND = 30;
+  // Release bound of an in-order held copy, in cycles. Its pair is issued
+  // within the cycle bound of the fairness checker, and the search then
+  // takes 3 cycles and at most 3 halted ones.
+  localparam int RELEASE_BOUND = (12 * (6 * P + 132)) / 5 + 1 + 6;
 
   function automatic logic [PAIR_W-1:0] tag_pair(input int t);
     return tag_pair_reg[t];
