@@ -152,10 +152,10 @@ model, are listed in the table below.
      - critical
      - The allocation pointer takes an extra step after every fourth
        decision, of a size drawn from an LFSR, so a buffer takes output 5's
-       copies in turns of four decisions. The congestion threshold is taken from a budget of
-       ``96 * P`` cells, which keeps the held copies below 96 per buffer on
-       average (architecture section 16.1). An age hold ends after
-       ``hold_limit`` SCs.
+       copies in turns of four decisions. The congestion threshold is taken
+       from a budget of ``96 * P`` cells, which keeps the held copies below
+       96 per buffer on average (architecture section 16.1). An age hold
+       ends after ``hold_limit`` SCs.
      - ``bcast_stall``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
@@ -217,9 +217,10 @@ model, are listed in the table below.
        budget of ``96 * P`` cells holds the copies for stalled pairs at
        ``S = (B - O) * k * f / (1 + k * f)``, under 96 per buffer on average
        for every ``k`` and ``f``. No bound on one buffer's excess over that
-       mean is proved. Where traffic aimed at the pointer fills a buffer,
-       the hold limit keeps every cell of FCN up to ``C`` moving
-       (architecture section 16).
+       mean is proved. Where a buffer still reaches 127 cells (one seed of
+       ``bcast_stall`` at 16 ports, or traffic aimed at the pointer), the
+       hold limit keeps every cell of FCN up to ``C`` moving (architecture
+       section 16).
      - ``bcast_stall`` at 16 ports
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
