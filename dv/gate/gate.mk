@@ -58,31 +58,84 @@ $(GATE_NETLIST):
 # ----------------------------------------------------------------------------
 # The netlist has no internal signals, so the scheduling monitor and the
 # bound checkers are left out and the harness runs on its ports alone.
+#
+# Every unit is verilated on its own as a hierarchical block, and each per-port
+# unit is compiled once for its four instances. Verilator's inlining of the
+# cell instances grows much faster than the cell count (see gate-profile), so
+# the 780,000 cells of the whole netlist are never inlined into one module.
+# The blocks are built by a separate make after the top-level run has exited,
+# because with --build that run stays resident at 3.3 GB while each block's
+# own run reads the whole netlist again. The generated code is compiled at
+# -O1, which takes about half the time of -O2.
 GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
-GATE_VFLAGS  := --cc --exe --build -j 3 -O2 --x-initial unique --x-assign unique \
-                --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                --top-module jx_top
-GATE_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
+GATE_VLT     := $(GATE_BUILD)/jx_gate_hier.vlt
+GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --x-initial unique \
+                --x-assign unique --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style \
+                -Wno-SPECIFYIGN
+GATE_VFLAGS  := --cc --exe --hierarchical $(GATE_VBASE) --top-module jx_top
+GATE_JOBS    ?= 2
+GATE_CFLAGS  := -std=c++17 -O1 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
                 -DJX_PORTS=$(GATE_PORTS) -DJX_TB_PORT_ONLY -DJX_HAVE_SEL_MODEL -DJX_HAVE_SWITCH_MODEL
 
-.PHONY: gate gate-tb gate-reset
+# The same harness on the reduced RTL, to tell a netlist failure from a
+# harness failure
+GATE_RTL_BUILD ?= $(GATE_BUILD)-rtl
+
+# Runs GATE_TESTS on one build folder, one log per test
+gate_run = status=0; \
+  for t in $(GATE_TESTS); do \
+    begin=$$(date +%s); \
+    $(1)/Vjx_top +test=$$t $(TB_RUNFLAGS) > $(1)/$$t.log 2>&1; rc=$$?; \
+    took=$$(( $$(date +%s) - begin )); \
+    if [ $$rc -eq 0 ]; then echo "PASS $$t ($$took s)"; \
+    else echo "FAIL $$t ($$took s)"; tail -20 $(1)/$$t.log; status=1; fi; \
+  done; \
+  exit $$status
+
+.PHONY: gate gate-tb gate-rtl gate-reset
 
 gate: gate-tb gate-reset
 
-$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS)
+$(GATE_VLT):
+	mkdir -p $(@D)
+	{ echo '`verilator_config'; for unit in $(GATE_UNITS); do echo "hier_block -module \"$$unit\""; done; } > $@
+
+$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_VLT) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS)
 	mkdir -p $(GATE_BUILD)
-	nice verilator $(GATE_VFLAGS) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_NETLIST) \
+	nice verilator $(GATE_VFLAGS) $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_NETLIST) \
 	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_BUILD)/obj -o $(CURDIR)/$(GATE_BUILD)/Vjx_top \
 	  > $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)
+	nice $(MAKE) -C $(GATE_BUILD)/obj -f Vjx_top_hier.mk -j $(GATE_JOBS) hier_build \
+	  >> $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)
+
+$(GATE_RTL_BUILD)/Vjx_top: $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F_$(GATE_PORTS))
+	mkdir -p $(GATE_RTL_BUILD)
+	nice verilator $(TB_VFLAGS) -f $(TB_RTL_F_$(GATE_PORTS)) \
+	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
+	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_RTL_BUILD)/obj -o $(CURDIR)/$(GATE_RTL_BUILD)/Vjx_top \
+	  > $(GATE_RTL_BUILD)/build.log 2>&1 || (tail -40 $(GATE_RTL_BUILD)/build.log; exit 1)
 
 gate-tb: $(GATE_BUILD)/Vjx_top
-	@status=0; \
-	 for t in $(GATE_TESTS); do \
-	   $(GATE_BUILD)/Vjx_top +test=$$t $(TB_RUNFLAGS) > $(GATE_BUILD)/$$t.log 2>&1 \
-	     && echo "PASS $$t" || { echo "FAIL $$t"; tail -20 $(GATE_BUILD)/$$t.log; status=1; }; \
-	 done; \
-	 exit $$status
+	@$(call gate_run,$(GATE_BUILD))
+
+gate-rtl: $(GATE_RTL_BUILD)/Vjx_top
+	@$(call gate_run,$(GATE_RTL_BUILD))
+
+# Verilator stage times of one unit netlist, longest first:
+# make gate-profile GATE_UNIT=jx_ibm
+GATE_UNIT    ?= jx_ctrl
+GATE_PROFILE := $(GATE_BUILD)/profile/$(GATE_UNIT)
+
+.PHONY: gate-profile
+
+gate-profile: $(GATE_SYN)/results/asap7/$(GATE_UNIT)_$(PNR_SIZE)/base/1_2_yosys.v $(GATE_SEQ_VLT) $(GATE_RAMS)
+	mkdir -p $(GATE_PROFILE)
+	nice verilator --cc --stats $(GATE_VBASE) \
+	  --top-module $(GATE_UNIT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $< --Mdir $(GATE_PROFILE) \
+	  > $(GATE_PROFILE)/verilator.log 2>&1 || (tail -20 $(GATE_PROFILE)/verilator.log; exit 1)
+	@echo "$(GATE_UNIT): $$(grep -c '_ASAP7_75t_R ' $<) cells"
+	@grep 'Stage, Elapsed' $(GATE_PROFILE)/V$(GATE_UNIT)__stats.txt | awk '{ print $$NF, $$(NF-1) }' | sort -g -r | head -6
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus

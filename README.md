@@ -241,8 +241,24 @@ A netlist has no internal signals, so the gate-level build leaves out the
 scheduling monitor and the bound SVA checkers, and the harness runs on its
 ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
 the idle credit check, the XOFF timing check and the EG_CREDIT load timing
-need the monitor and are not run there. Both tests pass this port-only
-harness on the reduced RTL.
+need the monitor and are not run there. `make gate-rtl` runs the same
+harness and tests on the reduced RTL, so that a failure can be placed in the
+netlist or in the harness. Both tests pass it on commit e39a133 (`unicast`
+in 6,297 cycles).
+
+The Verilator build of `make gate-tb` verilates each unit netlist on its own
+as a hierarchical block (`hier_block` and `--hierarchical`), so each per-port
+unit is built once for its four instances and no module holds more than the
+63,427 cells of jx_ibm. Verilator's inlining of the cell instances into
+their module grows much faster than the cell count. With `make gate-profile
+GATE_UNIT=jx_ctrl` the inline step takes 1.5 s of the 18.7 s for 9,935
+cells, and with `GATE_UNIT=jx_ibm` 125 s of the 210 s for 63,427 cells, so
+the earlier build of the whole netlist as one module was still in Verilator
+after 55 minutes. Each block's Verilator run reads the whole netlist again
+(about 1.5 GB at first), and the top-level run stays resident at 3.3 GB
+while it builds the blocks with `--build`. The blocks are therefore built by
+a separate make, two at a time (`GATE_JOBS`), after the top-level run has
+exited.
 
 The results on the netlist are given below.
 
