@@ -63,10 +63,10 @@ $(GATE_NETLIST):
 # unit is compiled once for its four instances. Verilator's inlining of the
 # cell instances grows much faster than the cell count (see gate-profile), so
 # the 780,000 cells of the whole netlist are never inlined into one module.
-# The blocks are built by a separate make after the top-level run has exited,
-# because with --build that run stays resident at 3.3 GB while each block's
-# own run reads the whole netlist again. The generated code is compiled at
-# -O1, which takes about half the time of -O2.
+# The top-level run verilates the blocks one after another and stays resident
+# at 3.3 GB meanwhile, and each block's run reads the whole netlist again, so
+# no --build is given. The C++ is compiled by a separate make after that run
+# has exited, at -O1, which takes about half the time of -O2.
 GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
 GATE_VLT     := $(GATE_BUILD)/jx_gate_hier.vlt
 GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --x-initial unique \
@@ -121,6 +121,31 @@ gate-tb: $(GATE_BUILD)/Vjx_top
 
 gate-rtl: $(GATE_RTL_BUILD)/Vjx_top
 	@$(call gate_run,$(GATE_RTL_BUILD))
+
+# A copy of the netlist with bit 7 of the egress data inverted on every port,
+# which unicast must fail with a data mismatch. The driving cell's output is
+# renamed to an implicit net, so the fault does not depend on the cell type.
+GATE_FAULT_BUILD ?= $(GATE_BUILD)-fault
+GATE_FAULT_NET   := $(GATE_FAULT_BUILD)/jx_top_$(PNR_SIZE).v
+
+.PHONY: gate-fault
+
+GATE_FAULT_PERL  := if (/^module jx_egress\b/) { $$in = 1 } \
+                    if ($$in && s/\.(Y|Q)\(m_axis_tdata\[7\]\)/.$$1(fault_tdata_7)/) { $$hit = 1 } \
+                    if ($$in && /^endmodule/) { print "  assign m_axis_tdata[7] = ~fault_tdata_7;\n"; $$in = 0 } \
+                    END { exit !$$hit }
+
+$(GATE_FAULT_NET): $(GATE_NETLIST)
+	mkdir -p $(@D)
+	perl -pe '$(GATE_FAULT_PERL)' $< > $@ || { rm -f $@; echo "no driver of m_axis_tdata[7] in jx_egress"; exit 1; }
+
+gate-fault: $(GATE_FAULT_NET)
+	@$(MAKE) --no-print-directory GATE_BUILD=$(GATE_FAULT_BUILD) GATE_NETLIST=$(GATE_FAULT_NET) \
+	   $(GATE_FAULT_BUILD)/Vjx_top
+	@if $(GATE_FAULT_BUILD)/Vjx_top +test=unicast $(TB_RUNFLAGS) > $(GATE_FAULT_BUILD)/unicast.log 2>&1; then \
+	   echo "FAIL unicast passed on the faulty netlist"; exit 1; fi
+	@grep -m1 'data differs' $(GATE_FAULT_BUILD)/unicast.log || { tail -5 $(GATE_FAULT_BUILD)/unicast.log; exit 1; }
+	@echo "PASS unicast fails on the faulty netlist"
 
 # Verilator stage times of one unit netlist, longest first:
 # make gate-profile GATE_UNIT=jx_ibm

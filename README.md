@@ -254,18 +254,24 @@ their module grows much faster than the cell count. With `make gate-profile
 GATE_UNIT=jx_ctrl` the inline step takes 1.5 s of the 18.7 s for 9,935
 cells, and with `GATE_UNIT=jx_ibm` 125 s of the 210 s for 63,427 cells, so
 the earlier build of the whole netlist as one module was still in Verilator
-after 55 minutes. Each block's Verilator run reads the whole netlist again
-(about 1.5 GB at first), and the top-level run stays resident at 3.3 GB
-while it builds the blocks with `--build`. The blocks are therefore built by
-a separate make, two at a time (`GATE_JOBS`), after the top-level run has
-exited.
+after 55 minutes. The top-level Verilator run verilates the blocks one after
+another and stays resident at 3.3 GB meanwhile, and each block's run reads
+the whole netlist again (about 1.5 GB at first). The C++ is therefore
+compiled by a separate make, two jobs at a time (`GATE_JOBS`), after that run
+has exited.
 
-The results on the netlist are given below.
+`make gate-fault` copies the netlist with bit 7 of the egress data inverted
+in jx_egress, builds it in the same way and passes only if `unicast` fails on
+it with a data mismatch, which shows that the harness sees the netlist's
+outputs.
+
+The results on the netlist are given below. The commit is the one the
+netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
-| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (30 minutes in Icarus) | 377a590 |
-| `make gate-tb` | not run, the Verilator build of the netlist was stopped after 55 minutes in Verilator itself | 377a590 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
+| `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
 
 ## Known issues
 
@@ -340,12 +346,10 @@ possible hang, so the block is not ready for release.
   jx_mid_buf, jx_output, jx_ibm, jx_ingress, jx_group_table and jx_ctrl have
   not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
   40,000 cells on their own.
-- `make gate-tb` has not run on the netlist. The Verilator build of the
-  780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
-  was written) after 55 minutes, and it was stopped to leave memory to the
-  layout. Its harness runs on
-  the ports alone, so the scheduling monitor, the model comparison of each
-  decision and match and the bound checkers are not part of it.
+- The netlist tests compare with the model at the ports only. A netlist has
+  no internal signals, so `make gate-tb` leaves out the scheduling monitor,
+  the comparison of each selector decision and match with the model, and the
+  bound checkers.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
