@@ -128,12 +128,12 @@ gate-rtl: $(GATE_RTL_BUILD)/Vjx_top
 GATE_FAULT_BUILD ?= $(GATE_BUILD)-fault
 GATE_FAULT_NET   := $(GATE_FAULT_BUILD)/jx_top_$(PNR_SIZE).v
 
-.PHONY: gate-fault
-
 GATE_FAULT_PERL  := if (/^module jx_egress\b/) { $$in = 1 } \
                     if ($$in && s/\.(Y|Q)\(m_axis_tdata\[7\]\)/.$$1(fault_tdata_7)/) { $$hit = 1 } \
                     if ($$in && /^endmodule/) { print "  assign m_axis_tdata[7] = ~fault_tdata_7;\n"; $$in = 0 } \
                     END { exit !$$hit }
+
+.PHONY: gate-fault
 
 $(GATE_FAULT_NET): $(GATE_NETLIST)
 	mkdir -p $(@D)

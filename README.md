@@ -229,8 +229,8 @@ not finish either, because its small memories are built from flip-flops
 (each is below the 4,096-bit limit for a RAM macro). `make gate-netlist`
 therefore synthesizes each of the 12 units on its own, and jx_top with the
 units as black boxes, and concatenates the 13 netlists into one hierarchical
-netlist of about 780,000 cells (440 of them fakeram macros). The netlist
-tests have two parts, as follows.
+netlist of about 780,000 cells (440 of them fakeram macros), which took 17
+minutes with `SYN_CORES=2`. The netlist tests have two parts, as follows.
 
 | target | what it runs | checks kept |
 |---|---|---|
@@ -270,8 +270,9 @@ netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
-| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
 | `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
+| `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
 
 ## Known issues
 
