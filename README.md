@@ -274,6 +274,10 @@ netlist was synthesized from with `make gate-netlist`.
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
 | `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
 
+Both tests of `make gate-tb` also pass with `TB_SEED` set to 1, 2, 3, 4 and
+5, which start the flip-flops and RAMs of the netlist from other random
+values.
+
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a part that is
