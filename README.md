@@ -229,8 +229,8 @@ not finish either, because its small memories are built from flip-flops
 (each is below the 4,096-bit limit for a RAM macro). `make gate-netlist`
 therefore synthesizes each of the 12 units on its own, and jx_top with the
 units as black boxes, and concatenates the 13 netlists into one hierarchical
-netlist of about 780,000 cells (440 of them fakeram macros). The netlist
-tests have two parts, as follows.
+netlist of about 780,000 cells (440 of them fakeram macros), which took 17
+minutes with `SYN_CORES=2`. The netlist tests have two parts, as follows.
 
 | target | what it runs | checks kept |
 |---|---|---|
@@ -241,15 +241,42 @@ A netlist has no internal signals, so the gate-level build leaves out the
 scheduling monitor and the bound SVA checkers, and the harness runs on its
 ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
 the idle credit check, the XOFF timing check and the EG_CREDIT load timing
-need the monitor and are not run there. Both tests pass this port-only
-harness on the reduced RTL.
+need the monitor and are not run there. `make gate-rtl` runs the same
+harness and tests on the reduced RTL, so that a failure can be placed in the
+netlist or in the harness. Both tests pass it on commit e39a133 (`unicast`
+in 6,297 cycles).
 
-The results on the netlist are given below.
+The Verilator build of `make gate-tb` verilates each unit netlist on its own
+as a hierarchical block (`hier_block` and `--hierarchical`), so each per-port
+unit is built once for its four instances and no module holds more than the
+63,427 cells of jx_ibm. Verilator's inlining of the cell instances into
+their module grows much faster than the cell count. With `make gate-profile
+GATE_UNIT=jx_ctrl` the inline step takes 1.5 s of the 18.7 s for 9,935
+cells, and with `GATE_UNIT=jx_ibm` 125 s of the 210 s for 63,427 cells, so
+the earlier build of the whole netlist as one module was still in Verilator
+after 55 minutes. The top-level Verilator run verilates the blocks one after
+another and stays resident at 3.3 GB meanwhile, and each block's run reads
+the whole netlist again (about 1.5 GB at first). The C++ is therefore
+compiled by a separate make, two jobs at a time (`GATE_JOBS`), after that run
+has exited.
+
+`make gate-fault` copies the netlist with bit 7 of the egress data inverted
+in jx_egress, builds it in the same way and passes only if `unicast` fails on
+it with a data mismatch, which shows that the harness sees the netlist's
+outputs.
+
+The results on the netlist are given below. The commit is the one the
+netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
-| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (30 minutes in Icarus) | 377a590 |
-| `make gate-tb` | not run, the Verilator build of the netlist was stopped after 55 minutes in Verilator itself | 377a590 |
+| `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
+| `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
+
+Both tests of `make gate-tb` also pass with `TB_SEED` set to 1, 2, 3, 4 and
+5, which start the flip-flops and RAMs of the netlist from other random
+values.
 
 ## Known issues
 
@@ -316,12 +343,10 @@ possible hang, so the block is not ready for release.
   jx_mid_buf, jx_output, jx_ibm, jx_ingress, jx_group_table and jx_ctrl have
   not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
   40,000 cells on their own.
-- `make gate-tb` has not run on the netlist. The Verilator build of the
-  780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
-  was written) after 55 minutes, and it was stopped to leave memory to the
-  layout. Its harness runs on
-  the ports alone, so the scheduling monitor, the model comparison of each
-  decision and match and the bound checkers are not part of it.
+- The netlist tests compare with the model at the ports only. A netlist has
+  no internal signals, so `make gate-tb` leaves out the scheduling monitor,
+  the comparison of each selector decision and match with the model, and the
+  bound checkers.
 - Mutant rows m02 and m21 are waived, each with its reason in
   dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
