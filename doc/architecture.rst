@@ -1049,6 +1049,17 @@ mask reflects the counts (interface section 4.4) can take ``A_total`` past
 at once, so ``C`` stays at 4 or more at 16 ports and at 1 or more at 4
 ports, and a cell of that FCN or smaller is always placed.
 
+The stalled pairs keep their copies until their outputs resume, so the
+other pairs then share what is left of the budget, ``B - S``, which is
+``B / (1 + k * f)`` when ``S`` was reached with ``O`` near 0. At 16 ports
+with ``k * f`` = 24 that is 62 copies, fewer than the free outputs have in
+flight at load, so their cells are pruned and dropped at admission. In
+``multi_stall`` (three outputs stalled, both classes, factor 4) the worst
+free output then sent 91.1% of its offered cells. No buffer fills, so this
+is a loss of rate and not a hang. Keeping the free outputs at rate would
+need a share of the budget that stalled pairs cannot take, which this
+design does not have.
+
 The mean held per buffer at 16 ports with ``O`` = 0 is given in the table
 below. A single pair also stops at the cap of 1,024 on ``T``.
 
