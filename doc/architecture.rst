@@ -913,12 +913,11 @@ copy admitted there will need a middle-buffer cell. The threshold and mask
 follow interface section 4.4.
 
 The threshold shrinks as the middle buffers fill, so stalled outputs cannot
-take all of them. With two stalled (output, class) pairs and a factor of 1/2,
-each settles at 512 copies, and about half of the middle-buffer cells stay
-free for the other outputs. The cap of 1,024 plus the admissions in flight
-while the mask updates keeps the copies of one (input, output, class) well
-inside the 2,047-number sequence window, so numbers always compare without
-ambiguity.
+take all of them, and the cap of 128 copies per (output, class) keeps a
+stalled pair from taking the share of the pairs that drain (section 16.1).
+The cap plus the admissions in flight while the mask updates keeps the
+copies of one (input, output, class) well inside the 2,047-number sequence
+window, so numbers always compare without ambiguity.
 
 
 13. Slot Timer and Control
@@ -1049,30 +1048,32 @@ mask reflects the counts (interface section 4.4) can take ``A_total`` past
 at once, so ``C`` stays at 4 or more at 16 ports and at 1 or more at 4
 ports, and a cell of that FCN or smaller is always placed.
 
-The stalled pairs keep their copies until their outputs resume, so the
-other pairs then share what is left of the budget, ``B - S``, which is
-``B / (1 + k * f)`` when ``S`` was reached with ``O`` near 0. At 16 ports
-with ``k * f`` = 24 that is 62 copies, fewer than the free outputs have in
-flight at load, so their cells are pruned and dropped at admission. In
-``multi_stall`` (three outputs stalled, both classes, factor 4) the worst
-free output then sent 91.1% of its offered cells. No buffer fills, so this
-is a loss of rate and not a hang. Keeping the free outputs at rate would
-need a share of the budget that stalled pairs cannot take, which this
-design does not have.
+Each pair also stops at the cap of 128 on ``T``, so ``S`` is at most
+``128 * k`` as well, which is the smaller bound at 16 ports for up to 11
+stalled pairs at the factor of 4 and up to 10 at 1/2. The mean held per buffer at 16 ports with ``O`` = 0 is given in
+the table below.
 
-The mean held per buffer at 16 ports with ``O`` = 0 is given in the table
-below. A single pair also stops at the cap of 1,024 on ``T``.
+======  ======  ============  ===============
+``k``   ``f``   ``S``         ``S / P``
+======  ======  ============  ===============
+1       1/2     128 (cap)     8.0
+2       1/2     256 (cap)     16.0
+2       4       256 (cap)     16.0
+6       4       768 (cap)     48.0
+12      4       1,505         94.0
+any     any     below 1,536   below 96
+======  ======  ============  ===============
 
-======  ======  =====================  ===============
-``k``   ``f``   ``S``                  ``S / P``
-======  ======  =====================  ===============
-1       1/2     512                    32.0
-2       1/2     768                    48.0
-1       4       1,024 (cap)            64.0
-2       4       1,365                  85.3
-6       4       1,475                  92.2
-any     any     below 1,536            below 96
-======  ======  =====================  ===============
+The stalled pairs keep their copies until their outputs resume, so the other
+pairs share what is left of the budget. Without the cap that was
+``B / (1 + k * f)``, 62 copies at 16 ports with ``k * f`` = 24, fewer than
+the free outputs have in flight at load, and in ``multi_stall`` (three
+outputs stalled, both classes, factor 4) the worst free output sent 91.1% of
+its offered cells. With the cap the six stalled pairs hold at most 768
+copies, and the same test sent 99.6% at the worst free output with no drop
+(``make tb-run-multi_stall``). The cap did not change the figures of
+``tput_uniform`` and ``tput_two_ports`` at 16 ports (0.9994 and 0.9997 of
+the offered copies delivered, no drop).
 
 16.2 Spread over the buffers
 ----------------------------
@@ -1108,6 +1109,9 @@ Ports      ``N``         Worst window            Window from reset
 The copies held for the stalled output at the end of the 1.25 load phase of
 ``bcast_stall`` (output 5 folded into the port count, both classes, factor
 4, before the test's aimed phase was added) are given in the table below.
+These runs were made with a cap of 1,024 on ``T``, so the held copies
+approach ``S`` of the formula and show the spread of the LFSR step. With the
+cap of 128 the output holds at most 256 copies.
 They are the copies placed for that output less those granted to it, read
 from the scheduling monitor in runs of ``tb-run-bcast_stall`` with
 ``+seed=<seed>``. The last two columns give the largest count of any middle
@@ -1134,10 +1138,9 @@ and 14 at 4 ports. A fixed step of one would spread broadcast traffic
 evenly, but traffic that repeats every four SCs with FCN totals summing to
 ``-1`` modulo ``P`` cancels it, and then every copy of a stalled output at a
 fixed rank goes to one buffer. One input sending a cell to ``P - 1``
-outputs every four SCs is such traffic. At the reset factor of 1/2 the
-stalled output's pair then holds up to ``B / 3`` copies, enough to fill four
-buffers at 16 ports. The LFSR step breaks that pattern for any traffic that
-does not follow the LFSR.
+outputs every four SCs is such traffic. Its stalled pair then holds up to
+the cap of 128 copies, enough to fill one buffer. The LFSR step breaks that
+pattern for any traffic that does not follow the LFSR.
 
 16.3 Age hold
 -------------

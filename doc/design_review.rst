@@ -153,7 +153,8 @@ model, are listed in the table below.
      - The allocation pointer takes an extra step after every fourth
        decision, of a size drawn from an LFSR, so a buffer takes output 5's
        copies in turns of four decisions. The congestion threshold is taken
-       from a budget of ``96 * P`` cells, which keeps the held copies below
+       from a budget of ``96 * P`` cells and capped at 128 copies per pair,
+       so output 5 holds at most 256 copies and all stalled pairs fewer than
        96 per buffer on average (architecture section 16.1). An age hold
        ends after ``hold_limit`` SCs.
      - ``bcast_stall``
@@ -214,9 +215,10 @@ model, are listed in the table below.
        traffic a buffer takes the copies of one output in turns of four
        decisions. Its size is drawn from an LFSR, because periodic traffic
        cancels a fixed step and pins the copies to one buffer. The threshold
-       budget of ``96 * P`` cells holds the copies for stalled pairs at
-       ``S = (B - O) * k * f / (1 + k * f)``, under 96 per buffer on average
-       for every ``k`` and ``f``. No bound on one buffer's excess over that
+       budget of ``96 * P`` cells and the cap of 128 per pair hold the copies
+       for stalled pairs at ``S = (B - O) * k * f / (1 + k * f)`` or
+       ``128 * k``, whichever is less, under 96 per buffer on average for
+       every ``k`` and ``f``. No bound on one buffer's excess over that
        mean is proved. Where a buffer still reaches 127 cells (one seed of
        ``bcast_stall`` at 16 ports, or traffic aimed at the pointer), the
        hold limit keeps every cell of FCN up to ``C`` moving (architecture

@@ -214,17 +214,16 @@ delivered to the output buffer, including those still in input buffers. Let
 ``A[o][c]`` be that count and ``A_total`` the sum over all pairs. The
 threshold is
 
-    ``T = min(1024, floor(max(0, 96 * NUM_PORTS - A_total) * 2^(s - 3)))``
+    ``T = min(128, floor(max(0, 96 * NUM_PORTS - A_total) * 2^(s - 3)))``
 
 where ``s`` is ``CTRL.cong_shift`` (0 to 5, values 6 and 7 act as 5). The
 budget of ``96 * NUM_PORTS`` cells is three quarters of the middle-buffer
 cells. It keeps the copies held for outputs that are stalled downstream below
 96 per middle buffer on average, whatever the number of stalled outputs and
 the factor (Jiuhua-XBAR Microarchitecture, section 16). Pairs that stop
-draining keep their copies, so once ``k`` pairs have stopped at the factor
-``f = 2^(s - 3)``, all other pairs together keep about
-``96 * NUM_PORTS / (1 + k * f)`` admitted copies, and their cells are pruned
-beyond that. Output
+draining keep their copies. The cap of 128 copies per pair therefore leaves
+the other pairs at least ``96 * NUM_PORTS - 128 * k`` of the budget while
+``k`` pairs are stopped. Output
 ``o`` is pruned from the fanouts of class ``c`` while ``A[o][c] >= T``. The
 counts step up at each admission, by one for every port of the pruned fanout,
 and step down when a copy is delivered to the output buffer. The copies of a

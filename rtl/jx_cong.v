@@ -38,9 +38,9 @@ module jx_cong (
   localparam integer NGROUPS = (NQ + GROUP - 1) / GROUP;
   localparam integer PART_W = CNT_W + 3;
   localparam integer TOTAL_W = CNT_W + $clog2(NQ) + 1;
-  // Threshold budget and per-queue cap. The budget stays below the
-  // middle-buffer cells so that copies held for outputs stalled downstream
-  // can never fill a middle buffer.
+  // Threshold budget and per-queue cap. The budget keeps the copies held for
+  // outputs stalled downstream below 96 per middle buffer on average, and the
+  // cap keeps stalled pairs from taking the budget of the draining ones.
   localparam integer BUDGET = `JX_CONG_BUDGET * P;
   localparam integer CAP = `JX_CONG_CAP;
   localparam integer THR_W = CNT_W;

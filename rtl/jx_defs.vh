@@ -61,7 +61,7 @@
 `define JX_SEQ_W           12
 `define JX_GROUPS          4096
 `define JX_GROUP_W         12
-`define JX_CONG_CAP        1024
+`define JX_CONG_CAP        128
 `define JX_CONG_BUDGET     96
 `define JX_CONG_CNT_W      12
 

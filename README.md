@@ -297,14 +297,15 @@ possible hang, so the block is not ready for release.
   extra step was moved to every fourth decision, buffer 3 held 127 copies for
   output 5 (mean 107) and no cell of FCN 16 fit again.
 - The copy side is free of deadlock only while the copies held for stalled
-  outputs leave room in every middle buffer (doc/architecture.rst section
-  16). The budget of 96 x NUM_PORTS cells in the congestion threshold keeps
-  them below 96 per buffer on average for any number of stalled outputs and
-  any factor, and the LFSR step of the allocation pointer spreads them over
-  the buffers, but no bound on one buffer's share is proved. Traffic aimed
-  at the pointer can still fill one buffer, and cells of FCN above the
-  available buffers then wait, in age holds ended by `hold_limit`, until the
-  stalled output resumes.
+  outputs leave room in every middle buffer (doc/architecture.rst section 16).
+  The budget of 96 x NUM_PORTS cells and the cap of 128 copies per (output,
+  class) in the congestion threshold keep them below 96 per buffer on average
+  for any number of stalled outputs and any factor, and below 256 for one
+  output, and the LFSR step of the allocation pointer spreads them over the
+  buffers, but no bound on one buffer's share is proved. Traffic aimed at the
+  pointer can still fill one buffer, and cells of FCN above the available
+  buffers then wait, in age holds ended by `hold_limit`, until the stalled
+  output resumes.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
