@@ -20,6 +20,7 @@ void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
 void test_bcast_stall(Env& env);
+void test_bcast_stall_pinned(Env& env);
 void test_desc_reserve(Env& env);
 void test_ecc_log(Env& env);
 void test_prune_order(Env& env);
@@ -410,10 +411,11 @@ void test_commit_lookups(Env& env) {
 
   // Four broadcast cells a slot from inputs in turn, twice what the selector
   // takes at every size, so cells wait in the input buffers when the commit
-  // starts. The backlog stays below the congestion threshold, which a
-  // broadcast from every input overruns at 16 ports.
+  // starts. The burst is kept short because its backlog reaches the
+  // congestion threshold after about 30 slots at 4 ports.
   const int per_slot = 4;
-  for (int t = 0; t < 40; ++t) {
+  const int burst_slots = 20;
+  for (int t = 0; t < burst_slots; ++t) {
     for (int k = 0; k < per_slot; ++k) env.send(multicast(env, (t * per_slot + k) % kPorts, kGroupAll));
     env.run(kSlot);
   }
@@ -887,6 +889,7 @@ const TestEntry kTests[] = {
     {"reserve_return", test_reserve_return, 122},
     {"bcast_stall", tb::test_bcast_stall, 125},
     {"bcast_stall_seed127", tb::test_bcast_stall, 127},
+    {"bcast_stall_pinned", tb::test_bcast_stall_pinned, 129},
     {"desc_reserve", tb::test_desc_reserve, 123},
     {"ecc_log", tb::test_ecc_log, 124},
 };

@@ -966,13 +966,57 @@ void test_stall_output(Env& env) {
 // ----------------------------------------------------------------------------
 // Broadcast with one stalled output and ageing on
 // ----------------------------------------------------------------------------
-void test_bcast_stall(Env& env) {
-  const int group_all = 4095;
-  const int stalled = fold(5);
-  const uint32_t age_limit = 64;
-  const uint32_t short_age = 4;
-  const int hold_limit = 4;
-  env.set_group(group_all, kAllPorts);
+namespace {
+
+constexpr int kGroupAll    = 4095;
+constexpr int kGroupPinned = 4094;
+
+// Copies of one output per middle buffer, placed less granted, and the
+// fewest buffers available to a decision since the last restart
+struct MidHeld {
+  int output = 0;
+  std::vector<int64_t> held = std::vector<int64_t>(static_cast<size_t>(kPorts), 0);
+  std::vector<uint64_t> placed = std::vector<uint64_t>(static_cast<size_t>(kPorts), 0);
+  int fewest_avail = kPorts;
+
+  void update(const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      size_t k = static_cast<size_t>(m);
+      if (((rec.gnt_valid >> m) & 1u) && rec.gnt_output[m] == output) --held[k];
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == output) {
+        ++held[k];
+        ++placed[k];
+      }
+    }
+    fewest_avail = std::min(fewest_avail, popcount(rec.dec_avail));
+  }
+
+  int64_t most() const { return *std::max_element(held.begin(), held.end()); }
+
+  std::string list() const {
+    std::string text;
+    for (int64_t n : held) text += " " + std::to_string(n);
+    return text;
+  }
+};
+
+// Copies of the stalled output that one middle buffer may hold, so that the
+// buffer stays available to the other outputs (architecture section 16)
+constexpr int64_t kStalledPerBuffer = 126;
+
+// One cell of the pinned group and three idle SCs from one input. The
+// cell's FCN is NUM_PORTS - 1, so with the extra step after every fourth
+// decision the allocation pointer is back in place after each cell, and
+// each output of the group takes its copies from one middle buffer.
+void send_pinned(Env& env, Tracker& tracker, int input, int prio) {
+  tracker.send(env, env.new_cell(input, prio, true, kGroupPinned));
+  env.run(2 * kSlot);
+}
+
+// Starts the switch with ageing on and the two groups of the stall tests
+void start_stall(Env& env, uint32_t pinned_fanout, uint32_t age_limit, int hold_limit) {
+  env.set_group(kGroupAll, kAllPorts);
+  env.set_group(kGroupPinned, pinned_fanout);
   env.opt.allow_admission_drops = true;
   env.opt.credit_load = 32;
   env.opt.watchdog = 40000;
@@ -981,14 +1025,34 @@ void test_bcast_stall(Env& env) {
   start(env);
   env.apb_write(kRegAge, age_limit | (static_cast<uint32_t>(hold_limit) << 16));
   int_take(env);
+}
 
-  // Copies for the stalled output, per middle buffer
-  std::vector<uint64_t> stalled_copies(static_cast<size_t>(kPorts), 0);
+bool others_drained(Env& env, const Tracker& tracker, uint32_t stalled_mask) {
+  for (const Cell* c : tracker.cells) {
+    if (c->state == CellState::kAdmitted && (c->pruned & ~c->delivered & ~stalled_mask) != 0) return false;
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    if (env.queued(p) != 0) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
+void test_bcast_stall(Env& env) {
+  const int stalled = fold(5);
+  const int aimed = fold(10);
+  const int pinned_input = fold(2);
+  const uint32_t age_limit = 64;
+  const uint32_t short_age = 4;
+  const int hold_limit = 4;
+  start_stall(env, kAllPorts & ~(1u << stalled), age_limit, hold_limit);
+
+  MidHeld held;
+  held.output = stalled;
   uint64_t long_run_cycle = 0;
   env.sc_hook = [&](const ScRecord& rec) {
-    for (int m = 0; m < kPorts; ++m) {
-      if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == stalled) ++stalled_copies[static_cast<size_t>(m)];
-    }
+    held.update(rec);
     if (env.hold_run > hold_limit && long_run_cycle == 0) long_run_cycle = rec.cycle;
   };
   hold_credits(env, stalled);
@@ -997,11 +1061,14 @@ void test_bcast_stall(Env& env) {
     for (uint64_t t = 0; t < cycles; t += kSlot) {
       for (int i = 0; i < kPorts; ++i) {
         if (env.uniform() >= load / kPorts) continue;
-        bcast.send(env, env.new_cell(i, env.randint(0, 7), true, group_all));
+        bcast.send(env, env.new_cell(i, env.randint(0, 7), true, kGroupAll));
         if (counted) ++*counted;
       }
       env.run(kSlot);
     }
+  };
+  auto drain_others = [&](uint32_t stalled_mask, const char* what) {
+    env.run_until([&] { return others_drained(env, bcast, stalled_mask); }, 100000, what);
   };
 
   // Cells offered at 0.9 load over a window, and the fewest sent in it by
@@ -1023,56 +1090,65 @@ void test_bcast_stall(Env& env) {
   uint64_t min_sent = 0;
   rate_window(&offered, &min_sent);
   uint64_t holds_at_rate = env.hold_pulses;
+  drain_others(1u << stalled, "the broadcast cells to drain with one output stalled");
 
-  // Overload until the middle buffers fill and aged heads hold the decision.
-  // The largest congestion factor lets the buffers fill before the threshold
-  // prunes, and a short age limit ages a head within a few SCs of waiting.
+  // Age hold. A second output stops, and its copies are aimed at one middle
+  // buffer until that buffer is past 126 cells. Aged broadcast heads then
+  // hold the decision until the output resumes. The largest congestion
+  // factor keeps that output below the threshold, and a short age limit
+  // ages a head within a few SCs of waiting.
   env.apb_write(kRegCtrl, 1u | (5u << 4));
   env.apb_write(kRegAge, short_age | (static_cast<uint32_t>(hold_limit) << 16));
+  hold_credits(env, aimed);
+  Tracker pinned;
+  held.fewest_avail = kPorts;
+  const uint64_t pin_limit = 40000;
+  uint64_t pin_start = env.cycle();
+  while (held.fewest_avail == kPorts && env.cycle() - pin_start < pin_limit) {
+    send_pinned(env, pinned, pinned_input, 7);
+  }
+  uint64_t pin_cycles = env.cycle() - pin_start;
+  int fewest_pinned = held.fewest_avail;
+  offer(0.25, 600, nullptr);
+  env.run(1200);
+  uint64_t holds = env.hold_pulses - holds_at_rate;
+  return_credits(env, aimed);
+  for (Cell* c : pinned.cells) bcast.cells.push_back(c);
+  drain_others(1u << stalled, "the aimed output and the held broadcast cells to drain");
+
+  // Overload with output 5 still stalled. The budget of the threshold
+  // keeps every middle buffer available.
+  held.fewest_avail = kPorts;
   offer(1.25, 12000, nullptr);
-  uint64_t holds = env.hold_pulses;
   env.run(2000);
   uint64_t pulses_before = env.hold_pulses;
   uint32_t cnt_hold = env.apb_read(kRegCntHold);
   uint64_t pulses_after = env.hold_pulses;
   uint32_t status = int_take(env);
-
-  // The other outputs drain every copy while the stall goes on
-  env.run_until(
-      [&] {
-        for (const Cell* c : bcast.cells) {
-          if (c->state == CellState::kAdmitted && (c->pruned & ~c->delivered & ~(1u << stalled)) != 0) {
-            return false;
-          }
-        }
-        for (int p = 0; p < kPorts; ++p) {
-          if (env.queued(p) != 0) return false;
-        }
-        return true;
-      },
-      100000, "the other outputs to drain with one output stalled");
+  drain_others(1u << stalled, "the other outputs to drain with one output stalled");
+  int fewest_overload = held.fewest_avail;
 
   uint64_t total = 0;
-  uint64_t most = 0;
+  uint64_t most_placed = 0;
   int reached = 0;
-  std::string spread;
-  for (int m = 0; m < kPorts; ++m) {
-    uint64_t n = stalled_copies[static_cast<size_t>(m)];
+  for (uint64_t n : held.placed) {
     total += n;
-    most = std::max(most, n);
+    most_placed = std::max(most_placed, n);
     reached += n > 0;
-    spread += " " + std::to_string(n);
   }
   int dropped = 0;
   for (const Cell* c : bcast.cells) dropped += c->state == CellState::kDropped;
   std::printf("  broadcast cells %zu, dropped %d, offered at 0.9 %" PRIu64
               ", least sent by another output %" PRIu64 "\n",
               bcast.cells.size(), dropped, offered, min_sent);
+  std::printf("  aimed cells %zu over %" PRIu64 " cycles, fewest available buffers %d\n", pinned.cells.size(),
+              pin_cycles, fewest_pinned);
   std::printf("  age holds %" PRIu64 " (%" PRIu64 " at 0.9 load), CNT_HOLD %u, runs %" PRIu64
               ", longest run %d SCs (hold limit %d), INT_STATUS %s\n",
               holds, holds_at_rate, cnt_hold, env.hold_runs, env.hold_run_max, hold_limit,
               hex(status).c_str());
-  std::printf("  copies for output %d per middle buffer:%s\n", stalled, spread.c_str());
+  std::printf("  overload: fewest available buffers %d; copies for output %d held per middle buffer:%s\n",
+              fewest_overload, stalled, held.list().c_str());
   std::printf("  decisions compared with the model %" PRIu64 ", differing %" PRIu64 "\n",
               env.decisions_compared, env.decisions_skipped);
   if (long_run_cycle) {
@@ -1083,6 +1159,7 @@ void test_bcast_stall(Env& env) {
              "with output " + std::to_string(stalled) + " stalled another output sent only " +
                  std::to_string(min_sent) + " of " + std::to_string(offered) +
                  " offered broadcast cells");
+  env.expect(fewest_pinned < kPorts, "no middle buffer passed 126 cells with the aimed output stopped");
   env.expect(holds > 0, "no age hold was reached");
   env.expect(cnt_hold >= pulses_before && cnt_hold <= pulses_after,
              "CNT_HOLD reads " + std::to_string(cnt_hold) + ", " + std::to_string(pulses_before) +
@@ -1093,32 +1170,119 @@ void test_bcast_stall(Env& env) {
                  "limit at cycle " + std::to_string(long_run_cycle));
   env.expect(env.hold_run_max == hold_limit,
              "no run of age holds reached hold_limit, so no SC passed over a held input");
+  env.expect(fewest_overload == kPorts,
+             "a middle buffer passed 126 cells under overload with one output stalled");
 
-  // The extra pointer step every NUM_PORTS decisions moves the stalled
-  // output's copies round all buffers, none more than twice its share
+  // The extra pointer step every fourth decision moves the stalled output's
+  // copies round all buffers, none more than twice its share
   env.expect(reached == kPorts, "copies for the stalled output reached only " +
                                     std::to_string(reached) + " middle buffers");
-  env.expect(most * kPorts <= 2 * total + static_cast<uint64_t>(kPorts * kPorts),
-             "one middle buffer took " + std::to_string(most) + " of " + std::to_string(total) +
+  env.expect(most_placed * kPorts <= 2 * total + static_cast<uint64_t>(kPorts * kPorts),
+             "one middle buffer took " + std::to_string(most_placed) + " of " + std::to_string(total) +
                  " copies for the stalled output");
 
   // After the holds, with the output still stalled, the other outputs keep
-  // the offered rate
-  env.sc_hook = nullptr;
+  // the offered rate, and no buffer holds more of its copies than the bound
+  env.sc_hook = [&](const ScRecord& rec) { held.update(rec); };
+  held.fewest_avail = kPorts;
   uint64_t offered_after = 0;
   uint64_t min_after = 0;
   rate_window(&offered_after, &min_after);
-  std::printf("  after the holds: offered at 0.9 %" PRIu64 ", least sent by another output %" PRIu64 "\n",
-              offered_after, min_after);
+  env.sc_hook = nullptr;
+  std::printf("  after the holds: offered at 0.9 %" PRIu64 ", least sent by another output %" PRIu64
+              ", fewest available buffers %d\n",
+              offered_after, min_after, held.fewest_avail);
+  std::printf("  end of the stall: copies for output %d held per middle buffer:%s (bound %" PRId64 ")\n",
+              stalled, held.list().c_str(), kStalledPerBuffer);
   env.expect(min_after * 100 >= offered_after * 95,
              "after the age holds another output sent only " + std::to_string(min_after) + " of " +
                  std::to_string(offered_after) + " offered broadcast cells");
+  env.expect(held.fewest_avail == kPorts, "a middle buffer passed 126 cells after the holds");
+  env.expect(held.most() <= kStalledPerBuffer,
+             "a middle buffer holds " + std::to_string(held.most()) + " copies for output " +
+                 std::to_string(stalled) + " at the end of the stall, bound " +
+                 std::to_string(kStalledPerBuffer));
 
   return_credits(env, stalled);
   env.drain(400000);
   env.final_checks();
   env.check_counters();
   expect_delivered(env, per_port(2000));
+}
+
+// ----------------------------------------------------------------------------
+// Stalled output under traffic that keeps the pointer in place
+// ----------------------------------------------------------------------------
+void test_bcast_stall_pinned(Env& env) {
+  const int stalled = fold(5);
+  const int pinned_input = fold(2);
+  const int hold_limit = 4;
+  const uint32_t age_limit = 64;
+  const uint32_t fanout = kAllPorts & ~(1u << fold(15));
+  start_stall(env, fanout, age_limit, hold_limit);
+
+  MidHeld held;
+  held.output = stalled;
+  env.sc_hook = [&](const ScRecord& rec) { held.update(rec); };
+  hold_credits(env, stalled);
+
+  // The pinned flow alone, until the stalled output has filled its own
+  // buffer and its copies wait in the middle buffers
+  Tracker cells;
+  for (int k = 0; k < 400; ++k) send_pinned(env, cells, pinned_input, 7);
+  std::string filled = held.list();
+
+  // The same flow at 0.5 cells per slot beside broadcast cells at 0.4 from
+  // the other inputs, counted per output
+  std::array<uint64_t, 32> tx_start{};
+  std::array<uint64_t, 32> offered{};
+  for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+  held.fewest_avail = kPorts;
+  uint64_t holds_before = env.hold_pulses;
+  const double load = 0.4;
+  for (uint64_t t = 0; t < 24000; t += 2 * kSlot) {
+    cells.send(env, env.new_cell(pinned_input, 7, true, kGroupPinned));
+    for (int o = 0; o < kPorts; ++o) offered[o] += (fanout >> o) & 1u;
+    for (int slot = 0; slot < 2; ++slot) {
+      for (int i = 0; i < kPorts; ++i) {
+        if (i == pinned_input || env.uniform() >= load / (kPorts - 1)) continue;
+        cells.send(env, env.new_cell(i, env.randint(0, 7), true, kGroupAll));
+        for (int o = 0; o < kPorts; ++o) ++offered[o];
+      }
+      env.run(kSlot);
+    }
+  }
+  uint64_t holds = env.hold_pulses - holds_before;
+  std::string worst_text;
+  double worst = 1.0;
+  for (int o = 0; o < kPorts; ++o) {
+    if (o == stalled || offered[o] == 0) continue;
+    uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
+    double rate = static_cast<double>(sent) / static_cast<double>(offered[o]);
+    if (rate < worst) {
+      worst = rate;
+      worst_text = "output " + std::to_string(o) + " sent " + std::to_string(sent) + " of " +
+                   std::to_string(offered[o]) + " offered cells";
+    }
+  }
+  std::printf("  copies for output %d held per middle buffer after the pinned flow alone:%s\n", stalled,
+              filled.c_str());
+  std::printf("  at the end of the stall:%s (bound %" PRId64 "), fewest available buffers %d\n",
+              held.list().c_str(), kStalledPerBuffer, held.fewest_avail);
+  std::printf("  age holds %" PRIu64 ", worst other output: %s\n", holds,
+              worst_text.empty() ? "none" : worst_text.c_str());
+  env.expect(worst >= 0.95, "with output " + std::to_string(stalled) + " stalled " + worst_text);
+  env.expect(held.most() <= kStalledPerBuffer,
+             "a middle buffer holds " + std::to_string(held.most()) + " copies for output " +
+                 std::to_string(stalled) + " at the end of the stall, bound " +
+                 std::to_string(kStalledPerBuffer));
+
+  env.sc_hook = nullptr;
+  return_credits(env, stalled);
+  env.drain(400000);
+  env.final_checks();
+  env.check_counters();
+  expect_delivered(env, per_port(1000));
 }
 
 // ----------------------------------------------------------------------------

@@ -256,8 +256,8 @@ The results on the netlist are given below.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first line is a hang and the second a
-possible hang, so the block is not ready for release.
+`make test` without failing it. The first two lines are hangs and the third
+a possible hang, so the block is not ready for release.
 
 - `bcast_stall` (R2-1, R2-8) passes at 16 ports with its seed 125 but fails
   with `+seed=126`, `+seed=127` and `+seed=128`. The seed-127 case runs in
@@ -269,6 +269,18 @@ possible hang, so the block is not ready for release.
   occupancies of these runs have not been read out. With seed 125 before the
   extra step was moved to every fourth decision, buffer 3 held 127 copies for
   output 5 (mean 107) and no cell of FCN 16 fit again.
+- `bcast_stall_pinned` (R2-1) fails at both sizes. One cell of FCN
+  `NUM_PORTS - 1` every 4 SCs from one input moves the allocation pointer by
+  `NUM_PORTS - 1` and the extra step by one in each turn of four decisions,
+  so the pointer comes back to the same buffer and every copy for the
+  stalled output 5 goes to that buffer. It reaches 127 cells, no cell of
+  FCN `NUM_PORTS` is placed while output 5 stays stalled, and aged
+  broadcast heads hold the decision in 4 of every 5 SCs. At 4 ports (seed
+  129) buffer 2 held 127 copies for the stalled output and output 3 sent 0
+  of 743 offered cells. The threshold of interface section 4.4 does not
+  prevent it, because at the reset factor one stalled pair settles at 512
+  held copies at 16 ports and 128 at 4 ports. The switch drains once the
+  output gets its credits back.
 - The copy side is free of deadlock only while the copies held for stalled
   outputs leave room in every middle buffer (doc/architecture.rst section 16).
   The argument covers `k * f` up to 16, where `k` is the number of stalled
