@@ -21,6 +21,7 @@ void SelectorModel::reset() {
   alloc_ptr_ = 0;
   aged_ptr_ = 0;
   decision_count_ = 0;
+  step_lfsr_ = kStepLfsrSeed;
   hold_count_ = 0;
   hold_input_ = -1;
   errors_ = 0;
@@ -186,9 +187,13 @@ SelDecision SelectorModel::decide(bool age_enable, int hold_limit) {
   if (static_cast<int>(d.reserved.size()) != d.total) errors_++;
   if (last_reserved >= 0) m = (last_reserved + 1) % num_mb;
 
-  // Decision counter and extra pointer step after every fourth decision
+  // Decision counter and extra pointer step after every fourth decision,
+  // sized by the low bits of the LFSR, which then advances
   decision_count_ = (decision_count_ + 1) % kExtraStepPeriod;
-  if (decision_count_ == 0) m = (m + 1) % num_mb;
+  if (decision_count_ == 0) {
+    m = (m + static_cast<int>(step_lfsr_ % static_cast<uint32_t>(num_mb))) % num_mb;
+    step_lfsr_ = (step_lfsr_ >> 1) ^ ((step_lfsr_ & 1u) ? kStepLfsrTaps : 0u);
+  }
   alloc_ptr_ = m;
 
   return d;

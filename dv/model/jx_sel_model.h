@@ -21,6 +21,10 @@ constexpr int kMbAvailMax = 126;
 // Decisions between extra steps of the allocation pointer
 constexpr int kExtraStepPeriod = 4;
 
+// LFSR that sizes the extra step: reset value and Galois taps
+constexpr uint32_t kStepLfsrSeed = 0xACE1u;
+constexpr uint32_t kStepLfsrTaps = 0xB400u;
+
 // One decision. Per-input vectors are indexed by input; cls, fcn and offset
 // are meaningful only where valid is set.
 struct SelDecision {
@@ -65,6 +69,7 @@ class SelectorModel {
   int aged_ptr() const { return aged_ptr_; }
   int rotation_ptr(int fcn, int cls) const;
   int decision_count() const { return decision_count_; }
+  uint32_t step_lfsr() const { return step_lfsr_; }
   int hold_count() const { return hold_count_; }
   int hold_input() const { return hold_input_; }
   int errors() const { return errors_; }
@@ -83,6 +88,7 @@ class SelectorModel {
   int alloc_ptr_ = 0;
   int aged_ptr_ = 0;
   int decision_count_ = 0;
+  uint32_t step_lfsr_ = kStepLfsrSeed;
   int hold_count_ = 0;
   int hold_input_ = -1;
   int errors_ = 0;

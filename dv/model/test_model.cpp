@@ -431,16 +431,15 @@ bool place_three_copies(Harness& h, jx::SwitchModel& m) {
   m.config().out_class_limit = {0, 126};
   for (int mb = 0; mb < 2; mb++) h.reserve_force[force_key(2, mb, 0, 1)] = false;
 
-  // The pointer moves one extra place after every fourth decision. Two idle
-  // decisions first, and two more before copy 2, put the steps where the
-  // placement needs them.
-  h.step();
-  h.step();
+  // At two buffers the LFSR steps the pointer by 1 after D_3 and by 0 at the
+  // next four wraps. Copies 0 and 1 are taken by D_1 and D_2, and copy 2
+  // after that step.
   h.send(make_cell(0, false, 1, 7, 1));
   h.step();
   h.send(make_cell(0, false, 1, 7, 2));
-  h.send(make_cell(1, false, 0, 7, 10));
-  for (int k = 0; k < 4; k++) h.step();
+  h.step();
+  h.step();
+  h.step();
   h.send(make_cell(0, false, 1, 7, 3));
   for (int k = 0; k < 4; k++) h.step();
   bool placed = h.buffer_of.count(3) && h.buffer_of[1] == 0 && h.buffer_of[2] == 1 && h.buffer_of[3] == 1 &&
@@ -520,11 +519,16 @@ void test_loss_per_pair() {
   Harness h(m);
   m.config().out_class_limit = {0, 126};
   for (int mb = 0; mb < 2; mb++) h.reserve_force[force_key(2, mb, 0, 1)] = false;
-  h.step();
-  h.step();
+  // Copy 0 of input 0 is taken by D_1 and copy 1 after the step of 1 that
+  // follows D_3. A cell of input 1 to output 0 then moves the pointer back
+  // to buffer 0 for the copies of input 1.
   h.send(make_cell(0, false, 1, 7, 1));
+  h.step();
+  h.step();
+  h.step();
   h.send(make_cell(0, false, 1, 7, 2));
-  for (int k = 0; k < 5; k++) h.step();
+  h.step();
+  h.send(make_cell(1, false, 0, 7, 10));
   h.send(make_cell(1, false, 1, 7, 11));
   h.send(make_cell(1, false, 1, 7, 12));
   for (int k = 0; k < 6; k++) h.step();

@@ -91,7 +91,9 @@ void test_reservation() {
   check_eq(s.mb_count(1), 126, "release");
 }
 
-// Extra pointer step after every fourth decision, at 4 and 16 buffers
+// Extra pointer step after every fourth decision, sized by the LFSR, at 4
+// and 16 buffers. From reset the low two bits of the LFSR give steps 1, 0,
+// 0, 0, 2 and the low four bits 1, 0, 8, 12, 14, 7.
 void test_extra_step() {
   jx::SelectorModel s(4);
   for (int n = 0; n < 3; n++) s.decide(false, 0);
@@ -103,15 +105,24 @@ void test_extra_step() {
   check_eq(s.alloc_ptr(), 3, "pointer past reservation");
   s.enqueue(0, H, 1);
   s.decide(false, 0);
-  check_eq(s.alloc_ptr(), 1, "reservation then extra step");
+  check_eq(s.alloc_ptr(), 0, "reservation then a step of 0");
+  for (int n = 0; n < 8; n++) s.decide(false, 0);
+  check_eq(s.alloc_ptr(), 0, "two more steps of 0");
+  for (int n = 0; n < 3; n++) s.decide(false, 0);
+  s.enqueue(1, H, 1);
+  s.decide(false, 0);
+  check_eq(s.alloc_ptr(), 3, "reservation then a step of 2");
 
   jx::SelectorModel wide(16);
   for (int n = 0; n < 3; n++) wide.decide(false, 0);
   check_eq(wide.alloc_ptr(), 0, "no step before the fourth decision at 16 buffers");
-  wide.decide(false, 0);
-  check_eq(wide.alloc_ptr(), 1, "extra step on the fourth decision at 16 buffers");
-  for (int n = 0; n < 4; n++) wide.decide(false, 0);
-  check_eq(wide.alloc_ptr(), 2, "extra step on the eighth decision at 16 buffers");
+  const int steps[] = {1, 0, 8, 12, 14, 7};
+  int ptr = 0;
+  for (int step : steps) {
+    for (int n = 0; n < 4; n++) wide.decide(false, 0);
+    ptr = (ptr + step) % 16;
+    check_eq(wide.alloc_ptr(), ptr, "extra step of " + std::to_string(step) + " at 16 buffers");
+  }
 }
 
 // Age override, hold and hold limit
