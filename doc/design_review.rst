@@ -156,7 +156,7 @@ model, are listed in the table below.
        ``96 * P`` cells, which keeps the held copies below 96 per buffer on
        average (architecture section 16.1). An age hold ends after
        ``hold_limit`` SCs.
-     - ``bcast_stall``
+     - ``bcast_stall``, ``bcast_stall_pinned``
    * - R2-2
      - A low-class copy whose descriptor is destroyed waits at a VOQ head while
        126 later copies from its input fill the shared slots. It is never in
@@ -220,7 +220,7 @@ model, are listed in the table below.
        mean is proved. Where traffic aimed at the pointer fills a buffer,
        the hold limit keeps every cell of FCN up to ``C`` moving
        (architecture section 16).
-     - ``bcast_stall`` at 16 ports
+     - ``bcast_stall`` at 16 ports, ``bcast_stall_pinned``
    * - M-1
      - Input 0's copy 0 loses its descriptor, input 1's copy 0 waits behind
        input 0's copy 1 in one buffer, and input 1's copy 1 is a head of

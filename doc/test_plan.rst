@@ -95,18 +95,19 @@ stall_output          Outputs 0 to 3 stalled under FCN-4 traffic, pruning by the
 prune_order           Order of a multicast flow while one output of its group is
                       pruned and unpruned (R2-5)
 bcast_stall           Broadcast from every input with output 5 stalled: other outputs
-                      at their offered rate before and after the overload, copies of a
-                      second stopped output aimed at one middle buffer until it passes
-                      126 cells, so aged broadcast heads hold, runs of holds reaching
-                      ``hold_limit`` and ended by it, every buffer available under the
-                      overload, and the copies held for output 5 per middle buffer at
-                      the end of the stall within the bound of R2-1 (R2-1)
+                      at their offered rate before and after the overload, copies of
+                      the highest output, stopped for a while, aimed at one middle
+                      buffer from the pointer and LFSR of the selector model until it
+                      passes 126 cells, so aged broadcast heads hold, runs of holds
+                      reaching ``hold_limit`` and ended by it, and at most 126 copies
+                      held for output 5 in any middle buffer at the end of the stall
+                      (R2-1)
 bcast_stall_seed127   The same with seed 127 (R2-8)
 bcast_stall_pinned    Output 5 stalled under one FCN-15 cell every 4 SCs from one
-                      input, which brings the allocation pointer back to the same
-                      buffer each turn, then the same flow beside broadcast cells: the
-                      other outputs at their offered rate and the copies held for
-                      output 5 per middle buffer within the bound of R2-1 (R2-1)
+                      input, which a fixed extra step of the pointer would send to one
+                      buffer, then the same flow beside broadcast cells: the other
+                      outputs at their offered rate and at most 126 copies held for
+                      output 5 in any middle buffer (R2-1)
 desc_reserve          A low-class copy with a destroyed descriptor held in its middle
                       buffer by timed high-class copies while 126 later copies of its
                       input fill the shared output slots: it takes the reserved slot

@@ -192,7 +192,7 @@ SelDecision SelectorModel::decide(bool age_enable, int hold_limit) {
   decision_count_ = (decision_count_ + 1) % kExtraStepPeriod;
   if (decision_count_ == 0) {
     m = (m + static_cast<int>(step_lfsr_ % static_cast<uint32_t>(num_mb))) % num_mb;
-    step_lfsr_ = (step_lfsr_ >> 1) ^ ((step_lfsr_ & 1u) ? kStepLfsrTaps : 0u);
+    step_lfsr_ = step_lfsr_next(step_lfsr_);
   }
   alloc_ptr_ = m;
 

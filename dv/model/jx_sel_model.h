@@ -25,6 +25,8 @@ constexpr int kExtraStepPeriod = 4;
 constexpr uint32_t kStepLfsrSeed = 0xACE1u;
 constexpr uint32_t kStepLfsrTaps = 0xB400u;
 
+inline uint32_t step_lfsr_next(uint32_t v) { return (v >> 1) ^ ((v & 1u) ? kStepLfsrTaps : 0u); }
+
 // One decision. Per-input vectors are indexed by input; cls, fcn and offset
 // are meaningful only where valid is set.
 struct SelDecision {

@@ -387,6 +387,11 @@ class Env {
   int cfg_out_limit_h = 126;
   int cfg_out_limit_l = 126;
   bool model_linked() const;
+#ifdef JX_HAVE_SEL_MODEL
+  // Selector model after the last SC record, for stimulus that follows the
+  // allocation pointer
+  const jx::SelectorModel& selector_model() const { return *sel_model_; }
+#endif
   bool switch_model_linked() const;
   uint64_t model_scs_compared = 0;
   uint64_t model_disagreements = 0;

@@ -269,18 +269,15 @@ a possible hang, so the block is not ready for release.
   occupancies of these runs have not been read out. With seed 125 before the
   extra step was moved to every fourth decision, buffer 3 held 127 copies for
   output 5 (mean 107) and no cell of FCN 16 fit again.
-- `bcast_stall_pinned` (R2-1) fails at both sizes. One cell of FCN
-  `NUM_PORTS - 1` every 4 SCs from one input moves the allocation pointer by
-  `NUM_PORTS - 1` and the extra step by one in each turn of four decisions,
-  so the pointer comes back to the same buffer and every copy for the
-  stalled output 5 goes to that buffer. It reaches 127 cells, no cell of
-  FCN `NUM_PORTS` is placed while output 5 stays stalled, and aged
-  broadcast heads hold the decision in 4 of every 5 SCs. At 4 ports (seed
-  129) buffer 2 held 127 copies for the stalled output and output 3 sent 0
-  of 743 offered cells. The threshold of interface section 4.4 does not
-  prevent it, because at the reset factor one stalled pair settles at 512
-  held copies at 16 ports and 128 at 4 ports. The switch drains once the
-  output gets its credits back.
+- `bcast_stall_pinned` (R2-1) stays in `TB_KNOWN_FAIL_16` until it has
+  run at 16 ports with the LFSR step of the allocation pointer. With a fixed
+  extra step of one it failed at both sizes. One input sending a cell of FCN
+  `NUM_PORTS - 1` every 4 SCs brought the pointer back to the same buffer
+  after each turn, that buffer took 127 copies for the stalled output 5,
+  and no cell of FCN `NUM_PORTS` was placed until output 5 resumed (at 4
+  ports output 3 sent 0 of 743 offered cells, seed 129). With the LFSR step
+  it passes at 4 ports, with at most 64 copies for output 5 in one buffer
+  and 780 of 781 offered cells sent by the slowest other output.
 - The copy side is free of deadlock only while the copies held for stalled
   outputs leave room in every middle buffer (doc/architecture.rst section
   16). The budget of 96 x NUM_PORTS cells in the congestion threshold keeps
