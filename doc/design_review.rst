@@ -263,16 +263,29 @@ Every fix above is in the RTL. The top-level tests run at 16 and at 4 ports.
 README. The state of the three cases that need a stalled output or a destroyed
 descriptor is as follows.
 
-- R2-1 and R2-8 (``bcast_stall``). The hold counter of the copy selector
-  counts held SCs over all inputs, so a run of holds from alternating inputs
-  also ends after ``hold_limit`` SCs, and the allocation pointer steps after
-  every fourth decision. The test passes at both sizes with its seed 125,
-  but at 16 ports it fails with seeds 126 to 128 (README known issues), so
-  R2-8 is not closed. With seed 125 at 16 ports it
-  reaches 402 age holds in runs of at most 4 SCs with ``hold_limit`` 4, the
-  copies for output 5 reach all 16 middle buffers (106 to 136 each over the
-  run), and the fewest cells sent by another output are 2,312 of 2,316
-  offered before the holds and 2,195 of 2,201 after them.
+- R2-1 and R2-8 (``bcast_stall``, ``bcast_stall_pinned``). The hold counter
+  of the copy selector counts held SCs over all inputs, so a run of holds
+  from alternating inputs also ends after ``hold_limit`` SCs, and the
+  allocation pointer takes an extra step of LFSR size after every fourth
+  decision. Broadcast traffic with output 5 stalled seldom fills a middle
+  buffer under the budget of the threshold, so ``bcast_stall`` reaches its
+  age holds in a phase of its own. The highest output is stopped, unicast
+  cells fill its output buffer, and each further cell takes the group in
+  which that output's copy lands in buffer 0, from the pointer and LFSR of
+  the selector model, one cell at a time. With seeds 125 to 128 at 16 ports
+  every aimed decision took the predicted pointer, buffer 0 passed 126
+  cells, and that phase made 220 to 234 age holds in runs of at most 4 SCs
+  with ``hold_limit`` 4, some of them reaching it. The slowest other output
+  sent at least 99% of the offered cells before and after the holds. At the
+  end of the stall one middle buffer held at most 117 copies for output 5
+  (seeds 125 and 127), where 126 is checked. In the overload phase a
+  buffer also passed 126 cells with seeds 125, 127 and 128, and those holds
+  ended at the limit as well. ``bcast_stall_pinned`` sends one cell of FCN
+  ``P - 1`` every 4 SCs from one input. With a fixed step of one this
+  brought the pointer back after every turn, one buffer took 127 copies for
+  the stalled output and no broadcast cell was placed until it resumed.
+  With the LFSR step it passes at both sizes, with at most 63 copies in one
+  buffer at 16 ports (seed 129, 70 with seed 130).
 - R2-2 (``desc_reserve``). High-class cells first take the output while
   low-class copies of one input queue in every middle buffer. One descriptor
   is then destroyed through ``ECC_INJECT``, and the monitor names its copy.

@@ -283,28 +283,9 @@ values.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first two lines are hangs and the third
-a possible hang, so the block is not ready for release.
+`make test` without failing it. The first line is a possible hang, so the
+block is not ready for release.
 
-- `bcast_stall` (R2-1, R2-8) passes at 16 ports with its seed 125 but fails
-  with `+seed=126`, `+seed=127` and `+seed=128`. The seed-127 case runs in
-  `make test` as `bcast_stall_seed127`, listed in `TB_KNOWN_FAIL_16`: after the age holds, with
-  output 5 still stalled, the slowest other output sends only 721 of 2,149
-  offered cells (seed 126), 131 of 2,265 (seed 127) and 1,572 of 2,192
-  (seed 128), checked at cycle 90,970, and the
-  switch drains once output 5 gets its credits back. The middle-buffer
-  occupancies of these runs have not been read out. With seed 125 before the
-  extra step was moved to every fourth decision, buffer 3 held 127 copies for
-  output 5 (mean 107) and no cell of FCN 16 fit again.
-- `bcast_stall_pinned` (R2-1) stays in `TB_KNOWN_FAIL_16` until it has
-  run at 16 ports with the LFSR step of the allocation pointer. With a fixed
-  extra step of one it failed at both sizes. One input sending a cell of FCN
-  `NUM_PORTS - 1` every 4 SCs brought the pointer back to the same buffer
-  after each turn, that buffer took 127 copies for the stalled output 5,
-  and no cell of FCN `NUM_PORTS` was placed until output 5 resumed (at 4
-  ports output 3 sent 0 of 743 offered cells, seed 129). With the LFSR step
-  it passes at 4 ports, with at most 64 copies for output 5 in one buffer
-  and 780 of 781 offered cells sent by the slowest other output.
 - The copy side is free of deadlock only while the copies held for stalled
   outputs leave room in every middle buffer (doc/architecture.rst section
   16). The budget of 96 x NUM_PORTS cells in the congestion threshold keeps
@@ -314,6 +295,15 @@ a possible hang, so the block is not ready for release.
   at the pointer can still fill one buffer, and cells of FCN above the
   available buffers then wait, in age holds ended by `hold_limit`, until the
   stalled output resumes.
+- `xoff` and `ecc_kill` fail at 16 ports since the congestion threshold
+  was taken from the budget of 96 x NUM_PORTS cells, and both are listed in
+  `TB_KNOWN_FAIL_16`. They failed in the same way before the LFSR step was
+  added and pass at 4 ports. In `xoff` (seed 107) the broadcast cells from
+  every input are pruned at admission (3,111 drops), and only 6 of 16 ports
+  see XOFF rise and fall at the thresholds that the test sets. In
+  `ecc_kill` (seed 118) the mixed traffic of the kill phases at load 0.3
+  is pruned, and 9 cells are dropped with reason ADMIT where the test
+  expects none. Both stimuli need a rework below the threshold.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
