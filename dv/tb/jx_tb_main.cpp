@@ -251,14 +251,18 @@ void test_errors(Env& env) {
 // XOFF raised and dropped within two slots
 // ----------------------------------------------------------------------------
 void test_xoff(Env& env) {
-  env.set_group(kGroupAll, kAllPorts);
+  // Cells to outputs 0 to 3 only. Broadcast cells from every input reach
+  // the congestion threshold at 16 ports before most queues reach the on
+  // threshold.
+  const int group_four = 4001;
+  env.set_group(group_four, 0xFu);
   for (int p = 0; p < kPorts; ++p) env.xoff_thresh[p] = 0x02060206u;
   env.opt.honor_xoff = true;
   env.opt.allow_admission_drops = true;
   setup(env);
   for (int slot = 0; slot < 250; ++slot) {
     for (int i = 0; i < kPorts; ++i) {
-      if (env.queued(i) < 2) env.send(multicast(env, i, kGroupAll));
+      if (env.queued(i) < 2) env.send(multicast(env, i, group_four));
     }
     env.run(kSlot);
   }

@@ -430,6 +430,12 @@ void test_group_commit(Env& env) {
 // ----------------------------------------------------------------------------
 void test_ecc_kill(Env& env) {
   auto groups = random_groups(env, 48);
+
+  // Mixed traffic at about 0.6 cells per output and slot, which stays below
+  // the congestion threshold at every size. Half the cells are unicast and
+  // half take a group of FCN 2 to NUM_PORTS.
+  const double mean_fcn = (1.0 + (2.0 + kPorts) / 2.0) / 2.0;
+  const double load = 0.6 / mean_fcn;
   env.opt.watchdog = kNoWatchdog;
   start(env);
 
@@ -446,7 +452,7 @@ void test_ecc_kill(Env& env) {
                                      kTargetOutput + fold(2)};
   for (uint32_t target : single_targets) {
     env.apb_write(kRegEccInject, target);
-    mixed_traffic(env, tracker, groups, 0.3, 1200);
+    mixed_traffic(env, tracker, groups, load, 1200);
   }
   settle(env, tracker, 4000, 100000);
   uint32_t corr = env.apb_read(kRegCntEccCorr) - corr_base;
@@ -482,7 +488,7 @@ void test_ecc_kill(Env& env) {
     uint32_t log_before = env.apb_read(kRegCntEccUncorr);
     env.apb_write(kRegEccInject, kill.target | kInjectDouble);
     uint64_t inject_cycle = env.cycle();
-    mixed_traffic(env, tracker, groups, 0.3, 1200);
+    mixed_traffic(env, tracker, groups, load, 1200);
 
     // Every other copy leaves without waiting for the loss timer
     settle(env, tracker, 3000, 60000);

@@ -295,15 +295,6 @@ block is not ready for release.
   at the pointer can still fill one buffer, and cells of FCN above the
   available buffers then wait, in age holds ended by `hold_limit`, until the
   stalled output resumes.
-- `xoff` and `ecc_kill` fail at 16 ports since the congestion threshold
-  was taken from the budget of 96 x NUM_PORTS cells, and both are listed in
-  `TB_KNOWN_FAIL_16`. They failed in the same way before the LFSR step was
-  added and pass at 4 ports. In `xoff` (seed 107) the broadcast cells from
-  every input are pruned at admission (3,111 drops), and only 6 of 16 ports
-  see XOFF rise and fall at the thresholds that the test sets. In
-  `ecc_kill` (seed 118) the mixed traffic of the kill phases at load 0.3
-  is pruned, and 9 cells are dropped with reason ADMIT where the test
-  expects none. Both stimuli need a rework below the threshold.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
