@@ -1011,9 +1011,9 @@ struct MidHeld {
 constexpr int64_t kStalledPerBuffer = 126;
 
 // One cell of the pinned group and three idle SCs from one input. The
-// cell's FCN is NUM_PORTS - 1, so with the extra step after every fourth
-// decision the allocation pointer is back in place after each cell, and
-// each output of the group takes its copies from one middle buffer.
+// cell's FCN is NUM_PORTS - 1, so a fixed extra step of one after every
+// fourth decision would bring the allocation pointer back after each cell,
+// and each output of the group would take its copies from one middle buffer.
 void send_pinned(Env& env, Tracker& tracker, int input, int prio) {
   tracker.send(env, env.new_cell(input, prio, true, kGroupPinned));
   env.run(2 * kSlot);
@@ -1062,7 +1062,8 @@ struct Aim {
   }
 
 #ifdef JX_HAVE_SEL_MODEL
-  // Pointer of the decision that takes a cell sent now
+  // Pointer of the decision that takes a cell sent now. The model decides
+  // one SC ahead of the records, so lag - 2 idle decisions come first.
   int project(const jx::SelectorModel& sel) const {
     int ptr = sel.alloc_ptr();
     int count = sel.decision_count();
@@ -1097,7 +1098,7 @@ struct Aim {
   }
 };
 
-// Starts the switch with ageing on and the two groups of the stall tests
+// Starts the switch with ageing on and the groups of the stall tests
 void start_stall(Env& env, uint32_t pinned_fanout, uint32_t age_limit, int hold_limit, const Aim* aim = nullptr) {
   env.set_group(kGroupAll, kAllPorts);
   env.set_group(kGroupPinned, pinned_fanout);
