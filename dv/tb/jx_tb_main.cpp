@@ -20,6 +20,7 @@ void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_stall_output(Env& env);
 void test_bcast_stall(Env& env);
+void test_bcast_stall_pinned(Env& env);
 void test_desc_reserve(Env& env);
 void test_ecc_log(Env& env);
 void test_prune_order(Env& env);
@@ -250,14 +251,18 @@ void test_errors(Env& env) {
 // XOFF raised and dropped within two slots
 // ----------------------------------------------------------------------------
 void test_xoff(Env& env) {
-  env.set_group(kGroupAll, kAllPorts);
+  // Cells to outputs 0 to 3 only. Broadcast cells from every input reach
+  // the congestion threshold at 16 ports before most queues reach the on
+  // threshold.
+  const int group_four = 4001;
+  env.set_group(group_four, 0xFu);
   for (int p = 0; p < kPorts; ++p) env.xoff_thresh[p] = 0x02060206u;
   env.opt.honor_xoff = true;
   env.opt.allow_admission_drops = true;
   setup(env);
   for (int slot = 0; slot < 250; ++slot) {
     for (int i = 0; i < kPorts; ++i) {
-      if (env.queued(i) < 2) env.send(multicast(env, i, kGroupAll));
+      if (env.queued(i) < 2) env.send(multicast(env, i, group_four));
     }
     env.run(kSlot);
   }
@@ -410,10 +415,11 @@ void test_commit_lookups(Env& env) {
 
   // Four broadcast cells a slot from inputs in turn, twice what the selector
   // takes at every size, so cells wait in the input buffers when the commit
-  // starts. The backlog stays below the congestion threshold, which a
-  // broadcast from every input overruns at 16 ports.
+  // starts. The burst is kept short because its backlog reaches the
+  // congestion threshold after about 30 slots at 4 ports.
   const int per_slot = 4;
-  for (int t = 0; t < 40; ++t) {
+  const int burst_slots = 20;
+  for (int t = 0; t < burst_slots; ++t) {
     for (int k = 0; k < per_slot; ++k) env.send(multicast(env, (t * per_slot + k) % kPorts, kGroupAll));
     env.run(kSlot);
   }
@@ -887,6 +893,7 @@ const TestEntry kTests[] = {
     {"reserve_return", test_reserve_return, 122},
     {"bcast_stall", tb::test_bcast_stall, 125},
     {"bcast_stall_seed127", tb::test_bcast_stall, 127},
+    {"bcast_stall_pinned", tb::test_bcast_stall_pinned, 129},
     {"desc_reserve", tb::test_desc_reserve, 123},
     {"ecc_log", tb::test_ecc_log, 124},
 };
