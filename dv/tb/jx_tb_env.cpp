@@ -294,6 +294,10 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
   }
   if (apb_err_) return;
   model_config_write(addr, data);
+  if (addr == kRegOutLimit) {
+    cfg_out_limit_h = static_cast<int>(data & 0x7Fu);
+    cfg_out_limit_l = static_cast<int>((data >> 8) & 0x7Fu);
+  }
 
   // A two-bit injection into the data array of an output buffer marks the
   // next cell written there bad. Arming again before it fires adds nothing.

@@ -744,31 +744,106 @@ void test_desc_reserve(Env& env) {
   const int input = fold(1);
   const int output = fold(2);
   const int mid = fold(4);
-  const int burst_a = fold(0);
-  const int burst_b = fold(3);
   const int blocker = kPorts > 4 ? fold(6) : fold(0);
-  const int extra = kPorts > 4 ? fold(7) : fold(3);
+  const int shifter = kPorts > 4 ? fold(7) : fold(3);
   const int low = 1;
   const int high = 0;
   const int prio_low = 0;
   const int prio_high = 7;
-  const int stock_slots = kPorts > 4 ? 100 : 80;
-  const int extra_percent = kPorts > 4 ? 30 : 10;
-  const int held_slots = 400;
+  const int probes = 3;
+  const int arm_backlog = kPorts > 4 ? 100 : 160;
+  const int burst_trigger = kPorts > 4 ? 3 : 8;
+  const int arm_pause = 12;
+  const int burst_per_port = (16 + kPorts - 2) / (kPorts - 1);
+  const int max_scs = 20000;
+  const uint32_t limit_both = 126u | (126u << 8);
+
+  // Each P decisions the pointer moves P/2 places for the input's cells and
+  // P/4 extra places, so a sweep cell of FCN P/4 sent once per P SCs keeps
+  // the buffers of every sweep the same. Its copies go to other outputs.
+  const int sweep_fcn = kPorts / 4;
+  const int sweep_group = 300;
+  const int shift_group = 310;
+  std::vector<int> others;
+  for (int o = 0; o < kPorts; ++o) {
+    if (o != output) others.push_back(o);
+  }
+  auto fanout_of = [&](int count) {
+    uint32_t fanout = 0;
+    for (int k = 0; k < count; ++k) fanout |= 1u << others[static_cast<size_t>(k)];
+    return fanout;
+  };
+  env.set_group(sweep_group, fanout_of(sweep_fcn));
+  for (int s = 1; s < kPorts; ++s) env.set_group(shift_group + s, fanout_of(s));
+
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
   env.opt.allow_admission_drops = true;
+  env.cfg_out_limit_l = 0;
   start(env);
   const uint32_t timeout = 256;
   env.apb_write(kRegLossTimeout, timeout);
+  env.apb_write(kRegCtrl, 5u << 4);
   int_take(env);
   std::array<uint32_t, 32> loss_base = read_loss(env);
+  Tracker tracker;
 
   // The pair (mid, output) has first priority in the matches M_j with
-  // j = diagonal mod P. M_j is seen in the record of SC j+1.
+  // j = diagonal mod P. A match is numbered by the record that shows it,
+  // minus one.
   const int diagonal = ((output - mid) % kPorts + kPorts) % kPorts;
+  int64_t tick = 0;
+  int diag_shift = 0;
+  auto diagonal_of = [&](int64_t match) { return static_cast<int>((match + diag_shift) % kPorts); };
 
   VoqTracker voqs;
+  auto position_of_destroyed = [&]() {
+    const auto& queue = voqs.at(mid, low, output);
+    for (size_t k = 0; k < queue.size(); ++k) {
+      if (queue[k].destroyed) return static_cast<int>(k);
+    }
+    return -1;
+  };
+  auto is_later = [&](const VoqCopy& copy) {
+    return copy.input == voqs.destroyed.input && copy.seq != voqs.destroyed.seq &&
+           ((copy.seq - voqs.destroyed.seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1));
+  };
+  auto copies_queued = [&](int cls, bool later_only) {
+    int count = 0;
+    for (int m = 0; m < kPorts; ++m) {
+      for (const VoqCopy& copy : voqs.at(m, cls, output)) count += !later_only || is_later(copy);
+    }
+    return count;
+  };
+
+  // Sweeps in flight, oldest first
+  struct Sweep {
+    int64_t sent = 0;
+    int64_t target = 0;
+    uint32_t buffers = 0;
+    bool placed = false;
+    int granted = 0;
+  };
+  std::deque<Sweep> sweeps;
+  int probes_sent = 0;
+  int probes_seen = 0;
+  int latency = -1;
+  bool latency_same = true;
+  bool sweeping = false;
+  bool calibrated = false;
+  int64_t shift_settle = 0;
+  int shifts = 0;
+  std::vector<int64_t> block_targets;
+  int64_t delayed_send = -1;
+  int blocks = 0;
+  int blocks_covered = 0;
+
+  bool burst_granted = false;
+  int burst_left = 0;
+  bool guard_covered = false;
+  int cover_misses = 0;
+  int later_backlog_at_limit = -1;
+
   bool destroyed_moved = false;
   int later_granted = 0;
   int later_at_move = -1;
@@ -778,35 +853,60 @@ void test_desc_reserve(Env& env) {
   int shared_at_move = -1;
   ScRecord prev;
   bool have_prev = false;
-  bool blocking = false;
-  int block_phase = 0;
-  std::vector<int> block_offsets(static_cast<size_t>(kPorts), 0);
-  int block_seen = 0;
-  int block_first = 0;
-  int block_total = 0;
-  Tracker tracker;
-  voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord& rec) {
-    if (head.output != output) return;
 
-    // Every three grants of the timed copies move the send phase by the
-    // offset most of them had from the first priority of the pair
-    if (head.cls == high) {
-      if (!blocking || head.input != blocker) return;
-      int offset = ((diagonal - (rec.count - 1)) % kPorts + kPorts) % kPorts;
-      ++block_total;
-      block_first += offset == 0;
-      ++block_offsets[static_cast<size_t>(offset)];
-      if (++block_seen == 3) {
-        int mode = static_cast<int>(std::max_element(block_offsets.begin(), block_offsets.end()) -
-                                    block_offsets.begin());
-        block_phase = (block_phase + mode) % kPorts;
-        std::fill(block_offsets.begin(), block_offsets.end(), 0);
-        block_seen = 0;
+  auto send_sweep = [&](int64_t target) {
+    Sweep sweep;
+    sweep.sent = tick;
+    sweep.target = target;
+    sweeps.push_back(sweep);
+    tracker.send(env, env.new_cell(blocker, prio_high, true, sweep_group));
+  };
+
+  voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
+    if (head.input == blocker && head.cls == high) {
+      if (sweeps.empty() || !sweeps.front().placed) return;
+      Sweep sweep = sweeps.front();
+      if (++sweeps.front().granted == popcount(sweep.buffers)) sweeps.pop_front();
+      if (sweep.granted > 0) return;
+      int measured = static_cast<int>(tick - 1 - sweep.sent);
+      if (probes_seen < probes) {
+        if (latency >= 0 && measured != latency) latency_same = false;
+        latency = std::max(latency, measured);
+        ++probes_seen;
+      } else if (tick - 1 != sweep.target) {
+        latency_same = false;
+      }
+      if (diagonal_of(tick - 1) == diagonal && destroyed_moved == false && position_of_destroyed() == 0) {
+        ++blocks;
+        blocks_covered += (sweep.buffers >> mid) & 1u;
+      }
+      // Sweeps at the first priority of the pair settle the pointer
+      if (sweeping && !calibrated && tick - 1 == sweep.target && diagonal_of(sweep.target) == diagonal &&
+          tick >= shift_settle) {
+        if ((sweep.buffers >> mid) & 1u) {
+          calibrated = true;
+        } else {
+          int first = 0;
+          while (!((sweep.buffers >> first) & 1u) || ((sweep.buffers >> ((first + kPorts - 1) % kPorts)) & 1u)) {
+            ++first;
+          }
+          int shift = ((mid - first - (sweep_fcn - 1)) % kPorts + kPorts) % kPorts;
+          tracker.send(env, env.new_cell(shifter, prio_high, true, shift_group + shift));
+          shift_settle = tick + 2 * kPorts + latency;
+          ++shifts;
+        }
       }
       return;
     }
-
-    if (head.cls != low || !voqs.fired || destroyed_moved) return;
+    if (head.output != output) return;
+    if (head.cls == high) {
+      if (burst_left > 0) {
+        burst_granted = true;
+        --burst_left;
+      }
+      return;
+    }
+    if (!voqs.fired || destroyed_moved) return;
     if (head.destroyed) {
       destroyed_moved = true;
       later_at_move = later_granted;
@@ -816,51 +916,135 @@ void test_desc_reserve(Env& env) {
           have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
     } else if (m == mid) {
       ++ahead_granted;
-    } else if (head.input == voqs.destroyed.input &&
-               ((head.seq - voqs.destroyed.seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1))) {
+    } else if (is_later(head)) {
       ++later_granted;
     }
   };
+
   env.sc_hook = [&](const ScRecord& rec) {
+    ++tick;
+    diag_shift = ((rec.count - static_cast<int>(tick % kPorts)) % kPorts + kPorts) % kPorts;
     voqs.on_sc(rec);
     prev = rec;
     have_prev = true;
-    if (blocking && rec.count % kPorts == block_phase) {
-      tracker.send(env, env.new_cell(blocker, prio_high, false, output));
+
+    // The copies of the oldest unplaced sweep
+    uint32_t placed = 0;
+    for (int m = 0; m < kPorts; ++m) {
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_input[m] == blocker && rec.cp_class[m] == high) placed |= 1u << m;
+    }
+    if (placed != 0) {
+      for (Sweep& sweep : sweeps) {
+        if (sweep.placed) continue;
+        sweep.buffers = placed;
+        sweep.placed = true;
+        break;
+      }
+    }
+
+    // A limit write is taken in some SC before the environment learns of it,
+    // so every match of that window must come out the same under both values
+    if (guard_covered) {
+      bool taken = false;
+      for (int m = 0; m < kPorts; ++m) {
+        taken = taken || (((rec.gnt_valid >> m) & 1u) && rec.gnt_output[m] == output && rec.gnt_class[m] == high);
+      }
+      cover_misses += !taken;
+    }
+
+    // Probes, one at a time
+    if (probes_sent < probes && sweeps.empty() && tick % (3 * kPorts) == 0) {
+      ++probes_sent;
+      send_sweep(-1);
+    }
+    if (delayed_send == tick) send_sweep(tick + latency);
+    if (!sweeping || destroyed_moved) return;
+
+    // One sweep per P SCs. It goes to the first-priority match of the pair
+    // when the destroyed copy will be the head of its VOQ by then, and one
+    // match later otherwise, so that the heads ahead of it can leave.
+    int64_t target = tick + latency;
+    if (diagonal_of(target) != diagonal) return;
+    bool block = !calibrated;
+    if (calibrated) {
+      int position = position_of_destroyed();
+      int free_matches = 0;
+      for (int64_t k = tick; k < target; ++k) {
+        if (diagonal_of(k) != diagonal) continue;
+        if (std::find(block_targets.begin(), block_targets.end(), k) == block_targets.end()) ++free_matches;
+      }
+      block = position >= 0 && free_matches >= position;
+    }
+    if (block) {
+      block_targets.push_back(target);
+      send_sweep(target);
+    } else {
+      delayed_send = tick + 1;
     }
   };
 
-  // High-class bursts take the output while the input's low-class copies
-  // queue in every middle buffer
-  for (int k = 0; k < stock_slots; ++k) {
-    tracker.send(env, env.new_cell(input, prio_low, false, output));
-    tracker.send(env, env.new_cell(burst_a, prio_high, false, output));
-    tracker.send(env, env.new_cell(burst_b, prio_high, false, output));
-    env.run(kSlot);
-  }
-  for (int k = 0; k < 4; ++k) {
-    tracker.send(env, env.new_cell(input, prio_low, false, output));
-    env.run(kSlot);
-  }
+  // Low-class cells of the input at line rate. With no shared slot for the
+  // low class only the in-order copy moves, on the reserved slot, so the
+  // others queue in every middle buffer.
+  bool armed = false;
+  int pause = 0;
+  bool burst_sent = false;
+  int position_at_burst = -1;
+  int later_at_burst = -1;
+  for (int k = 0; k < max_scs && !destroyed_moved; ++k) {
+    if (k % 2 == 0 && pause == 0 && env.queued(input) == 0) {
+      tracker.send(env, env.new_cell(input, prio_low, false, output));
+    }
+    env.run(kSc);
+    if (probes_seen < probes) continue;
 
-  // The arm fires on the next copy linked behind a VOQ head of the middle
-  // buffer, one of the input's. From then on one high-class copy is timed
-  // to the SCs in which the pair has first priority, and a few others come
-  // at random, so the later copies of the input pass through the other
-  // middle buffers.
-  blocking = true;
-  env.apb_write(kRegEccInject, destroy_descriptor(mid));
-  voqs.arm(mid);
-  for (int k = 0; k < held_slots && !destroyed_moved; ++k) {
-    tracker.send(env, env.new_cell(input, prio_low, false, output));
-    if (env.randint(0, 99) < extra_percent) tracker.send(env, env.new_cell(extra, prio_high, false, output));
-    env.run(kSlot);
+    // The arm fires on the next copy linked behind a VOQ head of the middle
+    // buffer, one of the input's. The input pauses first, because the write
+    // takes effect some SCs before it completes and no copy may be linked in
+    // between.
+    if (!armed && pause == 0 && copies_queued(low, false) >= arm_backlog) pause = 1;
+    if (!armed && pause > 0 && ++pause > arm_pause) {
+      env.apb_write(kRegEccInject, destroy_descriptor(mid));
+      voqs.arm(mid);
+      armed = true;
+      pause = 0;
+    }
+
+    // A few copies ahead of the destroyed one in its buffer, high-class
+    // copies take the output while the shared slots open to the low class
+    if (armed && voqs.fired && !burst_sent) {
+      int position = position_of_destroyed();
+      if (position >= 0 && position <= burst_trigger) {
+        position_at_burst = position;
+        later_at_burst = copies_queued(low, true);
+        for (int p = 0; p < kPorts; ++p) {
+          if (p == input) continue;
+          for (int n = 0; n < burst_per_port; ++n) {
+            tracker.send(env, env.new_cell(p, prio_high, false, output));
+            ++burst_left;
+          }
+        }
+        burst_sent = true;
+      }
+    }
+    if (burst_granted && !sweeping) {
+      guard_covered = true;
+      env.apb_write(kRegOutLimit, limit_both);
+      env.run(2 * kSc);
+      guard_covered = false;
+      later_backlog_at_limit = copies_queued(low, true);
+      sweeping = true;
+    }
   }
-  blocking = false;
+  sweeping = false;
   settle(env, tracker, 4 * timeout + 3000, 60000);
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   const VoqCopy& hit = voqs.destroyed;
+  std::printf("  send-to-grant latency %d matches%s, pointer shifts %d, destroyed copy %d deep when the output "
+              "was opened, %d later copies queued then and %d at the limit change\n",
+              latency, latency_same ? "" : " (not constant)", shifts, position_at_burst, later_at_burst,
+              later_backlog_at_limit);
   std::printf("  destroyed copy: stored %d (input %d, output %d, class %d, number %d), moved %d after "
               "%d copies ahead of it in its buffer and %d later copies of its input\n",
               voqs.fired ? 1 : 0, hit.input, hit.output, hit.cls, hit.seq, destroyed_moved ? 1 : 0,
@@ -868,19 +1052,25 @@ void test_desc_reserve(Env& env) {
   std::printf("  destroyed copy granted the %s slot with %d shared slots held, reserve_ok %d\n",
               kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "no", shared_at_move,
               reserve_ok_at_move ? 1 : 0);
-  std::printf("  timed high-class copies %d, %d of them at the first priority of the pair\n", block_total,
-              block_first);
+  std::printf("  first-priority matches with the destroyed copy at the head: %d, its buffer swept in %d, "
+              "limit window misses %d\n",
+              blocks, blocks_covered, cover_misses);
   std::printf("  cells %zu, copies lost %d, ECC_LOG %s, INT_STATUS %s\n", tracker.cells.size(),
               tracker.missing(), hex(log).c_str(), hex(status).c_str());
+  env.expect(cover_misses == 0, "a match while the low limit changed had no high-class grant at the output");
   env.expect(voqs.fired && hit.output == output && hit.cls == low && hit.input == input,
              "the destroyed descriptor was not one of the input's low-class copies");
   env.expect(destroyed_moved, "the copy with the destroyed descriptor never left its middle buffer");
-  env.expect(later_at_move >= 126, std::to_string(later_at_move) +
+  env.expect(later_at_move == 126, std::to_string(later_at_move) +
                                        " later copies reached the output buffer ahead of the destroyed one");
   env.expect(kind_at_move == 2 && shared_at_move == 126 && reserve_ok_at_move,
              "the destroyed head did not take the reserved slot with the shared slots held and reserve_ok");
   env.expect(tracker.missing() == 1,
              std::to_string(tracker.missing()) + " copies lost, expected the destroyed one");
+  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMid + static_cast<uint32_t>(mid))) &&
+                 (log & 0x100u) != 0,
+             "ECC_LOG reads " + hex(log) + " after the descriptor error");
+  env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
   env.expect((status & (kIntLate | kIntFatal)) == 0, "a late discard or a fatal cause was raised");
   check_loss_counts(env, tracker, loss_base, "destroyed head");
 
