@@ -263,19 +263,30 @@ descriptor is as follows.
   copies for output 5 reach all 16 middle buffers (106 to 136 each over the
   run), and the fewest cells sent by another output are 2,312 of 2,316
   offered before the holds and 2,195 of 2,201 after them.
-- R2-2 (``desc_reserve``). High-class cells first take the output while
-  low-class copies of one input queue in every middle buffer. One descriptor
-  is then destroyed through ``ECC_INJECT``, and the monitor names its copy.
-  From then on one high-class copy is sent each ``P`` SCs, at a phase that
-  the test moves towards the SC in which the pair of that middle buffer and
-  the output has first priority (architecture section 9.3), and a few more
-  come at random. The later copies of the input therefore pass through the other
-  middle buffers while the destroyed copy waits. At 4 ports 126 later copies
-  reach the output buffer ahead of it, and it then takes the reserved slot
-  of its class with all 126 shared slots held and ``reserve_ok`` 1. It is
-  lost exactly once, the loss timer skips its number, and the class goes on.
-  At 16 ports 63 later copies arrive before the shared slots fill with other
-  cells, so the case is not closed at full size.
+- R2-2 (``desc_reserve``). ``OUT_LIMIT.low`` is 0 at first, so only the
+  in-order copy of one input moves, on the reserved slot, while its later
+  copies queue in every middle buffer. One descriptor is then destroyed
+  through ``ECC_INJECT`` while the input pauses, and the monitor names its
+  copy. No other input sends low-class cells to the output. When a few
+  copies are left ahead of the destroyed one in its buffer, a burst of
+  high-class cells holds the output while ``OUT_LIMIT.low`` is raised to 126,
+  so that no match depends on the SC in which the write takes effect. From
+  then on a sweep cell (high class, FCN ``P/4``, to other outputs) is sent
+  every ``P`` SCs. The input's cells, the sweep and the extra step together
+  move the pointer ``P`` places in ``P`` decisions (architecture section
+  6.5), so every sweep lands in the same buffers, and one multicast cell
+  moves the pointer until the destroyed copy's buffer is among them. The
+  sweep is timed to the match in which that buffer and the output have first
+  priority (architecture section 9.3), so the buffer is taken in every such
+  match once the destroyed copy is its head, and the later copies pass
+  through the other buffers. No high-class copy reaches the output after the
+  burst. The ports, the priorities and the start phase are drawn from the
+  seed. With its own seed and with seeds 1 to 10, at both sizes, 126 later
+  copies reach the output buffer ahead of the destroyed copy, which then
+  takes the reserved slot of its class with all 126 shared slots held by
+  them and ``reserve_ok`` 1. It is lost exactly once, the loss timer skips
+  its number, and the class goes on. The stimulus relies on the pointer rule
+  of architecture section 6.5 and must be reworked if that rule changes.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream

@@ -100,10 +100,10 @@ bcast_stall           Broadcast from every input with output 5 stalled: other ou
                       runs of holds reaching ``hold_limit`` and ended by it (R2-1)
 bcast_stall_seed127   The same with seed 127 (R2-8)
 desc_reserve          A low-class copy with a destroyed descriptor held in its middle
-                      buffer by timed high-class copies while 126 later copies of its
-                      input fill the shared output slots: it takes the reserved slot
-                      with ``reserve_ok``, is lost once, and the class does not hang
-                      (R2-2)
+                      buffer by timed high-class sweeps to other outputs while 126
+                      later copies of its input fill the shared output slots: it
+                      takes the reserved slot with ``reserve_ok``, is lost once, and
+                      the class does not hang (R2-2)
 ====================  ===============================================================
 
 1.2 Unit tests

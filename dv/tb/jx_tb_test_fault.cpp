@@ -741,17 +741,25 @@ void test_anon_timeout(Env& env) {
 // Destroyed descriptor at a VOQ head with the shared slots held
 // ----------------------------------------------------------------------------
 void test_desc_reserve(Env& env) {
-  const int input = fold(1);
-  const int output = fold(2);
-  const int mid = fold(4);
-  const int blocker = kPorts > 4 ? fold(6) : fold(0);
-  const int shifter = kPorts > 4 ? fold(7) : fold(3);
+  // Ports, priorities and phases drawn from the seed
+  std::vector<int> ports(static_cast<size_t>(kPorts));
+  std::iota(ports.begin(), ports.end(), 0);
+  std::shuffle(ports.begin(), ports.end(), env.rng);
+  const int input = ports[0];
+  const int blocker = ports[1];
+  const int shifter = ports[2];
+  const int output = env.randint(0, kPorts - 1);
+  const int mid = env.randint(0, kPorts - 1);
   const int low = 1;
   const int high = 0;
-  const int prio_low = 0;
-  const int prio_high = 7;
+  const int prio_low = env.randint(0, 3);
+  const int prio_high = env.randint(4, 7);
   const int probes = 3;
-  const int arm_backlog = kPorts > 4 ? 100 : 160;
+
+  // Once the sweeps run, the input's new copies reach only half of the
+  // buffers, so the copies queued before must last until 126 are in
+  const int arm_backlog = (kPorts > 4 ? 200 : 160) + env.randint(0, kPorts);
+  const int start_delay = env.randint(0, 2 * kPorts);
   const int burst_trigger = kPorts > 4 ? 3 : 8;
   const int arm_pause = 12;
   const int burst_per_port = (16 + kPorts - 2) / (kPorts - 1);
@@ -787,6 +795,7 @@ void test_desc_reserve(Env& env) {
   int_take(env);
   std::array<uint32_t, 32> loss_base = read_loss(env);
   Tracker tracker;
+  env.run(static_cast<uint64_t>(start_delay) * kSc);
 
   // The pair (mid, output) has first priority in the matches M_j with
   // j = diagonal mod P. A match is numbered by the record that shows it,
@@ -1041,6 +1050,8 @@ void test_desc_reserve(Env& env) {
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   const VoqCopy& hit = voqs.destroyed;
+  std::printf("  input %d, output %d, middle buffer %d, sweeps from input %d, pointer moved by input %d\n", input,
+              output, mid, blocker, shifter);
   std::printf("  send-to-grant latency %d matches%s, pointer shifts %d, destroyed copy %d deep when the output "
               "was opened, %d later copies queued then and %d at the limit change\n",
               latency, latency_same ? "" : " (not constant)", shifts, position_at_burst, later_at_burst,

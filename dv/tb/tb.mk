@@ -43,7 +43,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= bcast_stall_seed127 desc_reserve
+TB_KNOWN_FAIL_16 ?= bcast_stall_seed127
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 

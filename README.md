@@ -286,14 +286,6 @@ possible hang, so the block is not ready for release.
   With 80 x NUM_PORTS at 4 ports the same happened, and the opening burst of
   `commit_lookups` was pruned. The budget needs those two stimuli reworked
   before it can go in.
-- `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
-  High-class copies timed to the SCs in which the destroyed copy's middle
-  buffer has first priority for its output hold it while 63 later copies of
-  its input reach the output buffer (seed 123). The shared slots then fill
-  with other cells, so it takes the reserved slot with `reserve_ok` 1 before
-  126 later copies are in. It is lost exactly once and the class goes on. At
-  4 ports the test reaches the state and passes, and with 20 other seeds 17
-  reach it and 3 let the copy move after 109 to 125 later copies.
 - The proofs of `make formal` other than the FIFO, slot timer and copy
   selector tail are bounded: matcher and copy selector at depth 15, middle
   buffer at 18, input buffer at 9 (starting after the reset sweep) and
