@@ -104,6 +104,24 @@ desc_reserve          A low-class copy with a destroyed descriptor held in its m
                       input fill the shared output slots: it takes the reserved slot
                       with ``reserve_ok``, is lost once, and the class does not hang
                       (R2-2)
+multi_stall           Broadcast and multicast cells at 0.8 load with three outputs
+                      (two at 4 ports) stalled downstream in both classes at the
+                      largest congestion factor: the other outputs at their offered
+                      rate, stalled pairs gaining copies only below the threshold,
+                      the held copies within the budget of interface section 4.4
+                      and no middle buffer filled by them, then a full drain
+irq_pin               ``irq`` against ``INT_STATUS`` and ``INT_ENABLE`` through
+                      enables, masks, clears, an APB reset alone (``irq`` and the
+                      APB outputs) and a core reset
+reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
+                      ``m_axis_tvalid``, ``xoff`` or ``irq`` in any cycle of the
+                      reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1
+low_share             One output overloaded in both classes: no low-class start with
+                      ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
+ecc_arrays            Single-bit errors injected again and again into the link,
+                      free-list and second-copy arrays of an input and a middle
+                      buffer: counted as corrected, ``ECC_LOG`` and interrupt bit 0,
+                      no loss
 ====================  ===============================================================
 
 1.2 Unit tests

@@ -294,6 +294,14 @@ class Env {
   void apb_reset_release();
   void power_on_reset();
   bool core_in_reset() const { return mon_in_reset_; }
+  bool rst_n() const { return rst_n_; }
+
+  // Port levels as sampled between edges
+  bool irq() const { return top_->irq != 0; }
+  uint32_t ingress_ready() const { return static_cast<uint32_t>(top_->s_axis_tready); }
+  uint32_t egress_valid() const { return static_cast<uint32_t>(top_->m_axis_tvalid); }
+  uint64_t xoff_level() const { return static_cast<uint64_t>(top_->xoff); }
+  bool apb_outputs_zero() const { return !top_->pready && !top_->pslverr && top_->prdata == 0; }
 
   // APB
   uint32_t apb_read(uint32_t addr, bool* err = nullptr);

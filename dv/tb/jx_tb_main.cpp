@@ -26,6 +26,15 @@ void test_prune_order(Env& env);
 void test_group_ecc(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_release.cpp
+namespace tb {
+void test_multi_stall(Env& env);
+void test_irq_pin(Env& env);
+void test_reset_ports(Env& env);
+void test_low_share(Env& env);
+void test_ecc_arrays(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -889,6 +898,11 @@ const TestEntry kTests[] = {
     {"bcast_stall_seed127", tb::test_bcast_stall, 127},
     {"desc_reserve", tb::test_desc_reserve, 123},
     {"ecc_log", tb::test_ecc_log, 124},
+    {"multi_stall", tb::test_multi_stall, 131},
+    {"irq_pin", tb::test_irq_pin, 132},
+    {"reset_ports", tb::test_reset_ports, 133},
+    {"low_share", tb::test_low_share, 134},
+    {"ecc_arrays", tb::test_ecc_arrays, 135},
 };
 
 }  // namespace

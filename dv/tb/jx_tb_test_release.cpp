@@ -1,0 +1,625 @@
+// ============================================================================
+// jx_tb_test_release.cpp : stalled outputs and release coverage tests
+// ============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdint>
+#include <deque>
+#include <numeric>
+#include <string>
+#include <vector>
+
+#include "jx_tb_env.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kGroupBroadcast = 4095;
+constexpr int kCongShiftMax   = 5;
+constexpr int kBudgetPerPort  = 96;
+constexpr int kThresholdCap   = 1024;
+constexpr int kMidCells       = 128;
+constexpr int kMidAvailable   = 126;
+constexpr int kPrioHigh       = 7;
+constexpr int kPrioLow        = 0;
+constexpr uint32_t kIntDrop      = 1u << 9;
+constexpr uint32_t kIntMisalign  = 1u << 6;
+constexpr uint32_t kIntCauses    = 0x3FFu;
+constexpr uint32_t kStatusInit   = 1u << 2;
+constexpr uint32_t kIntEccCorr   = 1u << 0;
+constexpr uint32_t kIntEccBad    = 0x3Eu;
+
+// ECC registers and ECC_INJECT fields
+constexpr uint32_t kEccLog        = 0x028;
+constexpr uint32_t kEccInject     = 0x02C;
+constexpr uint32_t kEccCorrected  = 0x03C;
+constexpr uint32_t kEccUncorr     = 0x040;
+constexpr uint32_t kEccLogValid   = 1u << 31;
+constexpr uint32_t kEccLogKind    = 0x300u;
+constexpr uint32_t kSourceInput   = 0x10;
+constexpr uint32_t kSourceMid     = 0x20;
+constexpr uint32_t kArrayLink     = 2;
+constexpr uint32_t kArrayFree     = 3;
+constexpr uint32_t kArraySecond   = 4;
+constexpr uint32_t kPatternSingle = 0x01;
+
+// Congestion threshold of interface section 4.4 at the largest factor
+int64_t threshold(int64_t total) {
+  int64_t room = std::max<int64_t>(0, static_cast<int64_t>(kBudgetPerPort) * kPorts - total);
+  return std::min<int64_t>(kThresholdCap, room << (kCongShiftMax - 3));
+}
+
+// Groups 1..count with FCN 2..NUM_PORTS on random ports, each reaching at
+// least one port outside the given mask
+std::vector<int> spread_groups(Env& env, int count, uint32_t outside) {
+  std::vector<int> ids;
+  std::vector<int> perm(kPorts);
+  std::iota(perm.begin(), perm.end(), 0);
+  for (int g = 1; g <= count; ++g) {
+    uint32_t fanout = 0;
+    while ((fanout & ~outside) == 0) {
+      std::shuffle(perm.begin(), perm.end(), env.rng);
+      int fcn = env.randint(2, kPorts);
+      fanout = 0;
+      for (int k = 0; k < fcn; ++k) fanout |= 1u << perm[static_cast<size_t>(k)];
+    }
+    env.set_group(g, fanout);
+    ids.push_back(g);
+  }
+  return ids;
+}
+
+// One clk cycle, APB edges included
+void clk_cycle(Env& env) {
+  uint64_t now = env.cycle();
+  while (env.cycle() == now) env.step_edge();
+}
+
+// Keeps every listed input two cells deep in cells of one priority to one
+// output
+void keep_queued(Env& env, const std::vector<int>& inputs, int prio, int output) {
+  for (int i : inputs) {
+    if (env.queued(i) < 2) env.send(env.new_cell(i, prio, false, output));
+  }
+}
+
+// Unicast and multicast cells of random priority in equal numbers, at the
+// given output load in cells per slot
+void mixed_load(Env& env, const std::vector<int>& groups, double load, uint64_t cycles) {
+  const double mean_fcn = 0.5 + 0.5 * (kPorts + 2) / 2.0;
+  const double per_input = load / mean_fcn;
+  for (uint64_t t = 0; t < cycles; t += kSlot) {
+    for (int i = 0; i < kPorts; ++i) {
+      if (env.uniform() >= per_input) continue;
+      if (env.uniform() < 0.5) {
+        env.send(env.new_cell(i, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
+      } else {
+        int g = groups[static_cast<size_t>(env.randint(0, static_cast<int>(groups.size()) - 1))];
+        env.send(env.new_cell(i, env.randint(0, 7), true, g));
+      }
+    }
+    env.run(kSlot);
+  }
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Several outputs stalled downstream at the largest congestion factor
+// ----------------------------------------------------------------------------
+void test_multi_stall(Env& env) {
+  const std::vector<int> stalled = kPorts > 8 ? std::vector<int>{2, 7, 12} : std::vector<int>{1, 3};
+  uint32_t stalled_mask = 0;
+  for (int o : stalled) stalled_mask |= 1u << o;
+  const int pairs = 2 * static_cast<int>(stalled.size());
+  const int factor = 1 << (kCongShiftMax - 3);
+  const double load = 0.8;
+  const uint64_t warm_up = kPorts > 8 ? 14000 : 8000;
+  const uint64_t window = 12000;
+
+  std::vector<int> groups = spread_groups(env, 64, stalled_mask);
+  env.set_group(kGroupBroadcast, kAllPorts);
+  env.opt.credit_load = 32;
+  env.opt.watchdog = 40000;
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(kRegCtrl, static_cast<uint32_t>(kCongShiftMax) << 4);
+
+  // Held copies per (output, class), counted from the admissions and grants
+  // the harness sees. A copy leaves the count one SC after its grant.
+  std::vector<Cell*> cells;
+  size_t scan_from = 0;
+  std::vector<Cell*> waiting;
+  std::array<std::array<int64_t, 2>, 32> held{};
+  std::vector<int64_t> mid_stalled(static_cast<size_t>(kPorts), 0);
+  // A pair gains copies only by admissions whose mask came from counts at
+  // most five SC records back, so one of those records must show the pair
+  // below the threshold, give or take the admissions of one SC. A port
+  // decides at most three cells of 8 beats in the 20 cycles of the mask lag,
+  // which bounds how far past the threshold a pair can go.
+  const int history = 5;
+  std::deque<std::vector<int64_t>> recent_held;
+  std::deque<int64_t> recent_threshold;
+  const int64_t sc_slack = kPorts;
+  const int64_t lag_slack = 3 * kPorts;
+  int64_t gains = 0;
+  uint64_t over_cycle = 0;
+  std::string over_text;
+  uint64_t full_buffer_cycle = 0;
+  int64_t held_stalled_max = 0;
+  int64_t mid_stalled_max = 0;
+  env.sc_hook = [&](const ScRecord& rec) {
+    for (; scan_from < cells.size(); ++scan_from) waiting.push_back(cells[scan_from]);
+    for (auto it = waiting.begin(); it != waiting.end();) {
+      Cell* c = *it;
+      if (c->state == CellState::kAdmitted || c->state == CellState::kDone) {
+        for (int o = 0; o < kPorts; ++o) held[o][c->cls] += (c->pruned >> o) & 1u;
+        it = waiting.erase(it);
+      } else if (c->state == CellState::kDropped) {
+        it = waiting.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    for (int m = 0; m < kPorts; ++m) {
+      if ((rec.gnt_valid >> m) & 1u) {
+        held[rec.gnt_output[m]][rec.gnt_class[m]] -= 1;
+        if ((stalled_mask >> rec.gnt_output[m]) & 1u) --mid_stalled[static_cast<size_t>(m)];
+      }
+      if (((rec.cp_valid >> m) & 1u) && ((stalled_mask >> rec.cp_output[m]) & 1u)) {
+        ++mid_stalled[static_cast<size_t>(m)];
+      }
+    }
+
+    int64_t total = 0;
+    int64_t held_stalled = 0;
+    std::vector<int64_t> pair_held;
+    for (int o = 0; o < kPorts; ++o) {
+      for (int c = 0; c < 2; ++c) {
+        total += held[o][c];
+        if ((stalled_mask >> o) & 1u) {
+          held_stalled += held[o][c];
+          pair_held.push_back(held[o][c]);
+        }
+      }
+    }
+    if (recent_held.size() == static_cast<size_t>(history)) {
+      for (size_t k = 0; k < pair_held.size(); ++k) {
+        if (pair_held[k] <= recent_held.back()[k]) continue;
+        ++gains;
+        bool below = false;
+        for (size_t j = 0; j < recent_held.size(); ++j) {
+          below = below || recent_held[j][k] < recent_threshold[j] + sc_slack;
+        }
+        if (!below && over_cycle == 0) {
+          over_cycle = rec.cycle;
+          int o = stalled[k / 2];
+          over_text = "output " + std::to_string(o) + " class " + std::to_string(k % 2) + " rose to " +
+                      std::to_string(pair_held[k]) + " copies at cycle " + std::to_string(rec.cycle) +
+                      ", held " + std::to_string(recent_held.front()[k]) + " against a threshold of " +
+                      std::to_string(recent_threshold.front()) + " five SCs before";
+        }
+      }
+    }
+    recent_held.push_back(pair_held);
+    recent_threshold.push_back(threshold(total));
+    if (recent_held.size() > static_cast<size_t>(history)) {
+      recent_held.pop_front();
+      recent_threshold.pop_front();
+    }
+    held_stalled_max = std::max(held_stalled_max, held_stalled);
+    for (int m = 0; m < kPorts; ++m) {
+      mid_stalled_max = std::max(mid_stalled_max, mid_stalled[static_cast<size_t>(m)]);
+      if (mid_stalled[static_cast<size_t>(m)] > kMidAvailable && full_buffer_cycle == 0) {
+        full_buffer_cycle = rec.cycle;
+      }
+    }
+  };
+
+  // Broadcast and multicast cells of both classes, each output offered the
+  // given load in cells per slot
+  const double share = 0.5 + 0.5 * (kPorts + 2) / (2.0 * kPorts);
+  const double per_input = load / (kPorts * share);
+  std::array<uint64_t, 32> offered{};
+  bool counting = false;
+  auto offer = [&](uint64_t cycles) {
+    for (uint64_t t = 0; t < cycles; t += kSlot) {
+      for (int i = 0; i < kPorts; ++i) {
+        if (env.uniform() >= per_input) continue;
+        int group = kGroupBroadcast;
+        if (env.uniform() < 0.5) {
+          group = groups[static_cast<size_t>(env.randint(0, static_cast<int>(groups.size()) - 1))];
+        }
+        Cell* c = env.new_cell(i, env.randint(0, 7), true, group);
+        env.send(c);
+        cells.push_back(c);
+        if (counting) {
+          for (int o = 0; o < kPorts; ++o) offered[o] += (c->fanout >> o) & 1u;
+        }
+      }
+      env.run(kSlot);
+    }
+  };
+
+  // Stall, warm up until the held copies settle, then measure the others
+  for (int o : stalled) env.hold_returns[o] = true;
+  offer(warm_up);
+  int64_t held_at_warm_up = held_stalled_max;
+  std::array<uint64_t, 32> tx_start{};
+  for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
+  counting = true;
+  offer(window);
+  counting = false;
+
+  double worst = 1.0;
+  int worst_port = -1;
+  for (int o = 0; o < kPorts; ++o) {
+    if ((stalled_mask >> o) & 1u) continue;
+    uint64_t sent = env.tx(o, 0) + env.tx(o, 1) - tx_start[o];
+    double rate = offered[o] ? static_cast<double>(sent) / static_cast<double>(offered[o]) : 1.0;
+    if (rate < worst) {
+      worst = rate;
+      worst_port = o;
+    }
+    env.expect(sent * 100 >= offered[o] * 95,
+               "output " + std::to_string(o) + " sent " + std::to_string(sent) + " of " +
+                   std::to_string(offered[o]) + " offered cells with " +
+                   std::to_string(stalled.size()) + " outputs stalled");
+  }
+  uint64_t pruned = 0;
+  for (int p = 0; p < kPorts; ++p) pruned += env.cong_pruned[p];
+  // The threshold is 0 once the counts reach the budget, so the held copies
+  // stay below it plus what the ports decide within the mask lag
+  const int64_t kf = static_cast<int64_t>(pairs) * factor;
+  const int64_t settle = static_cast<int64_t>(kBudgetPerPort) * kPorts * kf / (1 + kf);
+  const int64_t bound = static_cast<int64_t>(kBudgetPerPort) * kPorts +
+                        lag_slack * static_cast<int64_t>(stalled.size());
+  std::printf("  stalled outputs %zu (k * f = %" PRId64 "), cells %zu, copies pruned %" PRIu64 "\n",
+              stalled.size(), kf, cells.size(), pruned);
+  std::printf("  copies held for the stalled outputs: most %" PRId64 " (%" PRId64
+              " after the warm-up), settling point %" PRId64 ", bound %" PRId64
+              ", most in one middle buffer %" PRId64 " of %d\n",
+              held_stalled_max, held_at_warm_up, settle, bound, mid_stalled_max, kMidCells);
+  std::printf("  worst delivered/offered at a free output %.3f (output %d), SCs in which a stalled "
+              "pair gained copies %" PRId64 "\n",
+              worst, worst_port, gains);
+  std::printf("  decisions compared with the model %" PRIu64 ", differing %" PRIu64 "\n",
+              env.decisions_compared, env.decisions_skipped);
+
+  env.expect(pruned > 0, "no copy was pruned, so the threshold was never reached");
+  env.expect(over_cycle == 0, "a stalled pair gained copies above its threshold: " + over_text);
+  env.expect(held_stalled_max <= bound, "copies held for the stalled outputs reached " +
+                                            std::to_string(held_stalled_max) + ", bound " +
+                                            std::to_string(bound));
+  env.expect(full_buffer_cycle == 0, "a middle buffer held more than " + std::to_string(kMidAvailable) +
+                                         " copies for the stalled outputs at cycle " +
+                                         std::to_string(full_buffer_cycle));
+
+  // Credits back, and every copy leaves exactly once
+  env.sc_hook = nullptr;
+  for (int o : stalled) env.hold_returns[o] = false;
+  env.drain(400000);
+  env.final_checks();
+  env.check_counters();
+  env.expect(env.cells_delivered >= cells.size() / 2,
+             "only " + std::to_string(env.cells_delivered) + " cells delivered");
+}
+
+// ----------------------------------------------------------------------------
+// Interrupt pin against INT_STATUS and INT_ENABLE
+// ----------------------------------------------------------------------------
+void test_irq_pin(Env& env) {
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(kRegIntStatus, kIntCauses);
+
+  // The pin is compared with the registers once every access has completed
+  auto expect_irq = [&](const std::string& step) {
+    env.run(4);
+    uint32_t status = env.apb_read(kRegIntStatus);
+    uint32_t enable = env.apb_read(kRegIntEnable);
+    env.run(4);
+    bool level = (status & enable) != 0;
+    std::printf("  %-44s INT_STATUS 0x%03x INT_ENABLE 0x%03x irq %d\n", step.c_str(), status, enable,
+                env.irq() ? 1 : 0);
+    env.expect(env.irq() == level, step + ": irq " + std::to_string(env.irq() ? 1 : 0) +
+                                       " with INT_STATUS " + std::to_string(status) + " and INT_ENABLE " +
+                                       std::to_string(enable));
+    return status;
+  };
+
+  // A drop with every cause disabled leaves the pin low throughout
+  bool high_while_disabled = false;
+  env.sc_hook = [&](const ScRecord&) { high_while_disabled = high_while_disabled || env.irq(); };
+  expect_irq("after reset");
+  env.send(env.new_cell(0, kPrioHigh, false, 1, Fault::kCrc));
+  env.drain(4000);
+  uint32_t status = expect_irq("header drop, causes disabled");
+  env.expect((status & kIntDrop) != 0, "INT_STATUS bit 9 not set by the header drop");
+  env.sc_hook = nullptr;
+  env.expect(!high_while_disabled, "irq high while INT_ENABLE was 0");
+
+  // Enable, mask and clear
+  env.apb_write(kRegIntEnable, kIntDrop);
+  expect_irq("bit 9 enabled");
+  env.apb_write(kRegIntEnable, kIntCauses & ~kIntDrop);
+  expect_irq("every other bit enabled");
+  env.apb_write(kRegIntEnable, kIntDrop);
+  env.apb_write(kRegIntStatus, kIntDrop);
+  expect_irq("bit 9 cleared");
+
+  // A new drop raises the pin while enabled
+  Cell* bad = env.new_cell(1 % kPorts, kPrioLow, false, 0, Fault::kCrc);
+  env.send(bad);
+  env.run_until([&env] { return env.irq(); }, 2000, "irq after the second header drop");
+  env.expect(bad->state == CellState::kDropped, "irq rose before the drop was reported");
+  expect_irq("second header drop, bit 9 enabled");
+
+  // An APB reset alone keeps the core registers and the pin
+  bool fell = false;
+  bool apb_driven = false;
+  env.apb_reset_assert();
+  for (int k = 0; k < 60; ++k) {
+    clk_cycle(env);
+    fell = fell || !env.irq();
+    apb_driven = apb_driven || (k > 8 && !env.apb_outputs_zero());
+  }
+  env.apb_reset_release();
+  env.expect(!apb_driven, "pready, pslverr or prdata not 0 during an APB reset");
+  for (int k = 0; k < 60; ++k) {
+    clk_cycle(env);
+    fell = fell || !env.irq();
+  }
+  env.expect(!fell, "irq fell during an APB reset");
+  expect_irq("after an APB reset");
+
+  // A misaligned slot-sync edge with only bit 6 enabled
+  env.apb_write(kRegIntEnable, kIntMisalign);
+  env.apb_write(kRegIntStatus, kIntDrop);
+  expect_irq("bit 9 cleared, bit 6 enabled");
+  env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + kSlot / 2; }, 2 * kSlot,
+                "mid-slot position");
+  env.pulse_slot_sync(2);
+  env.run_until([&env] { return env.irq(); }, 200, "irq after a misaligned slot-sync edge");
+  status = expect_irq("misaligned slot-sync edge");
+  env.expect((status & kIntMisalign) != 0, "INT_STATUS bit 6 not set by the misaligned edge");
+
+  // A core reset clears both registers, so the pin falls
+  env.core_reset_assert();
+  env.run(40);
+  env.core_reset_release();
+  env.configure();
+  expect_irq("after a core reset");
+  env.expect(env.apb_read(kRegIntEnable) == 0, "INT_ENABLE kept across a core reset");
+
+  env.send(env.new_cell(0, kPrioHigh, false, 1 % kPorts));
+  env.drain(4000);
+  env.final_checks();
+  env.check_counters();
+}
+
+// ----------------------------------------------------------------------------
+// Ports held off through a core reset and the group-table initialization
+// ----------------------------------------------------------------------------
+void test_reset_ports(Env& env) {
+  std::vector<int> groups = spread_groups(env, 32, 0);
+  env.opt.allow_admission_drops = true;
+  env.power_on_reset();
+  env.configure();
+  auto traffic = [&](uint64_t cycles) { mixed_load(env, groups, 0.5, cycles); };
+  traffic(2400);
+
+  // In reset: no ingress ready, no egress valid, no XOFF and no irq. The
+  // monitor reports the reset of the cycle before each edge, so it is
+  // compared with the levels sampled after the edge before. The cycle in
+  // which rst_n falls is not checked.
+  env.core_reset_assert();
+  uint64_t in_reset = 0;
+  uint64_t ready_in_reset = 0;
+  uint64_t valid_in_reset = 0;
+  uint64_t quiet_in_reset = 0;
+  bool ready_before = false;
+  bool valid_before = false;
+  bool quiet_before = true;
+  for (int k = 0; k < 64 || env.core_in_reset(); ++k) {
+    if (k == 64) env.core_reset_release();
+    clk_cycle(env);
+    if (k > 0 && env.core_in_reset()) {
+      ++in_reset;
+      ready_in_reset += ready_before;
+      valid_in_reset += valid_before;
+      quiet_in_reset += !quiet_before;
+    }
+    ready_before = env.ingress_ready() != 0;
+    valid_before = env.egress_valid() != 0;
+    quiet_before = env.xoff_level() == 0 && !env.irq();
+    if (k > 4000) throw TestFail("core stays in reset");
+  }
+
+  // After reset: no ingress ready while STATUS.init_busy reads 1. A read
+  // that returns 1 shows the bit was 1 up to its own start, because the bit
+  // falls once only.
+  uint64_t first_ready = 0;
+  uint64_t last_busy_start = 0;
+  uint64_t reads = 0;
+  uint64_t busy_reads = 0;
+  const uint64_t limit = env.cycle() + 60000;
+  for (;;) {
+    uint64_t start = env.cycle();
+    env.apb_start(false, kRegStatus, 0);
+    while (env.apb_busy()) {
+      clk_cycle(env);
+      if (first_ready == 0 && env.ingress_ready() != 0) first_ready = env.cycle();
+    }
+    ++reads;
+    if (!env.apb_last_err()) {
+      if ((env.apb_last_rdata() & kStatusInit) == 0) break;
+      ++busy_reads;
+      last_busy_start = start;
+    }
+    if (env.cycle() > limit) throw TestFail("STATUS.init_busy stays 1");
+  }
+  std::printf("  cycles in core reset %" PRIu64 ": ingress ready in %" PRIu64 ", egress valid in %" PRIu64
+              ", xoff or irq in %" PRIu64 "\n",
+              in_reset, ready_in_reset, valid_in_reset, quiet_in_reset);
+  std::printf("  STATUS reads %" PRIu64 ", init_busy in %" PRIu64 ", last of them started at cycle %" PRIu64
+              ", first ingress ready at cycle %" PRIu64 "\n",
+              reads, busy_reads, last_busy_start, first_ready);
+  env.expect(in_reset > 0, "the monitor never saw the core in reset");
+  env.expect(ready_in_reset == 0, "s_axis_tready high in core reset");
+  env.expect(valid_in_reset == 0, "m_axis_tvalid high in core reset");
+  env.expect(quiet_in_reset == 0, "xoff or irq high in core reset");
+  env.expect(busy_reads > 0, "no STATUS read saw the group-table initialization");
+  env.expect(first_ready == 0 || first_ready > last_busy_start,
+             "s_axis_tready high at cycle " + std::to_string(first_ready) +
+                 " while STATUS.init_busy was 1");
+
+  env.configure();
+  traffic(2400);
+  env.drain(200000);
+  env.final_checks();
+  env.check_counters();
+  env.expect(env.cells_delivered >= per_port(200), "only " + std::to_string(env.cells_delivered) +
+                                                       " cells delivered");
+}
+
+// ----------------------------------------------------------------------------
+// Low-class minimum share at a backlogged output
+// ----------------------------------------------------------------------------
+void test_low_share(Env& env) {
+  const int output = 0;
+  const uint32_t weight = 64;
+  const std::vector<int> high_inputs = kPorts > 8 ? std::vector<int>{1, 2, 3} : std::vector<int>{0, 1};
+  const std::vector<int> low_inputs = kPorts > 8 ? std::vector<int>{4, 5, 6} : std::vector<int>{2, 3};
+  env.opt.allow_admission_drops = true;
+
+  // The high class may hold half of the shared output slots, so both classes
+  // stay queued at the egress while the output is overloaded
+  env.cfg_out_limit_h = 64;
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(port_reg(output, kPortWeight), 0);
+
+  auto overload = [&](uint64_t cycles) {
+    for (uint64_t t = 0; t < cycles; t += kSlot) {
+      keep_queued(env, high_inputs, kPrioHigh, output);
+      keep_queued(env, low_inputs, kPrioLow, output);
+      env.run(kSlot);
+    }
+  };
+  auto window = [&](uint64_t cycles, uint64_t* high, uint64_t* low) {
+    uint64_t high_start = env.tx(output, 0);
+    uint64_t low_start = env.tx(output, 1);
+    overload(cycles);
+    *high = env.tx(output, 0) - high_start;
+    *low = env.tx(output, 1) - low_start;
+  };
+
+  // Weight 0 is strict priority
+  overload(3000);
+  uint64_t strict_high = 0;
+  uint64_t strict_low = 0;
+  window(3000, &strict_high, &strict_low);
+
+  // Weight 64 gives the low class at least a quarter of the cell starts
+  env.apb_write(port_reg(output, kPortWeight), weight);
+  overload(1200);
+  uint64_t share_high = 0;
+  uint64_t share_low = 0;
+  const uint64_t share_cycles = 6000;
+  window(share_cycles, &share_high, &share_low);
+  uint64_t starts = share_high + share_low;
+  std::printf("  weight 0: high %" PRIu64 ", low %" PRIu64 "; weight %u: high %" PRIu64 ", low %" PRIu64
+              " (low share %.3f), ingress drops %" PRIu64 "\n",
+              strict_high, strict_low, weight, share_high, share_low,
+              starts ? static_cast<double>(share_low) / static_cast<double>(starts) : 0.0, env.drops_seen);
+  env.expect(strict_high > 0 && strict_low == 0,
+             "weight 0: " + std::to_string(strict_low) + " low-class starts beside " +
+                 std::to_string(strict_high) + " high-class starts");
+  env.expect(starts * 100 >= share_cycles / kSlot * 95,
+             "output " + std::to_string(output) + " started only " + std::to_string(starts) +
+                 " cells in " + std::to_string(share_cycles) + " cycles");
+  env.expect(share_low * 256 + 2 * 256 >= static_cast<uint64_t>(weight) * starts,
+             "weight " + std::to_string(weight) + ": low class got " + std::to_string(share_low) + " of " +
+                 std::to_string(starts) + " cell starts");
+
+  env.drain(200000);
+  env.final_checks();
+  env.check_counters();
+}
+
+// ----------------------------------------------------------------------------
+// Corrected errors in the link, free-list and second-copy arrays
+// ----------------------------------------------------------------------------
+void test_ecc_arrays(Env& env) {
+  std::vector<int> groups = spread_groups(env, 32, 0);
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(kRegIntStatus, kIntCauses);
+
+  struct Target {
+    const char* name;
+    uint32_t source;
+  };
+  const Target targets[] = {
+      {"input buffer", kSourceInput + static_cast<uint32_t>(3 % kPorts)},
+      {"middle buffer", kSourceMid + static_cast<uint32_t>(6 % kPorts)},
+  };
+  const struct {
+    const char* name;
+    uint32_t array;
+  } arrays[] = {{"link", kArrayLink}, {"free list", kArrayFree}, {"second copy", kArraySecond}};
+
+  // Half-load traffic, with the target input busier, long enough for every
+  // entry of a free list to be written and read again. The array is armed
+  // again every four slots, because a link or copy entry may be rewritten
+  // before it is read, and then its error is never seen.
+  const int busy_input = static_cast<int>(targets[0].source - kSourceInput);
+  auto traffic = [&](uint64_t cycles, uint32_t arm) {
+    for (uint64_t t = 0; t < cycles; t += 4 * kSlot) {
+      if (arm != 0) env.apb_write(kEccInject, arm);
+      for (int k = 0; k < 4; ++k) {
+        if (env.uniform() < 0.8) {
+          env.send(env.new_cell(busy_input, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
+        }
+      }
+      mixed_load(env, groups, 0.4, 4 * kSlot);
+    }
+    env.drain(100000);
+  };
+
+  traffic(600, 0);
+  for (const Target& target : targets) {
+    for (const auto& array : arrays) {
+      std::string what = std::string(target.name) + " " + array.name;
+      uint32_t corrected = env.apb_read(kEccCorrected);
+      uint32_t uncorrectable = env.apb_read(kEccUncorr);
+      traffic(4000, target.source | (array.array << 9) | (kPatternSingle << 16));
+      uint32_t corrected_now = env.apb_read(kEccCorrected);
+      uint32_t uncorrectable_now = env.apb_read(kEccUncorr);
+      uint32_t log = env.apb_read(kEccLog);
+      uint32_t status = env.apb_read(kRegIntStatus);
+      env.apb_write(kRegIntStatus, kIntCauses);
+      std::printf("  %-26s CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, ECC_LOG 0x%08x, INT_STATUS 0x%03x\n",
+                  what.c_str(), corrected_now - corrected, uncorrectable_now - uncorrectable, log, status);
+      env.expect(corrected_now - corrected >= 1, what + ": CNT_ECC_CORR did not rise");
+      env.expect(uncorrectable_now == uncorrectable, what + ": counted as uncorrectable");
+      env.expect(log == (kEccLogValid | target.source),
+                 what + ": ECC_LOG reads " + std::to_string(log) + ", expected a corrected event of source " +
+                     std::to_string(target.source));
+      env.expect((status & kIntEccCorr) != 0, what + ": INT_STATUS bit 0 not set");
+      env.expect((status & kIntEccBad) == 0, what + ": INT_STATUS shows an uncorrectable error or a loss");
+      env.expect((log & kEccLogKind) == 0, what + ": logged as uncorrectable or fatal");
+    }
+  }
+
+  env.final_checks();
+  env.check_counters();
+  env.expect(env.cells_delivered >= per_port(1000), "only " + std::to_string(env.cells_delivered) +
+                                                        " cells delivered");
+}
+
+}  // namespace tb
