@@ -33,6 +33,7 @@ void test_irq_pin(Env& env);
 void test_reset_ports(Env& env);
 void test_low_share(Env& env);
 void test_ecc_arrays(Env& env);
+void test_ib_desc_loss(Env& env);
 }  // namespace tb
 
 namespace {
@@ -903,6 +904,7 @@ const TestEntry kTests[] = {
     {"reset_ports", tb::test_reset_ports, 133},
     {"low_share", tb::test_low_share, 134},
     {"ecc_arrays", tb::test_ecc_arrays, 135},
+    {"ib_desc_loss", tb::test_ib_desc_loss, 136},
 };
 
 }  // namespace

@@ -45,6 +45,12 @@ constexpr uint32_t kArrayLink     = 2;
 constexpr uint32_t kArrayFree     = 3;
 constexpr uint32_t kArraySecond   = 4;
 constexpr uint32_t kPatternSingle = 0x01;
+constexpr uint32_t kPatternDouble = 0x03;
+constexpr uint32_t kArrayDesc     = 1;
+constexpr uint32_t kEccLogUncorr  = 1u << 8;
+constexpr uint32_t kIntEccUncorr  = 1u << 1;
+constexpr uint32_t kIntOtherLoss  = 0x3Cu;
+constexpr uint32_t kCntLossOffset = 0x3C;
 
 // Congestion threshold of interface section 4.4 at the largest factor
 int64_t threshold(int64_t total) {
@@ -620,6 +626,71 @@ void test_ecc_arrays(Env& env) {
   env.check_counters();
   env.expect(env.cells_delivered >= per_port(1000), "only " + std::to_string(env.cells_delivered) +
                                                         " cells delivered");
+}
+
+// ----------------------------------------------------------------------------
+// Uncorrectable input-buffer descriptor
+// ----------------------------------------------------------------------------
+// The lost cell sends no copy, which the switch model does not follow, so
+// its comparison is off. Decisions are still compared with the selector
+// model.
+void test_ib_desc_loss(Env& env) {
+  const int port = 2 % kPorts;
+  const int group = 1;
+  const uint32_t fanout = 0x7u << 1;
+  std::vector<int> groups = spread_groups(env, 16, 0);
+  env.set_group(group, fanout & kAllPorts);
+  env.opt.check_model = false;
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(kRegIntStatus, kIntCauses);
+
+  std::array<uint32_t, 32> loss_before{};
+  for (int o = 0; o < kPorts; ++o) loss_before[o] = env.apb_read(port_reg(o, kCntLossOffset));
+  uint32_t uncorr_before = env.apb_read(kEccUncorr);
+
+  // The next enqueue at the port writes the destroyed descriptor, so the
+  // first cell sent after the arm is the one lost
+  env.apb_write(kEccInject, (kSourceInput + static_cast<uint32_t>(port)) | (kArrayDesc << 9) |
+                                (kPatternDouble << 16));
+  std::vector<Cell*> sent;
+  for (int k = 0; k < 24; ++k) {
+    Cell* c = env.new_cell(port, env.randint(0, 7), true, group);
+    env.send(c);
+    sent.push_back(c);
+    if (k % 4 == 3) env.run(4 * kSlot);
+  }
+  env.run(4000);
+
+  std::vector<Cell*> lost;
+  for (Cell* c : sent) {
+    if (c->state == CellState::kAdmitted && c->delivered == 0) lost.push_back(c);
+  }
+  uint32_t log = env.apb_read(kEccLog);
+  uint32_t status = env.apb_read(kRegIntStatus);
+  uint32_t uncorr = env.apb_read(kEccUncorr) - uncorr_before;
+  uint32_t counted = 0;
+  for (int o = 0; o < kPorts; ++o) counted += env.apb_read(port_reg(o, kCntLossOffset)) - loss_before[o];
+  std::printf("  cells lost %zu (first sent %s), ECC_LOG 0x%08x, INT_STATUS 0x%03x, CNT_ECC_UNCORR +%u, "
+              "CNT_LOSS +%u\n",
+              lost.size(), !lost.empty() && lost.front() == sent.front() ? "yes" : "no", log, status,
+              uncorr, counted);
+  env.expect(lost.size() == 1 && lost.front() == sent.front(),
+             std::to_string(lost.size()) + " cells lost, expected the first cell after the arm alone");
+  env.expect(log == (kEccLogValid | kEccLogUncorr | (kSourceInput + static_cast<uint32_t>(port))),
+             "ECC_LOG reads " + std::to_string(log) + ", expected an uncorrectable event of input buffer " +
+                 std::to_string(port));
+  env.expect((status & kIntEccUncorr) != 0, "INT_STATUS bit 1 not set");
+  env.expect((status & kIntOtherLoss) == 0, "INT_STATUS shows a fatal error, a kill, a timeout or a late copy");
+  env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise");
+  env.expect(counted == 0, "CNT_LOSS rose by " + std::to_string(counted) + " for a lost descriptor");
+  for (Cell* c : lost) env.write_off(c);
+
+  // Traffic goes on at every input
+  mixed_load(env, groups, 0.5, 2400);
+  env.drain(100000);
+  env.final_checks();
+  env.check_counters();
 }
 
 }  // namespace tb
