@@ -166,130 +166,129 @@ the selector model and of each copy and match with the switch model in every
 SC, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
 downstream credit count in every cycle, the XOFF edges, the counters read at
-the end of the test and an idle switch after the drain. The bound SVA checkers fire in
-every test as well.
+the end of the test and an idle switch after the drain. The bound SVA
+checkers run in every test as well.
 
 The features are listed in the following table.
 
-==============================  ======================  ======================================================
-Requirement                     Top-level test          What it checks
-==============================  ======================  ======================================================
-Header check, class and         errors, unicast,        every header, length, ``tuser`` and disabled-port
-destination                     multicast               fault dropped with its reason and counter, and the
-                                                        class, FCN and pruned fanout of every admitted cell
-                                                        against the switch model at its enqueue
-Admission against port and      errors                  port limit 0 and low-class limit 0 drop with ADMIT,
-class limits, drop counts                               ``CNT_DROP_*`` and interrupt bit 9
-XOFF within two slots           xoff, every test        both edges on every port, each within 24 cycles of
-                                                        the count crossing its threshold
-Group table with SEC-DED        group_ecc               corrected entry used, uncorrectable entry drops its
-                                                        cells as GROUP_ECC, counters and ``ECC_LOG``
-Hitless shadow-and-commit,      group_commit,           shadow writes invisible before a commit, refused
-fanout fixed at admission       commit_lookups          accesses during the copy, cells admitted before a
-                                                        rewrite keep their fanout, lookups during the copy
-Input buffer queues and age     every test,             the queue of every enqueue, aged heads reaching age
-stamps                          bcast_stall             holds and ``CNT_HOLD``
-Largest-FCN-first selection,    every test,             every decision against the selector model, which
-rotation, class order, one      tput_uniform,           takes the enqueues and releases of the previous SC,
-decision per SC                 tput_two_ports          and no SC other than 6 cycles long
-Age override                    bcast_stall             age holds, runs ended by ``hold_limit``, interrupt
-                                                        bit 8, every age pick against the selector model
-Allocation after the pointer,   every test, ptr_wrap    middle buffer, output, class, input and sequence
-sequence numbers                                        number of every copy against the switch model
-Middle buffers, one write and   mid_buf_full,           buffers filled to 126 and 127 cells behind held
-one read per SC                 mid_buf_top             outputs, egress stopping exactly at its credits,
-                                                        full drain
-Maximal match, class priority,  every test,             maximality, one grant per output, output-buffer
-output-buffer credits           credit_exhaust,         credits and the reserved slot in every SC
-                                reserve_return
-Resequencer and loss timeout    every test,             per-input order at every output, a destroyed
-                                anon_timeout, ecc_kill  descriptor skipped after the timeout, kill tokens
-                                                        counted in ``CNT_LOSS``
-Egress strict priority and      low_share               no low-class start beside a backlogged high class at
-low-class share                                         weight 0, at least a quarter of the starts at 64
-Downstream credits              credit_exhaust,         egress stops exactly at its credits, the count rule
-                                every test              of interface section 5.3 in every cycle
-AXI4-Stream backpressure        random_mixed            ``m_axis_tready`` low 30% of cycles, ingress gaps
-Slot-sync lock                  slot_sync, sync_lock,   lock with one stretched SC, misaligned edges counted,
-                                sync_lock_queued        automatic realignment, ``STATUS`` and counters
-Counters                        every test              every per-port counter against the scoreboard
-ECC log and counters            ecc_log, ecc_kill,      ``ECC_LOG`` source and kind, corrected and
-                                group_ecc, ecc_arrays   uncorrectable counters
-Interrupts                      irq_pin, errors,        ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``,
-                                ecc_log, slot_sync      the causes of ingress drops, ECC and slot sync
-SEC-DED on every RAM            ecc_kill, group_ecc,    cell words of the input, middle and output buffers,
-                                anon_timeout,           middle-buffer descriptors, group table entries, and
-                                ecc_arrays              the link, free-list and second-copy arrays of the
-                                                        input and middle buffers
-Uncorrectable input-buffer      ib_desc_loss            the first cell after the arm lost alone with no
-descriptor                                              copy sent, ``ECC_LOG``, interrupt bit 1 alone, no
-                                                        ``CNT_LOSS``, traffic going on (switch model off)
-Fatal errors                    no top-level test       an uncorrectable link or free-list entry, or a
-                                                        descriptor and its second copy, with interrupt bit
-                                                        2 and the core reset that follows
-Output-buffer link and          no top-level test       ``ECC_INJECT`` cannot reach these arrays
-free-list ECC
-No deadlock, reserved room      bcast_stall,            other outputs at their rate with outputs stalled,
-for the oldest copy             multi_stall,            the reserved slot taken with ``reserve_ok``, an idle
-                                desc_reserve,           switch after every drain
-                                reserve_return
-Overload and pruning            stall_output,           pruning by the threshold, order of a pruned flow,
-                                prune_order,            held copies within the budget
-                                multi_stall
-==============================  ======================  ======================================================
+================================  ========================  ======================================================
+Requirement                       Top-level test            What it checks
+================================  ========================  ======================================================
+Header check, class, destination  errors, unicast,          every header, length, ``tuser`` and disabled-port
+                                  multicast                 fault dropped with its reason and counter, and the
+                                                            class, FCN and pruned fanout of every admitted cell
+                                                            against the switch model at its enqueue
+Port and class admission limits   errors                    port limit 0 and low-class limit 0 drop with ADMIT,
+                                                            ``CNT_DROP_*`` and interrupt bit 9
+XOFF within two slots             xoff, every test          both edges on every port, each within 24 cycles of the
+                                                            count crossing its threshold
+Group table with SEC-DED          group_ecc                 corrected entry used, uncorrectable entry drops its
+                                                            cells as GROUP_ECC, counters and ``ECC_LOG``
+Shadow-and-commit, fixed fanout   group_commit,             shadow writes invisible before a commit, refused
+                                  commit_lookups            accesses during the copy, cells admitted before a
+                                                            rewrite keep their fanout, lookups during the copy
+Input queues and age stamps       every test, bcast_stall   the queue of every enqueue, aged heads reaching age
+                                                            holds and ``CNT_HOLD``
+Largest-FCN-first selection       every test,               rotation within a level, class order and one decision
+                                  tput_uniform,             per SC, every decision against the selector model,
+                                  tput_two_ports            which takes the enqueues and releases of the previous
+                                                            SC, and no SC other than 6 cycles long
+Age override                      bcast_stall               age holds, runs ended by ``hold_limit``, interrupt bit
+                                                            8, every age pick against the selector model
+Allocation and sequence numbers   every test, ptr_wrap      middle buffer, output, class, input and sequence
+                                                            number of every copy against the switch model
+Middle buffers                    mid_buf_full,             one write and one read per SC, buffers filled to 126
+                                  mid_buf_top               and 127 cells behind held outputs, egress stopping
+                                                            exactly at its credits, full drain
+Maximal match with credits        every test,               maximality, class priority through the model, one
+                                  credit_exhaust,           grant per output, output-buffer credits and the
+                                  reserve_return            reserved slot in every SC
+Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
+                                  anon_timeout, ecc_kill    descriptor skipped after the timeout, kill tokens
+                                                            counted in ``CNT_LOSS``
+Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
+                                                            weight 0, at least a quarter of the starts at 64
+Downstream credits                credit_exhaust, every     egress stops exactly at its credits, the count rule of
+                                  test                      interface section 5.3 in every cycle
+AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` low in 30% of the cycles, ingress
+                                                            gaps
+Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, misaligned edges counted,
+                                  sync_lock_queued          automatic realignment, ``STATUS`` and counters
+Counters                          every test                every per-port counter against the scoreboard
+ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
+                                  group_ecc, ecc_arrays     uncorrectable counters
+Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
+                                  ecc_log, slot_sync        causes of ingress drops, ECC and slot sync
+SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the input, middle and output buffers,
+                                  anon_timeout, ecc_arrays  middle-buffer descriptors, group table entries, and
+                                                            the link, free-list and second-copy arrays of the
+                                                            input and middle buffers
+Input-buffer descriptor loss      ib_desc_loss              the first cell after the arm lost alone with no copy
+                                                            sent, ``ECC_LOG``, interrupt bit 1 alone, no
+                                                            ``CNT_LOSS``, traffic going on (switch model off)
+Fatal ECC errors                  no top-level test         an uncorrectable link or free-list entry, or a
+                                                            descriptor and its second copy, with interrupt bit 2
+                                                            and the core reset that follows
+Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
+                                                            arrays of the output buffers
+No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the
+                                  multi_stall,              reserved slot taken with ``reserve_ok``, an idle
+                                  desc_reserve,             switch after every drain
+                                  reserve_return
+Overload and pruning              stall_output,             pruning by the threshold, order of a pruned flow, held
+                                  prune_order, multi_stall  copies within the budget
+================================  ========================  ======================================================
 
 The invariants and targets are listed in the following table.
 
-==============================  ======================  ======================================================
-Requirement                     Top-level test          What it checks
-==============================  ======================  ======================================================
-One cell per input per SC       every test              one queue per input in each decision record, and
-                                                        every decision against the selector model
-Selected fanouts at most 16     every test              ``dec_total`` at most ``NUM_PORTS`` (monitor
-                                                        assertion) and equal to the model's total
-One copy per middle buffer      every test              one copy per buffer in each record, every copy
-per SC                                                  against the switch model
-Exactly once, per-input order   every test              every admitted cell at every output of its pruned
-                                                        fanout once, in order per input and class
-Maximal match                   every test              no requesting buffer and free output left unmatched
-Throughput at 0.95 load         tput_uniform,           no drop and no pruning, delivered within 1% of
-                                tput_two_ports          offered over 200,000 cycles
-Decision timing                 tput_uniform,           every SC 6 cycles long, one decision compared and
-                                tput_two_ports          one match checked per SC
-Fixed latency                   latency                 the same latency for all 200 cells, at most 48
-Broadcast skew                  bcast_skew              first beats of all copies within 12 cycles
-Model at full size every SC     every test              decisions and matches compared in every SC at 16
-                                                        ports
-Worked example                  none (``model-check``)  the model's two-cycle example at two inputs and four
-                                                        outputs, a model self-test
-==============================  ======================  ======================================================
+================================  ========================  ======================================================
+Requirement                       Top-level test            What it checks
+================================  ========================  ======================================================
+One cell per input per SC         every test                one queue per input in each decision record, and every
+                                                            decision against the selector model
+Fanouts sum to at most 16         every test                ``dec_total`` at most ``NUM_PORTS`` (monitor
+                                                            assertion) and equal to the model's total
+One copy per middle buffer        every test                one copy per buffer in each record, every copy against
+                                                            the switch model
+Exactly once, in input order      every test                every admitted cell at every output of its pruned
+                                                            fanout once, in order per input and class
+Maximal match                     every test                no requesting buffer and free output left unmatched
+Throughput at 0.95 load           tput_uniform,             no drop and no pruning, delivered within 1% of offered
+                                  tput_two_ports            over 200,000 cycles
+Decision timing                   tput_uniform,             every SC 6 cycles long, one decision compared and one
+                                  tput_two_ports            match checked per SC
+Fixed latency                     latency                   the same latency for all 200 cells, at most 48 cycles
+Broadcast skew                    bcast_skew                first beats of all copies within 12 cycles
+Model checks every SC             every test                decisions and matches compared in every SC at 16 ports
+Worked example                    none (``model-check``)    the model's two-cycle example at two inputs and four
+                                                            outputs, a model self-test
+================================  ========================  ======================================================
 
 The corner cases and reset rules are listed in the following table.
 
-==============================  ======================  ======================================================
-Requirement                     Top-level test          What it checks
-==============================  ======================  ======================================================
-Pointer wrap inside a cell      ptr_wrap                at least one decision wraps past the last buffer
-Group rewritten with cells      group_commit,           cells admitted before the rewrite keep their fanout,
-queued                          commit_lookups          later cells take the new one
-Broadcast against 15 unicast    bcast_vs_unicast        one broadcast and 15 unicast cells in each slot
-cells
-Resequencer timeout after an    anon_timeout            the lost copy skipped once by the loss timer, no good
-ECC kill                                                copy lost in a later pause longer than the timeout
-Slot sync mid-slot              slot_sync               a mid-slot pulse counted without moving the grid, a
-                                                        lock from mid-slot with one stretch
-Core reset alone, mid-traffic   core_reset,             APB accesses fail inside the window, the first one
-                                reset_ports             after it works, closing beat on every egress port
-APB reset alone, mid-traffic    apb_reset, irq_pin      core registers and traffic kept, ``irq`` held, APB
-                                                        outputs 0 during the reset
-No transfer accepted in reset   reset_ports, irq_pin    no ``s_axis_tready``, ``m_axis_tvalid``, ``xoff`` or
-                                                        ``irq`` in core reset, no ``s_axis_tready`` during
-                                                        the group-table initialization, no ``pready`` in APB
-                                                        reset
-Access in the first cycle       core_reset, apb_reset   the first access after each reset window completes
-after each reset                                        normally
-Random initial state            every test              ``+verilator+rand+reset+2`` with a fixed seed
-==============================  ======================  ======================================================
+================================  ========================  ======================================================
+Requirement                       Top-level test            What it checks
+================================  ========================  ======================================================
+Pointer wrap inside a cell        ptr_wrap                  at least one decision wraps past the last buffer
+Group rewritten, cells queued     group_commit,             cells admitted before the rewrite keep their fanout,
+                                  commit_lookups            later cells take the new one
+Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot
+Timeout after an ECC loss         anon_timeout              the lost copy skipped once by the loss timer, no good
+                                                            copy lost in a later pause longer than the timeout
+Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
+                                                            lock from mid-slot with one stretch
+Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window
+                                                            and the first one after it works, closing beat on
+                                                            every egress port
+APB reset alone                   apb_reset, irq_pin        in mid-traffic, core registers and traffic kept,
+                                                            ``irq`` held, APB outputs 0 during the reset
+No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``, ``m_axis_tvalid``, ``xoff`` or
+                                                            ``irq`` in core reset, no ``s_axis_tready`` during the
+                                                            group-table initialization, no ``pready`` in APB reset
+Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
+                                                            normally
+Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
+================================  ========================  ======================================================
 
 
 2. Coverage
