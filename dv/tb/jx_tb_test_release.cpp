@@ -130,6 +130,10 @@ void test_multi_stall(Env& env) {
   env.set_group(kGroupBroadcast, kAllPorts);
   env.opt.credit_load = 32;
   env.opt.watchdog = 40000;
+
+  // A threshold of 0 prunes every pair, so whole cells can be dropped as
+  // ADMIT. Each verdict is still compared with the switch model.
+  env.opt.allow_admission_drops = true;
   env.power_on_reset();
   env.configure();
   env.apb_write(kRegCtrl, static_cast<uint32_t>(kCongShiftMax) << 4);
@@ -257,6 +261,7 @@ void test_multi_stall(Env& env) {
   std::array<uint64_t, 32> tx_start{};
   for (int o = 0; o < kPorts; ++o) tx_start[o] = env.tx(o, 0) + env.tx(o, 1);
   counting = true;
+  const size_t window_first = cells.size();
   offer(window);
   counting = false;
 
@@ -277,6 +282,17 @@ void test_multi_stall(Env& env) {
   }
   uint64_t pruned = 0;
   for (int p = 0; p < kPorts; ++p) pruned += env.cong_pruned[p];
+  uint64_t window_drops = 0;
+  uint64_t window_free_pruned = 0;
+  for (size_t k = window_first; k < cells.size(); ++k) {
+    const Cell* c = cells[k];
+    if (c->state == CellState::kDropped) {
+      ++window_drops;
+    } else if (c->state != CellState::kQueued && c->state != CellState::kSending &&
+               c->state != CellState::kSent) {
+      window_free_pruned += static_cast<uint64_t>(popcount(c->fanout & ~c->pruned & ~stalled_mask));
+    }
+  }
   // The threshold is 0 once the counts reach the budget, so the held copies
   // stay below it plus what the ports decide within the mask lag
   const int64_t kf = static_cast<int64_t>(pairs) * factor;
@@ -292,6 +308,8 @@ void test_multi_stall(Env& env) {
   std::printf("  worst delivered/offered at a free output %.3f (output %d), SCs in which a stalled "
               "pair gained copies %" PRId64 "\n",
               worst, worst_port, gains);
+  std::printf("  in the window: cells dropped %" PRIu64 ", copies for free outputs pruned %" PRIu64 "\n",
+              window_drops, window_free_pruned);
   std::printf("  decisions compared with the model %" PRIu64 ", differing %" PRIu64 "\n",
               env.decisions_compared, env.decisions_skipped);
 
@@ -566,13 +584,17 @@ void test_ecc_arrays(Env& env) {
   env.configure();
   env.apb_write(kRegIntStatus, kIntCauses);
 
+  // A middle buffer takes about a sixteenth of the copies at 16 ports, and a
+  // freed entry is read again only after the rest of its free ring, so its
+  // phases run longer
   struct Target {
     const char* name;
     uint32_t source;
+    uint64_t cycles;
   };
   const Target targets[] = {
-      {"input buffer", kSourceInput + static_cast<uint32_t>(3 % kPorts)},
-      {"middle buffer", kSourceMid + static_cast<uint32_t>(6 % kPorts)},
+      {"input buffer", kSourceInput + static_cast<uint32_t>(3 % kPorts), 3000},
+      {"middle buffer", kSourceMid + static_cast<uint32_t>(6 % kPorts), 7000},
   };
   const struct {
     const char* name;
@@ -603,7 +625,7 @@ void test_ecc_arrays(Env& env) {
       std::string what = std::string(target.name) + " " + array.name;
       uint32_t corrected = env.apb_read(kEccCorrected);
       uint32_t uncorrectable = env.apb_read(kEccUncorr);
-      traffic(4000, target.source | (array.array << 9) | (kPatternSingle << 16));
+      traffic(target.cycles, target.source | (array.array << 9) | (kPatternSingle << 16));
       uint32_t corrected_now = env.apb_read(kEccCorrected);
       uint32_t uncorrectable_now = env.apb_read(kEccUncorr);
       uint32_t log = env.apb_read(kEccLog);

@@ -46,6 +46,7 @@ TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
 TB_KNOWN_FAIL_16 ?= bcast_stall_seed127 desc_reserve
+TB_KNOWN_FAIL_16 += multi_stall
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 

@@ -276,8 +276,8 @@ possible hang, so the block is not ready for release.
   number of stalled pairs at the reset factor of 1/2. Above it, for example
   three outputs stalled downstream with `cong_shift` 5, the threshold of
   interface section 4.4 admits copies that can fill a buffer, after which no
-  cell of FCN 16 is placed until those outputs resume. No test runs such a
-  case. A cell budget below 128 x NUM_PORTS in that threshold would bound
+  cell of FCN 16 is placed until those outputs resume. `multi_stall` runs
+  such a case (below). A cell budget below 128 x NUM_PORTS in that threshold would bound
   the held copies for any `k`. It is not in this tree. Tried on a copy with
   a budget of 96 x NUM_PORTS (RTL and model), `bcast_stall` at 16 ports kept
   the other outputs at their rate with seeds 125 to 128 (at least 2,201 of
@@ -286,6 +286,17 @@ possible hang, so the block is not ready for release.
   With 80 x NUM_PORTS at 4 ports the same happened, and the opening burst of
   `commit_lookups` was pruned. The budget needs those two stimuli reworked
   before it can go in.
+- `multi_stall` fails at 16 ports and is listed in `TB_KNOWN_FAIL_16`. Three
+  outputs are stalled downstream in both classes at `cong_shift` 5, so
+  `k * f` is 24. The copies held for them stay within the budget of
+  interface section 4.4 (at most 1,477 of 1,536, and at most 111 in one
+  middle buffer), and every decision and verdict agrees with the model. But
+  they settle near 96 x 16 x 24 / 25 = 1,474 copies, which leaves the
+  threshold of every other pair at most four times the 62 cells left. Once
+  the other outputs have that many copies in flight the threshold is 0, so
+  they are pruned and whole cells are dropped as ADMIT, and output 4 sent
+  91.1% of its offered cells (seed 131), below the 95% of the test. At 4
+  ports (`k * f` = 16) the test passes.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
