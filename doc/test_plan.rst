@@ -33,8 +33,9 @@ build folds them onto its ports and uses FCNs and fanouts that fit.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite took 106 s of wall clock and 309 s of run time with three
-runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``).
+ports the whole suite of 38 tests took 132 s of wall clock and 383 s of run
+time with three runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``), and at
+16 ports 759 s and 2,163 s (``make TB_SIZES=16 TB_JOBS=3 tb-test``).
 
 ====================  ===============================================================
 Test                  What it covers
@@ -197,9 +198,9 @@ Age override                      bcast_stall               age holds, runs ende
                                                             8, every age pick against the selector model
 Allocation and sequence numbers   every test, ptr_wrap      middle buffer, output, class, input and sequence
                                                             number of every copy against the switch model
-Middle buffers                    mid_buf_full,             one write and one read per SC, buffers filled to 126
-                                  mid_buf_top               and 127 cells behind held outputs, egress stopping
-                                                            exactly at its credits, full drain
+Middle buffers                    mid_buf_full,             one write and one read per SC, buffers filled behind
+                                  mid_buf_top               held outputs (the cover points of 126 and 127 cells),
+                                                            egress stopping exactly at its credits, full drain
 Maximal match with credits        every test,               maximality, class priority through the model, one
                                   credit_exhaust,           grant per output, output-buffer credits and the
                                   reserve_return            reserved slot in every SC
