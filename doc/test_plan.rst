@@ -35,7 +35,7 @@ Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
 ports the whole suite of 38 tests took 132 s of wall clock and 383 s of run
 time with three runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``), and at
-16 ports 759 s and 2,163 s (``make TB_SIZES=16 TB_JOBS=3 tb-test``).
+16 ports 713 s and 2,050 s (``make TB_SIZES=16 TB_JOBS=3 tb-test``).
 
 ====================  ===============================================================
 Test                  What it covers

@@ -161,7 +161,9 @@ void test_multi_stall(Env& env) {
   uint64_t full_buffer_cycle = 0;
   int64_t held_stalled_max = 0;
   int64_t mid_stalled_max = 0;
+  uint64_t xoff_seen = 0;
   env.sc_hook = [&](const ScRecord& rec) {
+    xoff_seen |= env.xoff_level();
     for (; scan_from < cells.size(); ++scan_from) waiting.push_back(cells[scan_from]);
     for (auto it = waiting.begin(); it != waiting.end();) {
       Cell* c = *it;
@@ -308,8 +310,11 @@ void test_multi_stall(Env& env) {
   std::printf("  worst delivered/offered at a free output %.3f (output %d), SCs in which a stalled "
               "pair gained copies %" PRId64 "\n",
               worst, worst_port, gains);
-  std::printf("  in the window: cells dropped %" PRIu64 ", copies for free outputs pruned %" PRIu64 "\n",
-              window_drops, window_free_pruned);
+  // No XOFF means no input buffer came near its port or class limit, so the
+  // ADMIT drops are cells pruned to an empty fanout
+  std::printf("  in the window: cells dropped %" PRIu64 ", copies for free outputs pruned %" PRIu64
+              "; XOFF raised during the stall 0x%" PRIx64 "\n",
+              window_drops, window_free_pruned, xoff_seen);
   std::printf("  decisions compared with the model %" PRIu64 ", differing %" PRIu64 "\n",
               env.decisions_compared, env.decisions_skipped);
 
