@@ -126,6 +126,9 @@ ecc_arrays            Single-bit errors injected again and again into the link,
 ib_desc_loss          A double-bit error in an input-buffer descriptor: the one cell
                       lost with no copy sent, ``ECC_LOG``, interrupt bit 1, no
                       ``CNT_LOSS``, traffic going on after it
+ib_desc_fatal         As ib_desc_loss with the second copy of the descriptor destroyed
+                      as well: ``ECC_LOG`` and interrupt bits of a fatal error, a core
+                      reset and traffic after it
 ====================  ===============================================================
 
 1.2 Unit tests
@@ -227,9 +230,12 @@ SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the in
 Input-buffer descriptor loss      ib_desc_loss              the first cell after the arm lost alone with no copy
                                                             sent, ``ECC_LOG``, interrupt bit 1 alone, no
                                                             ``CNT_LOSS``, traffic going on (switch model off)
-Fatal ECC errors                  no top-level test         an uncorrectable link or free-list entry, or a
-                                                            descriptor and its second copy, with interrupt bit 2
-                                                            and the core reset that follows
+Fatal descriptor error            ib_desc_fatal             an input-buffer descriptor and its second copy both
+                                                            uncorrectable: the one cell lost, ``ECC_LOG`` bits 8
+                                                            and 9, interrupt bits 1 and 2, a core reset and
+                                                            traffic after it (switch model off)
+Fatal list errors                 no top-level test         an uncorrectable link or free-list entry, with
+                                                            interrupt bit 2 and the core reset that follows
 Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
                                                             arrays of the output buffers
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the

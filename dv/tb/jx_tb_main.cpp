@@ -34,6 +34,7 @@ void test_reset_ports(Env& env);
 void test_low_share(Env& env);
 void test_ecc_arrays(Env& env);
 void test_ib_desc_loss(Env& env);
+void test_ib_desc_fatal(Env& env);
 }  // namespace tb
 
 namespace {
@@ -905,6 +906,7 @@ const TestEntry kTests[] = {
     {"low_share", tb::test_low_share, 134},
     {"ecc_arrays", tb::test_ecc_arrays, 135},
     {"ib_desc_loss", tb::test_ib_desc_loss, 136},
+    {"ib_desc_fatal", tb::test_ib_desc_fatal, 137},
 };
 
 }  // namespace

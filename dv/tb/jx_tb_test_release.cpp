@@ -49,6 +49,7 @@ constexpr uint32_t kPatternDouble = 0x03;
 constexpr uint32_t kArrayDesc     = 1;
 constexpr uint32_t kEccLogUncorr  = 1u << 8;
 constexpr uint32_t kIntEccUncorr  = 1u << 1;
+constexpr uint32_t kIntFatal      = 1u << 2;
 constexpr uint32_t kIntOtherLoss  = 0x3Cu;
 constexpr uint32_t kCntLossOffset = 0x3C;
 
@@ -656,15 +657,19 @@ void test_ecc_arrays(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// Uncorrectable input-buffer descriptor
+// Uncorrectable input-buffer descriptor, alone or with its second copy
 // ----------------------------------------------------------------------------
 // The lost cell sends no copy, which the switch model does not follow, so
 // its comparison is off. Decisions are still compared with the selector
-// model.
-void test_ib_desc_loss(Env& env) {
+// model. With the second copy also destroyed the error is fatal, and a core
+// reset follows before traffic goes on.
+namespace {
+
+void desc_loss(Env& env, bool fatal) {
   const int port = 2 % kPorts;
   const int group = 1;
   const uint32_t fanout = 0x7u << 1;
+  const uint32_t source = kSourceInput + static_cast<uint32_t>(port);
   std::vector<int> groups = spread_groups(env, 16, 0);
   env.set_group(group, fanout & kAllPorts);
   env.opt.check_model = false;
@@ -676,10 +681,10 @@ void test_ib_desc_loss(Env& env) {
   for (int o = 0; o < kPorts; ++o) loss_before[o] = env.apb_read(port_reg(o, kCntLossOffset));
   uint32_t uncorr_before = env.apb_read(kEccUncorr);
 
-  // The next enqueue at the port writes the destroyed descriptor, so the
-  // first cell sent after the arm is the one lost
-  env.apb_write(kEccInject, (kSourceInput + static_cast<uint32_t>(port)) | (kArrayDesc << 9) |
-                                (kPatternDouble << 16));
+  // The next enqueue at the port writes the destroyed descriptor (and its
+  // second copy), so the first cell sent after the arm is the one lost
+  env.apb_write(kEccInject, source | (kArrayDesc << 9) | (kPatternDouble << 16));
+  if (fatal) env.apb_write(kEccInject, source | (kArraySecond << 9) | (kPatternDouble << 16));
   std::vector<Cell*> sent;
   for (int k = 0; k < 24; ++k) {
     Cell* c = env.new_cell(port, env.randint(0, 7), true, group);
@@ -702,16 +707,26 @@ void test_ib_desc_loss(Env& env) {
               "CNT_LOSS +%u\n",
               lost.size(), !lost.empty() && lost.front() == sent.front() ? "yes" : "no", log, status,
               uncorr, counted);
+  const uint32_t log_kind = fatal ? kEccLogKind : kEccLogUncorr;
+  const uint32_t causes = fatal ? kIntEccUncorr | kIntFatal : kIntEccUncorr;
   env.expect(lost.size() == 1 && lost.front() == sent.front(),
              std::to_string(lost.size()) + " cells lost, expected the first cell after the arm alone");
-  env.expect(log == (kEccLogValid | kEccLogUncorr | (kSourceInput + static_cast<uint32_t>(port))),
-             "ECC_LOG reads " + std::to_string(log) + ", expected an uncorrectable event of input buffer " +
-                 std::to_string(port));
-  env.expect((status & kIntEccUncorr) != 0, "INT_STATUS bit 1 not set");
-  env.expect((status & kIntOtherLoss) == 0, "INT_STATUS shows a fatal error, a kill, a timeout or a late copy");
+  env.expect(log == (kEccLogValid | log_kind | source),
+             "ECC_LOG reads " + std::to_string(log) + ", expected " + std::to_string(kEccLogValid | log_kind | source));
+  env.expect((status & (kIntEccUncorr | kIntOtherLoss)) == causes,
+             "INT_STATUS reads " + std::to_string(status) + ", expected causes " + std::to_string(causes));
   env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise");
   env.expect(counted == 0, "CNT_LOSS rose by " + std::to_string(counted) + " for a lost descriptor");
   for (Cell* c : lost) env.write_off(c);
+
+  if (fatal) {
+    env.core_reset_assert();
+    env.run(40);
+    env.core_reset_release();
+    env.configure();
+    env.expect(env.apb_read(kRegIntStatus) == 0 && env.apb_read(kEccLog) == 0,
+               "INT_STATUS or ECC_LOG kept across the core reset");
+  }
 
   // Traffic goes on at every input
   mixed_load(env, groups, 0.5, 2400);
@@ -719,5 +734,11 @@ void test_ib_desc_loss(Env& env) {
   env.final_checks();
   env.check_counters();
 }
+
+}  // namespace
+
+void test_ib_desc_loss(Env& env) { desc_loss(env, false); }
+
+void test_ib_desc_fatal(Env& env) { desc_loss(env, true); }
 
 }  // namespace tb

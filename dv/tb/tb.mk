@@ -39,7 +39,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
                 anon_timeout stall_output prune_order reserve_return bcast_stall bcast_stall_seed127 desc_reserve \
                 ecc_log mid_buf_full mid_buf_top commit_lookups group_ecc sync_lock sync_lock_queued
-TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss
+TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed

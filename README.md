@@ -373,10 +373,10 @@ possible hang, so the block is not ready for release.
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- Fatal ECC errors (an uncorrectable link or free-list entry, or a
-  descriptor with an uncorrectable second copy) have no top-level test. Such
+- Fatal ECC errors of a link or free-list entry have no top-level test. Such
   an error leaves a list that cannot be trusted until a core reset, and the
   scoreboard and the switch model have no rule for the cells in the switch
-  at that point.
+  at that point. The fatal loss of an input-buffer descriptor with its
+  second copy is run by `ib_desc_fatal`.
 - The link and free-list arrays of the output buffers have no top-level ECC
   test, because `ECC_INJECT` cannot reach them.
