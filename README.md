@@ -284,7 +284,8 @@ Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
 `make test` without failing it. The first line is a hang and the second a
-possible hang, so the block is not ready for release.
+loss of throughput at the outputs that are not stalled, so the block is not
+ready for release.
 
 - `bcast_stall` (R2-1, R2-8) passes at 16 ports with its seed 125 but fails
   with `+seed=126`, `+seed=127` and `+seed=128`. The seed-127 case runs in
@@ -298,32 +299,25 @@ possible hang, so the block is not ready for release.
   output 5 (mean 107) and no cell of FCN 16 fit again.
 - The copy side is free of deadlock only while the copies held for stalled
   outputs leave room in every middle buffer (doc/architecture.rst section 16).
-  The argument covers `k * f` up to 16, where `k` is the number of stalled
-  (output, class) pairs and `f` the congestion factor, which includes every
-  number of stalled pairs at the reset factor of 1/2. Above it, for example
-  three outputs stalled downstream with `cong_shift` 5, the threshold of
-  interface section 4.4 admits copies that can fill a buffer, after which no
-  cell of FCN 16 is placed until those outputs resume. `multi_stall` runs
-  such a case (below). A cell budget below 128 x NUM_PORTS in that threshold would bound
-  the held copies for any `k`. It is not in this tree. Tried on a copy with
-  a budget of 96 x NUM_PORTS (RTL and model), `bcast_stall` at 16 ports kept
-  the other outputs at their rate with seeds 125 to 128 (at least 2,201 of
-  2,209 offered cells sent after the holds) and `tput_two_ports` passed, but
-  no age hold was reached any more, so the test's checks of R2-1 failed.
-  With 80 x NUM_PORTS at 4 ports the same happened, and the opening burst of
-  `commit_lookups` was pruned. The budget needs those two stimuli reworked
-  before it can go in.
-- `multi_stall` fails at 16 ports and is listed in `TB_KNOWN_FAIL_16`. Three
-  outputs are stalled downstream in both classes at `cong_shift` 5, so
-  `k * f` is 24. The copies held for them stay within the budget of
-  interface section 4.4 (at most 1,477 of 1,536, and at most 111 in one
-  middle buffer), and every decision and verdict agrees with the model. But
-  they settle near 96 x 16 x 24 / 25 = 1,474 copies, which leaves the
-  threshold of every other pair at most four times the 62 cells left. Once
-  the other outputs have that many copies in flight the threshold is 0, so
-  they are pruned and whole cells are dropped as ADMIT, and output 4 sent
-  91.1% of its offered cells (seed 131), below the 95% of the test. At 4
-  ports (`k * f` = 16) the test passes.
+  The threshold of interface section 4.4 takes its room from a budget of
+  96 x NUM_PORTS cells, so the held copies stay below that budget plus what
+  the ports decide within the mask lag, for any number `k` of stalled
+  (output, class) pairs and any factor `f`. `multi_stall` runs three outputs
+  stalled downstream in both classes at `cong_shift` 5 (`k * f` = 24). The
+  copies held for them stay within the budget (at most 1,477 of 1,536, and at
+  most 111 in one middle buffer), and every decision and verdict agrees with
+  the model. But they settle near 96 x 16 x 24 / 25 = 1,474 copies, which
+  leaves the threshold of every other pair at most four times the 62 cells
+  left. Once the other outputs have that many copies in flight the threshold
+  is 0, so they are pruned and whole cells are dropped as ADMIT, and output 4
+  sent 91.1% of its offered cells (seed 131), below the 95% of the test. The
+  test is listed in `TB_KNOWN_FAIL_16`. At 4 ports (`k * f` = 16) it passes.
+- Since the budget, `bcast_stall` reaches no age hold, so its checks of R2-1
+  fail at both sizes, and `commit_lookups` fails at 4 ports because its
+  opening burst is pruned and dropped as ADMIT. At 16 ports `xoff` (XOFF does
+  not rise and fall on every port) and `ecc_kill` (cells dropped as ADMIT)
+  fail as well. These tests passed before the budget and are not listed as
+  known failures. Their stimuli have not been reworked.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports.
   High-class copies timed to the SCs in which the destroyed copy's middle
   buffer has first priority for its output hold it while 63 later copies of
