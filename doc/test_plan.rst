@@ -130,6 +130,9 @@ ib_desc_loss          A double-bit error in an input-buffer descriptor: the one 
 ib_desc_fatal         As ib_desc_loss with the second copy of the descriptor destroyed
                       as well: ``ECC_LOG`` and interrupt bits of a fatal error, a core
                       reset and traffic after it
+link_fatal            A double-bit error in a link entry of a middle buffer with the
+                      egress stopped: ``ECC_LOG`` and interrupt bits of a fatal error,
+                      a core reset and traffic after it
 ====================  ===============================================================
 
 1.2 Unit tests
@@ -235,8 +238,11 @@ Fatal descriptor error            ib_desc_fatal             an input-buffer desc
                                                             uncorrectable: the one cell lost, ``ECC_LOG`` bits 8
                                                             and 9, interrupt bits 1 and 2, a core reset and
                                                             traffic after it (switch model off)
-Fatal list errors                 no top-level test         an uncorrectable link or free-list entry, with
-                                                            interrupt bit 2 and the core reset that follows
+Fatal list errors                 link_fatal                an uncorrectable link entry of a middle buffer with
+                                                            egress stopped: ``ECC_LOG`` bits 8 and 9, interrupt
+                                                            bit 2, a core reset and traffic after it (known
+                                                            failure, see the README), and no test of a fatal free-
+                                                            list entry
 Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
                                                             arrays of the output buffers
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the

@@ -35,6 +35,7 @@ void test_low_share(Env& env);
 void test_ecc_arrays(Env& env);
 void test_ib_desc_loss(Env& env);
 void test_ib_desc_fatal(Env& env);
+void test_link_fatal(Env& env);
 }  // namespace tb
 
 namespace {
@@ -907,6 +908,7 @@ const TestEntry kTests[] = {
     {"ecc_arrays", tb::test_ecc_arrays, 135},
     {"ib_desc_loss", tb::test_ib_desc_loss, 136},
     {"ib_desc_fatal", tb::test_ib_desc_fatal, 137},
+    {"link_fatal", tb::test_link_fatal, 138},
 };
 
 }  // namespace

@@ -741,4 +741,43 @@ void test_ib_desc_loss(Env& env) { desc_loss(env, false); }
 
 void test_ib_desc_fatal(Env& env) { desc_loss(env, true); }
 
+// ----------------------------------------------------------------------------
+// Fatal link error in a middle buffer
+// ----------------------------------------------------------------------------
+// Nothing leaves the egress ports between the arm and the core reset, because
+// the cells read through a broken link are not defined.
+void test_link_fatal(Env& env) {
+  const int mid = 1 % kPorts;
+  const uint32_t source = kSourceMid + static_cast<uint32_t>(mid);
+  std::vector<int> groups = spread_groups(env, 16, 0);
+  env.opt.allow_admission_drops = true;
+  env.power_on_reset();
+  env.configure();
+  env.apb_write(kRegIntStatus, kIntCauses);
+  mixed_load(env, groups, 0.5, 1200);
+  env.drain(100000);
+
+  env.opt.tready_prob = 0.0;
+  env.apb_write(kEccInject, source | (kArrayLink << 9) | (kPatternDouble << 16));
+  uint32_t status = 0;
+  for (int k = 0; k < 40 && (status & kIntFatal) == 0; ++k) {
+    mixed_load(env, groups, 0.5, 120);
+    status = env.apb_read(kRegIntStatus);
+  }
+  uint32_t log = env.apb_read(kEccLog);
+  std::printf("  INT_STATUS 0x%03x, ECC_LOG 0x%08x\n", status, log);
+  env.expect((status & kIntFatal) != 0, "no fatal cause after the link error");
+  env.expect(log == (kEccLogValid | kEccLogKind | source), "ECC_LOG reads " + std::to_string(log));
+
+  env.core_reset_assert();
+  env.run(40);
+  env.core_reset_release();
+  env.opt.tready_prob = 1.0;
+  env.configure();
+  mixed_load(env, groups, 0.5, 2400);
+  env.drain(100000);
+  env.final_checks();
+  env.check_counters();
+}
+
 }  // namespace tb

@@ -39,15 +39,16 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 tput_uniform tput_two_ports latency bcast_skew group_commit ecc_kill \
                 anon_timeout stall_output prune_order reserve_return bcast_stall bcast_stall_seed127 desc_reserve \
                 ecc_log mid_buf_full mid_buf_top commit_lookups group_ecc sync_lock sync_lock_queued
-TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal
+TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal link_fatal
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
 TB_KNOWN_FAIL_16 ?= bcast_stall_seed127 desc_reserve
-TB_KNOWN_FAIL_16 += multi_stall
+TB_KNOWN_FAIL_16 += multi_stall link_fatal
 TB_KNOWN_FAIL_4  ?=
+TB_KNOWN_FAIL_4  += link_fatal
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on
