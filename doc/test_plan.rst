@@ -241,8 +241,8 @@ Fatal descriptor error            ib_desc_fatal             an input-buffer desc
 Fatal list errors                 link_fatal                an uncorrectable link entry of a middle buffer with
                                                             egress stopped: ``ECC_LOG`` bits 8 and 9, interrupt
                                                             bit 2, a core reset and traffic after it (known
-                                                            failure, see the README), and no test of a fatal free-
-                                                            list entry
+                                                            failure, see the README), and no test of a fatal
+                                                            free-list entry
 Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
                                                             arrays of the output buffers
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the
