@@ -239,10 +239,10 @@ Fatal descriptor error            ib_desc_fatal             an input-buffer desc
                                                             and 9, interrupt bits 1 and 2, a core reset and
                                                             traffic after it (switch model off)
 Fatal list errors                 link_fatal                an uncorrectable link entry of a middle buffer with
-                                                            egress stopped: ``ECC_LOG`` bits 8 and 9, interrupt
-                                                            bit 2, a core reset and traffic after it (known
-                                                            failure, see the README), and no test of a fatal
-                                                            free-list entry
+                                                            egress stopped: interrupt bits 1 and 2, an ``ECC_LOG``
+                                                            event of that buffer, a core reset and traffic after
+                                                            it (known failure, see the README), and no test of a
+                                                            fatal free-list entry
 Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
                                                             arrays of the output buffers
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the

@@ -764,10 +764,14 @@ void test_link_fatal(Env& env) {
     mixed_load(env, groups, 0.5, 120);
     status = env.apb_read(kRegIntStatus);
   }
+  // ECC_LOG keeps the last event, and reads through the broken list can log
+  // more, so only the sticky causes are checked
   uint32_t log = env.apb_read(kEccLog);
   std::printf("  INT_STATUS 0x%03x, ECC_LOG 0x%08x\n", status, log);
-  env.expect((status & kIntFatal) != 0, "no fatal cause after the link error");
-  env.expect(log == (kEccLogValid | kEccLogKind | source), "ECC_LOG reads " + std::to_string(log));
+  env.expect((status & (kIntEccUncorr | kIntFatal)) == (kIntEccUncorr | kIntFatal),
+             "INT_STATUS bits 1 and 2 not both set after the link error");
+  env.expect((log & kEccLogValid) != 0 && (log & 0xFFu) == source,
+             "ECC_LOG reads " + std::to_string(log) + ", no event of middle buffer " + std::to_string(mid));
 
   env.core_reset_assert();
   env.run(40);

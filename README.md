@@ -367,13 +367,14 @@ ready for release.
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- `link_fatal` fails at 4 ports and is listed in `TB_KNOWN_FAIL_4` and
+- `link_fatal` fails at both sizes and is listed in `TB_KNOWN_FAIL_4` and
   `TB_KNOWN_FAIL_16`. A double-bit error in a link entry of middle buffer 1
-  is logged as fatal (`ECC_LOG` 0x80000321, interrupt bits 1, 2 and 5) and the
-  switch works again after the core reset, but the bound assertion
-  `a_head_valid` of dv/sva/jx_mid_buf_sva.sv fails in every cycle between
-  the fatal event (cycle 11,934, seed 138) and the reset. The ownership
-  checkers stop at the first `evt_fatal` for this reason, and that assertion
-  does not. No top-level test injects a fatal free-list error.
+  raises the fatal cause (interrupt bits 1 and 2) and the switch works again
+  after the core reset, but the bound assertions of dv/sva/jx_mid_buf_sva.sv
+  fail between the fatal event and the reset (`a_head_valid` from cycle
+  11,934 at 4 ports, `a_unlink_last` from cycle 15,984 at 16 ports, seed
+  138). The ownership checkers stop at the first `evt_fatal` for this reason,
+  and those assertions do not. No top-level test injects a fatal free-list
+  error.
 - The link and free-list arrays of the output buffers have no top-level ECC
   test, because `ECC_INJECT` cannot reach them.
