@@ -27,6 +27,18 @@ void test_prune_order(Env& env);
 void test_group_ecc(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_release.cpp
+namespace tb {
+void test_multi_stall(Env& env);
+void test_irq_pin(Env& env);
+void test_reset_ports(Env& env);
+void test_low_share(Env& env);
+void test_ecc_arrays(Env& env);
+void test_ib_desc_loss(Env& env);
+void test_ib_desc_fatal(Env& env);
+void test_link_fatal(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -896,6 +908,14 @@ const TestEntry kTests[] = {
     {"bcast_stall_pinned", tb::test_bcast_stall_pinned, 129},
     {"desc_reserve", tb::test_desc_reserve, 123},
     {"ecc_log", tb::test_ecc_log, 124},
+    {"multi_stall", tb::test_multi_stall, 131},
+    {"irq_pin", tb::test_irq_pin, 132},
+    {"reset_ports", tb::test_reset_ports, 133},
+    {"low_share", tb::test_low_share, 134},
+    {"ecc_arrays", tb::test_ecc_arrays, 135},
+    {"ib_desc_loss", tb::test_ib_desc_loss, 136},
+    {"ib_desc_fatal", tb::test_ib_desc_fatal, 137},
+    {"link_fatal", tb::test_link_fatal, 138},
 };
 
 }  // namespace
