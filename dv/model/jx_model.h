@@ -33,7 +33,7 @@ constexpr int kDropNone     = -1;
 constexpr int kCellsPerStore   = 128;
 constexpr int kCongBudget      = 96;   // threshold budget per port, interface 4.4
 constexpr int kOutSharedSlots  = 126;
-constexpr int kCongCap         = 1024;
+constexpr int kCongCap         = 128;
 constexpr int kGroups          = 4096;
 constexpr int kMaskScUnknown   = -1000000;
 

@@ -323,9 +323,11 @@ void test_xoff() {
 // Congestion threshold and pruning
 void test_congestion() {
   jx::SwitchModel m(4);
-  check_eq(m.cong_threshold(), 192, "threshold 384 budget x 1/2");
+  check_eq(m.cong_threshold(), 128, "threshold 384 budget x 1/2, capped");
+  m.config().cong_shift = 1;
+  check_eq(m.cong_threshold(), 96, "threshold 1/4");
   m.config().cong_shift = 5;
-  check_eq(m.cong_threshold(), 1024, "threshold cap");
+  check_eq(m.cong_threshold(), 128, "threshold cap");
   m.config().cong_shift = 0;
   check_eq(m.cong_threshold(), 48, "threshold 1/8");
 
