@@ -35,7 +35,8 @@ module jx_mid_buf_sva (
     input wire [`JX_CELL_CNT_W-1:0] free_count_reg,
     input wire [`JX_CELL_CNT_W-1:0] fresh_reg,
     input wire [`JX_NUM_QUEUES-1:0] head_valid_reg,
-    input wire [`JX_NUM_QUEUES-1:0] granted
+    input wire [`JX_NUM_QUEUES-1:0] granted,
+    input wire                      evt_fatal
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
@@ -96,19 +97,30 @@ module jx_mid_buf_sva (
   // ==========================================================================
   // Free list and occupancy
   // ==========================================================================
+  // An uncorrectable link or free-list entry breaks the lists by design, so
+  // the list checks stop at the first evt_fatal until the next reset.
+  logic fatal_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) fatal_seen <= 1'b0;
+    else if (evt_fatal) fatal_seen <= 1'b1;
+  end
+
   a_free_underflow :
-  assert property (@(posedge clk) disable iff (rst) free_pop |-> free_count_reg != '0);
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
+      free_pop |-> free_count_reg != '0);
 
   a_free_overflow :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
       unlink |-> free_count_reg + (CELLS - fresh_reg) < CELLS);
 
   a_free_sum :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
       occupancy + free_count_reg + (CELLS - fresh_reg) == CELLS);
 
   a_room_for_copy :
-  assert property (@(posedge clk) disable iff (rst) sc_start && cp_valid |-> occupancy < CELLS);
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
+      sc_start && cp_valid |-> occupancy < CELLS);
 
   // ==========================================================================
   // VOQ lists against the copies and grants seen at the ports
@@ -140,20 +152,21 @@ module jx_mid_buf_sva (
 
   // A grant only for a VOQ that holds an ungranted cell
   a_grant_has_cell :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
       sc_start && gnt_valid |-> linked[gnt_voq] != '0 && head_valid_reg[gnt_voq]);
 
   a_unlink_last :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || fatal_seen)
       unlink |-> rd_last_reg == (linked[grant_voq] == CNT_W'(1)));
 
   generate
     for (genvar gv = 0; gv < NQ; gv++) begin : g_voq
       a_head_valid :
-      assert property (@(posedge clk) disable iff (rst) head_valid_reg[gv] == (linked[gv] != '0));
+      assert property (@(posedge clk) disable iff (rst || fatal_seen)
+          head_valid_reg[gv] == (linked[gv] != '0));
 
       a_reserve_head :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || fatal_seen)
           reserve_ok[gv] |-> head_valid_reg[gv] && !granted[gv]);
     end
   endgenerate
@@ -214,5 +227,6 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .free_count_reg(free_count_reg),
     .fresh_reg     (fresh_reg),
     .head_valid_reg(head_valid_reg),
-    .granted       (granted)
+    .granted       (granted),
+    .evt_fatal     (evt_fatal)
 );
