@@ -1050,8 +1050,8 @@ ports, and a cell of that FCN or smaller is always placed.
 
 Each pair also stops at the cap of 128 on ``T``, so ``S`` is at most
 ``128 * k`` as well, which is the smaller bound at 16 ports for up to 11
-stalled pairs at the factor of 4 and up to 10 at 1/2. The mean held per buffer at 16 ports with ``O`` = 0 is given in
-the table below.
+stalled pairs at the factor of 4 and up to 10 at 1/2. The mean held per
+buffer at 16 ports with ``O`` = 0 is given in the table below.
 
 ======  ======  ============  ===============
 ``k``   ``f``   ``S``         ``S / P``
