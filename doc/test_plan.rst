@@ -33,10 +33,10 @@ build folds them onto its ports and uses FCNs and fanouts that fit.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 39 tests took 137 s of wall clock and 403 s of run
-time with three runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``). At 16
-ports the suite before ``ib_desc_fatal`` took 713 s and 2,050 s
-(``make TB_SIZES=16 TB_JOBS=3 tb-test``), and ``ib_desc_fatal`` alone 26 s.
+ports the whole suite of 40 tests took 126 s of wall clock and 369 s of run
+time with three runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``), and at
+16 ports 1,318 s and 3,920 s on a busy machine
+(``make TB_SIZES=16 TB_JOBS=3 tb-test``).
 
 ====================  ===============================================================
 Test                  What it covers
