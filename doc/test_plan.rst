@@ -252,8 +252,8 @@ Fatal list errors                 link_fatal                an uncorrectable lin
                                                             event of that buffer, a core reset and traffic after
                                                             it (known failure, see the README), and no test of a
                                                             fatal free-list entry
-Output-buffer list ECC            no top-level test         ``ECC_INJECT`` cannot reach the link and free-list
-                                                            arrays of the output buffers
+Output-buffer list ECC            no top-level test         the link array and free map of the output buffers
+                                                            are flops without SEC-DED (README known issues)
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the
                                   multi_stall,              reserved slot taken with ``reserve_ok``, an idle
                                   desc_reserve,             switch after every drain

@@ -346,5 +346,7 @@ block is not ready for release.
   138). The ownership checkers stop at the first `evt_fatal` for this reason,
   and those assertions do not. No top-level test injects a fatal free-list
   error.
-- The link and free-list arrays of the output buffers have no top-level ECC
-  test, because `ECC_INJECT` cannot reach them.
+- The output buffers keep their link array and free map in flops without
+  SEC-DED (only their cell store is a RAM), unlike the list arrays of the
+  input and middle buffers, so a flipped bit there is neither corrected nor
+  reported, and `ECC_INJECT` has no array to arm in them.
