@@ -6,6 +6,9 @@ FLOW_HOME   ?= /opt/orfs/flow
 SYN_BUILD   := $(CURDIR)/build/syn
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 SYN_CORES   ?= 4
+# The detailed router holds one routing worker per thread, and its memory
+# and run time suffer when its threads wait for cores taken by other jobs
+PNR_CORES   ?= 3
 
 # synth: full size by default, SYN_TOP may name one unit
 SYN_SIZE    ?= full
@@ -13,13 +16,16 @@ SYN_TOP     ?= jx_top
 # SYN_HIER=1 keeps the unit hierarchy, so each per-port unit is mapped once
 SYN_HIER    ?= 0
 # pnr: the reduced build is laid out unit by unit, because the whole
-# reduced jx_top is past 40,000 cells
+# reduced jx_top is past 40,000 cells. The input buffer (about 64,000 cells
+# per port) and the middle buffer (about 50,000) are left out of the default
+# list, because neither fits in this machine's memory beside other work.
 PNR_SIZE    ?= reduced
-PNR_UNITS   ?= jx_matcher jx_copy_sel jx_alloc jx_slot_timer jx_cong jx_egress \
-               jx_group_table jx_ctrl jx_output jx_mid_buf jx_ibm jx_ingress
+PNR_UNITS   ?= jx_slot_timer jx_matcher jx_copy_sel jx_group_table jx_ingress \
+               jx_ctrl jx_egress jx_output jx_alloc jx_cong
 
-ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-       DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
+ORFS_BASE = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD)
+ORFS      = $(ORFS_BASE) NUM_CORES=$(SYN_CORES)
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 
@@ -49,7 +55,8 @@ pnr:
 	@status=0; \
 	 for unit in $(PNR_UNITS); do \
 	   echo "=== layout $$unit"; \
-	   $(ORFS) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit > $(SYN_BUILD)/pnr_$$unit.log 2>&1 || \
+	   $(ORFS_BASE) NUM_CORES=$(PNR_CORES) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
+	     > $(SYN_BUILD)/pnr_$$unit.log 2>&1 || \
 	     { echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; }; \
 	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
 	 done; \

@@ -213,7 +213,7 @@ the corner lookup in syn/signoff.tcl was fixed (commit 42d0e35).
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
 | jx_matcher | 2ac0dde | 4,643 | 0 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
-| jx_slot_timer | 2ac0dde | 331 | 0 | 41.9 | +858.7 / +7.4 | +1,028.7 / +33.3 | 0 | 0 |
+| jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
 | jx_cong | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
 | jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
 
