@@ -193,32 +193,49 @@ output delay -40 ps), and a receiving unit assumes the same (minimum input
 delay 40 ps). The maximum delays are 500 ps on both sides. The earlier
 constraints took a 50 ps minimum input delay from the ideal clock edge, so
 after clock tree synthesis every input path had to cover the unit's whole
-insertion delay. The clock tree reports of `make pnr` give 125 to 150 ps at
-WC in jx_matcher and 229 to 261 ps in jx_egress. The hold repair
-of jx_egress then stopped at the flow's buffer limit of a fifth of the
-instance count, with 4,153 endpoints failing and -119.1 ps worst hold slack.
-With the new constraints its clock tree synthesis found no hold violation,
-and the flow's global route report of `make pnr` (commit 24834bf) gives no
-setup or hold violation at either corner, with +148.6 ps worst setup slack
-(WC) and +25.2 ps worst hold slack (BC). Its detailed routing has not
-finished, so it has no row in the table below.
+insertion delay (125 to 150 ps at WC in jx_matcher and 229 to 261 ps in
+jx_egress). The hold repair of jx_egress then stopped at the flow's buffer
+limit of a fifth of the instance count, with 4,153 endpoints failing and
+-119.1 ps worst hold slack.
 
-The figures below are printed by `make pnr-report`, and each row names the
-commit its unit was laid out on. The rows on commit 2ac0dde were laid out
-before the RTL changes of this tree and with the earlier port delays. The
-jx_copy_sel row is its re-pipelined RTL with the present port delays. The
-sign-off report of jx_matcher was written again from its final database after
-the corner lookup in syn/signoff.tcl was fixed (commit 42d0e35).
+`make pnr` runs OpenROAD with three threads (`PNR_CORES`). The memory of
+the detailed router grows with the cell count. Its peak was 1.3 GB for
+jx_slot_timer (329 cells) and 2.5 GB for jx_matcher (4,605 cells), which
+is about 1.2 GB plus 0.3 MB per cell. The 6.9 GB that jx_egress
+(22,654 cells) had reached in its first routing iteration lies on the same
+line, so its memory is that of its size and not a fault of its layout. Its
+run time was the problem. The earlier layouts ran the router with four
+threads on the shared machine, but it got only 1.0 to 1.8 cores of CPU
+time. Run at nice 5 with three threads, jx_matcher got 1.9 cores, its
+detailed routing step took 12.8 minutes instead of 26.6, and its whole
+flow 26 minutes. The first three router iterations each reroute every
+net and take most of that time. At the same rate, jx_egress needs about 90
+minutes and 8 GB, so it must be started with that much time and memory
+free. Its clock tree synthesis and global routing passed with the present
+constraints (commit 24834bf), with no setup or hold violation at either
+corner, +148.6 ps worst setup slack (WC) and +25.2 ps worst hold slack
+(BC).
+
+The figures below are printed by `make pnr-report`, which also checks that
+every port other than a clock has both a minimum and a maximum delay in the
+final constraints. Each row names the commit its unit was laid out on. The
+jx_copy_sel row is its re-pipelined RTL, which has not changed since. The
+jx_cong row was laid out before this tree's RTL changes and with the earlier
+port delays, and it is kept only as an old figure.
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
-| jx_matcher | 2ac0dde | 4,643 | 0 | 597.1 | +316.6 / +14.8 | +483.6 / +27.0 | 0 | 0 |
 | jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
-| jx_cong | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+| jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
+| jx_cong (old RTL) | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
 sized for the pin perimeter (15% utilization) rather than for its cells.
+jx_ibm (about 64,000 cells per port) and jx_mid_buf (about 50,000) are left
+out of the default `PNR_UNITS`. On the line above, each would need 16 to
+20 GB for detailed routing, which this 24 GB machine cannot give beside
+other work.
 
 ### Netlist tests
 
@@ -313,17 +330,17 @@ possible hang, so the block is not ready for release.
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
   reduced jx_top has not been timed.
-- `make pnr` has not laid out every unit of the reduced build. jx_copy_sel
-  meets every figure on commit 71e7506. jx_matcher, jx_slot_timer and jx_cong
-  were laid out on commit 2ac0dde, before this tree's RTL changes and the
-  present port delays. jx_egress passes clock tree synthesis and global
+- `make pnr` has not laid out every unit of the reduced build.
+  jx_slot_timer and jx_matcher meet every figure on commit e39a133, and
+  jx_copy_sel on commit 71e7506. jx_cong was laid out on commit 2ac0dde,
+  before its RTL changed. jx_egress passes clock tree synthesis and global
   routing with no violation, but its detailed routing has not finished. The
   first try was stopped by the machine running out of memory at 6.9 GB in
-  the router's first iteration, with 2,250 violations left at 90%, and the
-  second was stopped because it could not finish in the time left. jx_alloc,
-  jx_mid_buf, jx_output, jx_ibm, jx_ingress, jx_group_table and jx_ctrl have
-  not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf (49,718) are past
-  40,000 cells on their own.
+  the router's first iteration, and the second because it could not finish
+  in the time left. It needs about 90 minutes and 8 GB on its own.
+  jx_alloc, jx_output, jx_ingress, jx_group_table and jx_ctrl have not been
+  laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
+  (49,718) are past what this machine can route beside other work.
 - `make gate-tb` has not run on the netlist. The Verilator build of the
   780,000-cell netlist was still in Verilator itself (3.4 GB, before any C++
   was written) after 55 minutes, and it was stopped to leave memory to the
