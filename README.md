@@ -198,23 +198,27 @@ jx_egress). The hold repair of jx_egress then stopped at the flow's buffer
 limit of a fifth of the instance count, with 4,153 endpoints failing and
 -119.1 ps worst hold slack.
 
-`make pnr` runs OpenROAD with three threads (`PNR_CORES`). The memory of
-the detailed router grows with the cell count. Its peak was 1.3 GB for
-jx_slot_timer (329 cells) and 2.5 GB for jx_matcher (4,605 cells), which
-is about 1.2 GB plus 0.3 MB per cell. The 6.9 GB that jx_egress
-(22,654 cells) had reached in its first routing iteration lies on the same
-line, so its memory is that of its size and not a fault of its layout. Its
-run time was the problem. The earlier layouts ran the router with four
-threads on the shared machine, but it got only 1.0 to 1.8 cores of CPU
-time. Run at nice 5 with three threads, jx_matcher got 1.9 cores, its
-detailed routing step took 12.8 minutes instead of 26.6, and its whole
-flow 26 minutes. The first three router iterations each reroute every
-net and take most of that time. At the same rate, jx_egress needs about 90
-minutes and 8 GB, so it must be started with that much time and memory
-free. Its clock tree synthesis and global routing passed with the present
-constraints (commit 24834bf), with no setup or hold violation at either
-corner, +148.6 ps worst setup slack (WC) and +25.2 ps worst hold slack
-(BC).
+`make pnr` runs OpenROAD with three threads (`PNR_CORES`). In the units
+without macros, the memory of the detailed router grows with the cell
+count. Its peak was 1.3 GB for jx_slot_timer (329 cells) and 2.5 GB for
+jx_matcher (4,605 cells), which is about 1.2 GB plus 0.3 MB per cell. The
+6.9 GB that jx_egress (22,654 cells) had reached in its first routing
+iteration lies on the same line, so its memory is that of its size and not
+a fault of its layout. A large die costs memory and time as well. The die
+of jx_group_table is sized by its eight RAM macros (265 um on a side for
+1,819 cells), and its detailed routing needed 6.9 GB and 44 minutes.
+
+The run time of jx_egress was the problem. The earlier layouts ran the
+router with four threads on the shared machine, but it got only 1.0 to 1.8
+cores of CPU time. Run at nice 5 with three threads, jx_matcher got 1.9
+cores, its detailed routing step took 12.8 minutes instead of 26.6, and its
+whole flow 26 minutes. The first three router iterations each reroute every
+net and take most of that time. At the same rate per cell, jx_egress needs
+about two hours and 8 GB, so it must be started with that much time and
+memory free. Its clock tree synthesis and global routing passed with the
+present constraints (commit 24834bf), with no setup or hold violation at
+either corner, +148.6 ps worst setup slack (WC) and +25.2 ps worst hold
+slack (BC).
 
 The figures below are printed by `make pnr-report`, which also checks that
 every port other than a clock has both a minimum and a maximum delay in the
@@ -227,6 +231,7 @@ port delays, and it is kept only as an old figure.
 |---|---|---|---|---|---|---|---|---|
 | jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
+| jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
 | jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
 | jx_cong (old RTL) | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
 
@@ -331,14 +336,14 @@ possible hang, so the block is not ready for release.
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
   reduced jx_top has not been timed.
 - `make pnr` has not laid out every unit of the reduced build.
-  jx_slot_timer and jx_matcher meet every figure on commit e39a133, and
-  jx_copy_sel on commit 71e7506. jx_cong was laid out on commit 2ac0dde,
-  before its RTL changed. jx_egress passes clock tree synthesis and global
-  routing with no violation, but its detailed routing has not finished. The
-  first try was stopped by the machine running out of memory at 6.9 GB in
-  the router's first iteration, and the second because it could not finish
-  in the time left. It needs about 90 minutes and 8 GB on its own.
-  jx_alloc, jx_output, jx_ingress, jx_group_table and jx_ctrl have not been
+  jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
+  e39a133, and jx_copy_sel on commit 71e7506. jx_cong was laid out on
+  commit 2ac0dde, before its RTL changed. jx_egress passes clock tree
+  synthesis and global routing with no violation, but its detailed routing
+  has not finished. The first try was stopped by the machine running out of
+  memory at 6.9 GB in the router's first iteration, and the second because
+  it could not finish in the time left. It needs about two hours and 8 GB
+  on its own. jx_alloc, jx_output, jx_ingress and jx_ctrl have not been
   laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
   (49,718) are past what this machine can route beside other work.
 - `make gate-tb` has not run on the netlist. The Verilator build of the
