@@ -198,7 +198,8 @@ jx_egress). The hold repair of jx_egress then stopped at the flow's buffer
 limit of a fifth of the instance count, with 4,153 endpoints failing and
 -119.1 ps worst hold slack.
 
-`make pnr` runs OpenROAD with three threads (`PNR_CORES`). In the units
+`make pnr` runs OpenROAD with three threads (`PNR_CORES`), and the
+router's memory and times below are taken from its step logs. In the units
 without macros, the memory of the detailed router grows with the cell
 count. Its peak was 1.3 GB for jx_slot_timer (329 cells) and 2.5 GB for
 jx_matcher (4,605 cells), which is about 1.2 GB plus 0.3 MB per cell. The
@@ -212,13 +213,13 @@ The run time of jx_egress was the problem. The earlier layouts ran the
 router with four threads on the shared machine, but it got only 1.0 to 1.8
 cores of CPU time. Run at nice 5 with three threads, jx_matcher got 1.9
 cores, its detailed routing step took 12.8 minutes instead of 26.6, and its
-whole flow 26 minutes. The first three router iterations each reroute every
-net and take most of that time. At the same rate per cell, jx_egress needs
-about two hours and 8 GB, so it must be started with that much time and
-memory free. Its clock tree synthesis and global routing passed with the
-present constraints (commit 24834bf), with no setup or hold violation at
-either corner, +148.6 ps worst setup slack (WC) and +25.2 ps worst hold
-slack (BC).
+whole flow 26 minutes. Most of the routing time is spent in the router's
+first two iterations (8.9 of 10.8 minutes). At the same rate per cell,
+jx_egress needs about two hours and 8 GB, so it must be started with that
+much time and memory free. Its clock tree synthesis and global routing
+passed with the present constraints (commit 24834bf), with no setup or hold
+violation at either corner, +148.6 ps worst setup slack (WC) and +25.2 ps
+worst hold slack (BC).
 
 The figures below are printed by `make pnr-report`, which also checks that
 every port other than a clock has both a minimum and a maximum delay in the
