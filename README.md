@@ -372,9 +372,9 @@ possible hang, so the block is not ready for release.
   memory at 6.9 GB in the router's first iteration, and the second because
   it could not finish in the time left. It needs about two hours and 8 GB
   on its own. jx_ctrl (9,935 cells) passed clock tree synthesis and global
-  routing on commit e39a133 with +451.3 ps worst setup slack, and its
-  detailed routing still had 1,854 violations in its second iteration when
-  this table was last written. jx_alloc, jx_output and jx_ingress have not
+  routing on commit e39a133 with +451.3 ps worst setup slack, but its
+  detailed routing had not finished (1,854 violations at 60% of its second
+  iteration). jx_alloc, jx_output and jx_ingress have not
   been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
   (49,718) are past what this machine can route beside other work.
 - The netlist tests compare with the model at the ports only. A netlist has
