@@ -233,6 +233,7 @@ port delays, and it is kept only as an old figure.
 | jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
+| jx_ctrl (misses BC hold) | e39a133 | 10,470 | 0 | 1,664.0 | +454.4 / +47.2 | +782.4 / -3.8 | 0 | 0 |
 | jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
 | jx_cong (old RTL) | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
 
@@ -371,10 +372,9 @@ possible hang, so the block is not ready for release.
   has not finished. The first try was stopped by the machine running out of
   memory at 6.9 GB in the router's first iteration, and the second because
   it could not finish in the time left. It needs about two hours and 8 GB
-  on its own. jx_ctrl (9,935 cells) passed clock tree synthesis and global
-  routing on commit e39a133 with +451.3 ps worst setup slack, but its
-  detailed routing had not finished (1,854 violations at 60% of its second
-  iteration). jx_alloc, jx_output and jx_ingress have not
+  on its own. jx_ctrl misses the BC hold figure on its first layout
+  (commit e39a133), with -3.8 ps worst hold slack at BC and every other
+  figure met. It has not been laid out a second time. jx_alloc, jx_output and jx_ingress have not
   been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
   (49,718) are past what this machine can route beside other work.
 - The netlist tests compare with the model at the ports only. A netlist has
