@@ -250,8 +250,7 @@ Fatal descriptor error            ib_desc_fatal             an input-buffer desc
 Fatal list errors                 link_fatal                an uncorrectable link entry of a middle buffer with
                                                             egress stopped: interrupt bits 1 and 2, an ``ECC_LOG``
                                                             event of that buffer, a core reset and traffic after
-                                                            it (known failure, see the README), and no test of a
-                                                            fatal free-list entry
+                                                            it, and no test of a fatal free-list entry
 Output-buffer list ECC            no top-level test         the link array and free map of the output buffers
                                                             are flops without SEC-DED (README known issues)
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the

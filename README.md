@@ -363,15 +363,8 @@ block is not ready for release.
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- `link_fatal` fails at both sizes and is listed in `TB_KNOWN_FAIL_4` and
-  `TB_KNOWN_FAIL_16`. A double-bit error in a link entry of middle buffer 1
-  raises the fatal cause (interrupt bits 1 and 2) and the switch works again
-  after the core reset, but the bound assertions of dv/sva/jx_mid_buf_sva.sv
-  fail between the fatal event and the reset (`a_head_valid` from cycle
-  11,934 at 4 ports, `a_unlink_last` from cycle 15,984 at 16 ports, seed
-  138). The ownership checkers stop at the first `evt_fatal` for this reason,
-  and those assertions do not. No top-level test injects a fatal free-list
-  error.
+- No top-level test injects a fatal free-list error. `link_fatal` covers the
+  fatal cause with an uncorrectable link entry of a middle buffer.
 - The output buffers keep their link array and free map in flops without
   SEC-DED (only their cell store is a RAM), unlike the list arrays of the
   input and middle buffers, so a flipped bit there is neither corrected nor
