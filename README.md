@@ -151,6 +151,11 @@ table.
 | jx_cong | +685.4 | 15,418 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
 | jx_slot_timer | +844.5 | 308 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
 
+The rows of jx_copy_sel and jx_cong were synthesized before two later
+changes and have not been run again: the copy selector's 16-bit LFSR for the
+size of the pointer's extra step, and the congestion monitor's budget and
+per-pair cap, which are constants of its threshold.
+
 The copy selector of the 4-port reduced build has +675.6 ps and 4,789 cells
 (`make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced`).
 
