@@ -753,7 +753,6 @@ void test_desc_reserve(Env& env) {
   std::shuffle(ports.begin(), ports.end(), env.rng);
   const int input = ports[0];
   const int blocker = ports[1];
-  const int shifter = ports[2];
   const int output = env.randint(0, kPorts - 1);
   const int mid = env.randint(0, kPorts - 1);
   const int low = 1;
@@ -762,9 +761,10 @@ void test_desc_reserve(Env& env) {
   const int prio_high = env.randint(4, 7);
   const int probes = 3;
 
-  // Once the sweeps run, the input's new copies reach only half of the
-  // buffers, so the copies queued before must last until 126 are in
-  const int arm_backlog = (kPorts > 4 ? 200 : 160) + env.randint(0, kPorts);
+  // The backlog stays below the cap of 128 admitted copies per output and
+  // class, because the input's cells are pruned above it. The later copies
+  // past the backlog are admitted as the first ones reach the output buffer.
+  const int arm_backlog = 100 + env.randint(0, kPorts);
   const int start_delay = env.randint(0, 2 * kPorts);
   const int burst_trigger = kPorts > 4 ? 3 : 8;
   const int arm_pause = 12;
@@ -772,12 +772,10 @@ void test_desc_reserve(Env& env) {
   const int max_scs = 20000;
   const uint32_t limit_both = 126u | (126u << 8);
 
-  // Each P decisions the pointer moves P/2 places for the input's cells and
-  // P/4 extra places, so a sweep cell of FCN P/4 sent once per P SCs keeps
-  // the buffers of every sweep the same. Its copies go to other outputs.
-  const int sweep_fcn = kPorts / 4;
+  // A sweep cell goes to other outputs. Its FCN is chosen from the pointer
+  // predicted for the decision that takes it, so that its last copy lands in
+  // the middle buffer.
   const int sweep_group = 300;
-  const int shift_group = 310;
   std::vector<int> others;
   for (int o = 0; o < kPorts; ++o) {
     if (o != output) others.push_back(o);
@@ -787,8 +785,8 @@ void test_desc_reserve(Env& env) {
     for (int k = 0; k < count; ++k) fanout |= 1u << others[static_cast<size_t>(k)];
     return fanout;
   };
-  env.set_group(sweep_group, fanout_of(sweep_fcn));
-  for (int s = 1; s < kPorts; ++s) env.set_group(shift_group + s, fanout_of(s));
+  for (int s = 1; s < kPorts; ++s) env.set_group(sweep_group + s, fanout_of(s));
+  env.set_group(sweep_group + kPorts, kAllPorts);
 
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
@@ -845,11 +843,8 @@ void test_desc_reserve(Env& env) {
   int latency = -1;
   bool latency_same = true;
   bool sweeping = false;
-  bool calibrated = false;
-  int64_t shift_settle = 0;
-  int shifts = 0;
+  int broadcasts = 0;
   std::vector<int64_t> block_targets;
-  int64_t delayed_send = -1;
   int blocks = 0;
   int blocks_covered = 0;
 
@@ -869,12 +864,79 @@ void test_desc_reserve(Env& env) {
   ScRecord prev;
   bool have_prev = false;
 
+  // Cells not yet decided per input, and the SC records from a send to the
+  // one that shows its decision
+  struct Pending {
+    Cell* cell = nullptr;
+    int64_t sent = 0;
+    int fcn = 1;
+    int predicted = -1;
+  };
+  std::vector<std::deque<Pending>> pending(static_cast<size_t>(kPorts));
+  std::vector<int> decision_lag(static_cast<size_t>(kPorts), -1);
+  int predictions_hit = 0;
+  int predictions_missed = 0;
+  auto send_tracked = [&](int from, int prio, bool mcast, int dest, int fcn, int predicted) {
+    Pending cell;
+    cell.cell = env.new_cell(from, prio, mcast, dest);
+    tracker.send(env, cell.cell);
+    cell.sent = tick;
+    cell.fcn = fcn;
+    cell.predicted = predicted;
+    pending[static_cast<size_t>(from)].push_back(cell);
+  };
+  auto lag_of = [&](int from) {
+    int lag = decision_lag[static_cast<size_t>(from)];
+    return lag >= 0 ? lag : decision_lag[static_cast<size_t>(blocker)];
+  };
+
+  // Pointer of the decision that takes a sweep sent now. The model decides
+  // one SC ahead of the records, so lag - 2 decisions come first, and the
+  // cells in flight that they take add their FCNs.
+  auto project = [&]() {
+    int ptr = 0;
+#ifdef JX_HAVE_SEL_MODEL
+    const jx::SelectorModel& sel = env.selector_model();
+    ptr = sel.alloc_ptr();
+    int count = sel.decision_count();
+    uint32_t v = sel.step_lfsr();
+    const int own = lag_of(blocker) - 2;
+    for (int d = 0; d < own; ++d) {
+      for (int i = 0; i < kPorts; ++i) {
+        for (const Pending& cell : pending[static_cast<size_t>(i)]) {
+          if (cell.sent + lag_of(i) - tick - 2 == d) ptr += cell.fcn;
+        }
+      }
+      count = (count + 1) % jx::kExtraStepPeriod;
+      if (count != 0) continue;
+      ptr += static_cast<int>(v % static_cast<uint32_t>(kPorts));
+      v = jx::step_lfsr_next(v);
+    }
+#endif
+    return ((ptr % kPorts) + kPorts) % kPorts;
+  };
+
   auto send_sweep = [&](int64_t target) {
     Sweep sweep;
     sweep.sent = tick;
     sweep.target = target;
     sweeps.push_back(sweep);
-    tracker.send(env, env.new_cell(blocker, prio_high, true, sweep_group));
+    int fcn = 1;
+    int predicted = -1;
+    if (lag_of(blocker) >= 2) {
+      predicted = project();
+      fcn = (mid - predicted + kPorts) % kPorts + 1;
+    }
+
+    // No FCN below P reaches the middle buffer from the pointer one past it.
+    // The sweep then goes to every output, and its one copy for the output
+    // of the pair reaches the output buffer in the high class.
+    if (fcn == kPorts) {
+      ++broadcasts;
+      send_tracked(blocker, prio_high, true, sweep_group + kPorts, fcn, predicted);
+    } else {
+      send_tracked(blocker, prio_high, true, sweep_group + fcn, fcn, predicted);
+    }
   };
 
   voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
@@ -894,22 +956,6 @@ void test_desc_reserve(Env& env) {
       if (diagonal_of(tick - 1) == diagonal && destroyed_moved == false && position_of_destroyed() == 0) {
         ++blocks;
         blocks_covered += (sweep.buffers >> mid) & 1u;
-      }
-      // Sweeps at the first priority of the pair settle the pointer
-      if (sweeping && !calibrated && tick - 1 == sweep.target && diagonal_of(sweep.target) == diagonal &&
-          tick >= shift_settle) {
-        if ((sweep.buffers >> mid) & 1u) {
-          calibrated = true;
-        } else {
-          int first = 0;
-          while (!((sweep.buffers >> first) & 1u) || ((sweep.buffers >> ((first + kPorts - 1) % kPorts)) & 1u)) {
-            ++first;
-          }
-          int shift = ((mid - first - (sweep_fcn - 1)) % kPorts + kPorts) % kPorts;
-          tracker.send(env, env.new_cell(shifter, prio_high, true, shift_group + shift));
-          shift_settle = tick + 2 * kPorts + latency;
-          ++shifts;
-        }
       }
       return;
     }
@@ -943,6 +989,22 @@ void test_desc_reserve(Env& env) {
     prev = rec;
     have_prev = true;
 
+    // Decisions of the cells in flight. A cell dropped at admission is never
+    // decided.
+    for (int i = 0; i < kPorts; ++i) {
+      auto& queue = pending[static_cast<size_t>(i)];
+      queue.erase(std::remove_if(queue.begin(), queue.end(),
+                                 [](const Pending& cell) { return cell.cell->state == CellState::kDropped; }),
+                  queue.end());
+      if (!((rec.dec_valid >> i) & 1u) || queue.empty()) continue;
+      decision_lag[static_cast<size_t>(i)] = static_cast<int>(tick - queue.front().sent);
+      if (queue.front().predicted >= 0) {
+        if (rec.dec_ptr == queue.front().predicted) ++predictions_hit;
+        else ++predictions_missed;
+      }
+      queue.pop_front();
+    }
+
     // The copies of the oldest unplaced sweep
     uint32_t placed = 0;
     for (int m = 0; m < kPorts; ++m) {
@@ -972,29 +1034,25 @@ void test_desc_reserve(Env& env) {
       ++probes_sent;
       send_sweep(-1);
     }
-    if (delayed_send == tick) send_sweep(tick + latency);
     if (!sweeping || destroyed_moved) return;
 
-    // One sweep per P SCs. It goes to the first-priority match of the pair
-    // when the destroyed copy will be the head of its VOQ by then, and one
-    // match later otherwise, so that the heads ahead of it can leave.
-    int64_t target = tick + latency;
-    if (diagonal_of(target) != diagonal) return;
-    bool block = !calibrated;
-    if (calibrated) {
+    // One sweep per P SCs, at the first-priority match of the pair when the
+    // destroyed copy will be the head of its VOQ by then. Otherwise that
+    // match is left open so that the heads ahead of it can leave.
+    auto blocks_at = [&](int64_t target) {
       int position = position_of_destroyed();
       int free_matches = 0;
       for (int64_t k = tick; k < target; ++k) {
         if (diagonal_of(k) != diagonal) continue;
         if (std::find(block_targets.begin(), block_targets.end(), k) == block_targets.end()) ++free_matches;
       }
-      block = position >= 0 && free_matches >= position;
-    }
-    if (block) {
+      return diagonal_of(target) == diagonal && position >= 0 && free_matches >= position;
+    };
+
+    int64_t target = tick + latency;
+    if (blocks_at(target)) {
       block_targets.push_back(target);
       send_sweep(target);
-    } else {
-      delayed_send = tick + 1;
     }
   };
 
@@ -1008,7 +1066,7 @@ void test_desc_reserve(Env& env) {
   int later_at_burst = -1;
   for (int k = 0; k < max_scs && !destroyed_moved; ++k) {
     if (k % 2 == 0 && pause == 0 && env.queued(input) == 0) {
-      tracker.send(env, env.new_cell(input, prio_low, false, output));
+      send_tracked(input, prio_low, false, output, 1, -1);
     }
     env.run(kSc);
     if (probes_seen < probes) continue;
@@ -1035,7 +1093,7 @@ void test_desc_reserve(Env& env) {
         for (int p = 0; p < kPorts; ++p) {
           if (p == input) continue;
           for (int n = 0; n < burst_per_port; ++n) {
-            tracker.send(env, env.new_cell(p, prio_high, false, output));
+            send_tracked(p, prio_high, false, output, 1, -1);
             ++burst_left;
           }
         }
@@ -1056,11 +1114,11 @@ void test_desc_reserve(Env& env) {
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   const VoqCopy& hit = voqs.destroyed;
-  std::printf("  input %d, output %d, middle buffer %d, sweeps from input %d, pointer moved by input %d\n", input,
-              output, mid, blocker, shifter);
-  std::printf("  send-to-grant latency %d matches%s, pointer shifts %d, destroyed copy %d deep when the output "
+  std::printf("  input %d, output %d, middle buffer %d, sweeps from input %d\n", input, output, mid, blocker);
+  std::printf("  decision pointer predicted for %d sweeps, missed for %d\n", predictions_hit, predictions_missed);
+  std::printf("  send-to-grant latency %d matches%s, sweeps to every output %d, destroyed copy %d deep when the output "
               "was opened, %d later copies queued then and %d at the limit change\n",
-              latency, latency_same ? "" : " (not constant)", shifts, position_at_burst, later_at_burst,
+              latency, latency_same ? "" : " (not constant)", broadcasts, position_at_burst, later_at_burst,
               later_backlog_at_limit);
   std::printf("  destroyed copy: stored %d (input %d, output %d, class %d, number %d), moved %d after "
               "%d copies ahead of it in its buffer and %d later copies of its input\n",
