@@ -865,12 +865,13 @@ void test_desc_reserve(Env& env) {
   bool have_prev = false;
 
   // Cells not yet decided per input, and the SC records from a send to the
-  // one that shows its decision
+  // one that shows its decision, measured on cells sent with none ahead
   struct Pending {
     Cell* cell = nullptr;
     int64_t sent = 0;
     int fcn = 1;
     int predicted = -1;
+    bool alone = true;
   };
   std::vector<std::deque<Pending>> pending(static_cast<size_t>(kPorts));
   std::vector<int> decision_lag(static_cast<size_t>(kPorts), -1);
@@ -883,6 +884,7 @@ void test_desc_reserve(Env& env) {
     cell.sent = tick;
     cell.fcn = fcn;
     cell.predicted = predicted;
+    cell.alone = pending[static_cast<size_t>(from)].empty();
     pending[static_cast<size_t>(from)].push_back(cell);
   };
   auto lag_of = [&](int from) {
@@ -997,7 +999,7 @@ void test_desc_reserve(Env& env) {
                                  [](const Pending& cell) { return cell.cell->state == CellState::kDropped; }),
                   queue.end());
       if (!((rec.dec_valid >> i) & 1u) || queue.empty()) continue;
-      decision_lag[static_cast<size_t>(i)] = static_cast<int>(tick - queue.front().sent);
+      if (queue.front().alone) decision_lag[static_cast<size_t>(i)] = static_cast<int>(tick - queue.front().sent);
       if (queue.front().predicted >= 0) {
         if (rec.dec_ptr == queue.front().predicted) ++predictions_hit;
         else ++predictions_missed;
