@@ -291,28 +291,36 @@ descriptor is as follows.
   buffer at 16 ports (seed 129, 70 with seed 130).
 - R2-2 (``desc_reserve``). ``OUT_LIMIT.low`` is 0 at first, so only the
   in-order copy of one input moves, on the reserved slot, while its later
-  copies queue in every middle buffer. One descriptor is then destroyed
+  copies queue in every middle buffer. The backlog is kept near 100 copies,
+  below the cap of 128 copies per pair of interface section 4.4, because the
+  input's cells are pruned above it. One descriptor is then destroyed
   through ``ECC_INJECT`` while the input pauses, and the monitor names its
   copy. No other input sends low-class cells to the output. When a few
   copies are left ahead of the destroyed one in its buffer, a burst of
   high-class cells holds the output while ``OUT_LIMIT.low`` is raised to 126,
   so that no match depends on the SC in which the write takes effect. From
-  then on a sweep cell (high class, FCN ``P/4``, to other outputs) is sent
-  every ``P`` SCs. The input's cells, the sweep and the extra step together
-  move the pointer ``P`` places in ``P`` decisions (architecture section
-  6.5), so every sweep lands in the same buffers, and one multicast cell
-  moves the pointer until the destroyed copy's buffer is among them. The
-  sweep is timed to the match in which that buffer and the output have first
-  priority (architecture section 9.3), so the buffer is taken in every such
-  match once the destroyed copy is its head, and the later copies pass
-  through the other buffers. No high-class copy reaches the output after the
-  burst. The ports, the priorities and the start phase are drawn from the
-  seed. With its own seed and with seeds 1 to 10, at both sizes, 126 later
-  copies reach the output buffer ahead of the destroyed copy, which then
-  takes the reserved slot of its class with all 126 shared slots held by
-  them and ``reserve_ok`` 1. It is lost exactly once, the loss timer skips
-  its number, and the class goes on. The stimulus relies on the pointer rule
-  of architecture section 6.5 and must be reworked if that rule changes.
+  then on a sweep cell of the high class is sent for each match in which the
+  destroyed copy's buffer and the output have first priority (architecture
+  section 9.3), once that copy will be the head of its VOQ. The test
+  predicts the allocation pointer of the decision that takes the sweep from
+  the selector model's pointer, decision counter and LFSR (architecture
+  section 6.5) and from the cells still in flight. The sweep's fanout is the
+  first outputs other than the pair's, with the FCN that puts its last copy
+  in that buffer. When only an FCN of ``P`` would reach it, the sweep goes
+  to every output. At 4 ports with seed 7 of the simulator, the test passes
+  with its own seed and with seeds 1 to 4. The pointer was predicted for
+  every sweep, 126 later copies reached the output buffer ahead of the
+  destroyed copy, and that copy then took the reserved slot of its class
+  with all 126 shared slots held by them and ``reserve_ok`` 1. It was lost
+  exactly once, the loss timer skipped its number, and the class went on.
+  With seed 5 the destroyed copy's buffer was swept in all 32 first-priority
+  matches in which the copy was its head, but the copy was granted a shared
+  slot after 123 later copies. At 16 ports the same happens with seeds 1 and
+  2 after 90 and 49 later copies. The likely cause is that a backlog below
+  the cap leaves the other buffers without copies for the output in some
+  matches that no sweep holds. With seed 123 at 16 ports one of the first
+  two sweeps missed its predicted pointer and the copy moved after 0 later
+  copies. The test is therefore a known failure at 16 ports.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream

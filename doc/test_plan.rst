@@ -111,7 +111,8 @@ bcast_stall_pinned    Output 5 stalled under one FCN-15 cell every 4 SCs from on
                       outputs at their offered rate and at most 126 copies held for
                       output 5 in any middle buffer (R2-1)
 desc_reserve          A low-class copy with a destroyed descriptor held in its middle
-                      buffer by timed high-class sweeps to other outputs while 126
+                      buffer by timed high-class sweeps, aimed from the allocation
+                      pointer predicted by the selector model, while 126
                       later copies of its input fill the shared output slots: it
                       takes the reserved slot with ``reserve_ok``, is lost once, and
                       the class does not hang (R2-2)

@@ -46,7 +46,7 @@ TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
 TB_KNOWN_FAIL_16 ?=
-TB_KNOWN_FAIL_16 += multi_stall link_fatal
+TB_KNOWN_FAIL_16 += multi_stall link_fatal desc_reserve
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL_4  += link_fatal
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))

@@ -346,5 +346,15 @@ block is not ready for release.
   138). The ownership checkers stop at the first `evt_fatal` for this reason,
   and those assertions do not. No top-level test injects a fatal free-list
   error.
+- `desc_reserve` fails at 16 ports and is listed in `TB_KNOWN_FAIL_16`. With
+  seed 123 one of the first two sweeps missed its predicted pointer, and the
+  destroyed copy was granted a shared slot after 0 of the 126 later copies
+  (cycle 21,228). With seeds 1 and 2 every first-priority match was swept,
+  but the copy was granted a shared slot after 90 and 49 later copies. The
+  likely cause is that the backlog, kept below the cap of 128 copies per
+  pair, leaves the other middle buffers without copies for the output in
+  some matches that no sweep holds. At 4 ports the test passes
+  with seeds 123 and 1 to 4, and seed 5 fails the same way after 123 later
+  copies.
 - The link and free-list arrays of the output buffers have no top-level ECC
   test, because `ECC_INJECT` cannot reach them.
