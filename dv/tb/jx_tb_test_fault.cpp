@@ -1041,18 +1041,15 @@ void test_desc_reserve(Env& env) {
     // One sweep per P SCs, at the first-priority match of the pair when the
     // destroyed copy will be the head of its VOQ by then. Otherwise that
     // match is left open so that the heads ahead of it can leave.
-    auto blocks_at = [&](int64_t target) {
-      int position = position_of_destroyed();
-      int free_matches = 0;
-      for (int64_t k = tick; k < target; ++k) {
-        if (diagonal_of(k) != diagonal) continue;
-        if (std::find(block_targets.begin(), block_targets.end(), k) == block_targets.end()) ++free_matches;
-      }
-      return diagonal_of(target) == diagonal && position >= 0 && free_matches >= position;
-    };
-
     int64_t target = tick + latency;
-    if (blocks_at(target)) {
+    if (diagonal_of(target) != diagonal) return;
+    int position = position_of_destroyed();
+    int free_matches = 0;
+    for (int64_t k = tick; k < target; ++k) {
+      if (diagonal_of(k) != diagonal) continue;
+      if (std::find(block_targets.begin(), block_targets.end(), k) == block_targets.end()) ++free_matches;
+    }
+    if (position >= 0 && free_matches >= position) {
       block_targets.push_back(target);
       send_sweep(target);
     }
