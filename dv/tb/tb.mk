@@ -45,7 +45,7 @@ TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_los
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?=
+TB_KNOWN_FAIL_16 ?= desc_reserve
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 

@@ -374,3 +374,14 @@ block is not ready for release.
   SEC-DED (only their cell store is a RAM), unlike the list arrays of the
   input and middle buffers, so a flipped bit there is neither corrected nor
   reported, and `ECC_INJECT` has no array to arm in them.
+- `desc_reserve` (R2-2) does not reach the state of the case at 16 ports,
+  so it fails there and is listed in `TB_KNOWN_FAIL_16`. With
+  seed 123 one of the first two sweeps missed its predicted pointer, and the
+  destroyed copy was granted a shared slot after 0 of the 126 later copies
+  (cycle 21,228). With seeds 1 and 2 every first-priority match was swept,
+  but the copy was granted a shared slot after 90 and 49 later copies. The
+  likely cause is that the backlog, kept below the cap of 128 copies per
+  pair, leaves the other middle buffers without copies for the output in
+  some matches that no sweep holds. At 4 ports the test passes
+  with seeds 123 and 1 to 4, and seed 5 fails the same way after 123 later
+  copies.
