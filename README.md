@@ -83,18 +83,18 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` (commit fdf8cb1, empty HOME, the
-8-core machine otherwise idle) passed all six targets in 1,636 s. Each
-target's time, side by side, is given below.
+The last clean-clone run of `.ci/run` (commit f36c8a4, empty HOME) passed
+all six targets in 1,699 s, while a layout and a netlist build ran beside it
+on the same 8-core machine. Each target's time, side by side, is given below.
 
 | target | time (s) |
 |---|---|
-| `make lint` | 106 |
-| `make elab` | 313 |
-| `make test` | 1,137 |
-| `make formal` | 584 |
-| `make coverage` | 1,276 |
-| `make mutants` | 1,323 |
+| `make lint` | 141 |
+| `make elab` | 383 |
+| `make test` | 1,290 |
+| `make formal` | 588 |
+| `make coverage` | 1,381 |
+| `make mutants` | 1,316 |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -106,22 +106,22 @@ the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9993, no drop | `make tb-run-tput_uniform` |
+| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9994, no drop | `make tb-run-tput_uniform` |
 | delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
-| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,664 | the same two targets |
+| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 30 of 32 pass, 2 listed as known issues | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 32 of 32 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 40 of 41 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 41 of 41 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own | at least 0 | +16.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.7% (2,174 of 2,202) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.0% (883 of 901) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.8% (2,182 of 2,208) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.2% (885 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis row comes from the
-clean-clone CI run of commit fdf8cb1, where the waived mutant rows m02 and m21
+clean-clone CI run of commit f36c8a4, where the waived mutant rows m02 and m21
 survived and the other 28 were killed.
 
 ### Synthesis of the full build
@@ -229,9 +229,9 @@ worst hold slack (BC).
 The figures below are printed by `make pnr-report`, which also checks that
 every port other than a clock has both a minimum and a maximum delay in the
 final constraints. Each row names the commit its unit was laid out on. The
-jx_copy_sel row is its re-pipelined RTL, which has not changed since. The
-jx_cong row was laid out before this tree's RTL changes and with the earlier
-port delays, and it is kept only as an old figure.
+jx_copy_sel row on 71e7506 is its re-pipelined RTL before the LFSR of the
+pointer step was added, and it is kept only as an old figure. The jx_cong row
+has the budget and the cap of the present threshold.
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
@@ -239,8 +239,8 @@ port delays, and it is kept only as an old figure.
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
 | jx_ctrl (misses BC hold) | e39a133 | 10,470 | 0 | 1,664.0 | +454.4 / +47.2 | +782.4 / -3.8 | 0 | 0 |
-| jx_copy_sel | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
-| jx_cong (old RTL) | 2ac0dde | 2,351 | 0 | 335.8 | +742.9 / +11.1 | +986.6 / +24.8 | 0 | 0 |
+| jx_copy_sel (old RTL) | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
+| jx_cong | a8eb416 | 2,608 | 0 | 377.0 | +600.5 / +25.2 | +911.0 / +17.7 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
 sized for the pin perimeter (15% utilization) rather than for its cells.
@@ -294,12 +294,13 @@ in jx_egress, builds it in the same way and passes only if `unicast` fails on
 it with a data mismatch, which shows that the harness sees the netlist's
 outputs.
 
-The results on the netlist are given below. The commit is the one the
-netlist was synthesized from with `make gate-netlist`.
+The results on the netlist are given below. The commit is the one whose
+rtl/ the netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
 | `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
+| `make gate-tb` | pass, `unicast` in 6,297 cycles and `multicast` in 11,835 cycles, after a build of 39 minutes beside other work | f36c8a4 |
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
 | `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
 
@@ -346,16 +347,17 @@ block is not ready for release.
   reduced jx_top has not been timed.
 - `make pnr` has not laid out every unit of the reduced build.
   jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
-  e39a133, and jx_copy_sel on commit 71e7506. jx_cong was laid out on
-  commit 2ac0dde, before its RTL changed. jx_egress passes clock tree
+  e39a133, and jx_cong on commit a8eb416. jx_copy_sel met every figure on
+  commit 71e7506, before the LFSR of its pointer step was added, and has not
+  been laid out since. jx_egress passes clock tree
   synthesis and global routing with no violation, but its detailed routing
   has not finished. The first try was stopped by the machine running out of
   memory at 6.9 GB in the router's first iteration, and the second because
   it could not finish in the time left. It needs about two hours and 8 GB
   on its own. jx_ctrl misses the BC hold figure on its first layout
   (commit e39a133), with -3.8 ps worst hold slack at BC and every other
-  figure met. It has not been laid out a second time. jx_alloc, jx_output and jx_ingress have not
-  been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
+  figure met. It has not been laid out a second time. jx_alloc, jx_output
+  and jx_ingress have not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
   (49,718) are past what this machine can route beside other work.
 - The netlist tests compare with the model at the ports only. A netlist has
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
