@@ -313,19 +313,21 @@ values.
 Each line is a test that fails, a target that is missed or a part that is
 not built yet, with its reason. Failing top-level tests are listed per size
 in `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The first line is a possible hang, so the
-block is not ready for release.
+`make test` without failing it. The block is not ready for release, because
+its layout is not complete (see the `make pnr` line).
 
-- The copy side is free of deadlock only while the copies held for stalled
-  outputs leave room in every middle buffer (doc/architecture.rst section 16).
-  The budget of 96 x NUM_PORTS cells and the cap of 128 copies per (output,
-  class) in the congestion threshold keep them below 96 per buffer on average
-  for any number of stalled outputs and any factor, and below 256 for one
-  output, and the LFSR step of the allocation pointer spreads them over the
-  buffers, but no bound on one buffer's share is proved. Traffic aimed at the
-  pointer can still fill one buffer, and cells of FCN above the available
-  buffers then wait, in age holds ended by `hold_limit`, until the stalled
-  output resumes.
+- No bound on one middle buffer's share of the copies held for outputs
+  stalled downstream is proved (doc/architecture.rst section 16). The budget
+  of 96 x NUM_PORTS cells and the cap of 128 copies per (output, class) in
+  the congestion threshold keep the held copies below 96 per buffer on
+  average for any number of stalled outputs and any factor, and below 256
+  for one output, and the LFSR step of the allocation pointer spreads them
+  over the buffers. Traffic that follows the pointer and its LFSR can still
+  fill one buffer, as `bcast_stall` does on purpose, and one undirected run
+  (seed 126 at 16 ports, cap 1,024) reached 127 cells for 232 SCs. Cells of
+  FCN above the available buffers then wait until the stalled output
+  resumes, in age holds ended by `hold_limit`, while every other cell keeps
+  moving and nothing is lost.
 - The proofs of `make formal` other than the FIFO, slot timer and copy
   selector tail are bounded: matcher and copy selector at depth 15, middle
   buffer at 18, input buffer at 9 (starting after the reset sweep) and
