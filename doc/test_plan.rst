@@ -666,16 +666,18 @@ allocator's sequence counters became one flat vector, and row m32 was drawn
 in its place (``draw.py draw --count 1 --seed jx-mutants-3``). A draw of an
 odd count gives its extra row to the class that the table has fewer of, so
 the table keeps 15 control and 15 datapath rows.
+Row m21 was waived, because its test ``random_mixed`` never stretches an
+SC. It now names ``slot_sync``, whose bound checker of the slot timer fails
+on it, and ``make mutants MUTANT_ARGS=m21`` reports it killed.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
 =========  ====  ============================================================
-killed     28    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
-                 level: 20 rows by ``random_mixed``, ``apb_reset``,
-                 ``group_ecc``, ``sync_lock``, ``mid_buf_top`` and
-                 ``mid_buf_full``
-waived     2     m02 (equivalent in the design, not proved), m21 (shows only
-                 with ageing and cells waiting across a stretch)
+killed     29    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
+                 level: 21 rows by ``random_mixed``, ``apb_reset``,
+                 ``group_ecc``, ``sync_lock``, ``slot_sync``, ``mid_buf_top``
+                 and ``mid_buf_full``
+waived     1     m02 (equivalent in the design, not proved)
 =========  ====  ============================================================
 
 In CI every row runs. A row recorded as killed that survives fails the run,

@@ -117,12 +117,14 @@ the customer's.
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.8% (2,182 of 2,208) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.2% (885 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21) | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21); m21 then killed by `slot_sync` | `make mutants`, and `make mutants MUTANT_ARGS=m21` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis row comes from the
 clean-clone CI run of commit f36c8a4, where the waived mutant rows m02 and m21
-survived and the other 28 were killed.
+survived and the other 28 were killed. Row m21 was then given the test
+`slot_sync`, whose bound slot timer checker fails on it, and
+`make mutants MUTANT_ARGS=m21` reports it killed.
 
 ### Synthesis of the full build
 
@@ -365,8 +367,7 @@ its layout is not complete (see the `make pnr` line).
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Mutant rows m02 and m21 are waived, each with its reason in
-  dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
+- Mutant row m02 is waived, with its reason in dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
   with the old copy selector segment, and m31 was drawn in its place.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
