@@ -666,8 +666,8 @@ allocator's sequence counters became one flat vector, and row m32 was drawn
 in its place (``draw.py draw --count 1 --seed jx-mutants-3``). A draw of an
 odd count gives its extra row to the class that the table has fewer of, so
 the table keeps 15 control and 15 datapath rows.
-Row m21 was waived, because its test ``random_mixed`` never stretches an
-SC. It now names ``slot_sync``, whose bound checker of the slot timer fails
+Row m21 was waived, because its test ``random_mixed`` did not catch it.
+It now names ``slot_sync``, whose bound checker of the slot timer fails
 on it, and ``make mutants MUTANT_ARGS=m21`` reports it killed.
 
 =========  ====  ============================================================
