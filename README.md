@@ -231,9 +231,8 @@ worst hold slack (BC).
 The figures below are printed by `make pnr-report`, which also checks that
 every port other than a clock has both a minimum and a maximum delay in the
 final constraints. Each row names the commit its unit was laid out on. The
-jx_copy_sel row on 71e7506 is its re-pipelined RTL before the LFSR of the
-pointer step was added, and it is kept only as an old figure. The jx_cong row
-has the budget and the cap of the present threshold.
+jx_copy_sel row has the LFSR of the pointer step, and the jx_cong row has
+the budget and the cap of the present threshold.
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
@@ -241,7 +240,7 @@ has the budget and the cap of the present threshold.
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
 | jx_ctrl (misses BC hold) | e39a133 | 10,470 | 0 | 1,664.0 | +454.4 / +47.2 | +782.4 / -3.8 | 0 | 0 |
-| jx_copy_sel (old RTL) | 71e7506 | 4,644 | 0 | 629.2 | +553.9 / +56.5 | +883.4 / +17.4 | 0 | 0 |
+| jx_copy_sel | a8eb416 | 4,776 | 0 | 646.1 | +430.1 / +55.5 | +821.7 / +17.1 | 0 | 0 |
 | jx_cong | a8eb416 | 2,608 | 0 | 377.0 | +600.5 / +25.2 | +911.0 / +17.7 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
@@ -351,9 +350,8 @@ its layout is not complete (see the `make pnr` line).
   reduced jx_top has not been timed.
 - `make pnr` has not laid out every unit of the reduced build.
   jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
-  e39a133, and jx_cong on commit a8eb416. jx_copy_sel met every figure on
-  commit 71e7506, before the LFSR of its pointer step was added, and has not
-  been laid out since. jx_egress passes clock tree
+  e39a133, and jx_cong and jx_copy_sel on commit a8eb416. jx_egress passes
+  clock tree
   synthesis and global routing with no violation, but its detailed routing
   has not finished. The first try was stopped by the machine running out of
   memory at 6.9 GB in the router's first iteration, and the second because
