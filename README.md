@@ -302,6 +302,7 @@ rtl/ the netlist was synthesized from with `make gate-netlist`.
 |---|---|---|
 | `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
 | `make gate-tb` | pass, `unicast` in 6,297 cycles and `multicast` in 11,835 cycles, after a build of 39 minutes beside other work | f36c8a4 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (23 minutes with the Icarus compile) | f36c8a4 |
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
 | `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
 
