@@ -54,9 +54,10 @@ the matcher, and masks congested outputs at admission.
 1.2 Units
 ---------
 
-The units are listed in the table below. Every array over 4,096 bits, except
-the flop arrays of section 15, is a single-port RAM behind the ``jx_sp_ram``
-wrapper. Every cell store holds 128 cells in four banks of 128 x 576 bits, one
+The units are listed in the table below. Every cell store and table over
+4,096 bits, except the flop arrays of section 15, is a single-port RAM behind
+the ``jx_sp_ram`` wrapper, and every list array is a two-port register file
+behind ``jx_tp_ram``. Every cell store holds 128 cells in four banks of 128 x 576 bits, one
 bank per 512-bit word of the cell.
 
 =====================  =====  ==================  ====================================================================
@@ -76,12 +77,22 @@ slot timer             1      ``jx_slot_timer``   slot and SC grid, slot-sync lo
 control                1      ``jx_ctrl``         APB slave, clock crossing, registers, counters, ECC log, interrupt
 =====================  =====  ==================  ====================================================================
 
-The leaf modules are the RAM wrapper (``jx_sp_ram``), the SEC-DED encoder and
-decoder (``jx_secded_enc``, ``jx_secded_dec``), the 576-bit word encoder and
-decoder (``jx_word_enc``, ``jx_word_dec``), the flop FIFO (``jx_fifo``), the
-bit synchronizer (``jx_sync_bit``) and the reset synchronizer
-(``jx_reset_sync``). A RAM read returns its data in the cycle after the read
-and holds it until the next read.
+The leaf modules are the RAM wrappers (``jx_sp_ram``, ``jx_tp_ram``), the
+SEC-DED encoder and decoder (``jx_secded_enc``, ``jx_secded_dec``), the
+576-bit word encoder and decoder (``jx_word_enc``, ``jx_word_dec``), the flop
+FIFO (``jx_fifo``), the bit synchronizer (``jx_sync_bit``) and the reset
+synchronizer (``jx_reset_sync``). A RAM read returns its data in the cycle
+after the read and holds it until the next read.
+
+``jx_tp_ram`` has one read port and one write port with their own addresses
+on the core clock. It holds the list arrays of the input, middle and output
+buffers (descriptors, second copies, links and free lists), so those arrays
+are register files rather than flops. With ``JX_ASAP7_MACROS`` it maps to
+``fakeregfile_128x64`` macros side by side in width, and elsewhere it is a
+behavioural array. A read of the address that is written in the same cycle
+returns an undefined word. No user issues such a read, and the bound checker
+``jx_tp_ram_sva`` asserts it. A user that needs the word being written takes
+it from its own write data.
 
 
 2. Timing

@@ -614,8 +614,10 @@ Array  Name            Targets                 Code word
                                                (group table: one entry, data bits first)
 1      descriptor      input and middle buf.   fanout (input buffer), or poison, input and
                                                sequence number (middle buffer), data bits first
-2      link            input and middle buf.   next-cell pointer of a queue, data bits first
-3      free list       input and middle buf.   free cell number, data bits first
+2      link            input, middle and       next-cell pointer of a queue, data bits first
+                       output buffers
+3      free list       input, middle and       free cell number, data bits first
+                       output buffers
 4      second copy     input and middle buf.   fanout (input buffer), or input number (middle
                                                buffer), data bits first
 =====  ==============  ======================  ===============================================

@@ -5,6 +5,7 @@ rtl/jx_secded_dec.v
 rtl/jx_word_enc.v
 rtl/jx_word_dec.v
 rtl/jx_sp_ram.v
+rtl/jx_tp_ram.v
 rtl/jx_fifo.v
 rtl/jx_sync_bit.v
 rtl/jx_reset_sync.v

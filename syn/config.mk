@@ -32,7 +32,7 @@ export ADDER_MAP_FILE     =
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-JX_MACROS               = fakeram7_128x64 fakeram7_2048x39
+JX_MACROS               = fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
@@ -58,6 +58,9 @@ endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
+# Hold is repaired to 20 ps above zero, so that the small changes of
+# detailed routing cannot leave a BC hold path just below it
+export HOLD_SLACK_MARGIN = 20
 
 # ----------------------------------------------------------------------------
 # Reports

@@ -78,9 +78,18 @@ foreach port [all_outputs] {
 # The minimum delays are one budget. A driving unit holds its outputs for
 # 40 ps after its own clock arrives (clock-to-Q alone is about 50 ps at BC
 # and 100 ps at WC), and a receiving unit assumes exactly that.
-set core_in_max   500
+#
+# The maximum delays add up to the clock. A driving unit must have each output
+# valid within core_out_budget after its clock, so its output delay is the
+# rest of the period. A receiving unit sees that budget plus wire_margin for
+# the wire and the top-level gathering between the units, so for every
+# connection the output delay plus the input delay is the period plus
+# wire_margin.
+set core_out_budget 400
+set wire_margin     100
+set core_out_max  [expr {$clk_period - $core_out_budget}]
+set core_in_max   [expr {$core_out_budget + $wire_margin}]
 set core_in_min   40
-set core_out_max  500
 set core_out_min  -40
 set apb_in_max    3000
 set apb_in_min    100

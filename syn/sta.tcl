@@ -23,7 +23,7 @@ set tag        $::env(JX_TAG)
 # Worst slack and size
 set worst [sta::worst_slack -max]
 set cells [llength [get_cells -hierarchical *]]
-set macros [llength [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]]
+set macros [llength [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]]
 set out [open $report_dir/${tag}_slack.txt w]
 puts $out "design      $::env(JX_TOP)"
 puts $out "netlist     $::env(JX_NETLIST)"

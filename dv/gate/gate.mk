@@ -18,7 +18,7 @@ GATE_COMB      := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
                   asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
 GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
-GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v
+GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v
 
 # ----------------------------------------------------------------------------
 # Hierarchical netlist
