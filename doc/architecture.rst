@@ -902,6 +902,20 @@ bound. Many pairs are pending at once while an output drains after a long
 stall, so tags in order then wait for tens of cycles.
 
 
+10.6 Link array and free list
+-----------------------------
+
+The links of both class queues and the free list of the output buffer are
+two ``jx_tp_ram`` arrays of 128 entries. Each entry is a cell number with its
+own SEC-DED. After a core reset the buffer hands out slots 0 to 127 in
+ascending order from a counter, so no sweep is needed, and every freed slot is
+written to the tail of the free ring. Once the counter has handed out all 128
+slots, every allocation takes the entry at the head of the ring. A link entry
+is written when a cell is appended behind the tail of a nonempty class queue,
+and it is read when the cell before it leaves the head of that queue. A
+corrected entry is used as corrected. An uncorrectable link or free-list entry
+raises ``evt_fatal``.
+
 11. Egress
 ==========
 

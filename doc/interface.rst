@@ -635,7 +635,13 @@ buffer the descriptor and second-copy arrays fire on the next copy that is
 queued behind the head of its VOQ, because a copy that becomes the head at
 once keeps its descriptor in flops and its entry is never read. In the input
 buffer the free-list write is the release or read-out of a cell number, or the
-sweep that fills the free list after a core reset. An array stays armed until
+sweep that fills the free list after a core reset. In an output buffer the
+link write is the append of a cell behind the tail of a nonempty class queue,
+and the free-list write is the return of a freed slot to the free ring. The
+output buffer reads that link entry when the cell before it leaves the head of
+its queue, and that free-list entry when the slot is handed out again, which
+happens only after the first 128 slots since the core reset have been handed
+out in ascending order (architecture section 10.6). An array stays armed until
 it is written, and arming it again before that has no further effect. Every
 armed array uses the pattern of the last ``ECC_INJECT`` write, so software
 should let one injection fire before it arms another array with a different
