@@ -81,6 +81,9 @@ module jx_mid_buf (
   localparam integer INPUT_CHECK_W = `JX_SECDED_CHECK_W(PW);
   localparam integer INPUT_CODE_W = PW + INPUT_CHECK_W;
 
+  // Descriptor RAM word {input copy, descriptor}, two codes side by side
+  localparam integer ENTRY_W = DESC_CODE_W + INPUT_CODE_W;
+
   localparam [`JX_PHASE_W-1:0] PHASE_1 = 3'd1;
   localparam [`JX_PHASE_W-1:0] PHASE_2 = 3'd2;
   localparam [`JX_PHASE_W-1:0] PHASE_3 = 3'd3;
@@ -96,6 +99,7 @@ module jx_mid_buf (
   wire                    phase_0 = sc_start;
   wire                    phase_1 = (sc_phase == PHASE_1);
   wire                    phase_2 = (sc_phase == PHASE_2);
+  wire                    phase_3 = (sc_phase == PHASE_3);
   wire                    phase_4 = (sc_phase == PHASE_4);
   wire                    phase_5 = (sc_phase == PHASE_5);
 
@@ -110,21 +114,20 @@ module jx_mid_buf (
   // ==========================================================================
   // Per-VOQ list and head descriptor
   reg  [          NQ-1:0] head_valid_reg;
-  reg  [          CW-1:0] head_ptr_reg                                              [   0:NQ-1];
-  reg  [          CW-1:0] tail_ptr_reg                                              [   0:NQ-1];
-  reg  [          PW-1:0] head_input_reg                                            [   0:NQ-1];
-  reg  [          SW-1:0] head_seq_reg                                              [   0:NQ-1];
+  reg  [          CW-1:0] head_ptr_reg                                              [0:NQ-1];
+  reg  [          CW-1:0] tail_ptr_reg                                              [0:NQ-1];
+  reg  [          PW-1:0] head_input_reg                                            [0:NQ-1];
+  reg  [          SW-1:0] head_seq_reg                                              [0:NQ-1];
   reg  [          NQ-1:0] head_poison_reg;
   reg  [          NQ-1:0] head_bad_reg;
   reg  [          NQ-1:0] in_order_reg;
   reg  [          NQ-1:0] behind_reg;
   reg  [          NP-1:0] head_ahead_reg;
 
-  // Cell arrays with their own check bits
-  reg  [ DESC_CODE_W-1:0] desc_mem                                                  [0:CELLS-1];
-  reg  [INPUT_CODE_W-1:0] input_mem                                                 [0:CELLS-1];
-  reg  [ LINK_CODE_W-1:0] link_mem                                                  [0:CELLS-1];
-  reg  [ LINK_CODE_W-1:0] free_mem                                                  [0:CELLS-1];
+  // List RAM words, each held from its read until the next read
+  wire [     ENTRY_W-1:0] entry_rdata;
+  wire [ LINK_CODE_W-1:0] link_rdata;
+  wire [ LINK_CODE_W-1:0] free_rdata;
 
   // Free list: cells never used, then a ring of returned cells
   reg  [       CNT_W-1:0] fresh_reg;
@@ -136,7 +139,6 @@ module jx_mid_buf (
   // Copy side
   reg                     alloc_fresh_reg;
   reg  [          CW-1:0] alloc_fresh_cell_reg;
-  reg  [ LINK_CODE_W-1:0] alloc_raw_reg;
   reg  [          CW-1:0] alloc_cell_reg;
   reg                     poison_acc_reg;
   reg  [      ARRAYS-1:0] inj_armed_reg;
@@ -147,10 +149,7 @@ module jx_mid_buf (
   reg  [          QW-1:0] rd_voq_reg;
   reg  [          CW-1:0] rd_cell_reg;
   reg                     rd_last_reg;
-  reg  [ LINK_CODE_W-1:0] link_raw_reg;
   reg  [          CW-1:0] next_cell_reg;
-  reg  [ DESC_CODE_W-1:0] desc_raw_reg;
-  reg  [INPUT_CODE_W-1:0] input_raw_reg;
   reg                     dl_valid_reg;
   reg  [          PW-1:0] dl_input_reg;
   reg                     dl_class_reg;
@@ -183,8 +182,8 @@ module jx_mid_buf (
   jx_secded_dec #(
       .DATA_W(CW)
   ) u_free_dec (
-      .data_in   (alloc_raw_reg[CW-1:0]),
-      .check_in  (alloc_raw_reg[LINK_CODE_W-1:CW]),
+      .data_in   (free_rdata[CW-1:0]),
+      .check_in  (free_rdata[LINK_CODE_W-1:CW]),
       .data_out  (alloc_fixed),
       .check_out (alloc_check_fixed),
       .err_corr  (alloc_corr),
@@ -251,8 +250,8 @@ module jx_mid_buf (
   jx_secded_dec #(
       .DATA_W(CW)
   ) u_link_dec (
-      .data_in   (link_raw_reg[CW-1:0]),
-      .check_in  (link_raw_reg[LINK_CODE_W-1:CW]),
+      .data_in   (link_rdata[CW-1:0]),
+      .check_in  (link_rdata[LINK_CODE_W-1:CW]),
       .data_out  (link_fixed),
       .check_out (link_check_fixed),
       .err_corr  (link_corr),
@@ -272,8 +271,8 @@ module jx_mid_buf (
   jx_secded_dec #(
       .DATA_W(DESC_W)
   ) u_desc_dec (
-      .data_in   (desc_raw_reg[DESC_W-1:0]),
-      .check_in  (desc_raw_reg[DESC_CODE_W-1:DESC_W]),
+      .data_in   (entry_rdata[DESC_W-1:0]),
+      .check_in  (entry_rdata[DESC_CODE_W-1:DESC_W]),
       .data_out  (desc_fixed),
       .check_out (desc_check_fixed),
       .err_corr  (desc_corr),
@@ -291,8 +290,8 @@ module jx_mid_buf (
   jx_secded_dec #(
       .DATA_W(PW)
   ) u_input_dec (
-      .data_in   (input_raw_reg[PW-1:0]),
-      .check_in  (input_raw_reg[INPUT_CODE_W-1:PW]),
+      .data_in   (entry_rdata[DESC_CODE_W+:PW]),
+      .check_in  (entry_rdata[ENTRY_W-1:DESC_CODE_W+PW]),
       .data_out  (input_fixed),
       .check_out (input_check_fixed),
       .err_corr  (input_corr),
@@ -395,7 +394,6 @@ module jx_mid_buf (
       occupancy_reg        <= {CNT_W{1'b0}};
       alloc_fresh_reg      <= 1'b0;
       alloc_fresh_cell_reg <= {CW{1'b0}};
-      alloc_raw_reg        <= {LINK_CODE_W{1'b0}};
       alloc_cell_reg       <= {CW{1'b0}};
       poison_acc_reg       <= 1'b0;
       inj_armed_reg        <= {ARRAYS{1'b0}};
@@ -403,10 +401,7 @@ module jx_mid_buf (
       rd_voq_reg           <= {QW{1'b0}};
       rd_cell_reg          <= {CW{1'b0}};
       rd_last_reg          <= 1'b0;
-      link_raw_reg         <= {LINK_CODE_W{1'b0}};
       next_cell_reg        <= {CW{1'b0}};
-      desc_raw_reg         <= {DESC_CODE_W{1'b0}};
-      input_raw_reg        <= {INPUT_CODE_W{1'b0}};
       dl_valid_reg         <= 1'b0;
       dl_input_reg         <= {PW{1'b0}};
       dl_class_reg         <= 1'b0;
@@ -422,7 +417,6 @@ module jx_mid_buf (
       if (alloc_take) begin
         alloc_fresh_reg      <= alloc_from_fresh;
         alloc_fresh_cell_reg <= fresh_reg[CW-1:0];
-        alloc_raw_reg        <= free_mem[free_rd_ptr_reg];
         if (alloc_from_fresh) fresh_reg <= fresh_reg + 1'b1;
       end
       if (phase_1) alloc_cell_reg <= alloc_fresh_reg ? alloc_fresh_cell_reg : alloc_fixed;
@@ -459,12 +453,7 @@ module jx_mid_buf (
       if (phase_5 || phase_0) dl_valid_reg <= read_start;
       if (phase_0) dl_word_valid_reg <= gnt_valid;
       else if (phase_5) dl_word_valid_reg <= 1'b0;
-      if (phase_1) link_raw_reg <= link_mem[rd_cell_reg];
       if (phase_2) next_cell_reg <= link_fixed;
-      if (sc_phase == PHASE_3) begin
-        desc_raw_reg  <= desc_mem[next_cell_reg];
-        input_raw_reg <= input_mem[next_cell_reg];
-      end
 
       // Events. The words of a cell poisoned at its input buffer carry the
       // error that buffer has already logged, so they are not logged again.
@@ -482,7 +471,7 @@ module jx_mid_buf (
   assign evt_fatal      = evt_fatal_reg;
 
   // ==========================================================================
-  // Cell arrays
+  // List arrays
   // ==========================================================================
   // Injection flips the pattern into the low bits of the next write. The
   // input copy can be narrower than the pattern, which is then cut. A copy
@@ -508,18 +497,58 @@ module jx_mid_buf (
   assign inj_write[`JX_INJ_FREE] = unlink;
   assign inj_write[`JX_INJ_COPY] = link_write;
 
-  // The cell arrays are not reset, because every entry is written before it
-  // is read.
-  always @(posedge clk) begin
-    if (link_in) begin
-      desc_mem[alloc_cell_reg]  <= {cp_desc_check, cp_desc} ^ desc_flip;
-      input_mem[alloc_cell_reg] <= {cp_input_check, cp_input} ^ input_flip;
-    end
-    if (link_write) begin
-      link_mem[tail_ptr_reg[cp_voq]] <= {alloc_link_check, alloc_cell_reg} ^ link_flip;
-    end
-    if (unlink) free_mem[free_wr_ptr_reg] <= {free_check, rd_cell_reg} ^ free_flip;
-  end
+  // List RAMs. Reads fall in phases 0, 1 and 3 and writes in phases 4 and 5,
+  // so no entry is read in the cycle it is written and no bypass is needed.
+  // Each word is checked in the phase after its read, and the RAM holds it
+  // until the next read of that array. The RAMs are not reset, because every
+  // entry is written before it is read.
+  wire free_read = free_pop;
+  wire link_read = phase_1 && rd_active_reg && !rd_last_reg;
+  wire entry_read = phase_3 && rd_active_reg && !rd_last_reg;
+  wire [DESC_CODE_W-1:0] desc_wdata = {cp_desc_check, cp_desc} ^ desc_flip;
+  wire [INPUT_CODE_W-1:0] input_wdata = {cp_input_check, cp_input} ^ input_flip;
+
+  // Descriptor and input copy, written and read together
+  jx_tp_ram #(
+      .DEPTH(CELLS),
+      .WIDTH(ENTRY_W)
+  ) u_entry_ram (
+      .clk  (clk),
+      .re   (entry_read),
+      .raddr(next_cell_reg),
+      .rdata(entry_rdata),
+      .we   (link_in),
+      .waddr(alloc_cell_reg),
+      .wdata({input_wdata, desc_wdata})
+  );
+
+  // Links
+  jx_tp_ram #(
+      .DEPTH(CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link_ram (
+      .clk  (clk),
+      .re   (link_read),
+      .raddr(rd_cell_reg),
+      .rdata(link_rdata),
+      .we   (link_write),
+      .waddr(tail_ptr_reg[cp_voq]),
+      .wdata({alloc_link_check, alloc_cell_reg} ^ link_flip)
+  );
+
+  // Free ring
+  jx_tp_ram #(
+      .DEPTH(CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_free_ram (
+      .clk  (clk),
+      .re   (free_read),
+      .raddr(free_rd_ptr_reg),
+      .rdata(free_rdata),
+      .we   (unlink),
+      .waddr(free_wr_ptr_reg),
+      .wdata({free_check, rd_cell_reg} ^ free_flip)
+  );
 
   // ==========================================================================
   // VOQ heads and in-order flags

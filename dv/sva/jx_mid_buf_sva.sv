@@ -36,7 +36,16 @@ module jx_mid_buf_sva (
     input wire [`JX_CELL_CNT_W-1:0] fresh_reg,
     input wire [`JX_NUM_QUEUES-1:0] head_valid_reg,
     input wire [`JX_NUM_QUEUES-1:0] granted,
-    input wire                      evt_fatal
+    input wire                      evt_fatal,
+    // List RAM controls
+    input wire                      free_read,
+    input wire                      link_read,
+    input wire                      entry_read,
+    input wire                      link_in,
+    input wire                      link_write,
+    input wire                      alloc_check,
+    input wire                      link_check,
+    input wire                      desc_check
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
@@ -65,6 +74,37 @@ module jx_mid_buf_sva (
 
   a_read_phase :
   assert property (@(posedge clk) disable iff (rst) bank_rd_sel != '0 |-> sc_phase <= 3'd3);
+
+  // ==========================================================================
+  // List RAMs
+  // ==========================================================================
+  a_free_read_phase :
+  assert property (@(posedge clk) disable iff (rst) free_read |-> sc_start);
+
+  a_link_read_phase :
+  assert property (@(posedge clk) disable iff (rst) link_read |-> sc_phase == 3'd1);
+
+  a_entry_read_phase :
+  assert property (@(posedge clk) disable iff (rst) entry_read |-> sc_phase == 3'd3);
+
+  a_entry_write_phase :
+  assert property (@(posedge clk) disable iff (rst) link_in |-> sc_phase == 3'd5);
+
+  a_link_write_phase :
+  assert property (@(posedge clk) disable iff (rst) link_write |-> link_in);
+
+  a_free_write_phase :
+  assert property (@(posedge clk) disable iff (rst) unlink |-> sc_phase == 3'd4);
+
+  // Every checked word comes from a read in the cycle before
+  a_free_word_read :
+  assert property (@(posedge clk) disable iff (rst) alloc_check |-> $past(free_read));
+
+  a_link_word_read :
+  assert property (@(posedge clk) disable iff (rst) link_check |-> $past(link_read));
+
+  a_entry_word_read :
+  assert property (@(posedge clk) disable iff (rst) desc_check |-> $past(entry_read));
 
   // ==========================================================================
   // Inputs held through the SC
@@ -228,5 +268,13 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .fresh_reg     (fresh_reg),
     .head_valid_reg(head_valid_reg),
     .granted       (granted),
-    .evt_fatal     (evt_fatal)
+    .evt_fatal     (evt_fatal),
+    .free_read     (free_read),
+    .link_read     (link_read),
+    .entry_read    (entry_read),
+    .link_in       (link_in),
+    .link_write    (link_write),
+    .alloc_check   (alloc_check),
+    .link_check    (link_check),
+    .desc_check    (desc_check)
 );
