@@ -24,7 +24,8 @@ module jx_mid_buf_fv (
     input wire [          `JX_NUM_PORTS-1:0]   bc_class,
     input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  bc_expected,
     input wire [`JX_INJ_MB_ARRAYS-1:0] inj_arm,
-    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern
+    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    input wire [             `JX_CELL_W-1:0]   watch_cell
 );
 
   localparam integer NQ = `JX_NUM_QUEUES;
@@ -180,7 +181,7 @@ module jx_mid_buf_fv (
   // --------------------------------------------------------------------------
   wire          alloc_event = sc_start && cp_valid;
   wire [CW-1:0] alloc_cell = u_dut.alloc_from_fresh ? u_dut.fresh_reg[CW-1:0] :
-      u_dut.free_mem[u_dut.free_rd_ptr_reg][CW-1:0];
+      u_dut.u_free_ram.mem[u_dut.free_rd_ptr_reg][CW-1:0];
   wire          read_event = sc_start && gnt_valid;
   wire [CW-1:0] read_cell = u_dut.head_ptr_reg[gnt_voq];
   wire          unlink_event = (phase == 3'd4) && u_dut.rd_active_reg;
@@ -262,6 +263,7 @@ module jx_mid_buf_fv (
   wire [1:0] alloc_state = own_state[alloc_cell];
   wire [1:0] read_state = own_state[read_cell];
   wire [1:0] unlink_state = own_state[unlink_cell];
+  wire [CW-1:0] next_cell = u_dut.next_cell_reg;
 
   always @(*) begin
     if (live) begin
@@ -281,6 +283,89 @@ module jx_mid_buf_fv (
         assert (own_voq[unlink_cell] == unlink_voq);
         assert (own_tkt[unlink_cell] == deq_count[unlink_voq]);
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // One watched cell through the list RAMs
+  // --------------------------------------------------------------------------
+  // The solver picks the cell. Its descriptor, input copy and link are
+  // recorded when it is linked, with the injections that hit those entries.
+  reg [CW-1:0] watch_cell_reg;
+  reg [`JX_SEQ_W-1:0] watch_seq_reg;
+  reg [`JX_PORT_W-1:0] watch_input_reg;
+  reg watch_desc_hit_reg;
+  reg watch_copy_hit_reg;
+  reg watch_link_hit_reg;
+
+  always @(posedge clk) begin
+    watch_cell_reg <= watch_cell;
+    if (link_event && taken_cell_reg == watch_cell) begin
+      watch_seq_reg      <= cp_seq;
+      watch_input_reg    <= cp_input;
+      watch_desc_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_DESC] && u_dut.link_write;
+      watch_copy_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_COPY] && u_dut.link_write;
+      watch_link_hit_reg <= 1'b0;
+    end
+    if (u_dut.link_write && u_dut.tail_ptr_reg[cp_voq] == watch_cell)
+      watch_link_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_LINK];
+  end
+
+  always @(*) begin
+    if (!first) assume (watch_cell == watch_cell_reg);
+  end
+
+  wire watch_next = own_state[watch_cell] == ST_QUEUED && own_voq[watch_cell] == unlink_voq &&
+      own_tkt[watch_cell] == deq_count[unlink_voq] + 1'b1;
+
+  always @(*) begin
+    if (live && unlink_event && !u_dut.rd_last_reg) begin
+      // a clean link of the watched cell leads to the next copy of its VOQ
+      if (unlink_cell == watch_cell && !watch_link_hit_reg) begin
+        assert (own_state[next_cell] == ST_QUEUED);
+        assert (own_voq[next_cell] == unlink_voq);
+        assert (own_tkt[next_cell] == deq_count[unlink_voq] + 1'b1);
+      end
+      // the next head takes the descriptor and input copy written with it
+      if (next_cell == watch_cell && watch_next) begin
+        if (!watch_desc_hit_reg) begin
+          assert (!u_dut.desc_uncorr);
+          assert (u_dut.desc_fixed[`JX_SEQ_W-1:0] == watch_seq_reg);
+          assert (u_dut.desc_fixed[`JX_SEQ_W+:`JX_PORT_W] == watch_input_reg);
+        end
+        if (!watch_copy_hit_reg) begin
+          assert (!u_dut.input_uncorr);
+          assert (u_dut.input_fixed == watch_input_reg);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // List RAM reads
+  // --------------------------------------------------------------------------
+  // No entry is read in the cycle it is written, and every checked word was
+  // read in the cycle before.
+  reg free_read_reg;
+  reg link_read_reg;
+  reg entry_read_reg;
+  always @(posedge clk) begin
+    free_read_reg  <= u_dut.free_read;
+    link_read_reg  <= u_dut.link_read;
+    entry_read_reg <= u_dut.entry_read;
+  end
+
+  always @(*) begin
+    if (live) begin
+      assert (!(u_dut.free_read && u_dut.unlink &&
+                u_dut.free_rd_ptr_reg == u_dut.free_wr_ptr_reg));
+      assert (!(u_dut.link_read && u_dut.link_write &&
+                u_dut.rd_cell_reg == u_dut.tail_ptr_reg[cp_voq]));
+      assert (!(u_dut.entry_read && u_dut.link_in &&
+                u_dut.next_cell_reg == u_dut.alloc_cell_reg));
+      if (u_dut.alloc_check) assert (free_read_reg);
+      if (u_dut.link_check) assert (link_read_reg);
+      if (u_dut.desc_check) assert (entry_read_reg);
     end
   end
 
@@ -363,7 +448,7 @@ module jx_mid_buf_fv (
       assert (u_dut.free_wr_ptr_reg == free_rd + free_count[CW-1:0]);
       if (phase == 3'd1 && cp_valid) begin
         if (u_dut.alloc_fresh_reg) assert (u_dut.alloc_fresh_cell_reg == taken_cell_reg);
-        else assert (u_dut.alloc_raw_reg == code_of[taken_cell_reg]);
+        else assert (u_dut.free_rdata == code_of[taken_cell_reg]);
       end
       if (phase >= 3'd2 && phase <= PHASE_LAST && cp_valid)
         assert (u_dut.alloc_cell_reg == taken_cell_reg);
@@ -374,9 +459,9 @@ module jx_mid_buf_fv (
         assert (read_len != {TW{1'b0}});
         assert (u_dut.rd_last_reg == (read_len == 1));
         if (phase == 3'd2 && !u_dut.rd_last_reg)
-          assert (u_dut.link_raw_reg == u_dut.link_mem[u_dut.rd_cell_reg]);
+          assert (u_dut.link_rdata == u_dut.u_link_ram.mem[u_dut.rd_cell_reg]);
         if (phase >= 3'd3 && !u_dut.rd_last_reg)
-          assert (u_dut.next_cell_reg == u_dut.link_mem[u_dut.rd_cell_reg][CW-1:0]);
+          assert (u_dut.next_cell_reg == u_dut.u_link_ram.mem[u_dut.rd_cell_reg][CW-1:0]);
       end
     end
   end
@@ -391,13 +476,13 @@ module jx_mid_buf_fv (
       wire [TW-1:0] tkt = own_tkt[ga];
       wire [CW-1:0] pos = own_pos[ga];
       wire [CW-1:0] ring_off = pos - free_rd;
-      wire [LINK_W-1:0] link = u_dut.link_mem[ga];
+      wire [LINK_W-1:0] link = u_dut.u_link_ram.mem[ga];
       wire [CW-1:0] next = link[CW-1:0];
       wire is_tail = (tkt == enq_count[voq] - 1'b1);
       wire in_flight = phase_alloc && cp_valid && taken_cell_reg == CELL;
 
       // ring position p holds a ring cell at p
-      wire [LINK_W-1:0] ring_word = u_dut.free_mem[ga];
+      wire [LINK_W-1:0] ring_word = u_dut.u_free_ram.mem[ga];
       wire [CW-1:0] ring_cell = ring_word[CW-1:0];
       wire [CW-1:0] slot_off = CELL - free_rd;
 
@@ -407,7 +492,7 @@ module jx_mid_buf_fv (
           assert ((st == ST_ALLOC) == in_flight);
           if (st == ST_RING) begin
             assert (free_count == CELLS || ring_off < free_count[CW-1:0]);
-            assert (u_dut.free_mem[pos] == code_of[ga]);
+            assert (u_dut.u_free_ram.mem[pos] == code_of[ga]);
           end
           if (free_count == CELLS || slot_off < free_count[CW-1:0]) begin
             assert (own_state[ring_cell] == ST_RING);
