@@ -704,13 +704,37 @@ receives two copies in one SC and that the selected FCNs sum to at most
 
 Each middle buffer holds 128 cells in four banks of ``jx_sp_ram``, with a
 free list and 32 VOQs (index ``class*P + output``) kept as linked lists. Each
-cell has a descriptor {input, sequence number, poisoned} and a link, and a
-second copy of its input number is kept in a separate small array. The
-descriptor, the link, the input copy and the free list each have their own
-SEC-DED, so a destroyed descriptor leaves the lists intact. The head
-descriptor of every VOQ is also kept in flops for the in-order check. A copy
-is written in phases 2 to 5 of SC n+2 and linked into its VOQ by the end of
-that SC.
+cell has a descriptor {input, sequence number, poisoned}, a second copy of its
+input number and a link. The descriptor, the input copy, the link and the free
+list each have their own SEC-DED, so a destroyed descriptor leaves the lists
+intact. The head descriptor of every VOQ is also kept in flops for the
+in-order check. A copy is written in phases 2 to 5 of SC n+2 and linked into
+its VOQ by the end of that SC.
+
+The list arrays are three ``jx_tp_ram`` register files of 128 entries, listed
+in the table below. The descriptor and the input copy are written together
+when a copy is linked and read together when the cell ahead of it leaves the
+head of its VOQ, so they share one word, each with its own check bits.
+
+==========  ==========================  ================================  ====================================
+RAM         Word                        Written                           Read
+==========  ==========================  ================================  ====================================
+entry       input copy and descriptor   phase 5, every linked copy, at    phase 3 of SC g+1 at the next cell,
+            codes (27 bits at 4 ports,  its cell                          when the granted head is not the
+            31 bits at 16)                                                tail
+link        next cell code (12 bits)    phase 5, a copy linked behind a   phase 1 of SC g+1 at the granted
+                                        nonempty VOQ, at the old tail     head, when it is not the tail
+free ring   free cell code (12 bits)    phase 4 of SC g+1, the unlinked   phase 0, a copy allocated from the
+                                        cell, at the ring tail            ring, at the ring head
+==========  ==========================  ================================  ====================================
+
+Each word is checked in the phase after its read, and the RAM holds it until
+the next read of that array. Reads fall in phases 0, 1 and 3 and writes in
+phases 4 and 5, so no entry is read in the cycle it is written. After a core
+reset the buffer hands out cells 0 to 127 in ascending order from a counter,
+so no sweep of the free ring is needed. Every unlinked cell is written to the
+tail of the ring, and once the counter has handed out all 128 cells every
+allocation takes the entry at the head of the ring.
 
 8.2 Head flags
 --------------
@@ -737,15 +761,27 @@ descriptor.
 -----------------------
 
 A granted middle buffer reads the head of VOQ (``gnt_output``,
-``gnt_class``) in SC g+1 and unlinks it. A poisoned cell, or a data word that
-is uncorrectable at this read, is delivered with ``dl_word_kill`` on the
-affected words, which turns the copy into a kill token. An uncorrectable
-descriptor sets ``dl_anon``, and ``dl_input`` then comes from the second input
-array, so the output knows which pair lost the copy. If the input copy is
-uncorrectable as well, the buffer raises ``evt_fatal`` and delivers the token
-with ``dl_anon`` = 1 and ``dl_input`` = 0, which the output counts as a loss of
-input 0 so that it does not wait on it. An uncorrectable link or free-list
-entry raises ``evt_fatal``.
+``gnt_class``) in SC g+1 and unlinks it, in the phases of the table below.
+
+=====  =====================================================================
+Phase  Delivery work
+=====  =====================================================================
+0      bank 0 read at the head, head descriptor registered for ``dl_*``
+1      bank 1 read, link read at the head
+2      bank 2 read, link checked, next cell registered
+3      bank 3 read, entry read at the next cell
+4      entry checked, next head and its descriptor loaded, flags cleared,
+       head cell written to the free ring
+=====  =====================================================================
+
+A poisoned cell, or a data word that is uncorrectable at this read, is
+delivered with ``dl_word_kill`` on the affected words, which turns the copy
+into a kill token. An uncorrectable descriptor sets ``dl_anon``, and
+``dl_input`` then comes from the input copy, so the output knows which pair
+lost the copy. If the input copy is uncorrectable as well, the buffer raises
+``evt_fatal`` and delivers the token with ``dl_anon`` = 1 and ``dl_input`` =
+0, which the output counts as a loss of input 0 so that it does not wait on
+it. An uncorrectable link or free-list entry raises ``evt_fatal``.
 
 
 9. Stage-Two Matcher
