@@ -755,7 +755,14 @@ The flags clear when the head changes or is granted. A sequence number is
 unique within the window and stays in order until it is delivered, so a stale
 broadcast cannot set a wrong flag. ``reserve_ok[class*P + o]`` is 1 when the
 VOQ has an ungranted head that is in order, behind, or has an uncorrectable
-descriptor.
+descriptor. ``reserve_ok`` is driven from flops. The grant of an SC reaches
+the buffer only in phase 0 of that SC, so in phase 0 the head granted for the
+SC still shows as ungranted, and from phase 1 on it does not. The matcher
+therefore masks the VOQ it granted itself (section 9.1). The outputs read the
+same flags through ``head_ok_any``, but a grant for output ``o`` and class
+``c`` also delivers a copy of class ``c`` to ``o`` in that SC, which stops its
+loss timers for the whole SC (section 10.3), so the phase-0 value changes
+nothing there.
 
 8.3 Delivery and errors
 -----------------------
@@ -798,7 +805,8 @@ counting net of grants keeps it from being requested twice.
 A request (m, o, c) exists when the count is above 0 and either a shared slot
 of output ``o`` is free and class ``c`` holds fewer shared slots than its
 limit, or the reserved slot of class ``c`` is free and
-``reserve_ok[m*NQ + c*P + o]`` was 1 in phase 0 of SC g.
+``reserve_ok[m*NQ + c*P + o]`` was 1 in phase 0 of SC g and (m, o, c) is not
+the VOQ that ``M_(g-1)`` granted to buffer ``m``.
 
 9.2 Credits
 -----------

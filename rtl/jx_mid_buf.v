@@ -561,7 +561,7 @@ module jx_mid_buf (
   genvar gq;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_granted
-      assign granted[gq] = (read_start && (gnt_voq == gq)) || (rd_active_reg && (rd_voq_reg == gq));
+      assign granted[gq] = rd_active_reg && (rd_voq_reg == gq);
     end
   endgenerate
 
@@ -637,6 +637,9 @@ module jx_mid_buf (
     end
   end
 
+  // The grant of the SC reaches the buffer in its first cycle, so it is left
+  // out here to keep reserve_ok a flop output. The matcher masks the VOQ it
+  // has just granted itself.
   assign reserve_ok = head_valid_reg & ~granted & (in_order_reg | behind_reg | head_bad_reg);
   assign head_ahead = head_ahead_reg;
 
