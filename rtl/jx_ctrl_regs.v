@@ -58,7 +58,7 @@ module jx_ctrl_regs (
     output wire                                       inj_gt_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_IB_ARRAYS-1:0] inj_ib_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_MB_ARRAYS-1:0] inj_mb_arm,
-    output wire [                  `JX_NUM_PORTS-1:0] inj_ob_arm,
+    output wire [`JX_NUM_PORTS*`JX_INJ_OB_ARRAYS-1:0] inj_ob_arm,
     output wire [              `JX_INJ_PATTERN_W-1:0] inj_pattern,
 
     // Status inputs
@@ -130,10 +130,13 @@ module jx_ctrl_regs (
   localparam integer INJ_PATTERN_LSB = 16;
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
+  localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_DATA = `JX_INJ_DATA;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_IB = `JX_INJ_IB_ARRAYS;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_MB = `JX_INJ_MB_ARRAYS;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_OB = `JX_INJ_OB_ARRAYS;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_DESC = `JX_INJ_DESC;
   localparam [PAT_W-1:0] PATTERN_SINGLE = 8'h01;
   localparam [PAT_W-1:0] PATTERN_DOUBLE = 8'h03;
 
@@ -225,7 +228,7 @@ module jx_ctrl_regs (
   assign req_target_ok = ((req_target == {TGT_GT, 4'h0}) && (req_array == ARRAY_DATA)) ||
       (req_port_ok && (req_target[7:4] == TGT_IB) && (req_array < ARRAYS_IB)) ||
       (req_port_ok && (req_target[7:4] == TGT_MB) && (req_array < ARRAYS_MB)) ||
-      (req_port_ok && (req_target[7:4] == TGT_OB) && (req_array == ARRAY_DATA));
+      (req_port_ok && (req_target[7:4] == TGT_OB) && (req_array < ARRAYS_OB) && (req_array != ARRAY_DESC));
   assign shadow_hit = aligned && (hs_addr[15:14] == WIN_SHADOW);
   assign active_hit = aligned && (hs_addr[15:14] == WIN_ACTIVE);
 
@@ -462,10 +465,11 @@ module jx_ctrl_regs (
   reg                           inj_gt_arm_reg;
   reg     [    P*IB_ARRAYS-1:0] inj_ib_arm_reg;
   reg     [    P*MB_ARRAYS-1:0] inj_mb_arm_reg;
-  reg     [              P-1:0] inj_ob_arm_reg;
+  reg     [    P*OB_ARRAYS-1:0] inj_ob_arm_reg;
   reg     [          PAT_W-1:0] inj_pattern_reg;
   reg     [    P*IB_ARRAYS-1:0] inj_ib_sel;
   reg     [    P*MB_ARRAYS-1:0] inj_mb_sel;
+  reg     [    P*OB_ARRAYS-1:0] inj_ob_sel;
   reg     [              P-1:0] inj_port;
   wire                          inject;
   wire    [`JX_INJ_ARRAY_W-1:0] inject_array;
@@ -484,6 +488,9 @@ module jx_ctrl_regs (
       inj_ib_sel[ii*IB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
       for (ia = 0; ia < MB_ARRAYS; ia = ia + 1)
       inj_mb_sel[ii*MB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
+      for (ia = 0; ia < OB_ARRAYS; ia = ia + 1)
+      inj_ob_sel[ii*OB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]) &&
+          (ia != `JX_INJ_DESC);
     end
   end
 
@@ -492,7 +499,7 @@ module jx_ctrl_regs (
       inj_gt_arm_reg  <= 1'b0;
       inj_ib_arm_reg  <= {(P * IB_ARRAYS) {1'b0}};
       inj_mb_arm_reg  <= {(P * MB_ARRAYS) {1'b0}};
-      inj_ob_arm_reg  <= {P{1'b0}};
+      inj_ob_arm_reg  <= {(P * OB_ARRAYS) {1'b0}};
       inj_pattern_reg <= PATTERN_SINGLE;
     end else begin
       inj_gt_arm_reg <= inject && (inject_target[7:4] == TGT_GT);
@@ -500,7 +507,8 @@ module jx_ctrl_regs (
           {(P * IB_ARRAYS) {1'b0}};
       inj_mb_arm_reg <= (inject && (inject_target[7:4] == TGT_MB)) ? inj_mb_sel :
           {(P * MB_ARRAYS) {1'b0}};
-      inj_ob_arm_reg <= (inject && (inject_target[7:4] == TGT_OB)) ? inj_port : {P{1'b0}};
+      inj_ob_arm_reg <= (inject && (inject_target[7:4] == TGT_OB)) ? inj_ob_sel :
+          {(P * OB_ARRAYS) {1'b0}};
       if (inject) begin
         if (inject_field != {PAT_W{1'b0}}) inj_pattern_reg <= inject_field;
         else if (wdata_reg[INJ_DOUBLE_BIT]) inj_pattern_reg <= PATTERN_DOUBLE;

@@ -115,6 +115,8 @@
 `define JX_INJ_COPY        4
 `define JX_INJ_IB_ARRAYS   5
 `define JX_INJ_MB_ARRAYS   5
+// The output buffer has arrays 0, 2 and 3, and arm 1 is left unused
+`define JX_INJ_OB_ARRAYS   4
 `define JX_INJ_PATTERN_W   8
 
 `endif

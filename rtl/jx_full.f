@@ -23,6 +23,7 @@ rtl/jx_copy_sel.v
 rtl/jx_alloc.v
 rtl/jx_mid_buf.v
 rtl/jx_matcher.v
+rtl/jx_output_list.v
 rtl/jx_output.v
 rtl/jx_egress.v
 rtl/jx_top.v

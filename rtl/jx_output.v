@@ -54,7 +54,10 @@ module jx_output (
     output wire                  eg_word_bad,
 
     // Error injection and events
-    input  wire                         inj_arm,
+    // The output buffer has no descriptor array, so arm 1 is never raised
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `JX_INJ_OB_ARRAYS-1:0] inj_arm,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
     output wire                         evt_kill,
     output wire                         evt_loss,
@@ -68,6 +71,7 @@ module jx_output (
   // Sizes
   // --------------------------------------------------------------------------
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
+  localparam integer ARRAYS = `JX_INJ_OB_ARRAYS;
   localparam integer P = `JX_NUM_PORTS;
   localparam integer PW = `JX_PORT_W;
   localparam integer SW = `JX_SEQ_W;
@@ -81,7 +85,6 @@ module jx_output (
   localparam [`JX_PHASE_W-1:0] PHASE_DESC = 3'd1;
   localparam [`JX_PHASE_W-1:0] PHASE_SORT = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_FILE = 3'd5;
-  localparam [`JX_PHASE_W-1:0] PHASE_REQ = 3'd5;
   localparam [`JX_PHASE_W-1:0] PHASE_READ_LAST = 3'd3;
 
   // ==========================================================================
@@ -102,13 +105,7 @@ module jx_output (
   reg                 kill_reg;
   reg                 word_valid_reg;
   reg     [   WW-1:0] word_reg;
-  reg                 inj_armed_reg;
-
-  // Slot allocation
-  reg     [CELLS-1:0] free_reg;
-  reg     [   CW-1:0] free_idx_reg;
-  reg                 free_any_reg;
-  reg     [   CW-1:0] free_idx_next;
+  reg     [ARRAYS-1:0] inj_armed_reg;
   integer             fi;
 
   // Lowest set bit by prefix OR
@@ -125,9 +122,9 @@ module jx_output (
     end
   endfunction
 
-  always @(*) free_idx_next = lowest_index(free_reg);
-
-  wire alloc = sc_start && in_valid;
+  wire          alloc = sc_start && in_valid;
+  wire          alloc_ready;
+  wire [CW-1:0] alloc_slot;
 
   // Word and descriptor capture
   always @(posedge clk) begin
@@ -146,7 +143,7 @@ module jx_output (
 
   always @(posedge clk) begin
     word_reg <= dl_word_sel;
-    if (alloc) slot_cur_reg <= free_idx_reg;
+    if (alloc) slot_cur_reg <= alloc_slot;
     if (in_valid && sc_phase == PHASE_DESC) begin
       desc_input_reg <= dl_input_sel;
       desc_seq_reg   <= dl_seq_sel;
@@ -166,7 +163,7 @@ module jx_output (
   wire [   3:0] bank_wr;
   wire [   3:0] bank_rd;
   wire [WW-1:0] bank_rdata                                                                   [0:3];
-  wire [WW-1:0] inj_mask = inj_armed_reg ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
+  wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = word_reg ^ inj_mask;
 
   genvar gb;
@@ -189,11 +186,23 @@ module jx_output (
     end
   endgenerate
 
-  // Injection flips bits of the next data write
+  // Injection arms, each used up by the next write of its array
+  wire         link_write;
+  wire         free_valid;
+  wire [ARRAYS-1:0] inj_write;
+
+  assign inj_write[`JX_INJ_DATA] = |bank_wr;
+  assign inj_write[`JX_INJ_DESC] = 1'b0;
+  assign inj_write[`JX_INJ_LINK] = link_write;
+  assign inj_write[`JX_INJ_FREE] = free_valid;
+
+  integer ia;
   always @(posedge clk) begin
-    if (rst) inj_armed_reg <= 1'b0;
-    else if (|bank_wr) inj_armed_reg <= inj_arm;
-    else inj_armed_reg <= inj_armed_reg || inj_arm;
+    for (ia = 0; ia < ARRAYS; ia = ia + 1) begin
+      if (rst || ia == `JX_INJ_DESC) inj_armed_reg[ia] <= 1'b0;
+      else if (inj_write[ia]) inj_armed_reg[ia] <= inj_arm[ia];
+      else inj_armed_reg[ia] <= inj_armed_reg[ia] || inj_arm[ia];
+    end
   end
 
   // Read data
@@ -483,49 +492,43 @@ module jx_output (
   assign bc_expected = bc_out_seq_reg;
 
   // ==========================================================================
-  // Class queues
+  // Class queues and free list
   // ==========================================================================
-  reg [CW-1:0] link_reg[0:CELLS-1];
-  reg [CW-1:0] head_reg[0:1];
-  reg [CW-1:0] tail_reg[0:1];
-  reg [NW-1:0] count_reg[0:1];
-
-  wire app_en = file_append || release_append;
+  wire          app_en = file_append || release_append;
   wire [CW-1:0] app_slot = file_append ? slot_cur_reg : release_slot;
-  wire app_class = file_append ? in_class : s2_pair_reg[PAIR_W-1];
-  wire pop_en = eg_req && (sc_phase == PHASE_REQ) && (count_reg[eg_req_class] != {NW{1'b0}});
-  wire [CW-1:0] pop_slot = head_reg[eg_req_class];
+  wire          app_class = file_append ? in_class : s2_pair_reg[PAIR_W-1];
+  wire          pop_en;
+  wire [CW-1:0] pop_slot;
+  wire [CW-1:0] free_slot = file_free ? slot_cur_reg : (token_free ? release_slot : rd_slot_reg);
+  wire          list_corr;
+  wire          list_uncorr;
 
-  integer qc;
-  always @(posedge clk) begin
-    if (rst) begin
-      count_reg[0] <= {NW{1'b0}};
-      count_reg[1] <= {NW{1'b0}};
-    end else begin
-      for (qc = 0; qc < 2; qc = qc + 1) begin
-        if ((app_en && app_class == qc[0]) && !(pop_en && eg_req_class == qc[0]))
-          count_reg[qc] <= count_reg[qc] + 1'b1;
-        else if (!(app_en && app_class == qc[0]) && (pop_en && eg_req_class == qc[0]))
-          count_reg[qc] <= count_reg[qc] - 1'b1;
-      end
-    end
-  end
+  assign free_valid = file_free || read_free || token_free;
 
-  always @(posedge clk) begin
-    for (qc = 0; qc < 2; qc = qc + 1) begin
-      if (app_en && app_class == qc[0]) begin
-        tail_reg[qc] <= app_slot;
-        if (count_reg[qc] == {NW{1'b0}}) head_reg[qc] <= app_slot;
-        else link_reg[tail_reg[qc]] <= app_slot;
-      end
-      if (pop_en && eg_req_class == qc[0]) begin
-        if (count_reg[qc] == 8'd1) head_reg[qc] <= app_slot;
-        else head_reg[qc] <= link_reg[head_reg[qc]];
-      end
-    end
-  end
-
-  assign eg_avail = {count_reg[1] != {NW{1'b0}}, count_reg[0] != {NW{1'b0}}};
+  jx_output_list u_list (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase      (sc_phase),
+      .alloc         (alloc),
+      .alloc_ready   (alloc_ready),
+      .alloc_slot    (alloc_slot),
+      .free_valid    (free_valid),
+      .free_slot     (free_slot),
+      .app_valid     (app_en),
+      .app_class     (app_class),
+      .app_slot      (app_slot),
+      .eg_req        (eg_req),
+      .eg_req_class  (eg_req_class),
+      .pop_valid     (pop_en),
+      .pop_slot      (pop_slot),
+      .queue_avail   (eg_avail),
+      .inj_link_armed(inj_armed_reg[`JX_INJ_LINK]),
+      .inj_free_armed(inj_armed_reg[`JX_INJ_FREE]),
+      .inj_pattern   (inj_pattern),
+      .link_write    (link_write),
+      .ecc_corr      (list_corr),
+      .ecc_uncorr    (list_uncorr)
+  );
 
   // ==========================================================================
   // Egress reads and slot returns
@@ -561,9 +564,6 @@ module jx_output (
 
   always @(posedge clk) begin
     if (rst) begin
-      free_reg       <= {CELLS{1'b1}};
-      free_idx_reg   <= {CW{1'b0}};
-      free_any_reg   <= 1'b1;
       cr_valid_reg   <= 1'b0;
       cr_class_reg   <= 1'b0;
       evt_kill_reg   <= 1'b0;
@@ -573,15 +573,8 @@ module jx_output (
       evt_uncorr_reg <= 1'b0;
       evt_fatal_reg  <= 1'b0;
     end else begin
-      if (alloc) free_reg[free_idx_reg] <= 1'b0;
-      if (file_free) free_reg[slot_cur_reg] <= 1'b1;
-      if (read_free) free_reg[rd_slot_reg] <= 1'b1;
-      if (token_free) free_reg[release_slot] <= 1'b1;
-      free_idx_reg <= free_idx_next;
-      free_any_reg <= |free_reg;
-
       // Filing, reads and token releases never free in the same cycle
-      cr_valid_reg <= file_free || read_free || token_free;
+      cr_valid_reg <= free_valid;
       if (file_free) cr_class_reg <= in_class;
       else if (token_free) cr_class_reg <= s2_pair_reg[PAIR_W-1];
       else cr_class_reg <= rd_class_reg;
@@ -589,9 +582,9 @@ module jx_output (
       evt_kill_reg   <= file && kill_reg && !desc_anon_reg;
       evt_loss_reg   <= fire_any;
       evt_late_reg   <= file_late;
-      evt_corr_reg   <= rd_pipe_valid_reg && rd_corr;
-      evt_uncorr_reg <= rd_pipe_valid_reg && rd_uncorr;
-      evt_fatal_reg  <= (alloc && !free_any_reg) || (eg_req && !pop_en);
+      evt_corr_reg   <= (rd_pipe_valid_reg && rd_corr) || list_corr;
+      evt_uncorr_reg <= (rd_pipe_valid_reg && rd_uncorr) || list_uncorr;
+      evt_fatal_reg  <= (alloc && !alloc_ready) || (eg_req && !pop_en) || list_uncorr;
     end
   end
 

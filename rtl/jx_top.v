@@ -56,6 +56,7 @@ module jx_top (
   localparam integer CW = `JX_CELL_W;
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
+  localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
 
   // ==========================================================================
@@ -247,7 +248,7 @@ module jx_top (
   wire                        inj_gt_arm;
   wire [     P*IB_ARRAYS-1:0] inj_ib_arm;
   wire [     P*MB_ARRAYS-1:0] inj_mb_arm;
-  wire [               P-1:0] inj_ob_arm;
+  wire [     P*OB_ARRAYS-1:0] inj_ob_arm;
   wire [           PAT_W-1:0] inj_pattern;
 
   // ==========================================================================
@@ -660,7 +661,7 @@ module jx_top (
           .eg_word_valid   (ob_word_valid[go]),
           .eg_word         (ob_word[go*`JX_DATA_W+:`JX_DATA_W]),
           .eg_word_bad     (ob_word_bad[go]),
-          .inj_arm         (inj_ob_arm[go]),
+          .inj_arm         (inj_ob_arm[go*OB_ARRAYS+:OB_ARRAYS]),
           .inj_pattern     (inj_pattern),
           .evt_kill        (out_evt_kill[go]),
           .evt_loss        (out_evt_loss[go]),

@@ -68,12 +68,12 @@ bind jx_mid_buf jx_inj_sva #(
 );
 
 bind jx_output jx_inj_sva #(
-    .ARRAYS(1)
+    .ARRAYS(`JX_INJ_OB_ARRAYS)
 ) u_inj_sva (
     .clk        (clk),
     .rst        (rst),
     .inj_arm    (inj_arm),
-    .inj_write  (|bank_wr),
+    .inj_write  (inj_write),
     .inj_armed  (inj_armed_reg),
     .inj_pattern(inj_pattern)
 );

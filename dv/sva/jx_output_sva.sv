@@ -20,6 +20,10 @@ module jx_output_sva (
     input wire [               3:0] bank_rd,
     input wire                      alloc,
     input wire                      free_any,
+    input wire                      list_uncorr,
+    input wire [`JX_INJ_OB_ARRAYS-1:0] inj_arm,
+    input wire                      rd_check,
+    input wire                      list_check,
     input wire                      file_free,
     input wire                      read_free,
     input wire                      file_hold,
@@ -32,6 +36,17 @@ module jx_output_sva (
     input wire [`JX_CELL_CNT_W-1:0] count_high,
     input wire [`JX_CELL_CNT_W-1:0] count_low
 );
+
+  // An uncorrectable link or free-list entry is fatal and leaves the lists
+  // untrusted until the next reset, so slot checks stop there
+  logic broken_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) broken_reg <= 1'b0;
+    else if (list_uncorr) broken_reg <= 1'b1;
+  end
+
+  wire broken = broken_reg || list_uncorr;
 
   // ==========================================================================
   // Banks
@@ -52,19 +67,19 @@ module jx_output_sva (
   // ==========================================================================
   // The matcher holds a credit for every copy in flight, so a slot is free
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) alloc |-> free_any);
+  assert property (@(posedge clk) disable iff (rst || broken) alloc |-> free_any);
 
   a_one_free :
   assert property (@(posedge clk) disable iff (rst)
       !(file_free && read_free) && !(file_free && token_free) && !(read_free && token_free));
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || broken)
       count_high <= `JX_CELLS && count_low <= `JX_CELLS && count_high + count_low <= `JX_CELLS);
 
   // Tag t belongs to slot t, so a new tag never lands on a live one
   a_tag_room :
-  assert property (@(posedge clk) disable iff (rst) file_hold |-> !tag_valid[slot_cur]);
+  assert property (@(posedge clk) disable iff (rst || broken) file_hold |-> !tag_valid[slot_cur]);
 
   // ==========================================================================
   // Delivery and egress requests
@@ -83,6 +98,17 @@ module jx_output_sva (
   // One writer of expected numbers and class queues per cycle
   a_one_step :
   assert property (@(posedge clk) disable iff (rst) !(release_fire && file_inorder));
+
+  // ==========================================================================
+  // ECC
+  // ==========================================================================
+  // One check per cycle keeps every error a separate event
+  a_checks_apart :
+  assert property (@(posedge clk) disable iff (rst) !(rd_check && list_check));
+
+  // The output buffer has no descriptor array
+  a_no_desc_arm :
+  assert property (@(posedge clk) disable iff (rst) !inj_arm[`JX_INJ_DESC]);
 
   c_chain :
   cover property (@(posedge clk) disable iff (rst) release_fire ##1 release_fire);
@@ -113,7 +139,11 @@ bind jx_output jx_output_sva u_sva (
     .bank_wr      (bank_wr),
     .bank_rd      (bank_rd),
     .alloc        (alloc),
-    .free_any     (free_any_reg),
+    .free_any     (alloc_ready),
+    .list_uncorr  (list_uncorr),
+    .inj_arm      (inj_arm),
+    .rd_check     (rd_pipe_valid_reg),
+    .list_check   (u_list.link_check_valid || u_list.free_check_valid),
     .file_free    (file_free),
     .read_free    (read_free),
     .file_hold    (file_hold),
@@ -123,6 +153,6 @@ bind jx_output jx_output_sva u_sva (
     .release_fire (release_fire),
     .file_inorder (file_inorder),
     .fire_any     (fire_any),
-    .count_high   (count_reg[0]),
-    .count_low    (count_reg[1])
+    .count_high   (u_list.count_reg[0]),
+    .count_low    (u_list.count_reg[1])
 );

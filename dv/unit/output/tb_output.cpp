@@ -158,8 +158,13 @@ class Bench {
   int dl_src_ = 0;
   Copy dl_copy_;
 
-  // Credits as the matcher sees them
+  // Credits as the matcher sees them. A return in SC k is usable by the
+  // match of SC k+1, which is delivered in SC k+2.
   int credits_ = kCells;
+  int returns_next_cycle_ = 0;
+  int returns_this_sc_ = 0;
+  int returns_last_sc_ = 0;
+  int returns_pending() const { return returns_next_cycle_ + returns_this_sc_ + returns_last_sc_; }
   int outstanding_cls_[2] = {0, 0};
 
   // Egress reads
@@ -459,6 +464,15 @@ void Bench::cycle() {
   t->sc_start = sc_start;
   t->sc_phase = phase_;
 
+  // Credit returns move on one SC at every SC start
+  if (sc_start) {
+    credits_ += returns_last_sc_;
+    returns_last_sc_ = returns_this_sc_;
+    returns_this_sc_ = 0;
+  }
+  returns_this_sc_ += returns_next_cycle_;
+  returns_next_cycle_ = 0;
+
   // New delivery at the start of an SC
   if (sc_start) {
     dl_active_ = false;
@@ -612,10 +626,10 @@ void Bench::observe() {
 
   // Credit returns
   if (t->cr_valid) {
-    credits_++;
+    returns_next_cycle_++;
     outstanding_cls_[t->cr_class]--;
     if (outstanding_cls_[t->cr_class] < 0) fail("credit returned for a class with no slot in use");
-    if (credits_ > kCells) fail("more credits returned than taken");
+    if (credits_ + returns_pending() > kCells) fail("more credits returned than taken");
   }
 
   // Filing of the delivery, seen by the model at the end of the SC
@@ -750,8 +764,9 @@ void Bench::check_quiet(const char* where) {
   if (model_.errors() != 0) fail(std::string(where) + ": model reports a duplicate or an unexpected loss");
 
   // Held cells and held kill tokens keep their slots, everything else is free
-  if (kCells - credits_ != model_.held()) {
-    std::snprintf(buf, sizeof buf, "%s: %d slots in use, model holds %d", where, kCells - credits_, model_.held());
+  if (kCells - credits_ - returns_pending() != model_.held()) {
+    std::snprintf(buf, sizeof buf, "%s: %d slots in use, model holds %d", where, kCells - credits_ - returns_pending(),
+                  model_.held());
     fail(buf);
   }
 
@@ -795,6 +810,9 @@ void Bench::reset_all(int cycles) {
   released_.assign(kPorts * 2, {});
   delivered_.clear();
   credits_ = kCells;
+  returns_next_cycle_ = 0;
+  returns_this_sc_ = 0;
+  returns_last_sc_ = 0;
   outstanding_cls_[0] = 0;
   outstanding_cls_[1] = 0;
   evt_late_ = 0;
@@ -815,7 +833,8 @@ int Bench::run() {
   uint64_t limit = 200000;
   while (!script_.empty() && cycle_count_ < limit) {
     if (script_.front().kind == StepKind::kReset && random_left_ == 0) {
-      std::printf("reset with %d held, %d credits in use\n", model_.held(), kCells - credits_);
+      std::printf("reset with %d held, %d credits in use\n", model_.held(),
+                  kCells - credits_ - returns_pending());
       reset_all(5);
       script_.pop_front();
       continue;

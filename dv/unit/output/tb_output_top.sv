@@ -35,7 +35,7 @@ module tb_output_top (
     output wire                                eg_word_valid,
     output wire [              `JX_DATA_W-1:0] eg_word,
     output wire                                eg_word_bad,
-    input  wire                                inj_arm,
+    input  wire [       `JX_INJ_OB_ARRAYS-1:0] inj_arm,
     input  wire [       `JX_INJ_PATTERN_W-1:0] inj_pattern,
     output wire                                evt_kill,
     output wire                                evt_loss,
