@@ -906,15 +906,47 @@ stall, so tags in order then wait for tens of cycles.
 -----------------------------
 
 The links of both class queues and the free list of the output buffer are
-two ``jx_tp_ram`` arrays of 128 entries. Each entry is a cell number with its
-own SEC-DED. After a core reset the buffer hands out slots 0 to 127 in
-ascending order from a counter, so no sweep is needed, and every freed slot is
-written to the tail of the free ring. Once the counter has handed out all 128
-slots, every allocation takes the entry at the head of the ring. A link entry
-is written when a cell is appended behind the tail of a nonempty class queue,
-and it is read when the cell before it leaves the head of that queue. A
-corrected entry is used as corrected. An uncorrectable link or free-list entry
-raises ``evt_fatal``.
+two ``jx_tp_ram`` arrays of 128 entries, kept with the class queues in
+``jx_output_list``. Each entry is a 7-bit cell number with its own 5 SEC-DED
+check bits, data bits first. After a core reset the buffer hands out slots 0
+to 127 in ascending order from a counter, so no sweep is needed, and every
+freed slot is written to the tail of the free ring. Once the counter has
+handed out all 128 slots, every allocation takes the entry at the head of the
+ring. The list registers are listed in the table below.
+
+=====================  ====  ====================================================
+Register               Bits  Content
+=====================  ====  ====================================================
+``head_reg[c]``        7     head slot of class queue ``c``
+``tail_reg[c]``        7     tail slot of class queue ``c``
+``count_reg[c]``       8     cells in class queue ``c``
+``fill_reg``           8     slots handed out by the counter, 0 to 128
+``ring_wr_reg``        8     free ring write pointer with its wrap bit
+``ring_rd_reg``        8     free ring read pointer with its wrap bit
+``spare_reg``          7     slot read from the ring, valid with ``spare_valid_reg``
+=====================  ====  ====================================================
+
+A link entry is written when a cell is appended behind the tail of a
+nonempty class queue, unless that tail leaves the queue in the same cycle. It
+is read in phase 5, when the cell before it leaves
+the head of a queue of two or more cells, and the new head is loaded in the
+next cycle. No request reads the head in that cycle, because requests are an
+SC apart.
+
+Allocation in phase 0 takes its slot from a register. Once the counter has
+run out, the head entry of the ring is read in phase 4 of every SC that
+starts with an empty ``spare_reg``, and it is loaded in phase 5. When the
+buffer is full, a slot freed in SC ``k`` is therefore ready for an allocation
+in SC ``k+2``, and the credit timing of section 9.2 grants it no earlier.
+
+A link entry is checked in the cycle after its read, which is phase 0 or an
+idle cycle, and a free-list entry in phase 5. Neither meets the cell word
+checks of phases 1 to 4, so every error gives its own event. A corrected
+entry is used as corrected and raises ``evt_ecc_corr``. An uncorrectable link
+or free-list entry raises ``evt_ecc_uncorr`` and ``evt_fatal``, and the entry
+is used as read. A sound list never reads the entry that it writes in the
+same cycle. A list broken by an uncorrectable entry may, and the write data is
+then taken in place of the read.
 
 11. Egress
 ==========

@@ -637,11 +637,13 @@ once keeps its descriptor in flops and its entry is never read. In the input
 buffer the free-list write is the release or read-out of a cell number, or the
 sweep that fills the free list after a core reset. In an output buffer the
 link write is the append of a cell behind the tail of a nonempty class queue,
-and the free-list write is the return of a freed slot to the free ring. The
+unless that tail leaves the queue in the same cycle, and the free-list write is the return of a freed slot to the free ring. The
 output buffer reads that link entry when the cell before it leaves the head of
-its queue, and that free-list entry when the slot is handed out again, which
-happens only after the first 128 slots since the core reset have been handed
-out in ascending order (architecture section 10.6). An array stays armed until
+its queue. It reads that free-list entry when the entry is at the head of the
+free ring and no slot is waiting to be handed out, in phase 4 of an SC ahead of
+the allocation that takes the slot. Ring entries are read only after the first
+128 slots since the core reset have been handed out in ascending order
+(architecture section 10.6). An array stays armed until
 it is written, and arming it again before that has no further effect. Every
 armed array uses the pattern of the last ``ECC_INJECT`` write, so software
 should let one injection fire before it arms another array with a different

@@ -56,7 +56,7 @@ module jx_output (
     // Error injection and events
     // The output buffer has no descriptor array, so arm 1 is never raised
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `JX_INJ_OB_ARRAYS-1:0] inj_arm,
+    input  wire [`JX_INJ_OB_ARRAYS-1:0] inj_arm,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
     output wire                         evt_kill,
@@ -90,23 +90,23 @@ module jx_output (
   // ==========================================================================
   // Delivery leg
   // ==========================================================================
-  wire                dl_valid_sel = mb_dl_valid[in_src];
-  wire    [   PW-1:0] dl_input_sel = mb_dl_input[in_src*PW+:PW];
-  wire    [   SW-1:0] dl_seq_sel = mb_dl_seq[in_src*SW+:SW];
-  wire                dl_anon_sel = mb_dl_anon[in_src];
-  wire                dl_word_valid_sel = mb_dl_word_valid[in_src];
-  wire    [   WW-1:0] dl_word_sel = mb_dl_word[in_src*WW+:WW];
-  wire                dl_kill_sel = mb_dl_word_kill[in_src];
+  wire                 dl_valid_sel = mb_dl_valid[in_src];
+  wire    [    PW-1:0] dl_input_sel = mb_dl_input[in_src*PW+:PW];
+  wire    [    SW-1:0] dl_seq_sel = mb_dl_seq[in_src*SW+:SW];
+  wire                 dl_anon_sel = mb_dl_anon[in_src];
+  wire                 dl_word_valid_sel = mb_dl_word_valid[in_src];
+  wire    [    WW-1:0] dl_word_sel = mb_dl_word[in_src*WW+:WW];
+  wire                 dl_kill_sel = mb_dl_word_kill[in_src];
 
-  reg     [   CW-1:0] slot_cur_reg;
-  reg     [   PW-1:0] desc_input_reg;
-  reg     [   SW-1:0] desc_seq_reg;
-  reg                 desc_anon_reg;
-  reg                 kill_reg;
-  reg                 word_valid_reg;
-  reg     [   WW-1:0] word_reg;
+  reg     [    CW-1:0] slot_cur_reg;
+  reg     [    PW-1:0] desc_input_reg;
+  reg     [    SW-1:0] desc_seq_reg;
+  reg                  desc_anon_reg;
+  reg                  kill_reg;
+  reg                  word_valid_reg;
+  reg     [    WW-1:0] word_reg;
   reg     [ARRAYS-1:0] inj_armed_reg;
-  integer             fi;
+  integer              fi;
 
   // Lowest set bit by prefix OR
   function automatic [CW-1:0] lowest_index;
@@ -155,14 +155,14 @@ module jx_output (
   // ==========================================================================
   // Bank b is written in phase b+2 and read in phase b, so a bank never sees
   // two accesses in one cycle.
-  reg  [CW-1:0] rd_slot_reg;
-  reg           rd_class_reg;
-  reg           rd_active_reg;
-  reg           rd_pipe_valid_reg;
-  reg  [   1:0] rd_pipe_bank_reg;
-  wire [   3:0] bank_wr;
-  wire [   3:0] bank_rd;
-  wire [WW-1:0] bank_rdata                                                                   [0:3];
+  reg [CW-1:0] rd_slot_reg;
+  reg rd_class_reg;
+  reg rd_active_reg;
+  reg rd_pipe_valid_reg;
+  reg [1:0] rd_pipe_bank_reg;
+  wire [3:0] bank_wr;
+  wire [3:0] bank_rd;
+  wire [WW-1:0] bank_rdata[0:3];
   wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = word_reg ^ inj_mask;
 
@@ -187,8 +187,8 @@ module jx_output (
   endgenerate
 
   // Injection arms, each used up by the next write of its array
-  wire         link_write;
-  wire         free_valid;
+  wire              link_write;
+  wire              free_valid;
   wire [ARRAYS-1:0] inj_write;
 
   assign inj_write[`JX_INJ_DATA] = |bank_wr;

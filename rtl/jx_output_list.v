@@ -58,9 +58,9 @@ module jx_output_list (
   // ==========================================================================
   // Class queues
   // ==========================================================================
-  reg  [    CW-1:0] head_reg        [0:1];
-  reg  [    CW-1:0] tail_reg        [0:1];
-  reg  [    NW-1:0] count_reg       [0:1];
+  reg  [    CW-1:0] head_reg                                            [0:1];
+  reg  [    CW-1:0] tail_reg                                            [0:1];
+  reg  [    NW-1:0] count_reg                                           [0:1];
   reg               link_load_reg;
   reg               link_class_reg;
   reg               link_bypass_reg;
@@ -80,7 +80,9 @@ module jx_output_list (
   // loaded one cycle later. Pops are an SC apart, and an append finds a
   // nonempty queue in that cycle, so nothing reads the head meanwhile.
   wire link_take = pop_valid && (req_count[NW-1:1] != {(NW - 1) {1'b0}});
-  assign link_write = app_valid && (app_count != {NW{1'b0}});
+  // A tail that leaves in the same cycle takes no link
+  assign link_write = app_valid && (app_count != {NW{1'b0}}) &&
+      !(pop_valid && eg_req_class == app_class && app_count == COUNT_ONE);
 
   // A sound list never reads the entry it writes. After an uncorrectable
   // entry it may, so the RAM read is then dropped and the write data used.
@@ -116,7 +118,8 @@ module jx_output_list (
         tail_reg[qc] <= app_slot;
         if (count_reg[qc] == {NW{1'b0}}) head_reg[qc] <= app_slot;
       end
-      if (pop_valid && eg_req_class == qc[0] && count_reg[qc] == COUNT_ONE) head_reg[qc] <= app_slot;
+      if (pop_valid && eg_req_class == qc[0] && count_reg[qc] == COUNT_ONE)
+        head_reg[qc] <= app_slot;
       if (link_load_reg && link_class_reg == qc[0]) head_reg[qc] <= link_head;
     end
   end
@@ -124,7 +127,7 @@ module jx_output_list (
   // Link array
   wire [CHECK_W-1:0] link_check;
   wire [ CODE_W-1:0] link_wdata = {link_check, app_slot} ^ (inj_link_armed ? inj_mask : {CODE_W{1'b0}});
-  wire [ CODE_W-1:0] link_rdata;
+  wire [CODE_W-1:0] link_rdata;
   // Check bits of a corrected entry are not kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CHECK_W-1:0] link_check_fixed;
@@ -167,24 +170,24 @@ module jx_output_list (
   // A counter hands out slots 0 to 127 after a reset, and from then on every
   // slot comes from the head of the free ring. The head entry is read in
   // phase 4 into the spare register, ahead of the allocation in phase 0.
-  reg  [NW-1:0] fill_reg;
-  reg  [NW-1:0] ring_wr_reg;
-  reg  [NW-1:0] ring_rd_reg;
-  reg           spare_valid_reg;
-  reg           spare_load_reg;
-  reg  [CW-1:0] spare_reg;
-  reg           ring_bypass_reg;
-  reg  [CW-1:0] ring_bypass_slot_reg;
+  reg [NW-1:0] fill_reg;
+  reg [NW-1:0] ring_wr_reg;
+  reg [NW-1:0] ring_rd_reg;
+  reg spare_valid_reg;
+  reg spare_load_reg;
+  reg [CW-1:0] spare_reg;
+  reg ring_bypass_reg;
+  reg [CW-1:0] ring_bypass_slot_reg;
   wire [CW-1:0] free_next;
-  wire          free_corr;
-  wire          free_uncorr;
+  wire free_corr;
+  wire free_uncorr;
 
-  wire          fill_done = fill_reg[NW-1];
-  wire          ring_empty = (ring_wr_reg == ring_rd_reg);
-  wire          ring_take = fill_done && !spare_valid_reg && !ring_empty && (sc_phase == PHASE_RING_READ);
+  wire fill_done = fill_reg[NW-1];
+  wire ring_empty = (ring_wr_reg == ring_rd_reg);
+  wire ring_take = fill_done && !spare_valid_reg && !ring_empty && (sc_phase == PHASE_RING_READ);
   // Only a list broken by an uncorrectable entry overfills the ring
-  wire          ring_hit = free_valid && (ring_wr_reg[CW-1:0] == ring_rd_reg[CW-1:0]);
-  wire          ring_read = ring_take && !ring_hit;
+  wire ring_hit = free_valid && (ring_wr_reg[CW-1:0] == ring_rd_reg[CW-1:0]);
+  wire ring_read = ring_take && !ring_hit;
 
   assign alloc_ready = !fill_done || spare_valid_reg;
   assign alloc_slot  = fill_done ? spare_reg : fill_reg[CW-1:0];
@@ -217,7 +220,7 @@ module jx_output_list (
   // Free ring
   wire [CHECK_W-1:0] free_check;
   wire [ CODE_W-1:0] free_wdata = {free_check, free_slot} ^ (inj_free_armed ? inj_mask : {CODE_W{1'b0}});
-  wire [ CODE_W-1:0] free_rdata;
+  wire [CODE_W-1:0] free_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CHECK_W-1:0] free_check_fixed;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -92,7 +92,9 @@
 #define JX_ECC_INJECT_PATTERN_SHIFT            16
 #define JX_ECC_INJECT_PATTERN_MASK             0xFFu
 
-/* ECC injection arrays */
+/* ECC injection arrays. The group table has array 0 only, the input and
+ * middle buffers have arrays 0 to 4, and the output buffers have arrays 0, 2
+ * and 3. Any other array of a target fails with pslverr. */
 #define JX_ECC_ARRAY_DATA                      0u
 #define JX_ECC_ARRAY_DESC                      1u
 #define JX_ECC_ARRAY_LINK                      2u

@@ -37,22 +37,22 @@ module jx_output_list_sva (
   // ==========================================================================
   // An uncorrectable entry is fatal and leaves the lists untrusted until the
   // next reset, so the checks stop there
-  logic              broken_reg;
-  logic [CELLS-1:0]  in_use_reg;
-  logic [     NW:0]  handed_reg;
-  logic [   CW-1:0]  ring_reg     [CELLS];
-  logic [     NW:0]  ring_wr_reg;
-  logic [     NW:0]  ring_rd_reg;
-  logic [   CW-1:0]  queue_reg    [2][CELLS];
-  logic [     NW:0]  queue_wr_reg [2];
-  logic [     NW:0]  queue_rd_reg [2];
+  logic broken_reg;
+  logic [CELLS-1:0] in_use_reg;
+  logic [NW:0] handed_reg;
+  logic [CW-1:0] ring_reg[CELLS];
+  logic [NW:0] ring_wr_reg;
+  logic [NW:0] ring_rd_reg;
+  logic [CW-1:0] queue_reg[2][CELLS];
+  logic [NW:0] queue_wr_reg[2];
+  logic [NW:0] queue_rd_reg[2];
 
-  wire               broken = broken_reg || ecc_uncorr;
-  wire               counting = handed_reg < CELLS;
-  wire [     NW:0]   ring_count = ring_wr_reg - ring_rd_reg;
-  wire [   CW-1:0]   ring_head = ring_reg[ring_rd_reg[CW-1:0]];
-  wire [   CW-1:0]   queue_head = queue_reg[pop_class][queue_rd_reg[pop_class][CW-1:0]];
-  wire               handed_out = alloc && alloc_ready;
+  wire broken = broken_reg || ecc_uncorr;
+  wire counting = handed_reg < CELLS;
+  wire [NW:0] ring_count = ring_wr_reg - ring_rd_reg;
+  wire [CW-1:0] ring_head = ring_reg[ring_rd_reg[CW-1:0]];
+  wire [CW-1:0] queue_head = queue_reg[pop_class][queue_rd_reg[pop_class][CW-1:0]];
+  wire handed_out = alloc && alloc_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin

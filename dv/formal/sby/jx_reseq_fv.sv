@@ -24,7 +24,7 @@ module jx_reseq_fv (
     input wire [                          1:0] head_ok_any,
     input wire                                 eg_req,
     input wire                                 eg_req_class,
-    input wire                                 inj_arm,
+    input wire [          `JX_INJ_OB_ARRAYS-1:0] inj_arm,
     input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern
 );
 
@@ -155,6 +155,15 @@ module jx_reseq_fv (
     end
   end
   always @(*) if (live && sc_start && in_valid) assume (credit_reg != {CREDIT_W{1'b0}});
+
+  // The output buffer has no descriptor array, and link and free-list
+  // injections flip one bit, so the lists stay sound
+  wire list_armed = u_dut.inj_armed_reg[`JX_INJ_LINK] || u_dut.inj_armed_reg[`JX_INJ_FREE] ||
+      inj_arm[`JX_INJ_LINK] || inj_arm[`JX_INJ_FREE];
+  always @(*) begin
+    assume (!inj_arm[`JX_INJ_DESC]);
+    if (list_armed) assume ((inj_pattern & (inj_pattern - 1'b1)) == {`JX_INJ_PATTERN_W{1'b0}});
+  end
 
   // A sequence number is delivered once, so an arrival never matches a
   // number that is still held
