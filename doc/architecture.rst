@@ -928,14 +928,13 @@ Register               Bits  Content
 
 A link entry is written when a cell is appended behind the tail of a
 nonempty class queue, unless that tail leaves the queue in the same cycle. It
-is read in phase 5, when the cell before it leaves
-the head of a queue of two or more cells, and the new head is loaded in the
-next cycle. No request reads the head in that cycle, because requests are an
-SC apart.
+is read in phase 5, when the cell before it leaves the head of a queue of two
+or more cells, and the new head is loaded in the next cycle. No request reads
+the head in that cycle, because requests are an SC apart.
 
 Allocation in phase 0 takes its slot from a register. Once the counter has
-run out, the head entry of the ring is read in phase 4 of every SC that
-starts with an empty ``spare_reg``, and it is loaded in phase 5. When the
+run out, the head entry of the ring is read in phase 4 of every SC in which
+``spare_reg`` is empty, and it is loaded in phase 5. When the
 buffer is full, a slot freed in SC ``k`` is therefore ready for an allocation
 in SC ``k+2``, and the credit timing of section 9.2 grants it no earlier.
 
