@@ -15,11 +15,11 @@ OUTPUT_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-a
                    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model" \
                    --top-module tb_output_top -Mdir $(OUTPUT_BUILD)
 
-.PHONY: output-tb output-test output-reseq-test
+.PHONY: output-tb output-test output-reseq-test output-list-test
 
 output-tb: $(OUTPUT_BUILD)/Vtb_output_top
 
-output-test: output-reseq-test egress-test
+output-test: output-reseq-test output-list-test egress-test
 
 $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
                                 $(OUTPUT_TB_DIR)/tb_output.cpp dv/model/jx_reseq_model.cpp
@@ -30,6 +30,19 @@ $(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_
 
 output-reseq-test: output-tb
 	$(OUTPUT_BUILD)/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)
+
+# Directed test of the class queues, free list and list ECC
+OUTPUT_LIST_BUILD := build/output/list
+OUTPUT_LIST_RTL   := rtl/jx_secded_enc.v rtl/jx_secded_dec.v rtl/jx_tp_ram.v rtl/jx_output_list.v
+OUTPUT_LIST_SVA   := dv/sva/jx_output_list_sva.sv dv/sva/jx_tp_ram_sva.sv
+
+$(OUTPUT_LIST_BUILD)/Vtb_output_list: $(OUTPUT_LIST_RTL) $(OUTPUT_LIST_SVA) $(OUTPUT_TB_DIR)/tb_output_list.sv
+	@mkdir -p $(OUTPUT_LIST_BUILD)
+	verilator --binary --timing -j 2 --assert -Wno-fatal -Irtl --top-module tb_output_list \
+	    -Mdir $(OUTPUT_LIST_BUILD) $(OUTPUT_LIST_RTL) $(OUTPUT_LIST_SVA) $(OUTPUT_TB_DIR)/tb_output_list.sv
+
+output-list-test: $(OUTPUT_LIST_BUILD)/Vtb_output_list
+	$(OUTPUT_LIST_BUILD)/Vtb_output_list
 
 EGRESS_BUILD    := build/output/egress
 EGRESS_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
