@@ -503,13 +503,84 @@ words of that cell in phases 0 to 3 and frees the slot. A word with an
 uncorrectable error poisons the cell, so all its copies are killed (section
 8.3). Ingress writes use the cycles in which a bank is not read.
 
-The fanout is also written into a second array with its own SEC-DED. When
-the descriptor of the head is uncorrectable, the cell is dropped with an empty
-``head_fanout``, and the second copy, read in the same cycle, drives
-``ib_ret_*`` one cycle later. The congestion counter then takes the cell's
-copies off its counts, as if they had been delivered. When the second copy
-is uncorrectable as well, the counts stay and the buffer raises
-``evt_fatal``.
+5.1 List arrays
+---------------
+
+The descriptors, links and free ring are register files behind
+``jx_tp_ram``, and every entry carries its own SEC-DED. Heads, tails, counts
+and age stamps of the queues stay in flops. The arrays are listed in the
+table below, where ``CW`` is 7 and the fanout code is ``P`` data and 6 check
+bits (4 at 4 ports).
+
+===================  ===========  ==============  ========================  ==========================
+RAM                  Words        Word            Written                   Read
+===================  ===========  ==============  ========================  ==========================
+``u_desc_ram``       128          descriptor and  enqueue, at the cell      phase 0 of SC n+1, at the
+                                  second copy                               head of ``dec_queue``
+``u_link_ram``       128          next cell,      enqueue behind a          phase 0 of SC n+1, at the
+                                  CW + 5 bits     nonempty queue, at its    head of ``dec_queue``
+                                                  tail
+``u_ring_ram`` x 2   64 each      free cell,      release, read-out and     fetch stage, one entry
+                                  CW + 5 bits     reset sweep               ahead of the offer
+===================  ===========  ==============  ========================  ==========================
+
+A RAM read returns its word in the next cycle, so the descriptor and link
+reads are issued in phase 0, when ``dec_queue`` names the head, and the
+words are decoded for the unlink in phase 1. ``head_fanout`` and
+``ib_ret_*`` therefore keep the timing of section 3.5.
+
+An enqueue behind a one-cell queue in phase 0 writes the link of the head
+that is read in the same cycle. The buffer then drops the link read and
+keeps the written word in a register for phase 1, because a RAM read of the
+word being written is undefined. The descriptor needs no such bypass, since
+the cell being enqueued is never a queue head.
+
+5.2 Free list
+-------------
+
+The free list is a ring of 128 encoded cell numbers. A release and a
+read-out can meet in one cycle, so the ring takes two pushes per cycle, and
+it is split by the low bit of the ring position into two RAMs of 64 words.
+The two pushes of a cycle always land in different RAMs.
+
+After a core reset a sweep pushes every cell, two per cycle, in 64 cycles.
+No entry is fetched before the sweep ends, so no cell is offered and no
+release can meet the sweep. After it, a fetch stage reads the entry at the
+head of the ring whenever the stage is empty or is being emptied, and the
+output stage behind it drives ``ib_free_valid`` and ``ib_free_cell`` from
+flops. A slot taken with ``ib_free_take`` is replaced in the next cycle
+whenever the fetch stage holds a cell. A ring position is never read and
+written in one cycle, because the ring and the two stages together never
+hold more than 128 cells.
+
+5.3 Errors
+----------
+
+The fanout is also written into a second copy with its own SEC-DED, in the
+same RAM word as the descriptor. When the descriptor of the head is
+uncorrectable, the cell is dropped with an empty ``head_fanout``, and the
+second copy, read in the same cycle, drives ``ib_ret_*`` one cycle later.
+The congestion counter then takes the cell's copies off its counts, as if
+they had been delivered. When the second copy is uncorrectable as well, the
+counts stay and the buffer raises ``evt_fatal``.
+
+The events of the list arrays are raised when an entry is used, not when it
+is read. The events are listed in the table below, each one cycle after the
+cycle given.
+
+==============  ==============================================  ====================
+Array           Used                                            Uncorrectable
+==============  ==============================================  ====================
+descriptor      unlink in phase 1                               ``evt_ecc_uncorr``
+second copy     unlink in phase 1, descriptor uncorrectable     ``evt_fatal``
+link            unlink in phase 1 of a queue of two or more     ``evt_fatal``
+free list       move from the fetch stage to the output stage   ``evt_fatal``
+==============  ==============================================  ====================
+
+A corrected entry raises ``evt_ecc_corr`` at the same point. Injection
+(array ids 1 to 4 of interface section 9.3) flips the pattern into the next
+write of the armed array. For the free list that is the first of the two
+pushes of a cycle.
 
 
 6. Copy Selector

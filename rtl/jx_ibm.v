@@ -85,6 +85,8 @@ module jx_ibm (
   localparam integer FAN_CODE_W = P + FAN_CHECK_W;
   localparam integer LINK_CHECK_W = `JX_SECDED_CHECK_W(CW);
   localparam integer LINK_CODE_W = CW + LINK_CHECK_W;
+  localparam integer DESC_W = 2 * FAN_CODE_W;
+  localparam integer ROW_W = CW - 1;
   localparam integer SKID_DEPTH = 2;
   localparam integer SKID_W = CW + WW;
   localparam integer SKID_CNT_W = $clog2(SKID_DEPTH + 1);
@@ -143,6 +145,8 @@ module jx_ibm (
 
   reg  [CW-1:0] head_reg                                                  [0:NQ-1];
 
+  wire [CW-1:0] head_cell = head_reg[dq_queue];
+  wire          deq_read = sc_start && dq_valid;
   wire          deq_step = alloc_valid_reg && (sc_phase == PHASE_UNLINK);
   wire          readout = copy_valid_reg && (sc_phase == PHASE_LAST_READ);
 
@@ -158,7 +162,7 @@ module jx_ibm (
 
   always @(posedge clk) begin
     if (sc_start) begin
-      alloc_cell_reg  <= head_reg[dq_queue];
+      alloc_cell_reg  <= head_cell;
       alloc_queue_reg <= dq_queue;
     end
     if (sc_phase == PHASE_LAST) begin
@@ -198,10 +202,10 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Descriptor and link arrays
   // --------------------------------------------------------------------------
-  reg  [  FAN_CODE_W-1:0] desc_reg       [0:CELLS-1];
-  reg  [  FAN_CODE_W-1:0] fan_copy_reg   [0:CELLS-1];
-  reg  [ LINK_CODE_W-1:0] link_reg       [0:CELLS-1];
-  reg  [          CW-1:0] tail_reg       [   0:NQ-1];
+  // Both arrays are read in phase 0 at the head that the decision names, so
+  // the words are ready for the unlink in phase 1. The descriptor and its
+  // second copy share one RAM word.
+  reg  [          CW-1:0] tail_reg       [0:NQ-1];
   reg  [    NQ*CNT_W-1:0] qcount_reg;
 
   wire [ FAN_CHECK_W-1:0] enq_fan_check;
@@ -224,17 +228,58 @@ module jx_ibm (
   wire [CW-1:0] enq_tail = tail_reg[enq_queue_reg];
   wire enq_link = enq_valid_reg && (qcount_reg[enq_queue_reg*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
+  // Descriptor and second copy
+  wire [FAN_CODE_W-1:0] enq_fan_code = {enq_fan_check, enq_fanout_reg};
+  wire [DESC_W-1:0] desc_wdata = {enq_fan_code ^ copy_flip, enq_fan_code ^ desc_flip};
+  wire [DESC_W-1:0] desc_rdata;
+
+  jx_tp_ram #(
+      .DEPTH(CELLS),
+      .WIDTH(DESC_W)
+  ) u_desc_ram (
+      .clk  (clk),
+      .re   (deq_read),
+      .raddr(head_cell),
+      .rdata(desc_rdata),
+      .we   (enq_valid_reg),
+      .waddr(enq_cell_reg),
+      .wdata(desc_wdata)
+  );
+
+  // An enqueue behind a one-cell queue writes the link of the head in the
+  // cycle that reads it. The read is then dropped and the written word is
+  // taken from a register instead, because the RAM returns no defined data.
+  reg link_bypass_reg;
+  reg [LINK_CODE_W-1:0] link_held_reg;
+  wire [LINK_CODE_W-1:0] link_wdata = {enq_link_check, enq_cell_reg} ^ link_flip;
+  wire [LINK_CODE_W-1:0] link_rdata;
+  wire link_hit = enq_link && (enq_tail == head_cell);
+
+  jx_tp_ram #(
+      .DEPTH(CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link_ram (
+      .clk  (clk),
+      .re   (deq_read && !link_hit),
+      .raddr(head_cell),
+      .rdata(link_rdata),
+      .we   (enq_link),
+      .waddr(enq_tail),
+      .wdata(link_wdata)
+  );
+
   always @(posedge clk) begin
-    if (enq_valid_reg) begin
-      desc_reg[enq_cell_reg]     <= {enq_fan_check, enq_fanout_reg} ^ desc_flip;
-      fan_copy_reg[enq_cell_reg] <= {enq_fan_check, enq_fanout_reg} ^ copy_flip;
-    end
-    if (enq_link) link_reg[enq_tail] <= {enq_link_check, enq_cell_reg} ^ link_flip;
+    if (rst) link_bypass_reg <= 1'b0;
+    else if (deq_read) link_bypass_reg <= link_hit;
   end
 
-  // Reads for the dequeued cell
-  wire [FAN_CODE_W-1:0] desc_word = desc_reg[alloc_cell_reg];
-  wire [LINK_CODE_W-1:0] link_word = link_reg[alloc_cell_reg];
+  always @(posedge clk) begin
+    if (deq_read && link_hit) link_held_reg <= link_wdata;
+  end
+
+  // Decode for the unlink
+  wire [FAN_CODE_W-1:0] desc_word = desc_rdata[FAN_CODE_W-1:0];
+  wire [LINK_CODE_W-1:0] link_word = link_bypass_reg ? link_held_reg : link_rdata;
   wire [P-1:0] desc_fanout;
   wire [FAN_CHECK_W-1:0] desc_check_unused;
   wire desc_corr;
@@ -266,8 +311,8 @@ module jx_ibm (
       .err_uncorr(link_uncorr)
   );
 
-  // Second copy of the fanout, read only when the descriptor is destroyed
-  wire [FAN_CODE_W-1:0] copy_word = fan_copy_reg[alloc_cell_reg];
+  // Second copy of the fanout, used only when the descriptor is destroyed
+  wire [FAN_CODE_W-1:0] copy_word = desc_rdata[DESC_W-1:FAN_CODE_W];
   wire [P-1:0] copy_fanout;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FAN_CHECK_W-1:0] copy_check_unused;
@@ -426,14 +471,17 @@ module jx_ibm (
   // Free list
   // --------------------------------------------------------------------------
   // A ring of encoded cell numbers with two push ports (a release and a read
-  // out can meet) and a one-entry output stage. After reset a sweep pushes
-  // every cell, two per cycle.
-  reg [LINK_CODE_W-1:0] ring_reg[0:CELLS-1];
+  // out can meet), a fetch stage and a one-entry output stage. After reset a
+  // sweep pushes every cell, two per cycle. The ring is split by the low bit
+  // of its position into two RAMs, so the two pushes of a cycle always land
+  // in different RAMs.
   reg [CW-1:0] ring_rd_ptr_reg;
   reg [CW-1:0] ring_wr_ptr_reg;
   reg [RING_CNT_W-1:0] ring_count_reg;
   reg init_reg;
   reg [CW-1:0] init_cell_reg;
+  reg fetch_valid_reg;
+  reg fetch_bank_reg;
   reg free_valid_reg;
   reg [CW-1:0] free_cell_reg;
 
@@ -443,8 +491,10 @@ module jx_ibm (
   wire [         CW-1:0] push_b_cell = init_reg ? (init_cell_reg | {{(CW - 1) {1'b0}}, 1'b1}) : copy_cell_reg;
   wire [LINK_CHECK_W-1:0] push_a_check;
   wire [LINK_CHECK_W-1:0] push_b_check;
+  wire pop = fetch_valid_reg && (!free_valid_reg || free_take);
   // No cell is handed out before the sweep ends, so no release can meet it
-  wire pop = !init_reg && (ring_count_reg != {RING_CNT_W{1'b0}}) && (!free_valid_reg || free_take);
+  wire ring_fetch = !init_reg && (ring_count_reg != {RING_CNT_W{1'b0}}) &&
+      (!fetch_valid_reg || pop);
 
   jx_secded_enc #(
       .DATA_W(CW)
@@ -460,7 +510,36 @@ module jx_ibm (
       .check_out(push_b_check)
   );
 
-  wire [LINK_CODE_W-1:0] ring_word = ring_reg[ring_rd_ptr_reg];
+  wire [        ROW_W-1:0] ring_wr_row = ring_wr_ptr_reg[CW-1:1];
+  wire [        ROW_W-1:0] ring_next_row = ring_wr_row + {{(ROW_W - 1) {1'b0}}, ring_wr_ptr_reg[0]};
+  wire [  LINK_CODE_W-1:0] push_a_word = {push_a_check, push_a_cell} ^ free_flip;
+  wire [  LINK_CODE_W-1:0] push_b_word = {push_b_check, push_b_cell};
+  wire [2*LINK_CODE_W-1:0] ring_rdata;
+
+  // Ring banks
+  genvar gr;
+  generate
+    for (gr = 0; gr < 2; gr = gr + 1) begin : g_ring_bank
+      wire write_a = push_a && (ring_wr_ptr_reg[0] == gr);
+      wire write_b = push_b && (ring_wr_ptr_reg[0] != gr);
+
+      jx_tp_ram #(
+          .DEPTH(CELLS / 2),
+          .WIDTH(LINK_CODE_W)
+      ) u_ring_ram (
+          .clk  (clk),
+          .re   (ring_fetch && (ring_rd_ptr_reg[0] == gr)),
+          .raddr(ring_rd_ptr_reg[CW-1:1]),
+          .rdata(ring_rdata[gr*LINK_CODE_W+:LINK_CODE_W]),
+          .we   (write_a || write_b),
+          .waddr(write_a ? ring_wr_row : ring_next_row),
+          .wdata(write_a ? push_a_word : push_b_word)
+      );
+    end
+  endgenerate
+
+  // Fetched entry
+  wire [LINK_CODE_W-1:0] ring_word = ring_rdata[fetch_bank_reg*LINK_CODE_W+:LINK_CODE_W];
   wire [CW-1:0] ring_cell;
   wire [LINK_CHECK_W-1:0] ring_check_unused;
   wire ring_corr;
@@ -477,13 +556,6 @@ module jx_ibm (
       .err_uncorr(ring_uncorr)
   );
 
-  wire [CW-1:0] ring_wr_next = ring_wr_ptr_reg + 1'b1;
-
-  always @(posedge clk) begin
-    if (push_a) ring_reg[ring_wr_ptr_reg] <= {push_a_check, push_a_cell} ^ free_flip;
-    if (push_b) ring_reg[ring_wr_next] <= {push_b_check, push_b_cell};
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       ring_rd_ptr_reg <= {CW{1'b0}};
@@ -491,15 +563,23 @@ module jx_ibm (
       ring_count_reg  <= {RING_CNT_W{1'b0}};
       init_reg        <= 1'b1;
       init_cell_reg   <= {CW{1'b0}};
+      fetch_valid_reg <= 1'b0;
+      fetch_bank_reg  <= 1'b0;
       free_valid_reg  <= 1'b0;
     end else begin
       ring_wr_ptr_reg <= ring_wr_ptr_reg + {{(CW - 1) {1'b0}}, push_a} + {{(CW - 1) {1'b0}}, push_b};
-      if (pop) ring_rd_ptr_reg <= ring_rd_ptr_reg + 1'b1;
+      if (ring_fetch) ring_rd_ptr_reg <= ring_rd_ptr_reg + 1'b1;
       ring_count_reg <= ring_count_reg + {{(RING_CNT_W - 1) {1'b0}}, push_a} +
-          {{(RING_CNT_W - 1) {1'b0}}, push_b} - {{(RING_CNT_W - 1) {1'b0}}, pop};
+          {{(RING_CNT_W - 1) {1'b0}}, push_b} - {{(RING_CNT_W - 1) {1'b0}}, ring_fetch};
       if (init_reg) begin
         init_cell_reg <= init_cell_reg + INIT_STEP;
         if (init_cell_reg == INIT_LAST) init_reg <= 1'b0;
+      end
+      if (ring_fetch) begin
+        fetch_valid_reg <= 1'b1;
+        fetch_bank_reg  <= ring_rd_ptr_reg[0];
+      end else if (pop) begin
+        fetch_valid_reg <= 1'b0;
       end
       if (pop) free_valid_reg <= 1'b1;
       else if (free_take) free_valid_reg <= 1'b0;

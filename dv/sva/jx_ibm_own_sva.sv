@@ -20,6 +20,7 @@ module jx_ibm_own_sva (
     input wire [                 `JX_CELL_W-1:0] push_b_cell,
     input wire                                   pop,
     input wire [                 `JX_CELL_W-1:0] ring_cell,
+    input wire                                   fetch_valid_reg,
     input wire                                   free_valid_reg,
     input wire [                 `JX_CELL_W-1:0] free_cell_reg,
     input wire                                   enq_valid_reg,
@@ -126,7 +127,7 @@ module jx_ibm_own_sva (
 
   a_free_cells :
   assert property (@(posedge clk) disable iff (rst || fatal_seen)
-      free_cells == int'(ring_count_reg) + int'(free_valid_reg));
+      free_cells == int'(ring_count_reg) + int'(fetch_valid_reg) + int'(free_valid_reg));
 
   generate
     for (genvar gq = 0; gq < NQ; gq++) begin : g_queue
@@ -153,6 +154,7 @@ bind jx_ibm jx_ibm_own_sva u_own (
     .push_b_cell    (push_b_cell),
     .pop            (pop),
     .ring_cell      (ring_cell),
+    .fetch_valid_reg(fetch_valid_reg),
     .free_valid_reg (free_valid_reg),
     .free_cell_reg  (free_cell_reg),
     .enq_valid_reg  (enq_valid_reg),

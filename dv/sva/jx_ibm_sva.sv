@@ -37,7 +37,15 @@ module jx_ibm_sva (
     input wire [                     `JX_CELL_W:0] ring_count_reg,
     input wire                                     push_a,
     input wire                                     push_b,
-    input wire                                     pop
+    input wire                                     ring_fetch,
+    input wire                                     fetch_valid_reg,
+    input wire                                     init_reg,
+    input wire                                     pop,
+    input wire                                     free_valid_reg,
+    input wire                                     deq_read,
+    input wire                                     link_hit,
+    input wire                                     enq_valid_reg,
+    input wire [                  `JX_QUEUE_W-1:0] enq_queue_reg
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -57,10 +65,27 @@ module jx_ibm_sva (
 
   a_ring_no_overflow :
   assert property (@(posedge clk) disable iff (rst)
-      int'(ring_count_reg) + int'(push_a) + int'(push_b) - int'(pop) <= CELLS);
+      int'(ring_count_reg) + int'(push_a) + int'(push_b) - int'(ring_fetch) <= CELLS);
 
-  a_ring_pop_nonempty :
-  assert property (@(posedge clk) disable iff (rst) pop |-> ring_count_reg != 0);
+  a_ring_fetch_nonempty :
+  assert property (@(posedge clk) disable iff (rst) ring_fetch |-> ring_count_reg != 0);
+
+  a_pop_fetched :
+  assert property (@(posedge clk) disable iff (rst) pop |-> fetch_valid_reg);
+
+  // Nothing leaves the ring until the sweep has pushed every cell
+  a_sweep_holds_ring :
+  assert property (@(posedge clk) disable iff (rst)
+      init_reg |-> !ring_fetch && !fetch_valid_reg && !free_valid_reg);
+
+  // Only the push of a one-cell queue writes the link that a dequeue reads
+  a_link_hit_one_cell :
+  assert property (@(posedge clk) disable iff (rst)
+      (deq_read && link_hit) |-> (enq_valid_reg && (enq_queue_reg == dq_queue) &&
+      (qcount_reg[dq_queue*CNT_W+:CNT_W] == 1)));
+
+  c_link_bypass :
+  cover property (@(posedge clk) disable iff (rst) deq_read && link_hit);
 
   // --------------------------------------------------------------------------
   // Word writes
@@ -181,5 +206,13 @@ bind jx_ibm jx_ibm_sva u_sva (
     .ring_count_reg (ring_count_reg),
     .push_a         (push_a),
     .push_b         (push_b),
-    .pop            (pop)
+    .ring_fetch     (ring_fetch),
+    .fetch_valid_reg(fetch_valid_reg),
+    .init_reg       (init_reg),
+    .pop            (pop),
+    .free_valid_reg (free_valid_reg),
+    .deq_read       (deq_read),
+    .link_hit       (link_hit),
+    .enq_valid_reg  (enq_valid_reg),
+    .enq_queue_reg  (enq_queue_reg)
 );

@@ -187,11 +187,23 @@ module jx_ibm_fv (
     end
   endgenerate
 
-  // State after reset and sweep: every cell on the ring at its own position
+  // Ring entry at each position, from the bank of its low bit
+  wire [LINK_W-1:0] ring_entry[0:CELLS-1];
   genvar gs;
   generate
+    for (gs = 0; gs < CELLS; gs = gs + 1) begin : g_ring_entry
+      if (gs % 2 == 0) begin : g_even
+        assign ring_entry[gs] = u_dut.g_ring_bank[0].u_ring_ram.mem[gs/2];
+      end else begin : g_odd
+        assign ring_entry[gs] = u_dut.g_ring_bank[1].u_ring_ram.mem[gs/2];
+      end
+    end
+  endgenerate
+
+  // State after reset and sweep: every cell on the ring at its own position
+  generate
     for (gs = 0; gs < CELLS; gs = gs + 1) begin : g_swept
-      always @(*) if (first) assume (u_dut.ring_reg[gs] == code_of[gs]);
+      always @(*) if (first) assume (ring_entry[gs] == code_of[gs]);
     end
   endgenerate
 
@@ -200,7 +212,7 @@ module jx_ibm_fv (
       assume (!u_dut.init_reg);
       assume (u_dut.ring_rd_ptr_reg == {CW{1'b0}} && u_dut.ring_wr_ptr_reg == {CW{1'b0}});
       assume (u_dut.ring_count_reg == CELLS);
-      assume (!u_dut.free_valid_reg && !u_dut.enq_valid_reg);
+      assume (!u_dut.fetch_valid_reg && !u_dut.free_valid_reg && !u_dut.enq_valid_reg);
       assume (!u_dut.alloc_valid_reg && !u_dut.copy_valid_reg);
       assume (u_dut.qcount_reg == {(NQ * CNT_W) {1'b0}});
     end
@@ -214,8 +226,9 @@ module jx_ibm_fv (
   wire [CW-1:0] ring_rd = u_dut.ring_rd_ptr_reg;
   wire [CW-1:0] ring_wr = u_dut.ring_wr_ptr_reg;
   wire [CNT_W-1:0] ring_count = u_dut.ring_count_reg;
+  wire          fetched = u_dut.fetch_valid_reg;
   wire          pop = u_dut.pop;
-  wire [CW-1:0] pop_cell = u_dut.ring_reg[ring_rd][CW-1:0];
+  wire [CW-1:0] pop_cell = u_dut.ring_word[CW-1:0];
   wire          staged = u_dut.enq_valid_reg;
   wire [CW-1:0] staged_cell = u_dut.enq_cell_reg;
   wire [QW-1:0] staged_queue = u_dut.enq_queue_reg;
@@ -303,10 +316,11 @@ module jx_ibm_fv (
   // --------------------------------------------------------------------------
   always @(*) begin
     if (live) begin
-      // a cell offered to the ingress is free, so it is never held twice
+      // a cell offered to the ingress is free, so it is never held twice.
+      // The fetched entry sits one position behind the read pointer.
       if (pop) begin
         assert (own_state[pop_cell] == ST_RING);
-        assert (own_pos[pop_cell] == ring_rd);
+        assert (own_pos[pop_cell] == ring_rd - 1'b1);
       end
       // a dequeue unlinks the oldest cell of its queue
       if (deq_event) begin
@@ -331,7 +345,7 @@ module jx_ibm_fv (
     for (gk = 0; gk < CELLS; gk = gk + 1) ring_cells = ring_cells + (own_state[gk] == ST_RING);
   end
 
-  always @(*) if (live) assert (ring_cells == ring_count);
+  always @(*) if (live) assert (ring_cells == ring_count + fetched);
 `endif
 
   // --------------------------------------------------------------------------
@@ -378,11 +392,20 @@ module jx_ibm_fv (
         assert (sweep_cell[0] == 1'b0);
         assert (ring_rd == {CW{1'b0}});
         assert (ring_count == {1'b0, sweep_cell});
-        assert (!u_dut.free_valid_reg && !staged && !alloc_valid && !copy_valid);
+        assert (!fetched && !u_dut.free_valid_reg && !staged && !alloc_valid && !copy_valid);
+      end
+      // the fetched word is the ring entry behind the read pointer
+      if (fetched) begin
+        assert (ring_count < CELLS);
+        assert (u_dut.ring_word == ring_entry[ring_rd-1'b1]);
       end
       if (phase == 3'd1 && alloc_valid) begin
         assert (alloc_cell == u_dut.head_reg[alloc_queue]);
         assert (length[alloc_queue] != {TW{1'b0}});
+        // the link read in phase 0, or taken from its write, is the stored one
+        if (length[alloc_queue] > 1)
+          assert ((u_dut.link_bypass_reg ? u_dut.link_held_reg : u_dut.link_rdata) ==
+              u_dut.u_link_ram.mem[alloc_cell]);
       end
     end
   end
@@ -397,13 +420,14 @@ module jx_ibm_fv (
       wire [TW-1:0] tkt = own_tkt[ga];
       wire [CW-1:0] pos = own_pos[ga];
       wire [CW-1:0] ring_off = pos - ring_rd;
-      wire [LINK_W-1:0] link = u_dut.link_reg[ga];
+      wire [LINK_W-1:0] link = u_dut.u_link_ram.mem[ga];
       wire [CW-1:0] next = link[CW-1:0];
       wire is_tail = (tkt == enq_count[queue] - 1'b1);
-      wire in_ring = (ring_count == CELLS) || (ring_off < ring_count[CW-1:0]);
+      wire in_ring = (ring_count == CELLS) || (ring_off < ring_count[CW-1:0]) ||
+          (fetched && pos == ring_rd - 1'b1);
 
       // ring position p holds a ring cell at p
-      wire [LINK_W-1:0] ring_word = u_dut.ring_reg[ga];
+      wire [LINK_W-1:0] ring_word = ring_entry[ga];
       wire [CW-1:0] ring_cell = ring_word[CW-1:0];
       wire [CW-1:0] slot_off = CELL - ring_rd;
 
@@ -418,7 +442,7 @@ module jx_ibm_fv (
               (phase <= 3'd3 || phase == PHASE_IDLE)));
           if (st == ST_RING) begin
             assert (in_ring);
-            assert (u_dut.ring_reg[pos] == code_of[ga]);
+            assert (ring_entry[pos] == code_of[ga]);
           end
           if (ring_count == CELLS || slot_off < ring_count[CW-1:0]) begin
             assert (own_state[ring_cell] == ST_RING);
