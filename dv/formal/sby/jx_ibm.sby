@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 9
+depth 10
 
 [engines]
 abc bmc3
