@@ -330,6 +330,15 @@ module jx_ibm_fv (
       end
       // the cell read out is the one copied
       if (readout) assert (own_state[copy_cell] == ST_COPY);
+      // no list RAM reads the word it writes in the same cycle
+      assert (!(u_dut.u_desc_ram.re && u_dut.u_desc_ram.we &&
+          u_dut.u_desc_ram.raddr == u_dut.u_desc_ram.waddr));
+      assert (!(u_dut.u_link_ram.re && u_dut.u_link_ram.we &&
+          u_dut.u_link_ram.raddr == u_dut.u_link_ram.waddr));
+      assert (!(u_dut.g_ring_bank[0].u_ring_ram.re && u_dut.g_ring_bank[0].u_ring_ram.we &&
+          u_dut.g_ring_bank[0].u_ring_ram.raddr == u_dut.g_ring_bank[0].u_ring_ram.waddr));
+      assert (!(u_dut.g_ring_bank[1].u_ring_ram.re && u_dut.g_ring_bank[1].u_ring_ram.we &&
+          u_dut.g_ring_bank[1].u_ring_ram.raddr == u_dut.g_ring_bank[1].u_ring_ram.waddr));
     end
   end
 
