@@ -986,8 +986,12 @@ slow, never causes a skip.
 ``eg_avail[c]`` is 1 while class queue ``c`` is nonempty. A released cell
 frees its slot after the egress has read its last word. A word that is
 uncorrectable at that read sets ``eg_word_bad``. Every freed slot gives one
-``cr_valid`` pulse with its class. Frees that meet in one cycle are queued, so
-at most one pulse leaves per cycle.
+``cr_valid`` pulse with its class. The three sources of a free never meet in
+one cycle. Filing frees a slot in phase 5, an egress read frees it in phase 4
+after its last word, and the release engine halts in phases 4 and 5 of an SC
+with a delivery and for one cycle where a token release meets an egress read
+(section 10.5). At most one pulse therefore leaves per cycle, and the bound
+checker asserts it.
 
 10.5 Release engine
 -------------------

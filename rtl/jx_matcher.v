@@ -153,7 +153,8 @@ module jx_matcher (
           out_rot = u[PW-1:0] + start_reg;
           ro = {{(32 - PW) {1'b0}}, out_rot};
           req_next[(c*NP+m)*NP+u] = voq_nonzero[m*NQ+c*NP+ro] &&
-              (shared_ok[c*NP+ro] || (reserve_free[c*NP+ro] && reserve_ok[m*NQ+c*NP+ro]));
+              (shared_ok[c*NP+ro] || (reserve_free[c*NP+ro] && reserve_ok[m*NQ+c*NP+ro] &&
+              !voq_dec[m*NQ+c*NP+ro]));
         end
       end
     end

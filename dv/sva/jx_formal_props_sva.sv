@@ -192,7 +192,8 @@ module jx_matcher_props_sva (
       for (int m = 0; m < NP; m++) begin
         for (int o = 0; o < NP; o++) begin
           req_view[(c*NP+m)*NP+o] = (cnt_view[m*NQ+c*NP+o] != '0) &&
-              (shared_ok_view[c*NP+o] || (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o]));
+              (shared_ok_view[c*NP+o] || (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o] &&
+              !(gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == QW'(c*NP+o))));
         end
       end
     end

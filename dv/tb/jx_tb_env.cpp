@@ -1964,6 +1964,13 @@ extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVec
     rec.reserve_ok[static_cast<size_t>(k)] = static_cast<uint8_t>(field(r_ok, k, 1));
     rec.aged[static_cast<size_t>(k)] = static_cast<uint8_t>(field(aged, k, 1));
   }
+  // In phase 0 a middle buffer still flags the head that this SC's grant
+  // delivers, and the matcher masks that VOQ itself (architecture 8.2)
+  for (int m = 0; m < kPorts; ++m) {
+    if ((rec.gnt_valid >> m) & 1u) {
+      rec.reserve_ok[static_cast<size_t>(m * kQueues + rec.gnt_class[m] * kPorts + rec.gnt_output[m])] = 0;
+    }
+  }
   g_env->on_sc(rec);
 }
 

@@ -135,7 +135,8 @@ module jx_matcher_fv (
         for (o = 0; o < NP; o = o + 1) begin
           req_ref[(c*NP+m)*NP+o] = (cnt_view[m*NQ+c*NP+o] != {CNT_W{1'b0}}) &&
               (shared_ok_view[c*NP+o] ||
-               (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o]));
+               (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o] &&
+                !(gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == c*NP+o)));
         end
       end
     end
