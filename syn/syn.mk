@@ -34,16 +34,24 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
 # ----------------------------------------------------------------------------
+# The target fails on negative slack, on a nonempty budget list, and when
+# the timing run stops early or leaves no report.
+SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
+
 synth:
 	@mkdir -p $(SYN_BUILD)
+	@rm -f $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt
 	$(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$(SYN_TOP) SYNTH_HIERARCHICAL=$(SYN_HIER) synth
 	JX_LIBS="$$($(ORFS) JX_SIZE=$(SYN_SIZE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	JX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v JX_TOP=$(SYN_TOP) \
 	JX_SDC=$(CURDIR)/syn/constraints.sdc JX_REPORT_DIR=$(SYN_BUILD) \
 	JX_TAG=$(SYN_TOP)_$(SYN_SIZE) \
 	  sta -no_init -no_splash -threads $(SYN_CORES) -exit $(CURDIR)/syn/sta.tcl \
-	  | tee $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)_sta.log
-	@cat $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)_slack.txt
+	  > $(SYN_TAG)_sta.log 2>&1; \
+	  status=$$?; \
+	  cat $(SYN_TAG)_sta.log; \
+	  cat $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt || status=1; \
+	  exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout with the stock flow
