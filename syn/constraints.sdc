@@ -161,6 +161,17 @@ if {[llength $reset_inputs] > 0} {
   set_false_path -from $reset_inputs
 }
 
+# In a unit run, rst is the output of the core reset synchronizer. The AXI
+# valid and ready outputs are gated with it, so they fall as soon as the
+# reset asserts asynchronously. The registers behind the gate are cleared
+# before the reset is released, so the release never changes these outputs
+# and the path from rst to them is not timed.
+set unit_reset [get_ports -quiet rst]
+set reset_gated_outputs [get_ports -quiet {m_axis_tvalid s_axis_tready}]
+if {[llength $unit_reset] > 0 && [llength $reset_gated_outputs] > 0} {
+  set_false_path -from $unit_reset -to $reset_gated_outputs
+}
+
 # Slot sync comes from another fabric plane with no phase relation to clk
 # and enters the slot timer through a two-flop synchronizer.
 set sync_inputs [get_ports -quiet slot_sync]
