@@ -176,6 +176,48 @@ middle buffer   phase b+2                             phase b
 output buffer   phase b+2                             phase b
 ==============  ====================================  =================================================
 
+2.4 Port budgets
+----------------
+
+Every unit is synthesized and timed on its own against a 1,667 ps clock
+(600 MHz), so each connection between two units is split into a budget for
+the driver and a budget for the receiver. The two budgets of a connection add
+up to the clock period less a wire margin of 100 ps, which covers the wire
+and the small gathering logic in ``jx_top`` between the units.
+
+A unit output must be valid within its driver budget after the clock edge.
+It is therefore driven by a flop or a RAM macro output with at most that much
+logic behind it, and no output may be reached from an input through logic
+alone. A value that depends on an input is registered first or computed a
+cycle earlier from registered state. The budgets of the two port groups are
+listed in the table below, in ps.
+
+=====================  ======  ============  ===========  ===========  ==============
+Port group             Driver  Output delay  Wire margin  Input delay  Receiver logic
+=====================  ======  ============  ===========  ===========  ==============
+core                   400     1,267         100          500          1,167
+corrected words        1,167   500           100          1,267        400
+=====================  ======  ============  ===========  ===========  ==============
+
+The corrected-word group holds the cell words that leave the input, middle
+and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*`` at the
+driver, ``ib_word*``, ``mb_dl_word*`` and ``ob_word*`` at the receiver). Each
+buffer reads the word from a RAM macro and corrects it in the cycle that it
+drives the word, so the driver takes most of the cycle. The receiver
+registers the word behind a small multiplexer.
+
+The AXI valid and ready outputs of the ports (``m_axis_tvalid`` and
+``s_axis_tready``) are gated with the unit reset, because the core reset
+asserts asynchronously and interface section 12 requires both to be 0 while
+it is asserted. The flops behind the gate are cleared before the reset is
+released, so the path from the reset to these outputs is not timed. Every
+other path from an input or to an output is timed with the budgets above.
+
+``make synth`` checks the rule at the slow corner. It writes every output
+that misses its output delay, and every output that an input reaches through
+logic alone, to ``build/syn/<unit>_<size>_budget.txt``, and it fails when
+that list is not empty or the worst setup slack is negative.
+
 
 3. Unit Boundaries
 ==================
