@@ -82,8 +82,18 @@ module jx_group_table (
   // ==========================================================================
   // Lookup arbitration, round robin per replica
   // ==========================================================================
+  // The grant is chosen one cycle ahead and registered. A request that is
+  // waiting and not granted now is still there in the next cycle, because
+  // a request holds until it is accepted. Its group is read from the port
+  // in the cycle of the grant.
   reg [ P-1:0] used_reg;
   reg [HW-1:0] rr_ptr_reg[0:1];
+  reg [ P-1:0] grant_reg;
+  reg [   1:0] issue_reg;
+  reg [HW-1:0] pick_reg  [0:1];
+  reg [ P-1:0] grant_next;
+  reg [   1:0] issue_next;
+  reg [HW-1:0] pick_next [0:1];
   reg [ P-1:0] grant;
   reg [   1:0] lk_issue;
   reg [HW-1:0] lk_pick   [0:1];
@@ -95,26 +105,36 @@ module jx_group_table (
   always @* begin : arbiter
     integer r;
     integer j;
-    grant = {P{1'b0}};
+    grant_next = {P{1'b0}};
     for (r = 0; r < 2; r = r + 1) begin
       for (j = 0; j < H; j = j + 1) begin
-        eligible[j] = lk_valid[r*H+j] && !(used_reg[r*H+j] && !slot_start) && !init_busy_reg;
-        upper[j]    = eligible[j] && (j >= {{(32 - HW) {1'b0}}, rr_ptr_reg[r]});
+        eligible[j] = lk_valid[r*H+j] && !grant_reg[r*H+j] && !(used_reg[r*H+j] && !slot_start)
+            && !init_busy_reg;
+        upper[j] = eligible[j] && (j >= {{(32 - HW) {1'b0}}, rr_ptr_reg[r]});
       end
-      lk_pick[r] = {HW{1'b0}};
-      found      = 1'b0;
+      pick_next[r] = {HW{1'b0}};
+      found        = 1'b0;
       for (j = H - 1; j >= 0; j = j - 1) begin
         if (eligible[j]) begin
-          lk_pick[r] = j[HW-1:0];
-          found      = 1'b1;
+          pick_next[r] = j[HW-1:0];
+          found        = 1'b1;
         end
       end
       for (j = H - 1; j >= 0; j = j - 1) begin
-        if (upper[j]) lk_pick[r] = j[HW-1:0];
+        if (upper[j]) pick_next[r] = j[HW-1:0];
       end
-      lk_issue[r] = found;
-      lk_addr[r]  = lk_group[{r[0], lk_pick[r]}*GW+:GW];
-      if (found) grant[{r[0], lk_pick[r]}] = 1'b1;
+      issue_next[r] = found;
+      if (found) grant_next[{r[0], pick_next[r]}] = 1'b1;
+    end
+  end
+
+  always @* begin : issue
+    integer r;
+    grant = grant_reg;
+    for (r = 0; r < 2; r = r + 1) begin
+      lk_issue[r] = issue_reg[r];
+      lk_pick[r]  = pick_reg[r];
+      lk_addr[r]  = lk_group[{r[0], pick_reg[r]}*GW+:GW];
     end
   end
 
@@ -124,16 +144,25 @@ module jx_group_table (
     integer r;
     if (rst) begin
       used_reg      <= {P{1'b0}};
+      grant_reg     <= {P{1'b0}};
+      issue_reg     <= 2'b00;
       rr_ptr_reg[0] <= {HW{1'b0}};
       rr_ptr_reg[1] <= {HW{1'b0}};
     end else begin
-      used_reg <= slot_start ? grant : (used_reg | grant);
+      used_reg  <= slot_start ? grant : (used_reg | grant);
+      grant_reg <= grant_next;
+      issue_reg <= issue_next;
       for (r = 0; r < 2; r = r + 1) begin
-        if (lk_issue[r]) begin
-          rr_ptr_reg[r] <= (lk_pick[r] == LAST_PICK) ? {HW{1'b0}} : lk_pick[r] + 1'b1;
+        if (issue_next[r]) begin
+          rr_ptr_reg[r] <= (pick_next[r] == LAST_PICK) ? {HW{1'b0}} : pick_next[r] + 1'b1;
         end
       end
     end
+  end
+
+  always @(posedge clk) begin : picks
+    integer r;
+    for (r = 0; r < 2; r = r + 1) pick_reg[r] <= pick_next[r];
   end
 
   // ==========================================================================
