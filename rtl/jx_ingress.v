@@ -108,15 +108,18 @@ module jx_ingress (
   // ==========================================================================
   // Beat FIFO
   // ==========================================================================
-  wire                            accept_ok = !rst && !init_busy;
+  localparam integer FIFO_CNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam [FIFO_CNT_W-1:0] FIFO_FULL = BEAT_DEPTH[FIFO_CNT_W-1:0];
+
+  // The FIFO's own ready is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                            fifo_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                            fifo_m_valid;
   wire [              BEAT_W-1:0] fifo_m_data;
   wire                            pop;
-  // FIFO levels are read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(BEAT_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          FIFO_CNT_W-1:0] fifo_count;
+  wire                            beat_push = s_axis_tvalid && s_axis_tready;
 
   jx_fifo #(
       .WIDTH(BEAT_W),
@@ -124,7 +127,7 @@ module jx_ingress (
   ) u_beat_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_axis_tvalid && accept_ok),
+      .s_valid(beat_push),
       .s_ready(fifo_s_ready),
       .s_data ({s_axis_tuser, s_axis_tlast, s_axis_tdata}),
       .m_valid(fifo_m_valid),
@@ -133,7 +136,18 @@ module jx_ingress (
       .count  (fifo_count)
   );
 
-  assign s_axis_tready = fifo_s_ready && accept_ok;
+  // Ready is registered from the FIFO level after this cycle. It is gated
+  // with rst because the core reset asserts asynchronously.
+  wire [FIFO_CNT_W-1:0] fifo_count_next = fifo_count + {{(FIFO_CNT_W - 1) {1'b0}}, beat_push}
+      - {{(FIFO_CNT_W - 1) {1'b0}}, pop};
+  reg ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) ready_reg <= 1'b0;
+    else ready_reg <= !init_busy && (fifo_count_next != FIFO_FULL);
+  end
+
+  assign s_axis_tready = ready_reg && !rst;
 
   wire [   AW-1:0] beat_data = fifo_m_data[AW-1:0];
   wire             beat_last = fifo_m_data[AW];
@@ -167,9 +181,20 @@ module jx_ingress (
   wire             emit = !discard_reg && (odd || cell_end) && (cur_slot || cell_end);
   wire             need_lookup = first && first_lookup;
 
-  assign pop = fifo_m_valid && (!emit || w1_ready) && (!need_lookup || lookup_ok);
+  // The take of a free slot is registered, so the buffer still offers that
+  // slot in the next cycle. A first beat right behind it waits a cycle
+  // rather than take the same slot again.
+  reg take_reg;
 
-  assign ib_free_take = pop && first && first_slot;
+  assign pop = fifo_m_valid && (!emit || w1_ready) && (!need_lookup || lookup_ok)
+      && !(first && take_reg);
+
+  always @(posedge clk) begin
+    if (rst) take_reg <= 1'b0;
+    else take_reg <= pop && first && first_slot;
+  end
+
+  assign ib_free_take = take_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -36,6 +36,8 @@ module jx_ingress_sva #(
     input wire                      evt_pruned,
     // Internal
     input wire [               2:0] fifo_count,
+    input wire                      fifo_s_ready,
+    input wire                      first_beat,
     input wire                      fifo_m_valid,
     input wire                      pop,
     input wire                      lkq_push,
@@ -67,9 +69,13 @@ module jx_ingress_sva #(
       s_axis_tuser
   ));
 
+  // Ready is registered, so it follows the end of init_busy one cycle late
   a_tready_low_only_full :
   assert property (@(posedge clk) disable iff (rst)
-      !s_axis_tready |-> init_busy || (fifo_count == 3'(BEAT_DEPTH)));
+      !s_axis_tready |-> init_busy || $past(init_busy) || (fifo_count == 3'(BEAT_DEPTH)));
+
+  a_tready_room :
+  assert property (@(posedge clk) disable iff (rst) s_axis_tready |-> fifo_s_ready);
 
   // ==========================================================================
   // Source handshakes
@@ -92,6 +98,12 @@ module jx_ingress_sva #(
 
   a_take_needs_free :
   assert property (@(posedge clk) disable iff (rst) ib_free_take |-> ib_free_valid);
+
+  a_take_follows_first :
+  assert property (@(posedge clk) disable iff (rst) ib_free_take |-> $past(pop && first_beat));
+
+  a_take_not_reused :
+  assert property (@(posedge clk) disable iff (rst) ib_free_take |-> !(pop && first_beat));
 
   // ==========================================================================
   // FIFOs
@@ -171,6 +183,8 @@ bind jx_ingress jx_ingress_sva u_sva (
     .evt_drop          (evt_drop),
     .evt_pruned        (evt_pruned),
     .fifo_count        (fifo_count),
+    .fifo_s_ready      (fifo_s_ready),
+    .first_beat        (first),
     .fifo_m_valid      (fifo_m_valid),
     .pop               (pop),
     .lkq_push          (lkq_push),
