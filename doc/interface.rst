@@ -309,8 +309,9 @@ Each port has an 8-bit downstream credit count per class. A cell takes one
 credit of its class in the first cycle in which its first beat is presented
 (``m_axis_tvalid`` 1 on beat 0), and its first beat is presented only while
 that count is above 0. A one-cycle pulse on ``credit_return[p*2+c]`` adds one.
-A write of ``EG_CREDIT`` loads both counts of its port at once, in the ``clk``
-cycle after the execute cycle of the write (section 8.1). The counts are 0
+A write of ``EG_CREDIT`` loads both counts of its port at once, in the second
+``clk`` cycle after the execute cycle of the write (section 8.1), because the
+egress registers the load ahead of its registered AXI outputs. The counts are 0
 after a core reset, so software must load them before the port can send a
 cell, because downstream may still hold cells sent before the reset.
 
@@ -387,7 +388,12 @@ section 4.3. An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
 buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
 needs a core reset. After a fatal input-buffer descriptor the counts of
-section 4.4 keep the copies of the lost cell.
+section 4.4 keep the copies of the lost cell. Between a fatal event and the
+core reset the behaviour of the buffer that raised it is undefined. Cells
+that pass through it may be lost, sent twice or sent with wrong data, and the
+other ports may stall behind it. Only the register file keeps its specified
+behaviour, so software must treat interrupt bit 2 as a request for a core
+reset and should not rely on traffic until then.
 
 
 7. Slot Sync
@@ -539,12 +545,15 @@ Address  Register          Bits   Field            Access  Reset       Descripti
 0x018    ``STATUS``        0      locked           RO      0           slot grid locked
 0x018    ``STATUS``        1      commit_busy      RO      varies      group-table commit in progress
 0x018    ``STATUS``        2      init_busy        RO      varies      group table initializing after a core reset
+0x018    ``STATUS``        3      fatal            RO      0           a fatal ECC event since the last core reset
 0x01C    ``GT_COMMIT``     0      commit           W1P     0           commit the shadow group table (section 10)
 =======  ================  =====  ===============  ======  ==========  ==================================================
 
 ``STATUS.commit_busy`` is 1 from the commit write until the copy of section
 10 has finished. ``STATUS.init_busy`` is 1 from a core reset until both banks
-of the group table hold 0.
+of the group table hold 0. ``STATUS.fatal`` is set together with interrupt
+cause 2, and only a core reset clears it, so it still shows that a reset is needed after ``INT_STATUS`` has been cleared and
+``ECC_LOG`` has taken later events.
 
 9.3 Interrupts and ECC
 ----------------------
@@ -635,7 +644,12 @@ buffer the descriptor and second-copy arrays fire on the next copy that is
 queued behind the head of its VOQ, because a copy that becomes the head at
 once keeps its descriptor in flops and its entry is never read. In the input
 buffer the free-list write is the release or read-out of a cell number, or the
-sweep that fills the free list after a core reset. In an output buffer the
+sweep that fills the free list after a core reset, and the entry is read when
+its cell is offered to ingress again. In a middle buffer the free-list write is
+the unlink of a delivered cell, and the entry is read when a copy is allocated
+from it, which happens only after the first 128 cells since the core reset
+have been handed out in ascending order (architecture section 8.1). In an
+output buffer the
 link write is the append of a cell behind the tail of a nonempty class queue,
 unless that tail leaves the queue in the same cycle, and the free-list write is the return of a freed slot to the free ring. The
 output buffer reads that link entry when the cell before it leaves the head of

@@ -146,8 +146,8 @@ bind jx_egress jx_egress_sva u_sva (
     .credit_low   (credit_reg[1]),
     .cells        (cells_reg),
     .close        (close_reg),
-    .credit_load  (cfg_credit_load),
+    .credit_load  (load_reg),
     .charge       (charge),
-    .charged      (charged_reg),
-    .head_class   (head_class)
+    .charged      (charged_reg[pin_ptr_reg]),
+    .head_class   (pin_class)
 );

@@ -909,17 +909,19 @@ void Env::credit_post() {
   if (load_check_port_ >= 0) {
     ++load_check_edges_;
     bool loaded = (load_now_ >> load_check_port_) & 1u;
-    if (loaded || load_check_edges_ > 5) {
+    if (loaded || load_check_edges_ > 6) {
       ++credit_loads_timed;
-      if (load_check_edges_ != 5) {
+      if (load_check_edges_ != 6) {
         error("EG_CREDIT of port " + std::to_string(load_check_port_) + " loaded at clk edge " +
               (loaded ? std::to_string(load_check_edges_) : std::string("none")) +
-              " after the launch, expected edge 5");
+              " after the launch, expected edge 6");
       }
       load_check_port_ = -1;
     }
   }
-  load_now_ = 0;
+  load_now_ = load_next_;
+  load_value_ = load_value_next_;
+  load_next_ = 0;
 }
 
 // Credit returns: one pulse per (port, class) and cycle at most
@@ -1255,11 +1257,11 @@ void Env::on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss) 
 
 // EG_CREDIT loads as the egress sees them, applied by credit_post
 void Env::on_credit(uint32_t load, const uint32_t* value) {
-  load_now_ = load;
+  load_next_ = load;
   for (int p = 0; p < kPorts; ++p) {
     uint32_t v = 0;
     for (int k = 0; k < 16; ++k) v |= ((value[(16 * p + k) >> 5] >> ((16 * p + k) & 31)) & 1u) << k;
-    load_value_[p] = v;
+    load_value_next_[p] = v;
   }
 }
 

@@ -517,6 +517,8 @@ class Env {
   std::array<int, 32> take_class_{};       // class whose credit a first beat takes at this edge, -1 none
   uint32_t load_now_ = 0;                  // EG_CREDIT loads at this edge
   std::array<uint32_t, 32> load_value_{};
+  uint32_t load_next_ = 0;
+  std::array<uint32_t, 32> load_value_next_{};
   int load_check_port_ = -1;               // EG_CREDIT write whose load edge is checked
   int load_check_edges_ = 0;
   uint64_t last_pready_ps_ = 0;

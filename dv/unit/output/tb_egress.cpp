@@ -95,6 +95,10 @@ class Bench {
   int starts_[2] = {0, 0};
   bool in_reset_ = false;
   bool load_now_ = false;
+  bool load_due_ = false;
+  int load_due_high_ = 0;
+  int load_due_low_ = 0;
+  bool seen_avail_[2] = {false, false};
   int load_high_ = 0;
   int load_low_ = 0;
 };
@@ -106,6 +110,9 @@ void Bench::reset(int cycles) {
   top_->rst = 0;
   in_reset_ = false;
   ref_ = Reference();
+  load_due_ = false;
+  seen_avail_[0] = false;
+  seen_avail_[1] = false;
   expect_close_ = true;
   sent_.clear();
   beat_ = 0;
@@ -187,8 +194,10 @@ void Bench::cycle() {
   }
 
   // Cell start against the reference pick
-  bool high_ok = !queue_[0].empty() && ref_.credit[0] > ref_.pending[0];
-  bool low_ok = !queue_[1].empty() && ref_.credit[1] > ref_.pending[1];
+  // The pick is made in phase 4 from the queues seen then, and a request
+  // leaves in phase 5
+  bool high_ok = seen_avail_[0] && ref_.credit[0] > ref_.pending[0];
+  bool low_ok = seen_avail_[1] && ref_.credit[1] > ref_.pending[1];
   bool window = phase_ == 5 && ref_.since_start >= kMinGap && ref_.cells < 2;
   bool want = window && (high_ok || low_ok);
   int want_cls = (low_ok && (ref_.token >= kTokenShare || !high_ok)) ? 1 : 0;
@@ -202,9 +211,9 @@ void Bench::cycle() {
   // A cell takes its credit in the first cycle its first beat is presented,
   // from the loaded count when a load falls in that cycle
   int base[2] = {ref_.credit[0], ref_.credit[1]};
-  if (load_now_) {
-    base[0] = load_high_;
-    base[1] = load_low_;
+  if (load_due_) {
+    base[0] = load_due_high_;
+    base[1] = load_due_low_;
   }
   int charge_cls = -1;
   if (t->m_axis_tvalid && !expect_close_ && beat_ == 0 && !ref_.head_charged && !sent_.empty()) {
@@ -267,7 +276,13 @@ void Bench::cycle() {
   // Reference update for this edge
   if (slot_start) ref_.token = std::min(kTokenCap, ref_.token + weight_);
   if (sc_start) ref_.first_sc = !ref_.first_sc;
+  // A credit write takes effect in the cycle after its pulse
+  load_due_ = load_now_;
+  load_due_high_ = load_high_;
+  load_due_low_ = load_low_;
   load_now_ = false;
+  seen_avail_[0] = !queue_[0].empty();
+  seen_avail_[1] = !queue_[1].empty();
   for (int c = 0; c < 2; c++) {
     ref_.credit[c] = base[c];
     if ((ret >> c) & 1) ref_.credit[c] = std::min(255, ref_.credit[c] + 1);
