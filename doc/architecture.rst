@@ -396,8 +396,13 @@ Signal                 Width        From, to            Meaning
 3.8 Match
 ---------
 
-The matcher drives the match through the signals in the table below, updated
-at ``sc_start`` of SC g+1 and held for that SC.
+The matcher drives the match through the signals in the table below, straight
+from its result registers. They change on the clock edge that ends phase 5
+of SC g and hold ``M_g`` through phases 0 to 5 of SC g+1. When SC g is
+stretched they already hold ``M_g`` in its idle cycles. The middle buffers,
+the copy selector and the congestion monitor sample them at ``sc_start`` only,
+and the loss timer of an output keeps the arrival that it saw at
+``sc_start``.
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning
@@ -961,6 +966,29 @@ once in ``P`` SCs. Each class pass is maximal, which the matcher asserts.
 Iterative round-robin matching would need up to 16 iterations of about one
 cycle each to be maximal, which does not fit in six cycles.
 
+9.4 Pipeline
+------------
+
+A match is computed in the six phases of its SC as listed in the table
+below. The wavefront takes ``2P`` steps, one diagonal of one class each, and
+a quarter of them runs in each of phases 1 to 4.
+
+=====  ========================================================================
+Phase  Work
+=====  ========================================================================
+0      The VOQ counts and credits take the copies and grants of SC g-1, and
+       the requests are registered in rotated output order.
+1, 2   The high class runs over diagonals 0 to ``P/2 - 1``, then over the rest.
+3, 4   The low class runs the same way over what the high class left free.
+5      The match is formed per buffer and per output and loaded into the
+       result registers.
+=====  ========================================================================
+
+The result registers drive ``gnt_*`` and ``out_*`` directly, so every port
+of the matcher comes from a flop. The match therefore changes on the clock
+edge that ends phase 5, and in the idle cycles of a stretched SC the ports
+already show the next match.
+
 
 10. Output Resequencer and Buffer
 =================================
@@ -1113,8 +1141,12 @@ then taken in place of the read.
 
 The egress port picks a class with the rules of interface section 5.2, checks
 its downstream credit, and requests one cell with ``ob_req`` in phase 5 of an
-SC in which ``eg_avail`` of that class is 1. Requests are at least 12 cycles
-apart. It sends the two beats of word ``b`` as the word arrives and sets
+SC in which ``eg_avail`` of that class was 1 in phase 4. The pick is made in
+phase 4 and registered, so ``ob_req`` comes from a flop. A class queue only
+grows between phases 4 and 5, because this port is its only reader, so a
+request never names an empty class. Requests are at least 12 cycles apart.
+The AXI outputs are registered, and the first beat of a word is loaded into
+them straight from ``ob_word`` in the cycle that the word arrives. It sends the two beats of word ``b`` as the word arrives and sets
 ``tuser`` on the last beat if any word was bad. The closing beat after reset
 is sent before the first request is served.
 

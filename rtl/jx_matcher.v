@@ -63,9 +63,9 @@ module jx_matcher (
   // start of SC g, together with the grants of M(g-1).
   reg [     NP-1:0] cp_seen_reg;
   reg [  NP*QW-1:0] cp_voq_reg;
-  reg [  CNT_W-1:0] count_reg           [0:NP*NQ-1];
+  reg [  CNT_W-1:0] count_reg          [0:NP*NQ-1];
 
-  // Match result, loaded at the end of phase 5
+  // Match result, loaded at the end of phase 5 and driven straight out
   reg [     NP-1:0] res_gnt_valid_reg;
   reg [  NP*PW-1:0] res_gnt_output_reg;
   reg [     NP-1:0] res_gnt_class_reg;
@@ -74,16 +74,8 @@ module jx_matcher (
   reg [     NP-1:0] res_out_class_reg;
   reg [     NP-1:0] res_out_shared_reg;
 
-  // Delivery copy, taken at sc_start
-  reg [     NP-1:0] hold_gnt_valid_reg;
-  reg [  NP*PW-1:0] hold_gnt_output_reg;
-  reg [     NP-1:0] hold_gnt_class_reg;
-  reg [     NP-1:0] hold_out_valid_reg;
-  reg [  NP*PW-1:0] hold_out_src_reg;
-  reg [     NP-1:0] hold_out_class_reg;
-
   // Credits per output and class
-  reg [LIMIT_W-1:0] shared_used_reg     [ 0:2*NP-1];
+  reg [LIMIT_W-1:0] shared_used_reg    [ 0:2*NP-1];
   reg [   2*NP-1:0] reserve_used_reg;
 
   // Start diagonal
@@ -104,7 +96,7 @@ module jx_matcher (
   reg [   2*NP-1:0] reserve_free;
   reg [   2*NP-1:0] grant_shared;
   reg [   2*NP-1:0] grant_reserve;
-  reg [LIMIT_W-1:0] shared_eff          [ 0:2*NP-1];
+  reg [LIMIT_W-1:0] shared_eff         [ 0:2*NP-1];
   reg [LIMIT_W-1:0] shared_total;
   integer m, v, o, c;
 
@@ -281,39 +273,27 @@ module jx_matcher (
   // ==========================================================================
   always @(posedge clk) begin
     if (rst) begin
-      cp_seen_reg         <= {NP{1'b0}};
-      cp_voq_reg          <= {(NP * QW) {1'b0}};
-      res_gnt_valid_reg   <= {NP{1'b0}};
-      res_gnt_output_reg  <= {(NP * PW) {1'b0}};
-      res_gnt_class_reg   <= {NP{1'b0}};
-      res_out_valid_reg   <= {NP{1'b0}};
-      res_out_src_reg     <= {(NP * PW) {1'b0}};
-      res_out_class_reg   <= {NP{1'b0}};
-      res_out_shared_reg  <= {NP{1'b0}};
-      hold_gnt_valid_reg  <= {NP{1'b0}};
-      hold_gnt_output_reg <= {(NP * PW) {1'b0}};
-      hold_gnt_class_reg  <= {NP{1'b0}};
-      hold_out_valid_reg  <= {NP{1'b0}};
-      hold_out_src_reg    <= {(NP * PW) {1'b0}};
-      hold_out_class_reg  <= {NP{1'b0}};
-      start_reg           <= {PW{1'b0}};
-      start_used_reg      <= {PW{1'b0}};
-      req_reg             <= {(2 * NM) {1'b0}};
-      shared_ok_reg       <= {(2 * NP) {1'b0}};
+      cp_seen_reg        <= {NP{1'b0}};
+      cp_voq_reg         <= {(NP * QW) {1'b0}};
+      res_gnt_valid_reg  <= {NP{1'b0}};
+      res_gnt_output_reg <= {(NP * PW) {1'b0}};
+      res_gnt_class_reg  <= {NP{1'b0}};
+      res_out_valid_reg  <= {NP{1'b0}};
+      res_out_src_reg    <= {(NP * PW) {1'b0}};
+      res_out_class_reg  <= {NP{1'b0}};
+      res_out_shared_reg <= {NP{1'b0}};
+      start_reg          <= {PW{1'b0}};
+      start_used_reg     <= {PW{1'b0}};
+      req_reg            <= {(2 * NM) {1'b0}};
+      shared_ok_reg      <= {(2 * NP) {1'b0}};
     end else begin
       if (sc_start) begin
-        cp_seen_reg         <= cp_valid;
-        cp_voq_reg          <= cp_voq;
-        hold_gnt_valid_reg  <= res_gnt_valid_reg;
-        hold_gnt_output_reg <= res_gnt_output_reg;
-        hold_gnt_class_reg  <= res_gnt_class_reg;
-        hold_out_valid_reg  <= res_out_valid_reg;
-        hold_out_src_reg    <= res_out_src_reg;
-        hold_out_class_reg  <= res_out_class_reg;
-        start_reg           <= start_reg + 1'b1;
-        start_used_reg      <= start_reg;
-        req_reg             <= req_next;
-        shared_ok_reg       <= shared_ok;
+        cp_seen_reg    <= cp_valid;
+        cp_voq_reg     <= cp_voq;
+        start_reg      <= start_reg + 1'b1;
+        start_used_reg <= start_reg;
+        req_reg        <= req_next;
+        shared_ok_reg  <= shared_ok;
       end
       if (sc_phase == PHASE_LAST) begin
         res_gnt_valid_reg  <= gnt_valid_next;
@@ -369,15 +349,16 @@ module jx_matcher (
   end
 
   // ==========================================================================
-  // Outputs, new at sc_start and held through the SC
+  // Outputs
   // ==========================================================================
-  // A stretched SC hides when the next sc_start comes, so the new match is
-  // passed through while sc_start is high and held from the following cycle.
-  assign gnt_valid  = sc_start ? res_gnt_valid_reg : hold_gnt_valid_reg;
-  assign gnt_output = sc_start ? res_gnt_output_reg : hold_gnt_output_reg;
-  assign gnt_class  = sc_start ? res_gnt_class_reg : hold_gnt_class_reg;
-  assign out_valid  = sc_start ? res_out_valid_reg : hold_out_valid_reg;
-  assign out_src    = sc_start ? res_out_src_reg : hold_out_src_reg;
-  assign out_class  = sc_start ? res_out_class_reg : hold_out_class_reg;
+  // The match is driven from the result registers, which keeps the ports
+  // off sc_start. A stretched SC therefore shows the next match in its idle
+  // cycles, like the copy fields of the allocator.
+  assign gnt_valid  = res_gnt_valid_reg;
+  assign gnt_output = res_gnt_output_reg;
+  assign gnt_class  = res_gnt_class_reg;
+  assign out_valid  = res_out_valid_reg;
+  assign out_src    = res_out_src_reg;
+  assign out_class  = res_out_class_reg;
 
 endmodule

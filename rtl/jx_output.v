@@ -371,12 +371,29 @@ module jx_output (
     if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
     else timer_limit_reg <= cfg_loss_timeout - 1'b1;
   end
+  // The match of the next SC shows on in_valid in the idle cycles of a
+  // stretch, so the arrival of this SC is kept from its sc_start
+  reg  arrive_valid_reg;
+  reg  arrive_class_reg;
+  wire arrive_valid = sc_start ? in_valid : arrive_valid_reg;
+  wire arrive_class = sc_start ? in_class : arrive_class_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      arrive_valid_reg <= 1'b0;
+      arrive_class_reg <= 1'b0;
+    end else if (sc_start) begin
+      arrive_valid_reg <= in_valid;
+      arrive_class_reg <= in_class;
+    end
+  end
+
   integer li;
   always @(*) begin
     for (li = 0; li < PAIRS; li = li + 1) begin
       timer_run[li] = (lost_reg[li] != {NW{1'b0}}) &&
           ((held_count_reg[li] != {NW{1'b0}}) || ahead_reg[li]) && !head_ok_any[(li >= P) ? 1 : 0] &&
-          !(in_valid && in_class == (li >= P)) && !pend_reg[li] &&
+          !(arrive_valid && arrive_class == (li >= P)) && !pend_reg[li] &&
           !(s1_valid_reg && s1_pair_reg == li[PAIR_W-1:0]) &&
           !(s2_valid_reg && s2_pair_reg == li[PAIR_W-1:0]);
     end

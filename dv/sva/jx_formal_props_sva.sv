@@ -115,6 +115,7 @@ module jx_matcher_props_sva (
     input wire                                    clk,
     input wire                                    rst,
     input wire                                    sc_start,
+    input wire [                 `JX_PHASE_W-1:0] sc_phase,
     input wire [                            13:0] cfg_class_limit,
     input wire [               `JX_NUM_PORTS-1:0] cp_valid,
     input wire [    `JX_NUM_PORTS*`JX_PORT_W-1:0] cp_output,
@@ -301,8 +302,9 @@ module jx_matcher_props_sva (
       gnt_valid
   ));
 
+  // The match changes only on the edge that ends phase 5
   a_held :
-  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+  assert property (@(posedge clk) disable iff (rst) (sc_phase != 3'd5) |=> $stable(
       {gnt_valid, gnt_output, gnt_class, out_valid, out_src, out_class}
   ));
 
@@ -312,6 +314,7 @@ bind jx_matcher jx_matcher_props_sva u_props (
     .clk            (clk),
     .rst            (rst),
     .sc_start       (sc_start),
+    .sc_phase       (sc_phase),
     .cfg_class_limit(cfg_class_limit),
     .cp_valid       (cp_valid),
     .cp_output      (cp_output),

@@ -42,8 +42,9 @@ module jx_matcher_sva (
   // ==========================================================================
   // Outputs held, one grant per buffer and per output
   // ==========================================================================
+  // The match changes only on the edge that ends phase 5
   a_held :
-  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+  assert property (@(posedge clk) disable iff (rst) (sc_phase != 3'd5) |=> $stable(
       {gnt_valid, gnt_output, gnt_class, out_valid, out_src, out_class}
   ));
 

@@ -119,7 +119,9 @@ module jx_mid_buf_sva (
   ));
 
   a_gnt_held :
-  assert property (@(posedge clk) disable iff (rst) !sc_start |-> $stable(
+  assert property (@(posedge clk) disable iff (rst) $past(
+      sc_phase
+  ) != 3'd5 |-> $stable(
       {gnt_valid, gnt_output, gnt_class}
   ));
 

@@ -196,7 +196,9 @@ module jx_matcher_fv (
   reg [NP-1:0] out_valid_reg;
   reg [NP*PW-1:0] out_src_reg;
   reg [NP-1:0] out_class_reg;
+  reg after_last_reg;
   always @(posedge clk) begin
+    after_last_reg <= rst || (phase == 3'd5);
     gnt_valid_reg  <= gnt_valid;
     gnt_output_reg <= gnt_output;
     gnt_class_reg  <= gnt_class;
@@ -208,13 +210,14 @@ module jx_matcher_fv (
   // credits never exceed the pool
   wire check = !first && !rst;
   wire landed = check && sc_start && req_seen_reg;
+  wire held = check && !after_last_reg;
 
-  always @(*) if (check && !sc_start) assert (gnt_valid == gnt_valid_reg);
-  always @(*) if (check && !sc_start) assert (gnt_output == gnt_output_reg);
-  always @(*) if (check && !sc_start) assert (gnt_class == gnt_class_reg);
-  always @(*) if (check && !sc_start) assert (out_valid == out_valid_reg);
-  always @(*) if (check && !sc_start) assert (out_src == out_src_reg);
-  always @(*) if (check && !sc_start) assert (out_class == out_class_reg);
+  always @(*) if (held) assert (gnt_valid == gnt_valid_reg);
+  always @(*) if (held) assert (gnt_output == gnt_output_reg);
+  always @(*) if (held) assert (gnt_class == gnt_class_reg);
+  always @(*) if (held) assert (out_valid == out_valid_reg);
+  always @(*) if (held) assert (out_src == out_src_reg);
+  always @(*) if (held) assert (out_class == out_class_reg);
   always @(*) if (check) assert (land_error == {2 * NP{1'b0}});
 
   genvar go, gc, gm, gn;
