@@ -447,13 +447,20 @@ module jx_ctrl_regs (
   assign int_clear = (do_write && global_sel_reg[G_INT_STATUS]) ?
       wdata_reg[CAUSES-1:0] : {CAUSES{1'b0}};
 
+  // A fatal event stays recorded until the core reset, whatever software
+  // clears in INT_STATUS and whatever the log takes later
+  localparam integer CAUSE_FATAL = 2;
+  reg fatal_seen_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       int_status_reg <= {CAUSES{1'b0}};
       irq_reg        <= 1'b0;
+      fatal_seen_reg <= 1'b0;
     end else begin
       int_status_reg <= (int_status_reg & ~int_clear) | int_cause;
       irq_reg        <= |(int_status_reg & int_enable_reg);
+      if (int_cause[CAUSE_FATAL]) fatal_seen_reg <= 1'b1;
     end
   end
 
@@ -610,8 +617,8 @@ module jx_ctrl_regs (
     if (global_sel_reg[G_SLOT_CTRL])
       global_read = global_read | {24'd0, realign_count_reg, 2'd0, auto_realign_reg, 1'b0};
     if (global_sel_reg[G_STATUS])
-      global_read = global_read | {29'd0, gt_init_busy, gt_commit_busy || commit_wait_reg,
-                                   slot_locked};
+      global_read = global_read | {28'd0, fatal_seen_reg, gt_init_busy,
+                                   gt_commit_busy || commit_wait_reg, slot_locked};
     if (global_sel_reg[G_INT_STATUS]) global_read = global_read | {22'd0, int_status_reg};
     if (global_sel_reg[G_INT_ENABLE]) global_read = global_read | {22'd0, int_enable_reg};
     if (global_sel_reg[G_ECC_LOG]) global_read = global_read | ecc_log;

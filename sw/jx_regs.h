@@ -53,6 +53,8 @@
 #define JX_STATUS_COMMIT_BUSY_MASK             0x1u
 #define JX_STATUS_INIT_BUSY_SHIFT              2
 #define JX_STATUS_INIT_BUSY_MASK               0x1u
+#define JX_STATUS_FATAL_SHIFT                  3
+#define JX_STATUS_FATAL_MASK                   0x1u
 
 #define JX_GT_COMMIT                           0x001Cu
 #define JX_GT_COMMIT_GO_SHIFT                  0
