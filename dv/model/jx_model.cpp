@@ -121,10 +121,7 @@ uint32_t SwitchModel::group_shadow(int group) const { return shadow_[group & (kG
 // Congestion and admission state
 // ----------------------------------------------------------------------------
 int SwitchModel::threshold_for(int total) const {
-  int free_cells = std::max(0, config_.cong_total - total);
-  int shift = std::min(config_.cong_shift, 5);
-  int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
-  return std::min(kCongCap, scaled);
+  return cong_threshold_for(total, config_.cong_total, config_.cong_shift);
 }
 
 int SwitchModel::cong_threshold() const {

@@ -36,6 +36,16 @@ constexpr int kOutSharedSlots  = 126;
 constexpr int kCongCap         = 128;
 constexpr int kGroups          = 4096;
 constexpr int kMaskScUnknown   = -1000000;
+constexpr int kCongShiftMax    = 5;
+
+// Congestion threshold of interface section 4.4 for A_total copies, a budget
+// of budget_total cells and CTRL.cong_shift
+inline int cong_threshold_for(int total, int budget_total, int cong_shift) {
+  int free_cells = budget_total - total > 0 ? budget_total - total : 0;
+  int shift = cong_shift < kCongShiftMax ? cong_shift : kCongShiftMax;
+  int scaled = shift >= 3 ? free_cells << (shift - 3) : free_cells >> (3 - shift);
+  return scaled < kCongCap ? scaled : kCongCap;
+}
 
 // Header check byte over bytes 0..14
 uint8_t header_crc8(const uint8_t* data, int length);

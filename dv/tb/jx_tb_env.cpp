@@ -17,10 +17,6 @@ namespace tb {
 
 static Env* g_env = nullptr;
 
-constexpr uint32_t kEccInject     = 0x02C;
-constexpr uint32_t kEccDouble     = 1u << 8;
-constexpr uint32_t kEccOutputBase = 0x30;
-
 // ----------------------------------------------------------------------------
 // Construction
 // ----------------------------------------------------------------------------
@@ -302,12 +298,12 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
   // A two-bit injection into the data array of an output buffer marks the
   // next cell written there bad. Arming again before it fires adds nothing.
   uint32_t target = data & 0xFFu;
-  uint32_t array = (data >> 9) & 7u;
-  uint32_t pattern = (data >> 16) & 0xFFu;
-  bool two_bits = pattern == 0 ? (data & kEccDouble) != 0 : popcount(pattern) == 2;
-  if (addr == kEccInject && array == 0 && two_bits && target >= kEccOutputBase &&
-      target < kEccOutputBase + kPorts) {
-    sinks_[target - kEccOutputBase].bad_armed = 1;
+  uint32_t array = (data >> kInjectArrayShift) & 7u;
+  uint32_t pattern = (data >> kInjectPatternShift) & 0xFFu;
+  bool two_bits = pattern == 0 ? (data & kInjectDouble) != 0 : popcount(pattern) == 2;
+  if (addr == kRegEccInject && array == kArrayData && two_bits && target >= kEccTargetOutput &&
+      target < kEccTargetOutput + kPorts) {
+    sinks_[target - kEccTargetOutput].bad_armed = 1;
   }
 }
 

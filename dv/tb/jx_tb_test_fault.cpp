@@ -16,36 +16,10 @@ namespace tb {
 
 namespace {
 
-// ----------------------------------------------------------------------------
-// Registers the environment does not name
-// ----------------------------------------------------------------------------
-constexpr uint32_t kRegEccLog       = 0x028;
-constexpr uint32_t kRegEccInject    = 0x02C;
-constexpr uint32_t kRegCntEccCorr   = 0x03C;
-constexpr uint32_t kRegCntEccUncorr = 0x040;
-constexpr uint32_t kCntLoss         = 0x3C;
-
-constexpr uint32_t kIntCorr     = 1u << 0;
-constexpr uint32_t kIntUncorr   = 1u << 1;
-constexpr uint32_t kIntFatal    = 1u << 2;
-constexpr uint32_t kIntKill     = 1u << 3;
-constexpr uint32_t kIntTimeout  = 1u << 4;
-constexpr uint32_t kIntLate     = 1u << 5;
-constexpr uint32_t kIntAll      = 0x3FFu;
-
-constexpr uint32_t kInjectDouble = 1u << 8;
-constexpr uint32_t kTargetInput  = 0x10;
-constexpr uint32_t kTargetMid    = 0x20;
-constexpr uint32_t kTargetOutput = 0x30;
-
-// Array select and bit pattern of ECC_INJECT
-constexpr uint32_t kArrayDescriptor = 1;
-constexpr uint32_t kPatternDouble   = 0x03;
-
 // Makes the descriptor of the next copy written into middle buffer m
 // uncorrectable
 constexpr uint32_t destroy_descriptor(int mid) {
-  return (kTargetMid + static_cast<uint32_t>(mid)) | (kArrayDescriptor << 9) | (kPatternDouble << 16);
+  return ecc_inject(kEccTargetMid + static_cast<uint32_t>(mid), kArrayDesc, kPatternDouble);
 }
 
 constexpr uint64_t kNoWatchdog = 1ull << 40;
@@ -173,7 +147,7 @@ void check_loss_counts(Env& env, const Tracker& tracker, const std::array<uint32
 
 uint32_t int_take(Env& env) {
   uint32_t status = env.apb_read(kRegIntStatus);
-  env.apb_write(kRegIntStatus, kIntAll);
+  env.apb_write(kRegIntStatus, kIntCauses);
   return status;
 }
 
@@ -448,8 +422,8 @@ void test_ecc_kill(Env& env) {
   uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
 
   // Single-bit errors are corrected
-  const uint32_t single_targets[] = {kTargetInput + fold(5), kTargetMid + fold(3),
-                                     kTargetOutput + fold(2)};
+  const uint32_t single_targets[] = {kEccTargetInput + fold(5), kEccTargetMid + fold(3),
+                                     kEccTargetOutput + fold(2)};
   for (uint32_t target : single_targets) {
     env.apb_write(kRegEccInject, target);
     mixed_traffic(env, tracker, groups, load, 1200);
@@ -463,8 +437,8 @@ void test_ecc_kill(Env& env) {
   // A word read by several copy reads of one cell is corrected at each read
   env.expect(corr >= 3, "CNT_ECC_CORR rose by " + std::to_string(corr) + ", expected at least 3");
   env.expect(uncorr == 0, "single-bit injections counted as uncorrectable");
-  env.expect((status & kIntCorr) != 0, "INT_STATUS bit 0 not set by corrected errors");
-  env.expect((status & (kIntUncorr | kIntKill | kIntFatal)) == 0,
+  env.expect((status & kIntEccCorr) != 0, "INT_STATUS bit 0 not set by corrected errors");
+  env.expect((status & (kIntEccUncorr | kIntKill | kIntFatal)) == 0,
              "single-bit injections raised an uncorrectable, kill or fatal cause");
   env.expect(tracker.missing() == 0, "copies lost after single-bit injections");
   env.expect(tracker.all_resolved(), "cells outstanding after single-bit injections");
@@ -479,8 +453,8 @@ void test_ecc_kill(Env& env) {
   const int kill_input = fold(9);
   const std::string mid_name = "middle buffer " + std::to_string(kill_mid);
   const std::string input_name = "input buffer " + std::to_string(kill_input);
-  const Kill kills[] = {{kTargetMid + static_cast<uint32_t>(kill_mid), mid_name.c_str()},
-                        {kTargetInput + static_cast<uint32_t>(kill_input), input_name.c_str()}};
+  const Kill kills[] = {{kEccTargetMid + static_cast<uint32_t>(kill_mid), mid_name.c_str()},
+                        {kEccTargetInput + static_cast<uint32_t>(kill_input), input_name.c_str()}};
   for (const Kill& kill : kills) {
     int missing_before = tracker.missing();
     std::vector<uint32_t> missing_mask_before;
@@ -517,7 +491,7 @@ void test_ecc_kill(Env& env) {
       std::printf("    %s fanout %s delivered %s\n", cell_name(c).c_str(), hex(c->pruned).c_str(),
                   hex(c->delivered).c_str());
       bool as_spec;
-      if (kill.target == kTargetInput + static_cast<uint32_t>(kill_input)) {
+      if (kill.target == kEccTargetInput + static_cast<uint32_t>(kill_input)) {
         env.expect(c->input == kill_input, cell_name(c) + " lost copies after an " + input_name + " error");
         env.expect(c->delivered == 0, cell_name(c) + " sent some copies after its input-buffer word failed");
         as_spec = c->input == kill_input && c->delivered == 0;
@@ -529,11 +503,11 @@ void test_ecc_kill(Env& env) {
       if (as_spec) spec_loss.push_back(c);
     }
     env.expect(uncorr_now >= 1, std::string(kill.name) + ": CNT_ECC_UNCORR did not rise");
-    env.expect((log & 0x80000000u) && (log & 0x100u) && (log & 0xFFu) == kill.target,
+    env.expect((log & kEccLogValid) && (log & kEccLogUncorr) && (log & kEccLogSource) == kill.target,
                std::string(kill.name) + ": ECC_LOG reads " + hex(log));
-    env.expect((status & kIntUncorr) && (status & kIntKill),
+    env.expect((status & kIntEccUncorr) && (status & kIntKill),
                std::string(kill.name) + ": INT_STATUS bits 1 and 3 not both set");
-    env.expect((status & (kIntTimeout | kIntLate | kIntFatal)) == 0,
+    env.expect((status & (kIntLossTimeout | kIntLate | kIntFatal)) == 0,
                std::string(kill.name) + ": loss timeout, late discard or fatal cause raised");
     env.expect(settle_cycles < 20000, std::string(kill.name) + ": remaining copies waited " +
                                           std::to_string(settle_cycles) + " cycles");
@@ -569,7 +543,7 @@ void test_ecc_kill(Env& env) {
   uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
   uint64_t bad_before = env.bad_frames;
   int missing_before = tracker.missing();
-  env.apb_write(kRegEccInject, (kTargetOutput + static_cast<uint32_t>(bad_out)) | kInjectDouble);
+  env.apb_write(kRegEccInject, (kEccTargetOutput + static_cast<uint32_t>(bad_out)) | kInjectDouble);
   for (int round = 0; round < 8; ++round) {
     tracker.send(env, env.new_cell(round % kPorts, 7, false, bad_out));
     env.run(kSlot);
@@ -582,13 +556,13 @@ void test_ecc_kill(Env& env) {
               out_name.c_str(), hex(log).c_str(), uncorr_out, hex(status).c_str(),
               tracker.missing() - missing_before);
   env.expect(uncorr_out >= 1, out_name + ": CNT_ECC_UNCORR did not rise");
-  env.expect((log & 0xFFu) == kTargetOutput + static_cast<uint32_t>(bad_out) && (log & 0x100u),
+  env.expect((log & kEccLogSource) == kEccTargetOutput + static_cast<uint32_t>(bad_out) && (log & kEccLogUncorr),
              out_name + ": ECC_LOG reads " + hex(log));
   env.expect(tracker.missing() == missing_before, out_name + ": a copy was lost");
   env.expect(env.bad_frames == bad_before + 1, out_name + ": " +
                                                    std::to_string(env.bad_frames - bad_before) +
                                                    " frames with tuser, expected one");
-  env.expect((status & (kIntKill | kIntTimeout | kIntLate | kIntFatal)) == 0,
+  env.expect((status & (kIntKill | kIntLossTimeout | kIntLate | kIntFatal)) == 0,
              out_name + ": a kill, timeout, late or fatal cause was raised");
   check_loss_counts(env, tracker, loss_base, out_name.c_str());
   env.final_checks();
@@ -606,7 +580,7 @@ void test_ecc_log(Env& env) {
   int_take(env);
   std::array<uint32_t, 32> loss_base = read_loss(env);
   uint32_t uncorr_base = env.apb_read(kRegCntEccUncorr);
-  const uint32_t target = kTargetMid + static_cast<uint32_t>(fold(2));
+  const uint32_t target = kEccTargetMid + static_cast<uint32_t>(fold(2));
   env.apb_write(kRegEccInject, target | kInjectDouble);
   Tracker tracker;
   for (int round = 0; round < 24; ++round) {
@@ -621,10 +595,10 @@ void test_ecc_log(Env& env) {
   uint32_t status = int_take(env);
   std::printf("  ECC_LOG %s, uncorrectable %u, INT_STATUS %s, copies lost %d\n", hex(log).c_str(),
               uncorr, hex(status).c_str(), tracker.missing());
-  env.expect(log == (0x80000100u | target), "ECC_LOG reads " + hex(log) + ", expected " +
-                                                hex(0x80000100u | target));
+  env.expect(log == (kEccLogValid | kEccLogUncorr | target),
+             "ECC_LOG reads " + hex(log) + ", expected " + hex(kEccLogValid | kEccLogUncorr | target));
   env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise");
-  env.expect((status & (kIntUncorr | kIntKill)) == (kIntUncorr | kIntKill) && (status & kIntFatal) == 0,
+  env.expect((status & (kIntEccUncorr | kIntKill)) == (kIntEccUncorr | kIntKill) && (status & kIntFatal) == 0,
              "INT_STATUS " + hex(status) + ", expected bits 1 and 3 without bit 2");
   env.expect(tracker.missing() == 1, std::to_string(tracker.missing()) + " copies lost, expected 1");
   check_loss_counts(env, tracker, loss_base, "middle-buffer word");
@@ -675,10 +649,10 @@ void test_anon_timeout(Env& env) {
               hit.input, hit.output, hit.cls, hit.seq, hit.cycle);
   env.expect(voqs.fired, "the descriptor arm of middle buffer " + std::to_string(mid) + " never fired");
   env.expect(lost == 1, std::to_string(lost) + " copies lost after one descriptor was destroyed");
-  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMid + static_cast<uint32_t>(mid))) &&
-                 (log & 0x100u) != 0,
+  env.expect((log & (kEccLogValid | kEccLogSource)) == (kEccLogValid | (kEccTargetMid + static_cast<uint32_t>(mid))) &&
+                 (log & kEccLogUncorr) != 0,
              "ECC_LOG reads " + hex(log) + " after the descriptor error");
-  env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
+  env.expect((status & kIntLossTimeout) != 0, "loss timeout cause (bit 4) not raised");
   env.expect((status & kIntLate) == 0, "a copy was discarded late (bit 5)");
   env.expect((status & kIntFatal) == 0, "fatal cause raised with intact input numbers");
   // The lost copy is the destroyed one: same input, output and class, and
@@ -707,7 +681,7 @@ void test_anon_timeout(Env& env) {
   std::printf("  after the loss: copies lost %d in total, INT_STATUS %s\n", tracker.missing(),
               hex(status).c_str());
   env.expect(tracker.missing() == lost, "copies lost in the traffic after the destroyed descriptors");
-  env.expect((status & (kIntTimeout | kIntLate)) == 0, "loss timeout or late discard without a loss");
+  env.expect((status & (kIntLossTimeout | kIntLate)) == 0, "loss timeout or late discard without a loss");
 
   // A downstream pause longer than the loss timeout, at the output that lost
   // the copy, loses no good copy of any input in either class
@@ -734,7 +708,7 @@ void test_anon_timeout(Env& env) {
   env.expect(env.tx(paused, 0) + env.tx(paused, 1) > held, "paused output never resumed");
   env.expect(pause_cells.missing() == 0 && pause_cells.all_resolved(),
              "good copies lost across the downstream pause");
-  env.expect((status & (kIntTimeout | kIntLate)) == 0,
+  env.expect((status & (kIntLossTimeout | kIntLate)) == 0,
              "loss timer fired or a copy was discarded during the pause");
   check_loss_counts(env, tracker, loss_base, "pause");
   write_off_lost(env, tracker);
@@ -1141,10 +1115,10 @@ void test_desc_reserve(Env& env) {
              "the destroyed head did not take the reserved slot with the shared slots held and reserve_ok");
   env.expect(tracker.missing() == 1,
              std::to_string(tracker.missing()) + " copies lost, expected the destroyed one");
-  env.expect((log & 0x800000FFu) == (0x80000000u | (kTargetMid + static_cast<uint32_t>(mid))) &&
-                 (log & 0x100u) != 0,
+  env.expect((log & (kEccLogValid | kEccLogSource)) == (kEccLogValid | (kEccTargetMid + static_cast<uint32_t>(mid))) &&
+                 (log & kEccLogUncorr) != 0,
              "ECC_LOG reads " + hex(log) + " after the descriptor error");
-  env.expect((status & kIntTimeout) != 0, "loss timeout cause (bit 4) not raised");
+  env.expect((status & kIntLossTimeout) != 0, "loss timeout cause (bit 4) not raised");
   env.expect((status & (kIntLate | kIntFatal)) == 0, "a late discard or a fatal cause was raised");
   check_loss_counts(env, tracker, loss_base, "destroyed head");
 
@@ -1760,7 +1734,7 @@ void test_group_ecc(Env& env) {
   };
 
   // A single-bit error is corrected and the cells keep their fanout
-  rewrite(group_single, 0x00u);
+  rewrite(group_single, kEccTargetGroup);
   for (int i = 0; i < kPorts; ++i) env.send(env.new_cell(i, 7, true, group_single));
   env.drain(20000);
   uint32_t corr = env.apb_read(kRegCntEccCorr) - corr_base;
@@ -1769,11 +1743,11 @@ void test_group_ecc(Env& env) {
   std::printf("  single-bit: corrected %u, ECC_LOG %s, INT_STATUS %s\n", corr, hex(log).c_str(),
               hex(status).c_str());
   env.expect(corr >= 1, "CNT_ECC_CORR did not rise after a single-bit group table error");
-  env.expect(log == 0x80000000u, "ECC_LOG reads " + hex(log) + ", expected 0x80000000");
-  env.expect((status & kIntCorr) != 0, "INT_STATUS bit 0 not set by the corrected entry");
+  env.expect(log == kEccLogValid, "ECC_LOG reads " + hex(log) + ", expected " + hex(kEccLogValid));
+  env.expect((status & kIntEccCorr) != 0, "INT_STATUS bit 0 not set by the corrected entry");
 
   // A double-bit error drops the cells of that group as GROUP_ECC
-  rewrite(group_double, 0x00u | kInjectDouble);
+  rewrite(group_double, kEccTargetGroup | kInjectDouble);
   for (int i = 0; i < kPorts; ++i) {
     Cell* cell = env.new_cell(i, 0, true, group_double);
     cell->expect_drop = kDropGroupEcc;
@@ -1786,8 +1760,9 @@ void test_group_ecc(Env& env) {
   std::printf("  double-bit: uncorrectable %u, ECC_LOG %s, INT_STATUS %s\n", uncorr, hex(log).c_str(),
               hex(status).c_str());
   env.expect(uncorr >= 1, "CNT_ECC_UNCORR did not rise after a double-bit group table error");
-  env.expect(log == 0x80000100u, "ECC_LOG reads " + hex(log) + ", expected 0x80000100");
-  env.expect((status & kIntUncorr) != 0 && (status & kIntFatal) == 0,
+  env.expect(log == (kEccLogValid | kEccLogUncorr),
+             "ECC_LOG reads " + hex(log) + ", expected " + hex(kEccLogValid | kEccLogUncorr));
+  env.expect((status & kIntEccUncorr) != 0 && (status & kIntFatal) == 0,
              "INT_STATUS " + hex(status) + " after an uncorrectable group table entry");
   env.final_checks();
   env.check_counters();

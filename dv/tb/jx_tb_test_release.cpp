@@ -18,46 +18,27 @@ namespace tb {
 namespace {
 
 constexpr int kGroupBroadcast = 4095;
-constexpr int kCongShiftMax   = 5;
-constexpr int kBudgetPerPort  = 96;
-constexpr int kThresholdCap   = 1024;
 constexpr int kMidCells       = 128;
 constexpr int kMidAvailable   = 126;
 constexpr int kPrioHigh       = 7;
 constexpr int kPrioLow        = 0;
-constexpr uint32_t kIntDrop      = 1u << 9;
-constexpr uint32_t kIntMisalign  = 1u << 6;
-constexpr uint32_t kIntCauses    = 0x3FFu;
+
 constexpr uint32_t kStatusInit   = 1u << 2;
-constexpr uint32_t kIntEccCorr   = 1u << 0;
-constexpr uint32_t kIntEccBad    = 0x3Eu;
+constexpr uint32_t kEccLogKind   = kEccLogUncorr | kEccLogFatal;
 
-// ECC registers and ECC_INJECT fields
-constexpr uint32_t kEccLog        = 0x028;
-constexpr uint32_t kEccInject     = 0x02C;
-constexpr uint32_t kEccCorrected  = 0x03C;
-constexpr uint32_t kEccUncorr     = 0x040;
-constexpr uint32_t kEccLogValid   = 1u << 31;
-constexpr uint32_t kEccLogKind    = 0x300u;
-constexpr uint32_t kSourceInput   = 0x10;
-constexpr uint32_t kSourceMid     = 0x20;
-constexpr uint32_t kArrayLink     = 2;
-constexpr uint32_t kArrayFree     = 3;
-constexpr uint32_t kArraySecond   = 4;
-constexpr uint32_t kPatternSingle = 0x01;
-constexpr uint32_t kPatternDouble = 0x03;
-constexpr uint32_t kArrayDesc     = 1;
-constexpr uint32_t kEccLogUncorr  = 1u << 8;
-constexpr uint32_t kIntEccUncorr  = 1u << 1;
-constexpr uint32_t kIntFatal      = 1u << 2;
-constexpr uint32_t kIntOtherLoss  = 0x3Cu;
-constexpr uint32_t kCntLossOffset = 0x3C;
+// Causes an ECC test does not expect besides its own
+constexpr uint32_t kIntEccBad    = kIntEccUncorr | kIntFatal | kIntKill | kIntLossTimeout | kIntLate;
+constexpr uint32_t kIntOtherLoss = kIntFatal | kIntKill | kIntLossTimeout | kIntLate;
 
-// Congestion threshold of interface section 4.4 at the largest factor
+#ifdef JX_HAVE_SWITCH_MODEL
+// Congestion threshold of the switch model at the largest factor
+constexpr int kCongShiftMax  = jx::kCongShiftMax;
+constexpr int kBudgetPerPort = jx::kCongBudget;
+
 int64_t threshold(int64_t total) {
-  int64_t room = std::max<int64_t>(0, static_cast<int64_t>(kBudgetPerPort) * kPorts - total);
-  return std::min<int64_t>(kThresholdCap, room << (kCongShiftMax - 3));
+  return jx::cong_threshold_for(static_cast<int>(total), kBudgetPerPort * kPorts, kCongShiftMax);
 }
+#endif
 
 // Groups 1..count with FCN 2..NUM_PORTS on random ports, each reaching at
 // least one port outside the given mask
@@ -118,6 +99,10 @@ void mixed_load(Env& env, const std::vector<int>& groups, double load, uint64_t 
 // Several outputs stalled downstream at the largest congestion factor
 // ----------------------------------------------------------------------------
 void test_multi_stall(Env& env) {
+#ifndef JX_HAVE_SWITCH_MODEL
+  (void)env;
+  throw TestFail("the congestion threshold comes from the switch model, which is not linked");
+#else
   const std::vector<int> stalled = kPorts > 8 ? std::vector<int>{2, 7, 12} : std::vector<int>{1, 3};
   uint32_t stalled_mask = 0;
   for (int o : stalled) stalled_mask |= 1u << o;
@@ -161,6 +146,7 @@ void test_multi_stall(Env& env) {
   std::string over_text;
   uint64_t full_buffer_cycle = 0;
   int64_t held_stalled_max = 0;
+  int64_t pair_held_max = 0;
   int64_t mid_stalled_max = 0;
   uint64_t xoff_seen = 0;
   env.sc_hook = [&](const ScRecord& rec) {
@@ -224,6 +210,7 @@ void test_multi_stall(Env& env) {
       recent_threshold.pop_front();
     }
     held_stalled_max = std::max(held_stalled_max, held_stalled);
+    for (int64_t h : pair_held) pair_held_max = std::max(pair_held_max, h);
     for (int m = 0; m < kPorts; ++m) {
       mid_stalled_max = std::max(mid_stalled_max, mid_stalled[static_cast<size_t>(m)]);
       if (mid_stalled[static_cast<size_t>(m)] > kMidAvailable && full_buffer_cycle == 0) {
@@ -297,17 +284,19 @@ void test_multi_stall(Env& env) {
     }
   }
   // The threshold is 0 once the counts reach the budget, so the held copies
-  // stay below it plus what the ports decide within the mask lag
+  // stay below it plus what the ports decide within the mask lag. Each pair
+  // settles at the cap or where the shrinking threshold meets it.
   const int64_t kf = static_cast<int64_t>(pairs) * factor;
-  const int64_t settle = static_cast<int64_t>(kBudgetPerPort) * kPorts * kf / (1 + kf);
+  const int64_t settle = std::min<int64_t>(static_cast<int64_t>(pairs) * jx::kCongCap,
+                                           static_cast<int64_t>(kBudgetPerPort) * kPorts * kf / (1 + kf));
   const int64_t bound = static_cast<int64_t>(kBudgetPerPort) * kPorts +
                         lag_slack * static_cast<int64_t>(stalled.size());
   std::printf("  stalled outputs %zu (k * f = %" PRId64 "), cells %zu, copies pruned %" PRIu64 "\n",
               stalled.size(), kf, cells.size(), pruned);
   std::printf("  copies held for the stalled outputs: most %" PRId64 " (%" PRId64
               " after the warm-up), settling point %" PRId64 ", bound %" PRId64
-              ", most in one middle buffer %" PRId64 " of %d\n",
-              held_stalled_max, held_at_warm_up, settle, bound, mid_stalled_max, kMidCells);
+              ", most in one middle buffer %" PRId64 " of %d, most for one pair %" PRId64 "\n",
+              held_stalled_max, held_at_warm_up, settle, bound, mid_stalled_max, kMidCells, pair_held_max);
   std::printf("  worst delivered/offered at a free output %.3f (output %d), SCs in which a stalled "
               "pair gained copies %" PRId64 "\n",
               worst, worst_port, gains);
@@ -336,6 +325,7 @@ void test_multi_stall(Env& env) {
   env.check_counters();
   env.expect(env.cells_delivered >= cells.size() / 2,
              "only " + std::to_string(env.cells_delivered) + " cells delivered");
+#endif
 }
 
 // ----------------------------------------------------------------------------
@@ -599,8 +589,8 @@ void test_ecc_arrays(Env& env) {
     uint64_t cycles;
   };
   const Target targets[] = {
-      {"input buffer", kSourceInput + static_cast<uint32_t>(3 % kPorts), 3000},
-      {"middle buffer", kSourceMid + static_cast<uint32_t>(6 % kPorts), 7000},
+      {"input buffer", kEccTargetInput + static_cast<uint32_t>(3 % kPorts), 3000},
+      {"middle buffer", kEccTargetMid + static_cast<uint32_t>(6 % kPorts), 7000},
   };
   const struct {
     const char* name;
@@ -611,10 +601,10 @@ void test_ecc_arrays(Env& env) {
   // entry of a free list to be written and read again. The array is armed
   // again every four slots, because a link or copy entry may be rewritten
   // before it is read, and then its error is never seen.
-  const int busy_input = static_cast<int>(targets[0].source - kSourceInput);
+  const int busy_input = static_cast<int>(targets[0].source - kEccTargetInput);
   auto traffic = [&](uint64_t cycles, uint32_t arm) {
     for (uint64_t t = 0; t < cycles; t += 4 * kSlot) {
-      if (arm != 0) env.apb_write(kEccInject, arm);
+      if (arm != 0) env.apb_write(kRegEccInject, arm);
       for (int k = 0; k < 4; ++k) {
         if (env.uniform() < 0.8) {
           env.send(env.new_cell(busy_input, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
@@ -629,12 +619,12 @@ void test_ecc_arrays(Env& env) {
   for (const Target& target : targets) {
     for (const auto& array : arrays) {
       std::string what = std::string(target.name) + " " + array.name;
-      uint32_t corrected = env.apb_read(kEccCorrected);
-      uint32_t uncorrectable = env.apb_read(kEccUncorr);
-      traffic(target.cycles, target.source | (array.array << 9) | (kPatternSingle << 16));
-      uint32_t corrected_now = env.apb_read(kEccCorrected);
-      uint32_t uncorrectable_now = env.apb_read(kEccUncorr);
-      uint32_t log = env.apb_read(kEccLog);
+      uint32_t corrected = env.apb_read(kRegCntEccCorr);
+      uint32_t uncorrectable = env.apb_read(kRegCntEccUncorr);
+      traffic(target.cycles, ecc_inject(target.source, array.array, kPatternSingle));
+      uint32_t corrected_now = env.apb_read(kRegCntEccCorr);
+      uint32_t uncorrectable_now = env.apb_read(kRegCntEccUncorr);
+      uint32_t log = env.apb_read(kRegEccLog);
       uint32_t status = env.apb_read(kRegIntStatus);
       env.apb_write(kRegIntStatus, kIntCauses);
       std::printf("  %-26s CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, ECC_LOG 0x%08x, INT_STATUS 0x%03x\n",
@@ -669,7 +659,7 @@ void desc_loss(Env& env, bool fatal) {
   const int port = 2 % kPorts;
   const int group = 1;
   const uint32_t fanout = 0x7u << 1;
-  const uint32_t source = kSourceInput + static_cast<uint32_t>(port);
+  const uint32_t source = kEccTargetInput + static_cast<uint32_t>(port);
   std::vector<int> groups = spread_groups(env, 16, 0);
   env.set_group(group, fanout & kAllPorts);
   env.opt.check_model = false;
@@ -678,13 +668,13 @@ void desc_loss(Env& env, bool fatal) {
   env.apb_write(kRegIntStatus, kIntCauses);
 
   std::array<uint32_t, 32> loss_before{};
-  for (int o = 0; o < kPorts; ++o) loss_before[o] = env.apb_read(port_reg(o, kCntLossOffset));
-  uint32_t uncorr_before = env.apb_read(kEccUncorr);
+  for (int o = 0; o < kPorts; ++o) loss_before[o] = env.apb_read(port_reg(o, kCntLoss));
+  uint32_t uncorr_before = env.apb_read(kRegCntEccUncorr);
 
   // The next enqueue at the port writes the destroyed descriptor (and its
   // second copy), so the first cell sent after the arm is the one lost
-  env.apb_write(kEccInject, source | (kArrayDesc << 9) | (kPatternDouble << 16));
-  if (fatal) env.apb_write(kEccInject, source | (kArraySecond << 9) | (kPatternDouble << 16));
+  env.apb_write(kRegEccInject, ecc_inject(source, kArrayDesc, kPatternDouble));
+  if (fatal) env.apb_write(kRegEccInject, ecc_inject(source, kArraySecond, kPatternDouble));
   std::vector<Cell*> sent;
   for (int k = 0; k < 24; ++k) {
     Cell* c = env.new_cell(port, env.randint(0, 7), true, group);
@@ -698,11 +688,11 @@ void desc_loss(Env& env, bool fatal) {
   for (Cell* c : sent) {
     if (c->state == CellState::kAdmitted && c->delivered == 0) lost.push_back(c);
   }
-  uint32_t log = env.apb_read(kEccLog);
+  uint32_t log = env.apb_read(kRegEccLog);
   uint32_t status = env.apb_read(kRegIntStatus);
-  uint32_t uncorr = env.apb_read(kEccUncorr) - uncorr_before;
+  uint32_t uncorr = env.apb_read(kRegCntEccUncorr) - uncorr_before;
   uint32_t counted = 0;
-  for (int o = 0; o < kPorts; ++o) counted += env.apb_read(port_reg(o, kCntLossOffset)) - loss_before[o];
+  for (int o = 0; o < kPorts; ++o) counted += env.apb_read(port_reg(o, kCntLoss)) - loss_before[o];
   std::printf("  cells lost %zu (first sent %s), ECC_LOG 0x%08x, INT_STATUS 0x%03x, CNT_ECC_UNCORR +%u, "
               "CNT_LOSS +%u\n",
               lost.size(), !lost.empty() && lost.front() == sent.front() ? "yes" : "no", log, status,
@@ -724,7 +714,7 @@ void desc_loss(Env& env, bool fatal) {
     env.run(40);
     env.core_reset_release();
     env.configure();
-    env.expect(env.apb_read(kRegIntStatus) == 0 && env.apb_read(kEccLog) == 0,
+    env.expect(env.apb_read(kRegIntStatus) == 0 && env.apb_read(kRegEccLog) == 0,
                "INT_STATUS or ECC_LOG kept across the core reset");
   }
 
@@ -748,7 +738,7 @@ void test_ib_desc_fatal(Env& env) { desc_loss(env, true); }
 // the cells read through a broken link are not defined.
 void test_link_fatal(Env& env) {
   const int mid = 1 % kPorts;
-  const uint32_t source = kSourceMid + static_cast<uint32_t>(mid);
+  const uint32_t source = kEccTargetMid + static_cast<uint32_t>(mid);
   std::vector<int> groups = spread_groups(env, 16, 0);
   env.opt.allow_admission_drops = true;
   env.power_on_reset();
@@ -758,7 +748,7 @@ void test_link_fatal(Env& env) {
   env.drain(100000);
 
   env.opt.tready_prob = 0.0;
-  env.apb_write(kEccInject, source | (kArrayLink << 9) | (kPatternDouble << 16));
+  env.apb_write(kRegEccInject, ecc_inject(source, kArrayLink, kPatternDouble));
   uint32_t status = 0;
   for (int k = 0; k < 40 && (status & kIntFatal) == 0; ++k) {
     mixed_load(env, groups, 0.5, 120);
@@ -766,11 +756,11 @@ void test_link_fatal(Env& env) {
   }
   // ECC_LOG keeps the last event, and reads through the broken list can log
   // more, so only the sticky causes are checked
-  uint32_t log = env.apb_read(kEccLog);
+  uint32_t log = env.apb_read(kRegEccLog);
   std::printf("  INT_STATUS 0x%03x, ECC_LOG 0x%08x\n", status, log);
   env.expect((status & (kIntEccUncorr | kIntFatal)) == (kIntEccUncorr | kIntFatal),
              "INT_STATUS bits 1 and 2 not both set after the link error");
-  env.expect((log & kEccLogValid) != 0 && (log & 0xFFu) == source,
+  env.expect((log & kEccLogValid) != 0 && (log & kEccLogSource) == source,
              "ECC_LOG reads " + std::to_string(log) + ", no event of middle buffer " + std::to_string(mid));
 
   env.core_reset_assert();
