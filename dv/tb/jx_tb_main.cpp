@@ -39,6 +39,15 @@ void test_ib_desc_fatal(Env& env);
 void test_link_fatal(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_lists.cpp
+namespace tb {
+void test_inject_refused(Env& env);
+void test_ob_link_ecc(Env& env);
+void test_ob_free_ecc(Env& env);
+void test_ib_free_fatal(Env& env);
+void test_mb_free_fatal(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -916,6 +925,11 @@ const TestEntry kTests[] = {
     {"ib_desc_loss", tb::test_ib_desc_loss, 136},
     {"ib_desc_fatal", tb::test_ib_desc_fatal, 137},
     {"link_fatal", tb::test_link_fatal, 138},
+    {"inject_refused", tb::test_inject_refused, 139},
+    {"ob_link_ecc", tb::test_ob_link_ecc, 140},
+    {"ob_free_ecc", tb::test_ob_free_ecc, 141},
+    {"ib_free_fatal", tb::test_ib_free_fatal, 142},
+    {"mb_free_fatal", tb::test_mb_free_fatal, 143},
 };
 
 }  // namespace

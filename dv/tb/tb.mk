@@ -19,7 +19,7 @@ TB_SVA       ?= $(wildcard dv/sva/*.sv)
 TB_MODEL_DIR ?= dv/model
 
 TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp dv/tb/jx_tb_test_fault.cpp
-TB_SRCS      += dv/tb/jx_tb_test_release.cpp
+TB_SRCS      += dv/tb/jx_tb_test_release.cpp dv/tb/jx_tb_test_lists.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_MODEL_CPP := $(wildcard $(TB_MODEL_DIR)/jx_sel_model.cpp)
@@ -40,6 +40,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 anon_timeout stall_output prune_order reserve_return bcast_stall bcast_stall_seed127 bcast_stall_pinned desc_reserve \
                 ecc_log mid_buf_full mid_buf_top commit_lookups group_ecc sync_lock sync_lock_queued
 TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal link_fatal
+TB_TESTS     += inject_refused ob_link_ecc ob_free_ecc ib_free_fatal mb_free_fatal
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
