@@ -33,9 +33,9 @@ build folds them onto its ports and uses FCNs and fanouts that fit.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 40 tests took 126 s of wall clock and 369 s of run
-time with three runs at a time (``make TB_SIZES=4 TB_JOBS=3 tb-test``), and at
-16 ports 1,318 s and 3,920 s on a busy machine
+ports the whole suite of 46 tests took 251 s of wall clock and 980 s of run
+time with four runs at a time on a busy machine (``make tb-test TB_SIZES=4``).
+At 16 ports the suite of 40 tests took 1,318 s and 3,920 s on a busy machine
 (``make TB_SIZES=16 TB_JOBS=3 tb-test``).
 
 ====================  ===============================================================
@@ -119,9 +119,11 @@ desc_reserve          A low-class copy with a destroyed descriptor held in its m
 multi_stall           Broadcast and multicast cells at 0.8 load with three outputs
                       (two at 4 ports) stalled downstream in both classes at the
                       largest congestion factor: the other outputs at their offered
-                      rate, stalled pairs gaining copies only below the threshold,
-                      the held copies within the budget of interface section 4.4
-                      and no middle buffer filled by them, then a full drain
+                      rate, stalled pairs gaining copies only below the threshold
+                      that the switch model computes (capped at 128 copies per
+                      pair), the held copies within the budget of interface
+                      section 4.4 and no middle buffer filled by them, then a full
+                      drain
 irq_pin               ``irq`` against ``INT_STATUS`` and ``INT_ENABLE`` through
                       enables, masks, clears, an APB reset alone (``irq`` and the
                       APB outputs) and a core reset
@@ -143,6 +145,30 @@ ib_desc_fatal         As ib_desc_loss with the second copy of the descriptor des
 link_fatal            A double-bit error in a link entry of a middle buffer with the
                       egress stopped: ``ECC_LOG`` and interrupt bits of a fatal error,
                       a core reset and traffic after it
+inject_refused        ``ECC_INJECT`` writes naming an array that the target does not
+                      have (1 and 4 of an output buffer, 1 to 4 of the group table,
+                      5 to 7 of every unit) or an unknown target: each refused with
+                      ``pslverr``, and a single-bit word armed before them still
+                      corrected under traffic that reuses every list entry
+ob_link_ecc           The link array of output buffer 5, written behind a queue held
+                      at zero credits: a single-bit entry corrected with every cell
+                      delivered in order, then a double-bit entry read as the head
+                      leaves on one credit, with ``ECC_LOG`` bits 8 and 9, interrupt
+                      bits 1 and 2 and ``irq``, a core reset and traffic after it
+ob_free_ecc           The free list of output buffer 6: a single-bit entry armed at
+                      the core reset, unread during the first 128 slots and corrected
+                      after them, then a double-bit entry read once the output is
+                      stalled, the fatal event and ``irq``, a core reset and traffic
+                      after it
+ib_free_fatal         A double-bit free-list entry of input buffer 3, written by the
+                      read-out of one cell and read by cells with a bad header: the
+                      fatal event and ``irq``, registers answering and the causes kept
+                      until cleared, a later corrected group-table entry taking
+                      ``ECC_LOG``, a core reset and traffic after it
+mb_free_fatal         A double-bit free-list entry of middle buffer 2 under one
+                      broadcast cell every two slots: the fatal event and ``irq``,
+                      registers answering, the egress stopped from the event to a core
+                      reset, and traffic after it
 ====================  ===============================================================
 
 1.2 Unit tests
@@ -234,13 +260,20 @@ Slot-sync lock                    slot_sync, sync_lock,     lock with one stretc
                                   sync_lock_queued          automatic realignment, ``STATUS`` and counters
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
-                                  group_ecc, ecc_arrays     uncorrectable counters
+                                  group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
+                                  ib_free_fatal             fatal one in ``ECC_LOG``
 Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
-                                  ecc_log, slot_sync        causes of ingress drops, ECC and slot sync
+                                  ecc_log, slot_sync,       causes of ingress drops, ECC and slot sync, ``irq``
+                                  ib_free_fatal,            on a fatal event until its causes are cleared
+                                  mb_free_fatal
 SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the input, middle and output buffers,
-                                  anon_timeout, ecc_arrays  middle-buffer descriptors, group table entries, and
-                                                            the link, free-list and second-copy arrays of the
-                                                            input and middle buffers
+                                  anon_timeout,             middle-buffer descriptors, group table entries, the
+                                  ecc_arrays,               link, free-list and second-copy arrays of the input
+                                  ob_link_ecc, ob_free_ecc  and middle buffers, and the link array and free list
+                                                            of the output buffers
+Error injection                   inject_refused            ``pslverr`` for an array that the target does not have
+                                                            and for an unknown target, and no injection armed by
+                                                            a refused write
 Input-buffer descriptor loss      ib_desc_loss              the first cell after the arm lost alone with no copy
                                                             sent, ``ECC_LOG``, interrupt bit 1 alone, no
                                                             ``CNT_LOSS``, traffic going on (switch model off)
@@ -248,12 +281,15 @@ Fatal descriptor error            ib_desc_fatal             an input-buffer desc
                                                             uncorrectable: the one cell lost, ``ECC_LOG`` bits 8
                                                             and 9, interrupt bits 1 and 2, a core reset and
                                                             traffic after it (switch model off)
-Fatal list errors                 link_fatal                an uncorrectable link entry of a middle buffer with
-                                                            egress stopped: interrupt bits 1 and 2, an ``ECC_LOG``
-                                                            event of that buffer, a core reset and traffic after
-                                                            it, and no test of a fatal free-list entry
-Output-buffer list ECC            no top-level test         the link array and free map of the output buffers
-                                                            are flops without SEC-DED (README known issues)
+Fatal list errors                 link_fatal,               uncorrectable link entries of a middle and an output
+                                  ob_link_ecc,              buffer and free-list entries of an input, a middle
+                                  ob_free_ecc,              and an output buffer: ``ECC_LOG`` bits 8 and 9 with
+                                  ib_free_fatal,            the source, interrupt bits 1 and 2, ``irq``,
+                                  mb_free_fatal             ``CNT_ECC_UNCORR``, nothing sent from the broken list,
+                                                            a core reset and traffic after it
+Output-buffer list ECC            ob_link_ecc, ob_free_ecc  a corrected link and free-list entry used as corrected,
+                                                            the free list unread during the first 128 slots after
+                                                            a core reset (Microarchitecture Specification, 10.6)
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the
                                   multi_stall,              reserved slot taken with ``reserve_ok``, an idle
                                   desc_reserve,             switch after every drain
