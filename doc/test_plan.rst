@@ -121,9 +121,9 @@ multi_stall           Broadcast and multicast cells at 0.8 load with three outpu
                       largest congestion factor: the other outputs at their offered
                       rate, stalled pairs gaining copies only below the threshold
                       that the switch model computes (capped at 128 copies per
-                      pair), the held copies within the budget of interface
-                      section 4.4 and no middle buffer filled by them, then a full
-                      drain
+                      pair), the held copies within the budget and the caps of
+                      interface section 4.4 and no middle buffer filled by them,
+                      then a full drain
 irq_pin               ``irq`` against ``INT_STATUS`` and ``INT_ENABLE`` through
                       enables, masks, clears, an APB reset alone (``irq`` and the
                       APB outputs) and a core reset

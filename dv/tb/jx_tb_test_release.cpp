@@ -283,13 +283,15 @@ void test_multi_stall(Env& env) {
       window_free_pruned += static_cast<uint64_t>(popcount(c->fanout & ~c->pruned & ~stalled_mask));
     }
   }
-  // The threshold is 0 once the counts reach the budget, so the held copies
-  // stay below it plus what the ports decide within the mask lag. Each pair
-  // settles at the cap or where the shrinking threshold meets it.
+  // The threshold is 0 once the counts reach the budget and never above the
+  // cap, so the held copies stay below the smaller of the two plus what the
+  // ports decide within the mask lag. Each pair settles at the cap or where
+  // the shrinking threshold meets it.
   const int64_t kf = static_cast<int64_t>(pairs) * factor;
   const int64_t settle = std::min<int64_t>(static_cast<int64_t>(pairs) * jx::kCongCap,
                                            static_cast<int64_t>(kBudgetPerPort) * kPorts * kf / (1 + kf));
-  const int64_t bound = static_cast<int64_t>(kBudgetPerPort) * kPorts +
+  const int64_t bound = std::min<int64_t>(static_cast<int64_t>(kBudgetPerPort) * kPorts,
+                                          static_cast<int64_t>(pairs) * jx::kCongCap) +
                         lag_slack * static_cast<int64_t>(stalled.size());
   std::printf("  stalled outputs %zu (k * f = %" PRId64 "), cells %zu, copies pruned %" PRIu64 "\n",
               stalled.size(), kf, cells.size(), pruned);
