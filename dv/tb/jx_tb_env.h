@@ -74,6 +74,7 @@ constexpr uint32_t kRegOutLimit     = 0x00C;
 constexpr uint32_t kRegLossTimeout  = 0x010;
 constexpr uint32_t kRegSlotCtrl     = 0x014;
 constexpr uint32_t kRegStatus       = 0x018;
+constexpr uint32_t kStatusFatal     = 1u << 3;  // STATUS.fatal, interface 9.2
 constexpr uint32_t kRegGtCommit     = 0x01C;
 constexpr uint32_t kRegIntStatus    = 0x020;
 constexpr uint32_t kRegIntEnable    = 0x024;

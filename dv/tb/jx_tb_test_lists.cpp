@@ -179,6 +179,9 @@ void after_fatal(Env& env, uint32_t log_fatal, const std::string& what) {
   env.expect((status & (kIntEccUncorr | kIntFatal)) == 0,
              what + ": INT_STATUS reads " + hex(status) + " after bits 1 and 2 were cleared");
   env.expect(!env.irq(), what + ": irq high after bits 1 and 2 were cleared");
+  uint32_t general = env.apb_read(kRegStatus);
+  env.expect((general & kStatusFatal) != 0,
+             what + ": STATUS reads " + hex(general) + ", fatal not kept after INT_STATUS was cleared");
 }
 
 // Core reset: every register back at its reset value and the pin low
@@ -196,6 +199,8 @@ void core_reset(Env& env, const std::string& what) {
   env.expect(now.corr == 0 && now.uncorr == 0 && now.log == 0 && now.status == 0 && enable == 0,
              what + ": ECC registers or interrupt registers kept across the core reset");
   env.expect(!env.irq(), what + ": irq high after the core reset");
+  uint32_t general = env.apb_read(kRegStatus);
+  env.expect((general & kStatusFatal) == 0, what + ": STATUS reads " + hex(general) + " after the core reset");
   env.apb_write(kRegIntEnable, kIntFatal);
 }
 
