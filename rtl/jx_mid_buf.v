@@ -360,9 +360,17 @@ module jx_mid_buf (
     end
   endgenerate
 
-  // Word read in the previous phase
-  wire out_phase = (sc_phase >= PHASE_1) && (sc_phase <= PHASE_4);
-  wire word_out_valid = out_phase && dl_word_valid_reg;
+  // Word read in the previous phase. The phase is taken from a register,
+  // because phases 0 to 3 are always followed by the next one, so no input
+  // reaches the word outputs through logic.
+  reg  out_phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) out_phase_reg <= 1'b0;
+    else out_phase_reg <= rd_phase;
+  end
+
+  wire word_out_valid = out_phase_reg && dl_word_valid_reg;
   wire word_own = word_out_valid && !(dl_poison_reg && !dl_anon_reg);
   wire word_corr;
   wire word_uncorr;
