@@ -551,7 +551,13 @@ The proofs are listed below. The time is the wall-clock time of the last
 ``make formal`` run (``FORMAL_JOBS=3``, as in CI) on the shared 8-core machine
 under a load of about 19. The processor times of the same run were 3 s, 1 s,
 21 s, 25 s, 63 s, 119 s, 206 s and 161 s in the order of the table, and the
-whole target took 401 s.
+whole target took 401 s. The input buffer proof was then raised to depth 10,
+which covers the fetch stage of its free ring, and its row gives the
+processor time of that proof run on its own. The matcher, middle buffer and
+resequencer proofs were run again, each on its own, after the list arrays
+moved into register files and the match outputs came straight from their
+registers. They passed at the depths of the table, whose times are still
+those of the earlier run.
 
 ================  ==================  ============================  =================  ======  =====
 Proof             Unit                Size                          Method             Result  Time
@@ -562,7 +568,7 @@ jx_copy_sel_tail  copy selector tail  4 ports                       induction   
 jx_matcher        matcher             4 ports                       bounded, depth 15  PASS    57 s
 jx_copy_sel       copy selector       4 ports                       bounded, depth 15  PASS    127 s
 jx_mid_buf        middle buffer       4 ports, 128 cells, 8 VOQs    bounded, depth 18  PASS    262 s
-jx_ibm            input buffer        4 ports, 128 cells, 8 queues  bounded, depth 9   PASS    344 s
+jx_ibm            input buffer        4 ports, 128 cells, 8 queues  bounded, depth 10  PASS    245 s
 jx_reseq          resequencer         4 ports, 128 tags, 8 pairs    bounded, depth 18  PASS    259 s
 ================  ==================  ============================  =================  ======  =====
 

@@ -41,7 +41,10 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
 - Per-output resequencer with a 128-cell output buffer, kill tokens and a loss
   timer; egress with strict priority, a low-class minimum share and downstream
   credits.
-- SEC-DED on every buffer and table, error injection, ECC log and interrupts;
+- Descriptors, links and free lists of the input, middle and output buffers in
+  two-port register files (`jx_tp_ram`), each entry with its own SEC-DED.
+- SEC-DED on every buffer, list and table, error injection, ECC log,
+  interrupts and a fatal flag kept until the core reset;
   slot-sync lock with a two-flop synchronizer; APB register file in its own
   clock domain.
 
@@ -111,20 +114,18 @@ the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 40 of 41 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 41 of 41 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own | at least 0 | +16.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| top-level tests, 16 ports | all pass | 45 of 46 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +37.0 ps (jx_ibm) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.8% (2,182 of 2,208) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.2% (885 of 901) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 28 killed, 2 waived (m02, m21); m21 then killed by `slot_sync` | `make mutants`, and `make mutants MUTANT_ARGS=m21` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis row comes from the
-clean-clone CI run of commit f36c8a4, where the waived mutant rows m02 and m21
-survived and the other 28 were killed. Row m21 was then given the test
-`slot_sync`, whose bound slot timer checker fails on it, and
-`make mutants MUTANT_ARGS=m21` reports it killed.
+clean-clone CI run of commit @CI_COMMIT@, where the waived mutant row m02
+survived and the other 29 were killed.
 
 ### Synthesis of the full build
 
@@ -197,7 +198,10 @@ tree, so the port delays are taken from the clock arrival at one of the
 unit's own flops (`-reference_pin`). The minimum delays are one budget. A
 driving unit holds its outputs for 40 ps after its clock arrives (minimum
 output delay -40 ps), and a receiving unit assumes the same (minimum input
-delay 40 ps). The maximum delays are 500 ps on both sides. The earlier
+delay 40 ps). The maximum delays follow the port budgets of the synthesis
+section below. The rows of this table up to commit a8eb416 were laid out
+under the earlier maximum delays of 500 ps on both sides, and have not been
+laid out again under the budgets. The earlier
 constraints took a 50 ps minimum input delay from the ideal clock edge, so
 after clock tree synthesis every input path had to cover the unit's whole
 insertion delay (125 to 150 ps at WC in jx_matcher and 229 to 261 ps in
@@ -244,11 +248,29 @@ the budget and the cap of the present threshold.
 | jx_cong | a8eb416 | 2,608 | 0 | 377.0 | +600.5 / +25.2 | +911.0 / +17.7 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
-sized for the pin perimeter (15% utilization) rather than for its cells.
-jx_ibm (about 64,000 cells per port) and jx_mid_buf (about 50,000) are left
-out of the default `PNR_UNITS`. On the line above, each would need 16 to
-20 GB for detailed routing, which this 24 GB machine cannot give beside
-other work.
+sized for the pin perimeter (15% utilization) rather than for its cells. Its
+second layout (the first stopped at pin placement) ran on commit cd2349d
+under the port budgets. It passed clock tree synthesis and global routing
+with no setup violation (+201.5 ps at WC after global routing), but its
+detailed routing left 11,177 violations after the first of up to 64
+iterations, at 9.7 GB, and was stopped after 47 minutes in the router so
+that the middle buffer could be laid out. It is listed as a miss.
+
+Before their list arrays moved into register files, jx_ibm (about 64,000
+cells per port) and jx_mid_buf (about 50,000) were past what this machine
+could route beside other work. With the arrays in `jx_tp_ram` macros the
+full-size units synthesize to 41,665 and 18,942 standard cells (see the
+synthesis table). The first layout of the reduced jx_mid_buf (commit
+be17c01, before its word-out phase came from a register, 16,749 standard cells and 39 macros on a 198 um die at 41%
+utilization) stopped in clock tree synthesis. After the clock tree, the
+corrected word outputs missed their 1,167 ps budget at WC by up to 565.5 ps
+on 577 endpoints (`dl_word[233]`, `dl_word_kill`), and the repair left
+-425.6 ps. The hold repair then put 3,785 buffers on the write-data pins of
+the cell-store macros, and detailed placement could not place them
+(DPL-0036). Synthesis with ideal clocks had given this path +40.2 ps, so the
+clock insertion delay of the macros and the wires across the die take the
+rest. jx_ibm and jx_output have not been laid out with their register
+files.
 
 ### Netlist tests
 
@@ -332,18 +354,21 @@ its layout is not complete (see the `make pnr` line).
   moving and nothing is lost.
 - The proofs of `make formal` other than the FIFO, slot timer and copy
   selector tail are bounded: matcher and copy selector at depth 15, middle
-  buffer at 18, input buffer at 9 (starting after the reset sweep) and
+  buffer at 18, input buffer at 10 (starting after the reset sweep) and
   resequencer at 18. These runs move only a few cells or tags and never
-  reuse a cell from a free ring. The inductive forms (`JX_FV_INDUCTION` in
+  reuse a cell from a free ring. The output buffer hands out its first 128
+  slots from a counter, so the resequencer proof never reaches its free
+  ring, which is checked by simulation and the bound checkers only. The inductive forms (`JX_FV_INDUCTION` in
   the wrappers) did not finish within ten minutes, also with the cell sums
   left out or with 32 cells (doc/test_plan.rst, section 3.1), so cell
   ownership and resequencer order are not proved beyond those depths.
 - The full-size jx_top has no synthesis figure. Its flattened run ran out of
   memory after 54 minutes, before the mapping to ASAP7 cells, so timing is
-  known per unit only. The tightest paths before placement are the corrected
-  word of the middle buffer toward the delivery crossbar (+16.1 ps) and
-  sc_phase to the macro address of the input buffer (+43.4 ps). No unit of
-  the full build has been timed after placement.
+  known per unit only, under the port budgets of the synthesis section. The
+  tightest paths before placement are sc_phase to the macro address of the
+  input buffer (+37.0 ps), the corrected word of the middle buffer toward
+  the outputs (+40.2 ps) and the egress word toward its word buffer
+  (+68.9 ps). No unit of the full build has been timed after placement.
 - The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
@@ -351,33 +376,48 @@ its layout is not complete (see the `make pnr` line).
   reduced jx_top has not been timed.
 - `make pnr` has not laid out every unit of the reduced build.
   jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
-  e39a133, and jx_cong and jx_copy_sel on commit a8eb416. jx_egress passes
-  clock tree
-  synthesis and global routing with no violation, but its detailed routing
-  has not finished. The first try was stopped by the machine running out of
-  memory at 6.9 GB in the router's first iteration, and the second because
-  it could not finish in the time left. It needs about two hours and 8 GB
-  on its own. jx_ctrl misses the BC hold figure on its first layout
-  (commit e39a133), with -3.8 ps worst hold slack at BC and every other
-  figure met. It has not been laid out a second time. jx_alloc, jx_output
-  and jx_ingress have not been laid out on this tree. jx_ibm (64,126 cells per port) and jx_mid_buf
-  (49,718) are past what this machine can route beside other work.
+  e39a133, and jx_cong and jx_copy_sel on commit a8eb416, all under the
+  earlier port delays of 500 ps, and none has been laid out again under the
+  port budgets. jx_egress passed clock tree synthesis and global routing on
+  commit 24834bf, but its detailed routing did not finish in two attempts
+  (out of memory at 6.9 GB, then out of time). It needs about two hours and
+  8 GB on its own, and its outputs have since been registered. jx_alloc
+  reached detailed routing on its second attempt with 11,177 violations
+  after the first iteration and was stopped. jx_mid_buf stopped in clock
+  tree synthesis on its first attempt (next item). @CTRL_LINE@ jx_ibm,
+  jx_output and jx_ingress have not been laid out on this tree.
+- The corrected-word outputs of the middle buffer do not meet their budget
+  after clock tree synthesis. In the first layout of the reduced jx_mid_buf
+  they missed it by 425.6 ps at WC after repair, although synthesis with
+  ideal clocks gives +40.2 ps, and the layout stopped in detailed placement
+  of 3,785 hold buffers on the macros' write-data pins. The input and output
+  buffers drive their corrected words the same way and are likely to miss
+  as well. The proposed fix is to register the corrected word in the driving
+  buffer and let the receivers take it one phase later, which adds one cycle
+  to the cell path (39 of the 48 allowed) and needs the bank phases of
+  architecture section 2.3 moved by one. It has not been built.
+- The netlist tests (`make gate-tb`, `make gate-reset`) were last run on
+  commit f36c8a4, before the list arrays moved into register files and
+  before the registered egress, ingress, group table and matcher outputs.
+  They have not been run on this tree.
 - The netlist tests compare with the model at the ports only. A netlist has
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Mutant row m02 is waived, with its reason in dv/mutants/mutants.tsv. Row m23 left the table because its line is gone
-  with the old copy selector segment, and m31 was drawn in its place.
+- Mutant row m02 is waived, with its reason in dv/mutants/mutants.tsv. Row
+  m23 left the table because its line is gone with the old copy selector
+  segment, and m31 was drawn in its place. Rows m09 (matcher hold register)
+  and m20 (middle-buffer link read) left it because their lines are gone
+  with the registered match and the register files, and m33 and m34 were
+  drawn in their place.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- No top-level test injects a fatal free-list error. `link_fatal` covers the
-  fatal cause with an uncorrectable link entry of a middle buffer.
-- The output buffers keep their link array and free map in flops without
-  SEC-DED (only their cell store is a RAM), unlike the list arrays of the
-  input and middle buffers, so a flipped bit there is neither corrected nor
-  reported, and `ECC_INJECT` has no array to arm in them.
+- `make synth` lists output ports that miss their budget or are reached
+  from an input through logic, but a path that the SDC declares false (the
+  reset gate of `m_axis_tvalid` and `s_axis_tready`) never reaches that
+  list, and only setup is checked there, not hold.
 - `desc_reserve` (R2-2) does not reach the state of the case at 16 ports,
   so it fails there and is listed in `TB_KNOWN_FAIL_16`. With
   seed 123 one of the first two sweeps missed its predicted pointer, and the
