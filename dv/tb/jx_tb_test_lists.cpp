@@ -212,6 +212,19 @@ void expect_clean(Env& env, const std::string& what) {
                  hex(now.status));
 }
 
+// Traffic through one output after the core reset, more than twice round its
+// free ring, with the end-of-test checks
+void clean_through(Env& env, int output, const std::string& what) {
+  run_slots(env, 400, [&](int slot) {
+    if (env.uniform() < 0.85) env.send(env.new_cell((output + 1 + slot) % kPorts, env.randint(0, 7), false, output));
+    background(env, 0.25, output);
+  });
+  env.drain(200000);
+  expect_clean(env, what);
+  env.final_checks();
+  env.check_counters();
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -346,15 +359,7 @@ void test_ob_link_ecc(Env& env) {
   env.sc_hook = nullptr;
   core_reset(env, name);
 
-  // Clean traffic through the output
-  run_slots(env, 400, [&](int slot) {
-    if (env.uniform() < 0.85) env.send(env.new_cell((output + 1 + slot) % kPorts, env.randint(0, 7), false, output));
-    background(env, 0.25, output);
-  });
-  env.drain(200000);
-  expect_clean(env, name);
-  env.final_checks();
-  env.check_counters();
+  clean_through(env, output, name);
 }
 
 // ----------------------------------------------------------------------------
@@ -406,15 +411,7 @@ void test_ob_free_ecc(Env& env) {
   env.sc_hook = nullptr;
   core_reset(env, name);
 
-  // More than twice round the free ring after the reset
-  run_slots(env, 400, [&](int slot) {
-    if (env.uniform() < 0.85) env.send(env.new_cell((output + 1 + slot) % kPorts, env.randint(0, 7), false, output));
-    background(env, 0.25, output);
-  });
-  env.drain(200000);
-  expect_clean(env, name);
-  env.final_checks();
-  env.check_counters();
+  clean_through(env, output, name);
 }
 
 // ----------------------------------------------------------------------------

@@ -86,18 +86,22 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` (commit f36c8a4, empty HOME) passed
-all six targets in 1,699 s, while a layout and a netlist build ran beside it
-on the same 8-core machine. Each target's time, side by side, is given below.
+The last clean-clone run of `.ci/run` (commit dd2b1ef, empty HOME) took
+1,702 s, while a layout and two unit syntheses ran beside it on the same
+8-core machine. Five targets passed. `make mutants` failed on one row, m17,
+whose line had gone with the registered word-out phase of the middle buffer
+in that commit. The row was then replaced by m35, which
+`make mutants MUTANT_ARGS=m35` reports killed, and the full run was not
+repeated. Each target's time, side by side, is given below.
 
 | target | time (s) |
 |---|---|
-| `make lint` | 141 |
-| `make elab` | 383 |
-| `make test` | 1,290 |
-| `make formal` | 588 |
-| `make coverage` | 1,381 |
-| `make mutants` | 1,316 |
+| `make lint` | 199 |
+| `make elab` | 470 |
+| `make test` | 1,271 |
+| `make formal` | 647 |
+| `make coverage` | 1,414 |
+| `make mutants` | 1,232 |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -117,62 +121,79 @@ the customer's.
 | top-level tests, 16 ports | all pass | 45 of 46 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +37.0 ps (jx_ibm) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.8% (2,182 of 2,208) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.2% (885 of 901) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.3% (922 of 938) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants`, and `make mutants MUTANT_ARGS=m35` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis row comes from the
-clean-clone CI run of commit @CI_COMMIT@, where the waived mutant row m02
-survived and the other 29 were killed.
+clean-clone CI run of commit dd2b1ef, where the waived mutant row m02
+survived, 28 rows were killed and m17 reported its line gone. Row m35,
+drawn in place of m17, is killed by `make mutants MUTANT_ARGS=m35`.
 
 ### Synthesis of the full build
 
 Every unit of the 16-port build is synthesized on its own by `make synth
 SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2`, from the one syn/config.mk and
-syn/constraints.sdc of the layout. The clock is 600 MHz (1,667 ps), and every
-core port has 500 ps of input or output delay. The RAM wrapper maps every
-buffer over 4,096 bits to fakeram7 macros. Slack is taken at the slow (SS)
-corner with ideal clocks before placement, and only data paths are timed,
-because the reset net is not yet buffered. `make synth` writes both figures to
-build/syn/<unit>_full_slack.txt. The results are listed in the following
-table.
+syn/constraints.sdc of the layout. The clock is 600 MHz (1,667 ps). The RAM
+wrappers map every cell store and table over 4,096 bits to fakeram7 macros
+and every list array to fakeregfile_128x64 macros. Slack is taken at the
+slow (SS) corner with ideal clocks before placement, and only data paths are
+timed, because the reset net is not yet buffered.
 
-| unit | worst setup slack (ps) | standard cells | RAM macros | measured by |
-|---|---|---|---|---|
-| jx_copy_sel | +235.1 | 76,122 | 0 | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
-| jx_matcher | +262.0 | 58,788 | 0 | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
-| jx_alloc | +524.2 | 249,571 | 0 | `make synth SYN_TOP=jx_alloc SYN_SIZE=full` |
-| jx_mid_buf | +16.1 | 58,554 | 36 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
-| jx_output | +120.2 | 64,010 | 36 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
-| jx_ibm | +43.4 | 80,479 | 36 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
-| jx_group_table | +174.6 | 3,091 | 8 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
-| jx_egress | +283.9 | 22,669 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
-| jx_ingress | +369.3 | 13,602 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
-| jx_ctrl | +656.4 | 32,155 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
-| jx_cong | +685.4 | 15,418 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
-| jx_slot_timer | +844.5 | 308 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
+The port delays are budgets that add up to the clock, so a path that crosses
+from one unit into the next is timed in full by the two unit runs. Every unit
+output must be valid 400 ps after the clock (output delay 1,267 ps), and every
+unit input arrives 500 ps after the clock (input delay 500 ps), which leaves
+100 ps for the wire and the small OR of the head reports at the top level.
+The corrected cell words of the three buffers (`rd_word*`, `dl_word*` and
+`eg_word*` toward `ib_word*`, `mb_dl_word*` and `ob_word*`) leave a RAM macro
+through the SEC-DED decoder, so that interface gives the driver 1,167 ps and
+the receiver, which registers the word behind a small multiplexer, 400 ps.
+doc/architecture.rst section 2.4 gives the rule. `make synth` writes the
+worst slack to build/syn/<unit>_full_slack.txt and lists in
+build/syn/<unit>_full_budget.txt every output port that misses its budget or
+is reached from an input through logic alone. It fails on negative slack or
+on a list that is not empty. Every row below has an empty list. The results
+are listed in the following table.
 
-The rows of jx_copy_sel and jx_cong were synthesized before two later
-changes and have not been run again: the copy selector's 16-bit LFSR for the
-size of the pointer's extra step, and the congestion monitor's budget and
-per-pair cap, which are constants of its threshold.
+| unit | worst setup slack (ps) | standard cells | RAM macros | budget list | measured by |
+|---|---|---|---|---|---|
+| jx_copy_sel | +241.2 | 76,735 | 0 | 0 | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
+| jx_matcher | +291.4 | 58,246 | 0 | 0 | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
+| jx_alloc | +205.2 | 249,571 | 0 | 0 | `make synth SYN_TOP=jx_alloc SYN_SIZE=full` |
+| jx_mid_buf | +40.2 | 18,942 | 39 | 0 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
+| jx_output | +87.8 | 55,782 | 38 | 0 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
+| jx_ibm | +37.0 | 41,665 | 40 | 0 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
+| jx_group_table | +174.2 | 3,168 | 8 | 0 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
+| jx_egress | +68.9 | 24,546 | 0 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+| jx_ingress | +202.3 | 13,631 | 0 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
+| jx_ctrl | +264.4 | 32,282 | 0 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
+| jx_cong | +300.8 | 15,235 | 0 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
+| jx_slot_timer | +212.0 | 308 | 0 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
 
-The copy selector of the 4-port reduced build has +675.6 ps and 4,789 cells
-(`make synth SYN_TOP=jx_copy_sel SYN_SIZE=reduced`).
+Under the budgets four units needed changes. The egress now drives its AXI
+outputs and `ob_req` from flops, the ingress registers `s_axis_tready` and its
+take of a free slot, the group table registers its lookup grant, and the
+matcher drives the match straight from its result registers. Each of these
+had a path from an input port to an output port, which no budget can time.
+The middle buffer drives `reserve_ok` from flops and leaves the VOQ granted
+in the current SC to the matcher's own mask, and it takes the phase of its
+word outputs from a register. No stage was added to the cell path, so the
+unicast latency stays at 38 cycles and the broadcast skew at 0
+(`make tb-run-latency` and `make tb-run-bcast_skew`). A write of `EG_CREDIT`
+now takes effect one cycle later (interface section 5.3).
 
-The first runs of the middle buffer and the output buffer failed, at
--411.2 ps and -8.5 ps. Both read a 576-bit word from the macros, correct it
-and drive it toward a crossbar in the same cycle. The middle buffer selected
-the bank of that word and the address of each bank from sc_phase, which
-arrives late, so both selects now come from registers that are loaded one
-cycle ahead. The SEC-DED corrector now applies its flip mask without a
-priority chain, and with it the output buffer passed. No stage was added, so
-the unicast latency stays at 38 cycles and the broadcast skew at 0
-(`make tb-run-latency` and `make tb-run-bcast_skew`). The allocator did not
-pass the flow at first, because its 512 sequence counters were declared as
-an array and taken for a 6,144-bit memory. They are now one flat vector.
+The list arrays of the input, middle and output buffers are in register
+files, which took the standard cells of jx_ibm from 80,479 to 41,665, of
+jx_mid_buf from 58,554 to 18,942 and of jx_output from 64,010 to 55,782.
+Before the change the four arrays (flops, write enables and read
+multiplexers) were 47% of the cells of the input buffer at 16 ports and 45%
+at 4, so most of that unit is its ingress skid FIFOs, its read register and
+decoder and its queue state. In the middle buffer they were 69% at 16 ports
+and 76% at 4. These shares were measured with Yosys, mapped to ASAP7 cells,
+on the unit and on the same array code in a module of its own.
 
 The whole jx_top at full size was run once
 (`make synth SYN_TOP=jx_top SYN_SIZE=full`) with a wall-clock limit of 60
@@ -182,7 +203,8 @@ minutes, while Yosys was optimizing the flattened design in generic gates
 and before ABC maps it to ASAP7 cells, the kernel stopped Yosys for lack of
 memory on the shared 24 GB machine, at 9.4 GB resident. The units were
 therefore synthesized one by one from the same configuration and
-constraints, as described above.
+constraints, as described above. That run was made before the register
+files and has not been repeated.
 
 ### Layout of the reduced build
 
@@ -234,7 +256,10 @@ worst hold slack (BC).
 
 The figures below are printed by `make pnr-report`, which also checks that
 every port other than a clock has both a minimum and a maximum delay in the
-final constraints. Each row names the commit its unit was laid out on. The
+final constraints. The first layout of jx_ctrl (commit e39a133) missed the BC
+hold figure by 3.8 ps. syn/config.mk now repairs hold to 20 ps above zero
+(`HOLD_SLACK_MARGIN`), and the second layout, under the port budgets, met it
+with +18.6 ps. Each row names the commit its unit was laid out on. The
 jx_copy_sel row has the LFSR of the pointer step, and the jx_cong row has
 the budget and the cap of the present threshold.
 
@@ -243,7 +268,7 @@ the budget and the cap of the present threshold.
 | jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
-| jx_ctrl (misses BC hold) | e39a133 | 10,470 | 0 | 1,664.0 | +454.4 / +47.2 | +782.4 / -3.8 | 0 | 0 |
+| jx_ctrl | cd2349d | 10,600 | 0 | 1,673.1 | +181.7 / +49.8 | +297.3 / +18.6 | 0 | 0 |
 | jx_copy_sel | a8eb416 | 4,776 | 0 | 646.1 | +430.1 / +55.5 | +821.7 / +17.1 | 0 | 0 |
 | jx_cong | a8eb416 | 2,608 | 0 | 377.0 | +600.5 / +25.2 | +911.0 / +17.7 | 0 | 0 |
 
@@ -384,7 +409,10 @@ its layout is not complete (see the `make pnr` line).
   8 GB on its own, and its outputs have since been registered. jx_alloc
   reached detailed routing on its second attempt with 11,177 violations
   after the first iteration and was stopped. jx_mid_buf stopped in clock
-  tree synthesis on its first attempt (next item). @CTRL_LINE@ jx_ibm,
+  tree synthesis on its first attempt (next item). jx_ctrl meets every
+  figure on its second layout (commit cd2349d, under the port budgets),
+  whose RTL predates the STATUS fatal flag and the injection arms of the
+  output-buffer lists, and it has not been laid out on the present RTL. jx_ibm,
   jx_output and jx_ingress have not been laid out on this tree.
 - The corrected-word outputs of the middle buffer do not meet their budget
   after clock tree synthesis. In the first layout of the reduced jx_mid_buf
@@ -406,10 +434,11 @@ its layout is not complete (see the `make pnr` line).
   bound checkers.
 - Mutant row m02 is waived, with its reason in dv/mutants/mutants.tsv. Row
   m23 left the table because its line is gone with the old copy selector
-  segment, and m31 was drawn in its place. Rows m09 (matcher hold register)
-  and m20 (middle-buffer link read) left it because their lines are gone
-  with the registered match and the register files, and m33 and m34 were
-  drawn in their place.
+  segment, and m31 was drawn in its place. Rows m09 (matcher hold register),
+  m20 (middle-buffer link read) and m17 (middle-buffer word-out phase) left
+  it because their lines are gone with the registered match, the register
+  files and the registered word-out phase, and m33, m34 and m35 were drawn
+  in their place.
 - The pipeline model of `make model` leaves out the staleness of the
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
