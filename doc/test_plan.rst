@@ -710,7 +710,13 @@ odd count gives its extra row to the class that the table has fewer of, so
 the table keeps 15 control and 15 datapath rows.
 Row m21 was waived, because its test ``random_mixed`` did not catch it.
 It now names ``slot_sync``, whose bound checker of the slot timer fails
-on it, and ``make mutants MUTANT_ARGS=m21`` reports it killed.
+on it, and ``make mutants MUTANT_ARGS=m21`` reports it killed. Rows m09 and
+m20 left the table when the match came straight from the matcher's result
+registers and the list arrays moved into register files, and row m17 when
+the middle buffer took its word-out phase from a register. Rows m33, m34
+and m35 were drawn in their places, one row at a time with
+``draw.py draw --count 1`` and its default seed, so each went to the
+control class that the table then had fewer of. All three are killed.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
