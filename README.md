@@ -424,6 +424,12 @@ its layout is not complete (see the `make pnr` line).
   buffer and let the receivers take it one phase later, which adds one cycle
   to the cell path (39 of the 48 allowed) and needs the bank phases of
   architecture section 2.3 moved by one. It has not been built.
+- The list register files, the port budgets, the registered match, egress,
+  ingress and group-table outputs, and the matcher's own mask of the VOQ it
+  has just granted change the architecture, but they have not had the
+  independent review that doc/design_review.rst records for the plan. They
+  were checked by the top-level suites at both sizes, the bound checkers and
+  the bounded proofs only.
 - The netlist tests (`make gate-tb`, `make gate-reset`) were last run on
   commit f36c8a4, before the list arrays moved into register files and
   before the registered egress, ingress, group table and matcher outputs.
