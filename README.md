@@ -86,22 +86,18 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` (commit dd2b1ef, empty HOME) took
-1,702 s, while a layout and two unit syntheses ran beside it on the same
-8-core machine. Five targets passed. `make mutants` failed on one row, m17,
-whose line had gone with the registered word-out phase of the middle buffer
-in that commit. The row was then replaced by m35, which
-`make mutants MUTANT_ARGS=m35` reports killed, and the full run was not
-repeated. Each target's time, side by side, is given below.
+The last clean-clone run of `.ci/run` (commit fc18eb8, empty HOME) passed
+all six targets in 1,086 s on the otherwise idle 8-core machine. Each
+target's time, side by side, is given below.
 
 | target | time (s) |
 |---|---|
-| `make lint` | 199 |
-| `make elab` | 470 |
-| `make test` | 1,271 |
-| `make formal` | 647 |
-| `make coverage` | 1,414 |
-| `make mutants` | 1,232 |
+| `make lint` | 89 |
+| `make elab` | 229 |
+| `make test` | 982 |
+| `make formal` | 314 |
+| `make coverage` | 747 |
+| `make mutants` | 857 |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -124,13 +120,12 @@ the customer's.
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.3% (922 of 938) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants`, and `make mutants MUTANT_ARGS=m35` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis row comes from the
-clean-clone CI run of commit dd2b1ef, where the waived mutant row m02
-survived, 28 rows were killed and m17 reported its line gone. Row m35,
-drawn in place of m17, is killed by `make mutants MUTANT_ARGS=m35`.
+clean-clone CI run of commit fc18eb8, where the waived mutant row m02
+survived and the other 29 were killed.
 
 ### Synthesis of the full build
 
