@@ -196,13 +196,11 @@ module jx_output (
   assign inj_write[`JX_INJ_LINK] = link_write;
   assign inj_write[`JX_INJ_FREE] = free_valid;
 
-  integer ia;
+  localparam [ARRAYS-1:0] ARMS_KEPT = ~({{(ARRAYS - 1) {1'b0}}, 1'b1} << `JX_INJ_DESC);
+
   always @(posedge clk) begin
-    for (ia = 0; ia < ARRAYS; ia = ia + 1) begin
-      if (rst || ia == `JX_INJ_DESC) inj_armed_reg[ia] <= 1'b0;
-      else if (inj_write[ia]) inj_armed_reg[ia] <= inj_arm[ia];
-      else inj_armed_reg[ia] <= inj_armed_reg[ia] || inj_arm[ia];
-    end
+    if (rst) inj_armed_reg <= {ARRAYS{1'b0}};
+    else inj_armed_reg <= (inj_arm | (inj_armed_reg & ~inj_write)) & ARMS_KEPT;
   end
 
   // Read data
