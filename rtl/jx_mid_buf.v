@@ -361,34 +361,56 @@ module jx_mid_buf (
   endgenerate
 
   // Word read in the previous phase. The phase is taken from a register,
-  // because phases 0 to 3 are always followed by the next one, so no input
-  // reaches the word outputs through logic.
-  reg  out_phase_reg;
+  // because phases 0 to 3 are always followed by the next one.
+  reg out_phase_reg;
 
   always @(posedge clk) begin
     if (rst) out_phase_reg <= 1'b0;
     else out_phase_reg <= rd_phase;
   end
 
-  wire word_out_valid = out_phase_reg && dl_word_valid_reg;
-  wire word_own = word_out_valid && !(dl_poison_reg && !dl_anon_reg);
-  wire word_corr;
-  wire word_uncorr;
+  wire          word_read_valid = out_phase_reg && dl_word_valid_reg;
+  wire          word_own = word_read_valid && !(dl_poison_reg && !dl_anon_reg);
+  wire [WW-1:0] word_fixed;
+  wire          word_corr;
+  wire          word_uncorr;
 
   jx_word_dec u_word_dec (
       .word_in   (bank_rdata[out_bank_reg]),
-      .word_out  (dl_word),
+      .word_out  (word_fixed),
       .err_corr  (word_corr),
       .err_uncorr(word_uncorr)
   );
+
+  // Corrected word out
+  // The macro clock arrives late after the clock tree and the decode takes
+  // most of a cycle, so the word is registered and leaves one phase later.
+  reg          word_out_valid_reg;
+  reg          word_out_kill_reg;
+  reg [WW-1:0] word_out_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      word_out_valid_reg <= 1'b0;
+      word_out_kill_reg  <= 1'b0;
+    end else begin
+      word_out_valid_reg <= word_read_valid;
+      word_out_kill_reg  <= word_read_valid && (word_uncorr || dl_poison_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    word_out_reg <= word_fixed;
+  end
 
   assign dl_valid      = dl_valid_reg;
   assign dl_input      = dl_input_reg;
   assign dl_class      = dl_class_reg;
   assign dl_seq        = dl_seq_reg;
   assign dl_anon       = dl_anon_reg;
-  assign dl_word_valid = word_out_valid;
-  assign dl_word_kill  = word_out_valid && (word_uncorr || dl_poison_reg);
+  assign dl_word_valid = word_out_valid_reg;
+  assign dl_word       = word_out_reg;
+  assign dl_word_kill  = word_out_kill_reg;
 
   // ==========================================================================
   // Copy and delivery registers

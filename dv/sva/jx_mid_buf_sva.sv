@@ -225,10 +225,10 @@ module jx_mid_buf_sva (
 
   a_dl_word_phase :
   assert property (@(posedge clk) disable iff (rst)
-      dl_word_valid |-> dl_valid && sc_phase >= 3'd1 && sc_phase <= 3'd4);
+      dl_word_valid |-> dl_valid && sc_phase >= 3'd2 && sc_phase <= 3'd5);
 
   a_dl_words :
-  assert property (@(posedge clk) disable iff (rst) sc_start && gnt_valid |=> dl_word_valid [* 4]);
+  assert property (@(posedge clk) disable iff (rst) sc_start && gnt_valid |=> ##1 dl_word_valid [* 4]);
 
   a_kill_poison :
   assert property (@(posedge clk) disable iff (rst)
