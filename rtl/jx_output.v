@@ -103,8 +103,6 @@ module jx_output (
   reg     [    SW-1:0] desc_seq_reg;
   reg                  desc_anon_reg;
   reg                  kill_reg;
-  reg                  word_valid_reg;
-  reg     [    WW-1:0] word_reg;
   reg     [ARRAYS-1:0] inj_armed_reg;
   integer              fi;
 
@@ -126,23 +124,26 @@ module jx_output (
   wire          alloc_ready;
   wire [CW-1:0] alloc_slot;
 
-  // Word and descriptor capture
+  // Words of the copy arrive in phases 2 to 5. The kill of word 3 comes in
+  // the filing phase, so the filing takes it straight from the bus.
+  wire word_in = in_valid && dl_word_valid_sel;
+  wire word_kill = word_in && dl_kill_sel;
+  wire copy_kill = kill_reg || word_kill;
+
+  // Kill and descriptor capture
   always @(posedge clk) begin
     if (rst) begin
-      word_valid_reg <= 1'b0;
-      kill_reg       <= 1'b0;
-      desc_anon_reg  <= 1'b0;
+      kill_reg      <= 1'b0;
+      desc_anon_reg <= 1'b0;
     end else begin
-      word_valid_reg <= in_valid && dl_word_valid_sel;
       if (sc_start) kill_reg <= 1'b0;
-      else if (in_valid && dl_word_valid_sel && dl_kill_sel) kill_reg <= 1'b1;
+      else if (word_kill) kill_reg <= 1'b1;
       // A missing descriptor is filed like an anonymous token
       if (in_valid && sc_phase == PHASE_DESC) desc_anon_reg <= dl_anon_sel || !dl_valid_sel;
     end
   end
 
   always @(posedge clk) begin
-    word_reg <= dl_word_sel;
     if (alloc) slot_cur_reg <= alloc_slot;
     if (in_valid && sc_phase == PHASE_DESC) begin
       desc_input_reg <= dl_input_sel;
@@ -164,12 +165,12 @@ module jx_output (
   wire [3:0] bank_rd;
   wire [WW-1:0] bank_rdata[0:3];
   wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
-  wire [WW-1:0] bank_wdata = word_reg ^ inj_mask;
+  wire [WW-1:0] bank_wdata = dl_word_sel ^ inj_mask;
 
   genvar gb;
   generate
     for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
-      assign bank_wr[gb] = in_valid && word_valid_reg && (sc_phase == gb + 2);
+      assign bank_wr[gb] = word_in && (sc_phase == gb + 2);
       assign bank_rd[gb] = rd_active_reg && (sc_phase == gb);
 
       jx_sp_ram #(
@@ -219,9 +220,29 @@ module jx_output (
       .err_uncorr(rd_uncorr)
   );
 
-  assign eg_word_valid = rd_pipe_valid_reg;
-  assign eg_word       = rd_fixed[`JX_DATA_W-1:0];
-  assign eg_word_bad   = rd_pipe_valid_reg && rd_uncorr;
+  // Corrected word out, registered for the same reason as in the middle
+  // buffer
+  reg                  eg_valid_reg;
+  reg                  eg_bad_reg;
+  reg [`JX_DATA_W-1:0] eg_word_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eg_valid_reg <= 1'b0;
+      eg_bad_reg   <= 1'b0;
+    end else begin
+      eg_valid_reg <= rd_pipe_valid_reg;
+      eg_bad_reg   <= rd_pipe_valid_reg && rd_uncorr;
+    end
+  end
+
+  always @(posedge clk) begin
+    eg_word_reg <= rd_fixed[`JX_DATA_W-1:0];
+  end
+
+  assign eg_word_valid = eg_valid_reg;
+  assign eg_word       = eg_word_reg;
+  assign eg_word_bad   = eg_bad_reg;
 
   wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == 2'd3);
 
@@ -250,9 +271,9 @@ module jx_output (
   // An early kill token keeps its slot until it is reached. Tags then never
   // outnumber slots, so tag t belongs to slot t and the array cannot overflow.
   wire file_hold = file_ahead;
-  wire file_free = file_anon || file_late || (file_inorder && kill_reg);
+  wire file_free = file_anon || file_late || (file_inorder && copy_kill);
   wire file_lost = file_anon || file_late;
-  wire file_append = file_inorder && !kill_reg;
+  wire file_append = file_inorder && !copy_kill;
 
   // ==========================================================================
   // Held-tag array and chain release
@@ -469,7 +490,7 @@ module jx_output (
     if (file_hold) begin
       tag_pair_reg[slot_cur_reg]  <= arr_pair;
       tag_seq_reg[slot_cur_reg]   <= desc_seq_reg;
-      tag_token_reg[slot_cur_reg] <= kill_reg;
+      tag_token_reg[slot_cur_reg] <= copy_kill;
     end
   end
 
@@ -594,7 +615,7 @@ module jx_output (
       else if (token_free) cr_class_reg <= s2_pair_reg[PAIR_W-1];
       else cr_class_reg <= rd_class_reg;
 
-      evt_kill_reg   <= file && kill_reg && !desc_anon_reg;
+      evt_kill_reg   <= file && copy_kill && !desc_anon_reg;
       evt_loss_reg   <= fire_any;
       evt_late_reg   <= file_late;
       evt_corr_reg   <= (rd_pipe_valid_reg && rd_corr) || list_corr;

@@ -60,7 +60,7 @@ module jx_output_sva (
   endgenerate
 
   a_read_phase :
-  assert property (@(posedge clk) disable iff (rst) eg_word_valid |-> sc_phase >= 3'd1 && sc_phase <= 3'd4);
+  assert property (@(posedge clk) disable iff (rst) eg_word_valid |-> sc_phase >= 3'd2 && sc_phase <= 3'd5);
 
   // ==========================================================================
   // Slots and credits

@@ -172,6 +172,9 @@ class Bench {
   int read_pct_ = 60;
   bool rd_pending_ = false;
   int rd_class_ = 0;
+  // A request in phase 5 can meet the last word of the read before it
+  bool rd_queued_ = false;
+  int rd_queued_class_ = 0;
   int rd_words_ = 0;
   uint32_t rd_data_[4][kDataWords32] = {};
   bool rd_bad_[4] = {};
@@ -429,7 +432,8 @@ void Bench::drive_delivery() {
     if ((seq >> b) & 1) wd |= (1u << (bit % 32));
     else wd &= ~(1u << (bit % 32));
   }
-  int word = phase_ - 1;
+  // Word b in phase b+2
+  int word = phase_ - 2;
   bool wv = word >= 0 && word <= 3;
   set_bit(t->mb_dl_word_valid, m, wv);
   set_bit(t->mb_dl_word_kill, m, wv && c.kill && word == c.kill_word);
@@ -567,15 +571,21 @@ void Bench::cycle() {
   // Egress read request in phase 5
   t->eg_req = 0;
   t->eg_req_class = 0;
-  if (phase_ == 5 && reads_on_ && !in_reset_ && !rd_pending_ && pct(rng_) < read_pct_) {
+  bool rd_room = !rd_pending_ || (rd_words_ == 3 && !rd_queued_);
+  if (phase_ == 5 && reads_on_ && !in_reset_ && rd_room && pct(rng_) < read_pct_) {
     int avail = t->eg_avail;
     if (avail) {
       int cls = (avail == 3) ? static_cast<int>(rng_() & 1) : (avail == 2 ? 1 : 0);
       t->eg_req = 1;
       t->eg_req_class = cls;
-      rd_pending_ = true;
-      rd_class_ = cls;
-      rd_words_ = 0;
+      if (rd_pending_) {
+        rd_queued_ = true;
+        rd_queued_class_ = cls;
+      } else {
+        rd_pending_ = true;
+        rd_class_ = cls;
+        rd_words_ = 0;
+      }
     }
   }
 
@@ -670,7 +680,15 @@ void Bench::observe() {
       for (int k = 0; k < kDataWords32; k++) rd_data_[rd_words_][k] = t->eg_word[k];
       rd_bad_[rd_words_] = t->eg_word_bad;
       rd_words_++;
-      if (rd_words_ == 4) check_read();
+      if (rd_words_ == 4) {
+        check_read();
+        if (rd_queued_) {
+          rd_pending_ = true;
+          rd_class_ = rd_queued_class_;
+          rd_words_ = 0;
+          rd_queued_ = false;
+        }
+      }
     }
   }
 }
@@ -799,6 +817,7 @@ void Bench::reset_all(int cycles) {
   hold_ = true;
   dl_active_ = false;
   rd_pending_ = false;
+  rd_queued_ = false;
   for (int k = 0; k < cycles; k++) cycle();
   t->rst = 0;
   in_reset_ = false;
