@@ -156,15 +156,15 @@ void Bench::cycle() {
   }
   t->ob_avail = (queue_[0].empty() ? 0 : 1) | (queue_[1].empty() ? 0 : 2);
 
-  // Read words in phases 1..4 of the SC after the request
+  // Read words in phases 2..5 of the SC after the request
   if (sc_start && read_armed_) {
     read_armed_ = false;
     read_active_ = true;
   }
   t->ob_word_valid = 0;
   t->ob_word_bad = 0;
-  if (read_active_ && phase_ >= 1 && phase_ <= 4) {
-    int w = phase_ - 1;
+  if (read_active_ && phase_ >= 2 && phase_ <= 5) {
+    int w = phase_ - 2;
     t->ob_word_valid = 1;
     t->ob_word_bad = read_cell_.bad[w];
     for (int k = 0; k < 16; k++) t->ob_word[k] = word_bits(read_cell_.id, w, k);
