@@ -38,16 +38,8 @@ proc jx_match_any {name patterns} {
   return 0
 }
 
-# Corrected cell words leave the input, middle and output buffers straight
-# from a RAM macro through the SEC-DED decoder, and each receiver registers
-# them behind a small multiplexer. These interfaces split the cycle the
-# other way round (see the word budgets below).
-set word_out_patterns {rd_word* dl_word* eg_word*}
-set word_in_patterns  {ib_word* mb_dl_word* ob_word*}
-
 set apb_inputs   {}
 set async_inputs {}
-set word_inputs  {}
 set core_inputs  {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
@@ -57,22 +49,17 @@ foreach port [all_inputs] {
     lappend apb_inputs $port
   } elseif {[jx_match_any $name $async_patterns]} {
     lappend async_inputs $port
-  } elseif {[jx_match_any $name $word_in_patterns]} {
-    lappend word_inputs $port
   } else {
     lappend core_inputs $port
   }
 }
 
 set apb_outputs  {}
-set word_outputs {}
 set core_outputs {}
 foreach port [all_outputs] {
   set name [get_full_name $port]
   if {[jx_match_any $name $apb_patterns]} {
     lappend apb_outputs $port
-  } elseif {[jx_match_any $name $word_out_patterns]} {
-    lappend word_outputs $port
   } else {
     lappend core_outputs $port
   }
@@ -106,11 +93,6 @@ set core_in_max   [expr {$core_out_budget + $wire_margin}]
 set core_in_min   40
 set core_out_min  -40
 
-# Word interfaces: the driver has word_out_budget after its clock, and the
-# receiver the rest of the period less wire_margin
-set word_out_budget 1167
-set word_out_max  [expr {$clk_period - $word_out_budget}]
-set word_in_max   [expr {$word_out_budget + $wire_margin}]
 set apb_in_max    3000
 set apb_in_min    100
 set apb_out_max   3000
@@ -140,7 +122,6 @@ proc jx_port_delays {clock_name inputs outputs in_max in_min out_max out_min} {
 }
 
 jx_port_delays clk $core_inputs $core_outputs $core_in_max $core_in_min $core_out_max $core_out_min
-jx_port_delays clk $word_inputs $word_outputs $word_in_max $core_in_min $word_out_max $core_out_min
 
 if {[llength $apb_clock_port] > 0} {
   jx_port_delays pclk $apb_inputs $apb_outputs $apb_in_max $apb_in_min $apb_out_max $apb_out_min
