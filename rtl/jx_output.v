@@ -167,6 +167,20 @@ module jx_output (
   wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = dl_word_sel ^ inj_mask;
 
+  // The address select of a bank is decoded from the phase one cycle ahead,
+  // to keep the delivery bus and its multiplexer off the macro addresses.
+  // Phases 1 to 4 always follow their predecessor, so the select is exact.
+  reg [3:0] bank_wr_slot_reg;
+
+  always @(posedge clk) begin : bank_phase
+    integer b;
+    if (rst) begin
+      bank_wr_slot_reg <= 4'd0;
+    end else begin
+      for (b = 0; b < 4; b = b + 1) bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + 3'd1);
+    end
+  end
+
   genvar gb;
   generate
     for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
@@ -180,7 +194,7 @@ module jx_output (
           .clk  (clk),
           .ce   (bank_wr[gb] || bank_rd[gb]),
           .we   (bank_wr[gb]),
-          .addr (bank_wr[gb] ? slot_cur_reg : rd_slot_reg),
+          .addr (bank_wr_slot_reg[gb] ? slot_cur_reg : rd_slot_reg),
           .wdata(bank_wdata),
           .rdata(bank_rdata[gb])
       );
@@ -220,8 +234,9 @@ module jx_output (
       .err_uncorr(rd_uncorr)
   );
 
-  // Corrected word out, registered for the same reason as in the middle
-  // buffer
+  // Corrected word out
+  // The decode after the late macro clock takes most of a cycle, so the word
+  // is registered before it leaves.
   reg                  eg_valid_reg;
   reg                  eg_bad_reg;
   reg [`JX_DATA_W-1:0] eg_word_reg;

@@ -18,6 +18,7 @@ module jx_output_sva (
     input wire                         eg_word_valid,
     input wire [                  3:0] bank_wr,
     input wire [                  3:0] bank_rd,
+    input wire [                  3:0] bank_wr_slot,
     input wire                         alloc,
     input wire                         free_any,
     input wire                         list_uncorr,
@@ -56,6 +57,14 @@ module jx_output_sva (
     for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
       a_bank_single :
       assert property (@(posedge clk) disable iff (rst) !(bank_wr[gb] && bank_rd[gb]));
+
+      // The registered address select names the slot of every write and
+      // the read slot of every read
+      a_bank_write_addr :
+      assert property (@(posedge clk) disable iff (rst) bank_wr[gb] |-> bank_wr_slot[gb]);
+
+      a_bank_read_addr :
+      assert property (@(posedge clk) disable iff (rst) bank_rd[gb] |-> !bank_wr_slot[gb]);
     end
   endgenerate
 
@@ -138,6 +147,7 @@ bind jx_output jx_output_sva u_sva (
     .eg_word_valid(eg_word_valid),
     .bank_wr      (bank_wr),
     .bank_rd      (bank_rd),
+    .bank_wr_slot (bank_wr_slot_reg),
     .alloc        (alloc),
     .free_any     (alloc_ready),
     .list_uncorr  (list_uncorr),
