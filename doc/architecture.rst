@@ -131,12 +131,13 @@ n+2      ``cp_*`` and ``alloc_unused`` hold the copies. Input buffer ``i`` reads
          linked into its VOQ by the end of the SC.
 g        The matcher computes ``M_g``, counting the copies that ``cp_*`` held in SC ``g-1``.
 g+1      ``gnt_*`` and ``out_*`` hold ``M_g``. A granted middle buffer reads word ``b`` of its VOQ head from bank
-         ``b`` in phase ``b`` and drives ``dl_word`` in phase ``b+1``, with ``dl_valid`` and the descriptor in
-         phases 1 to 5. The output writes word ``b`` into its bank ``b`` in phase ``b+2`` and files the copy at the
-         end of the SC.
+         ``b`` in phase ``b``, corrects and registers it in phase ``b+1`` and drives ``dl_word`` in phase ``b+2``,
+         with ``dl_valid`` and the descriptor in phases 1 to 5. The output writes word ``b`` into its bank ``b`` in
+         the phase it arrives and files the copy at the end of the SC.
 g+2      ``eg_avail`` shows released cells from phase 0. The egress requests one cell with ``ob_req`` in phase 5.
-g+3      The output reads word ``b`` of that cell in phase ``b`` and presents it in phase ``b+1``. The egress sends
-         beats ``2b`` and ``2b+1``, the first beat as early as phase 2.
+g+3      The output reads word ``b`` of that cell in phase ``b``, corrects and registers it in phase ``b+1`` and
+         presents it in phase ``b+2``. The egress sends beats ``2b`` and ``2b+1``, the first beat as early as
+         phase 3.
 =======  =========================================================================================================
 
 Every stage has a fixed latency, so the latency of an uncontended unicast
@@ -165,16 +166,18 @@ starts egress in the same cycle.
 
 Every cell store is built from single-port banks, and the phases in the table
 below keep every bank to one access per cycle. Each store asserts that no
-bank sees two accesses in one cycle.
+bank sees two accesses in one cycle. Each store corrects a word in the cycle
+after its read and drives it from a register in the cycle after that, in the
+phase given in the last column.
 
-==============  ====================================  =================================================
-Store           Write of word b                       Read of word b
-==============  ====================================  =================================================
-input buffer    free cycles of bank b, through a      phase b (copy path)
-                small skid per bank
-middle buffer   phase b+2                             phase b
-output buffer   phase b+2                             phase b
-==============  ====================================  =================================================
+==============  ==============================  ===================  ===================
+Store           Write of word b                 Read of word b       Corrected word out
+==============  ==============================  ===================  ===================
+input buffer    free cycles of bank b, through  phase b (copy path)  phase b+1
+                a small skid per bank
+middle buffer   phase b+2                       phase b              phase b+2
+output buffer   phase b+2                       phase b              phase b+2
+==============  ==============================  ===================  ===================
 
 2.4 Port budgets
 ----------------
@@ -196,15 +199,16 @@ listed in the table below, in ps.
 Port group             Driver  Output delay  Wire margin  Input delay  Receiver logic
 =====================  ======  ============  ===========  ===========  ==============
 core                   400     1,267         100          500          1,167
-corrected words        1,167   500           100          1,267        400
 =====================  ======  ============  ===========  ===========  ==============
 
-The corrected-word group holds the cell words that leave the input, middle
-and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*`` at the
-driver, ``ib_word*``, ``mb_dl_word*`` and ``ob_word*`` at the receiver). Each
-buffer reads the word from a RAM macro and corrects it in the cycle that it
-drives the word, so the driver takes most of the cycle. The receiver
-registers the word behind a small multiplexer.
+Every unit output is driven by a flop, the corrected cell words of the input,
+middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
+included. Each buffer reads a word from a RAM macro, corrects it in the next
+cycle and registers it, and drives it one cycle later. The decoder takes most
+of a cycle, and after clock tree synthesis the clock of the large macros
+arrives about 140 ps later than that of the flops, so a word driven straight
+from the decoder cannot meet a budget that also leaves the receiver time to
+write it into its own bank.
 
 The AXI valid and ready outputs of the ports (``m_axis_tvalid`` and
 ``s_axis_tready``) are gated with the unit reset, because the core reset
@@ -429,7 +433,7 @@ Signal                 Width        From, to            Meaning
 ``dl_class``           P            MB, outputs         class of the copy
 ``dl_seq``             P x SW       MB, outputs         sequence number, don't care when ``dl_anon``
 ``dl_anon``            P            MB, outputs         descriptor uncorrectable
-``dl_word_valid``      P            MB, outputs         word b in phase b+1
+``dl_word_valid``      P            MB, outputs         word b in phase b+2
 ``dl_word``            P x WW       MB, outputs         corrected word
 ``dl_word_kill``       P            MB, outputs         word uncorrectable or cell poisoned
 =====================  ===========  ==================  ==========================================================
@@ -469,7 +473,7 @@ Signal                 Width        From, to            Meaning
 ``ob_avail``           P x 2        output, egress      class queue nonempty
 ``ob_req``             P            egress, output      request one cell, phase 5 only
 ``ob_req_class``       P            egress, output      class of the request
-``ob_word_valid``      P            output, egress      word b in phase b+1 of the next SC
+``ob_word_valid``      P            output, egress      word b in phase b+2 of the next SC
 ``ob_word``            P x 512      output, egress      corrected data
 ``ob_word_bad``        P            output, egress      word uncorrectable
 =====================  ===========  ==================  ==========================================================
@@ -1058,7 +1062,7 @@ frees its slot after the egress has read its last word. A word that is
 uncorrectable at that read sets ``eg_word_bad``. Every freed slot gives one
 ``cr_valid`` pulse with its class. The three sources of a free never meet in
 one cycle. Filing frees a slot in phase 5, an egress read frees it in phase 4
-after its last word, and the release engine halts in phases 4 and 5 of an SC
+after the read of its last word, and the release engine halts in phases 4 and 5 of an SC
 with a delivery and for one cycle where a token release meets an egress read
 (section 10.5). At most one pulse therefore leaves per cycle, and the bound
 checker asserts it.
