@@ -112,19 +112,20 @@ the customer's.
 | delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9994, no drop | `make tb-run-tput_uniform` |
 | delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
-| uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
+| uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 45 of 46 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +37.0 ps (jx_ibm) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +26.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.3% (922 of 938) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. Every figure of the table except the synthesis row comes from the
-clean-clone CI run of commit fc18eb8, where the waived mutant row m02
+queue. The latency row was measured after the corrected cell words were
+registered (synthesis section below). Every other figure of the table except
+the synthesis row comes from the clean-clone CI run of commit fc18eb8, where the waived mutant row m02
 survived and the other 29 were killed.
 
 ### Synthesis of the full build
@@ -142,11 +143,9 @@ from one unit into the next is timed in full by the two unit runs. Every unit
 output must be valid 400 ps after the clock (output delay 1,267 ps), and every
 unit input arrives 500 ps after the clock (input delay 500 ps), which leaves
 100 ps for the wire and the small OR of the head reports at the top level.
-The corrected cell words of the three buffers (`rd_word*`, `dl_word*` and
-`eg_word*` toward `ib_word*`, `mb_dl_word*` and `ob_word*`) leave a RAM macro
-through the SEC-DED decoder, so that interface gives the driver 1,167 ps and
-the receiver, which registers the word behind a small multiplexer, 400 ps.
-doc/architecture.rst section 2.4 gives the rule. `make synth` writes the
+Every unit output comes from a flop, the corrected cell words of the three
+buffers (`rd_word*`, `dl_word*` and `eg_word*`) included, so these budgets
+hold for every port. doc/architecture.rst section 2.4 gives the rule. `make synth` writes the
 worst slack to build/syn/<unit>_full_slack.txt and lists in
 build/syn/<unit>_full_budget.txt every output port that misses its budget or
 is reached from an input through logic alone. It fails on negative slack or
@@ -158,11 +157,11 @@ are listed in the following table.
 | jx_copy_sel | +241.2 | 76,735 | 0 | 0 | `make synth SYN_TOP=jx_copy_sel SYN_SIZE=full` |
 | jx_matcher | +291.4 | 58,246 | 0 | 0 | `make synth SYN_TOP=jx_matcher SYN_SIZE=full` |
 | jx_alloc | +205.2 | 249,571 | 0 | 0 | `make synth SYN_TOP=jx_alloc SYN_SIZE=full` |
-| jx_mid_buf | +40.2 | 18,942 | 39 | 0 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
-| jx_output | +87.8 | 55,782 | 38 | 0 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
+| jx_mid_buf | +26.1 | 18,675 | 39 | 0 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
+| jx_output | +73.8 | 56,001 | 38 | 0 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
 | jx_ibm | +37.0 | 41,665 | 40 | 0 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
 | jx_group_table | +174.2 | 3,168 | 8 | 0 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
-| jx_egress | +68.9 | 24,546 | 0 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+| jx_egress | +266.4 | 24,546 | 0 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
 | jx_ingress | +202.3 | 13,631 | 0 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
 | jx_ctrl | +264.4 | 32,282 | 0 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
 | jx_cong | +300.8 | 15,235 | 0 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
@@ -175,10 +174,23 @@ matcher drives the match straight from its result registers. Each of these
 had a path from an input port to an output port, which no budget can time.
 The middle buffer drives `reserve_ok` from flops and leaves the VOQ granted
 in the current SC to the matcher's own mask, and it takes the phase of its
-word outputs from a register. No stage was added to the cell path, so the
-unicast latency stays at 38 cycles and the broadcast skew at 0
-(`make tb-run-latency` and `make tb-run-bcast_skew`). A write of `EG_CREDIT`
-now takes effect one cycle later (interface section 5.3).
+word outputs from a register. These changes added no stage to the cell
+path. A write of `EG_CREDIT` now takes effect one cycle later (interface
+section 5.3).
+
+The middle and output buffers register their corrected words (`dl_word*` and
+`eg_word*`) behind the SEC-DED decoder, as the input buffer already did, and
+drive word b in phase b+2. After clock tree synthesis the macro clock arrives
+about 140 ps after the clock of the flops, and the first layout of the
+reduced jx_mid_buf showed that a word driven straight from the decoder misses
+its budget there. The output buffer writes each delivered word into its bank
+in the cycle it arrives, so its bank phases are unchanged, and it decodes the
+address select of each bank from a phase register. The register adds one
+cycle to the cell path, so the unicast latency is 39 cycles and the
+broadcast skew stays at 0 (`make tb-run-latency` and
+`make tb-run-bcast_skew`). In the rows above, the worst path of jx_mid_buf is
+`reserve_ok` and that of jx_output is `eg_avail`, both core outputs that
+these changes did not touch.
 
 The list arrays of the input, middle and output buffers are in register
 files, which took the standard cells of jx_ibm from 80,479 to 41,665, of
