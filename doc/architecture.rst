@@ -126,9 +126,10 @@ n        The copy selector computes ``D_n``.
 n+1      ``dec_*`` holds ``D_n``. Each selected input buffer dequeues that queue head and presents its pruned fanout
          on ``head_fanout`` in phases 2 to 5. The allocator maps copies to buffers and stamps sequence numbers.
 n+2      ``cp_*`` and ``alloc_unused`` hold the copies. Input buffer ``i`` reads word ``b`` of the cell from bank
-         ``b`` in phase ``b`` and presents it corrected in phase ``b+1``. The allocator registers the crossbar, so
-         word ``b`` reaches middle buffer ``m`` in phase ``b+2``, where it is written into bank ``b``. The copy is
-         linked into its VOQ by the end of the SC.
+         ``b`` in phase ``b-1`` (bank 0 in phase 5 of SC n+1), corrects it in phase ``b`` and presents it from a
+         register in phase ``b+1``. The allocator registers the crossbar, so word ``b`` reaches middle buffer ``m``
+         in phase ``b+2``, where it is written into bank ``b``. The copy is linked into its VOQ by the end of the
+         SC.
 g        The matcher computes ``M_g``, counting the copies that ``cp_*`` held in SC ``g-1``.
 g+1      ``gnt_*`` and ``out_*`` hold ``M_g``. A granted middle buffer reads word ``b`` of its VOQ head from bank
          ``b`` in phase ``b``, corrects and registers it in phase ``b+1`` and drives ``dl_word`` in phase ``b+2``,
@@ -173,8 +174,8 @@ phase given in the last column.
 ==============  ==============================  ===================  ===================
 Store           Write of word b                 Read of word b       Corrected word out
 ==============  ==============================  ===================  ===================
-input buffer    free cycles of bank b, through  phase b (copy path)  phase b+1
-                a small skid per bank
+input buffer    free cycles of bank b, through  phase b-1 (copy      phase b+1
+                a small skid per bank           path)
 middle buffer   phase b+2                       phase b              phase b+2
 output buffer   phase b+2                       phase b              phase b+2
 ==============  ==============================  ===================  ===================
@@ -205,8 +206,9 @@ Every unit output is driven by a flop, the corrected cell words of the input,
 middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
 included. Each buffer reads a word from a RAM macro, corrects it in the next
 cycle and registers it, and drives it one cycle later. The decoder takes most
-of a cycle, and after clock tree synthesis the clock of the large macros
-arrives about 140 ps later than that of the flops, so a word driven straight
+of a cycle, and in the first layout of the middle buffer (``make pnr
+PNR_UNITS=jx_mid_buf``) the clock of the cell-store macros arrived up to
+140 ps later than that of the flops after clock tree synthesis, so a word driven straight
 from the decoder cannot meet a budget that also leaves the receiver time to
 write it into its own bank.
 
@@ -322,7 +324,7 @@ Signal                 Width        From, to            Meaning
 =====================  ===========  ==================  ==========================================================
 ``ib_free_valid``      P x 1        buffer, ingress     a free cell slot is offered
 ``ib_free_cell``       P x CW       buffer, ingress     offered slot
-``ib_free_take``       P x 1        ingress, buffer     slot taken at the first beat of a cell
+``ib_free_take``       P x 1        ingress, buffer     slot taken, registered after the first beat of a cell
 ``ibw_valid``          P x 1        ingress, buffer     word write request
 ``ibw_ready``          P x 1        buffer, ingress     word write accepted
 ``ibw_cell``           P x CW       ingress, buffer     cell slot
@@ -497,7 +499,7 @@ Signal                                             Width        Meaning
 ``ib_``, ``mb_``, ``ob_ecc_uncorr``                P each       uncorrectable error per store
 ``ib_``, ``mb_``, ``ob_fatal``                     P each       fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
-``inj_gt_arm``, ``inj_ob_arm``                     1, P         arm the group table, or one output buffer
+``inj_gt_arm``, ``inj_ob_arm``                     1, P x 4     arm the group table, or one array of one output
 ``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
 ``inj_pattern``                                    8            code bits 7:0 to flip, held until the next arm
 ``ib_ret_valid``, ``_class``, ``_fanout``          P, P, P x P  counts of a cell lost with its descriptor
@@ -599,8 +601,10 @@ No entry is fetched before the sweep ends, so no cell is offered and no
 release can meet the sweep. After it, a fetch stage reads the entry at the
 head of the ring whenever the stage is empty or is being emptied, and the
 output stage behind it drives ``ib_free_valid`` and ``ib_free_cell`` from
-flops. A slot taken with ``ib_free_take`` is replaced in the next cycle
-whenever the fetch stage holds a cell. A ring position is never read and
+flops. The ingress registers ``ib_free_take``, so it reaches the buffer in
+the cycle after the first beat of the cell. The buffer still offers the taken
+slot in that cycle, and the ingress starts no cell in it. A taken slot is
+replaced in the next cycle whenever the fetch stage holds a cell. A ring position is never read and
 written in one cycle, because the ring and the two stages together never
 hold more than 128 cells.
 

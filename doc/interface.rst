@@ -555,6 +555,12 @@ of the group table hold 0. ``STATUS.fatal`` is set together with interrupt
 cause 2, and only a core reset clears it, so it still shows that a reset is needed after ``INT_STATUS`` has been cleared and
 ``ECC_LOG`` has taken later events.
 
+An output buffer also reports a fatal event, with its ECC source id, when its
+list is found broken: an allocation finds no free slot, or the egress
+requests a cell from an empty class queue. Neither can happen while the list
+is sound (architecture section 10.6), so either follows an earlier
+uncorrectable entry or a fault that ECC did not detect.
+
 9.3 Interrupts and ECC
 ----------------------
 
@@ -583,7 +589,7 @@ Bit  Cause                  Event
 ===  =====================  ==========================================================
 0    ECC corrected          a single-bit error was corrected, any source
 1    ECC uncorrectable      an uncorrectable error, any source, fatal included
-2    fatal                  an uncorrectable link or free-list entry, or a descriptor and its second copy
+2    fatal                  an uncorrectable link or free-list entry, a descriptor and its second copy, or a broken output list
 3    copy killed            a copy was killed by an uncorrectable data error
 4    loss timeout           the loss timer skipped a sequence number
 5    late copy              a copy arrived behind its expected number and was discarded
@@ -658,7 +664,8 @@ free ring and no slot is waiting to be handed out, in phase 4 of an SC ahead of
 the allocation that takes the slot. Ring entries are read only after the first
 128 slots since the core reset have been handed out in ascending order
 (architecture section 10.6). An array stays armed until
-it is written, and arming it again before that has no further effect. Every
+it is written, and arming it again before that has no further effect. An arm
+that arrives in the cycle of that write arms the next write as well. Every
 armed array uses the pattern of the last ``ECC_INJECT`` write, so software
 should let one injection fire before it arms another array with a different
 pattern.
