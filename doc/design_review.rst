@@ -291,36 +291,59 @@ descriptor is as follows.
   buffer at 16 ports (seed 129, 70 with seed 130).
 - R2-2 (``desc_reserve``). ``OUT_LIMIT.low`` is 0 at first, so only the
   in-order copy of one input moves, on the reserved slot, while its later
-  copies queue in every middle buffer. The backlog is kept near 100 copies,
-  below the cap of 128 copies per pair of interface section 4.4, because the
-  input's cells are pruned above it. One descriptor is then destroyed
+  copies queue in every middle buffer. The input holds back while 120 of its
+  copies wait, below the cap of 128 copies per pair of interface section
+  4.4, so none of its cells is pruned. One descriptor is then destroyed
   through ``ECC_INJECT`` while the input pauses, and the monitor names its
-  copy. No other input sends low-class cells to the output. When a few
-  copies are left ahead of the destroyed one in its buffer, a burst of
-  high-class cells holds the output while ``OUT_LIMIT.low`` is raised to 126,
-  so that no match depends on the SC in which the write takes effect. From
-  then on a sweep cell of the high class is sent for each match in which the
-  destroyed copy's buffer and the output have first priority (architecture
-  section 9.3), once that copy will be the head of its VOQ. The test
-  predicts the allocation pointer of the decision that takes the sweep from
-  the selector model's pointer, decision counter and LFSR (architecture
-  section 6.5) and from the cells still in flight. The sweep's fanout is the
-  first outputs other than the pair's, with the FCN that puts its last copy
-  in that buffer. When only an FCN of ``P`` would reach it, the sweep goes
-  to every output. At 4 ports with seed 7 of the simulator, the test passes
-  with its own seed and with seeds 1 to 4. The pointer was predicted for
-  every sweep, 126 later copies reached the output buffer ahead of the
-  destroyed copy, and that copy then took the reserved slot of its class
-  with all 126 shared slots held by them and ``reserve_ok`` 1. It was lost
-  exactly once, the loss timer skipped its number, and the class went on.
-  With seed 5 the destroyed copy's buffer was swept in all 32 first-priority
-  matches in which the copy was its head, but the copy was granted a shared
-  slot after 123 later copies. At 16 ports the same happens with seeds 1 and
-  2 after 90 and 49 later copies. The likely cause is that a backlog below
-  the cap leaves the other buffers without copies for the output in some
-  matches that no sweep holds. With seed 123 at 16 ports one of the first
-  two sweeps missed its predicted pointer and the copy moved after 0 later
-  copies. The test is therefore a known failure at 16 ports.
+  copy. No other input sends low-class cells to the output. The later copies
+  keep queuing while the earlier ones leave in number order, and when at
+  most 4 copies wait ahead of the one just before the destroyed copy in its
+  buffer, a burst of high-class cells holds the output while
+  ``OUT_LIMIT.low`` is raised to 126, so that no match depends on the SC in
+  which the write takes effect. From then on the test plans each match. A
+  high-class sweep cell takes the destroyed copy's buffer in every match that
+  could give that copy the output: a match in which the buffer and the output
+  have first priority (architecture section 9.3), once the copy can be the
+  head of its VOQ, and any other match in which the buffers ahead of it in
+  the wavefront may have no copy for the output left, or in which a
+  high-class copy holds a shared slot while the slots run short. The copies
+  ahead of the destroyed one therefore leave only in the first-priority
+  matches left open. The sweeps come from four other inputs in turn (three
+  at 4 ports), because an input sends one cell per slot. The decision that
+  takes a sweep, and the FCN that puts its last copy in the buffer, come from
+  a copy of the selector model run over the cells in flight (architecture
+  sections 6.2 and 6.5). Once the descriptor is destroyed, a cell of the
+  input that the model would place in that buffer waits an SC. The output is
+  never the highest port, because a sweep to every output places its copy for
+  that port in the destroyed copy's buffer, and near the end that copy would
+  find no free slot.
+
+  With the earlier stimulus the test failed at 16 ports. The burst went out
+  as soon as the destroyed copy was 3 or fewer deep, which at 16 ports was
+  at once, so no later copies were queued when the output opened, and the
+  ones that followed at line rate left the buffers ahead of the destroyed
+  copy empty. With seeds 1 and 2 it took a shared slot in a match in which
+  the only buffer ahead of it in the wavefront, the next one up, held no
+  copy for the output (matches 677 and 623). With seed 123 a sweep aimed
+  from a wrong pointer missed the buffer in a first-priority match.
+
+  At 16 ports with seed 7 of the simulator the test now passes with its own
+  seed and with seeds 1 to 9. With seeds 123 and 1 to 5, 69 to 106 later
+  copies were queued when the output opened, every sweep decision was
+  predicted and every sweep took the buffer in its match (9 to 34 sweeps),
+  and the destroyed copy spent 117 to 172 matches at the head of its VOQ.
+  Then 126 later copies had reached the output buffer, and the destroyed
+  copy took the reserved slot of its class with all 126 shared slots held
+  by them and ``reserve_ok`` 1. It was lost exactly once, the loss timer
+  skipped its number, and the class went on. At 4 ports the test passes
+  with its own seed and with 55 of the seeds 1 to 60. With seeds 9, 21, 25,
+  28, 43 and 59 the destroyed copy was granted a slot after 125 later
+  copies. Near the end a sweep to every output left a high-class copy in a
+  shared slot while 125 later copies held the rest. With seed 9 a sweep
+  copy then waited behind another copy for its output, and the destroyed
+  copy took the last shared slot. With the others it took the reserved slot
+  in a match that no sweep held, because the high-class copy in the shared
+  slot had waited past its own match and was not foreseen.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream

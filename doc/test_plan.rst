@@ -110,12 +110,13 @@ bcast_stall_pinned    Output 5 stalled under one FCN-15 cell every 4 SCs from on
                       buffer, then the same flow beside broadcast cells: the other
                       outputs at their offered rate and at most 126 copies held for
                       output 5 in any middle buffer (R2-1)
-desc_reserve          A low-class copy with a destroyed descriptor held in its middle
-                      buffer by timed high-class sweeps, aimed from the allocation
-                      pointer predicted by the selector model, while 126
-                      later copies of its input fill the shared output slots: it
-                      takes the reserved slot with ``reserve_ok``, is lost once, and
-                      the class does not hang (R2-2)
+desc_reserve          A low-class copy with a destroyed descriptor held at the head of
+                      its VOQ by timed high-class sweeps, aimed at its middle buffer
+                      from a copy of the selector model run over the cells in flight,
+                      in every match that could give it the output, while 126 later
+                      copies of its input fill the shared output slots: it takes the
+                      reserved slot with ``reserve_ok``, is lost once, and the class
+                      does not hang (R2-2)
 multi_stall           Broadcast and multicast cells at 0.8 load with three outputs
                       (two at 4 ports) stalled downstream in both classes at the
                       largest congestion factor: the other outputs at their offered

@@ -413,6 +413,8 @@ class Env {
   uint64_t reserve_grants_with_return = 0;  // the same, with a return of the pair in that SC
   std::array<int, 32> grant_kind{};           // slot of each buffer's grant in this record: 1 shared, 2 reserved
   std::array<int, 32> grant_shared_held{};    // shared slots of its output held by both classes before it
+  // Shared output-buffer slots held per class after the last match checked
+  int shared_held(int port, int cls) const { return credit_shared_[port][cls]; }
   uint64_t copies_delivered = 0;
   uint64_t cells_delivered = 0;
   uint64_t drops_seen = 0;
@@ -446,6 +448,9 @@ class Env {
   // Selector model after the last SC record, for stimulus that follows the
   // allocation pointer
   const jx::SelectorModel& selector_model() const { return *sel_model_; }
+  // Decision that the model predicts for the next SC record
+  bool have_selector_prediction() const { return have_prediction_; }
+  const jx::SelDecision& selector_prediction() const { return prediction_; }
 #endif
   bool switch_model_linked() const;
   uint64_t model_scs_compared = 0;

@@ -726,41 +726,56 @@ void test_desc_reserve(Env& env) {
   std::iota(ports.begin(), ports.end(), 0);
   std::shuffle(ports.begin(), ports.end(), env.rng);
   const int input = ports[0];
-  const int blocker = ports[1];
-  const int output = env.randint(0, kPorts - 1);
+
+  // A sweep to every output places its copy for the highest port in the
+  // middle buffer. That copy must not be the output's, because near the end
+  // it would need the output's last shared slot.
+  const int output = env.randint(0, kPorts - 2);
   const int mid = env.randint(0, kPorts - 1);
   const int low = 1;
   const int high = 0;
   const int prio_low = env.randint(0, 3);
   const int prio_high = env.randint(4, 7);
-  const int probes = 3;
 
-  // The backlog stays below the cap of 128 admitted copies per output and
-  // class, because the input's cells are pruned above it. The later copies
-  // past the backlog are admitted as the first ones reach the output buffer.
-  const int arm_backlog = 100 + env.randint(0, kPorts);
+  // An input sends at most one cell per slot, so the sweeps rotate over
+  // several inputs to cover matches in a row
+  const int sweeper_count = std::min(kPorts - 1, 4);
+  const std::vector<int> sweepers(ports.begin() + 1, ports.begin() + 1 + sweeper_count);
+  const int probes = 2 * sweeper_count;
+  auto is_sweeper = [&](int p) { return std::find(sweepers.begin(), sweepers.end(), p) != sweepers.end(); };
+
+  // The input's copies are kept below the cap of 128 per output and class,
+  // so none is pruned and every cell reaches the selector as predicted
+  const int backlog_cap = 120;
+  const int arm_backlog = 96 + env.randint(0, kPorts);
   const int start_delay = env.randint(0, 2 * kPorts);
-  const int burst_trigger = kPorts > 4 ? 3 : 8;
+  const int order_margin = 4;
   const int arm_pause = 12;
   const int burst_per_port = (16 + kPorts - 2) / (kPorts - 1);
+  const int end_margin = 4;
   const int max_scs = 20000;
   const uint32_t limit_both = 126u | (126u << 8);
 
-  // A sweep cell goes to other outputs. Its FCN is chosen from the pointer
-  // predicted for the decision that takes it, so that its last copy lands in
-  // the middle buffer.
-  const int sweep_group = 300;
+  // A sweep cell goes to other outputs. Its FCN is chosen from the decision
+  // predicted for it, so that its last copy lands in the middle buffer. The
+  // outputs alternate between the low and the high end of the others.
+  const int sweep_front = 300;
+  const int sweep_back = 400;
   std::vector<int> others;
   for (int o = 0; o < kPorts; ++o) {
     if (o != output) others.push_back(o);
   }
-  auto fanout_of = [&](int count) {
-    uint32_t fanout = 0;
-    for (int k = 0; k < count; ++k) fanout |= 1u << others[static_cast<size_t>(k)];
-    return fanout;
-  };
-  for (int s = 1; s < kPorts; ++s) env.set_group(sweep_group + s, fanout_of(s));
-  env.set_group(sweep_group + kPorts, kAllPorts);
+  for (int s = 1; s < kPorts; ++s) {
+    uint32_t front = 0;
+    uint32_t back = 0;
+    for (int k = 0; k < s; ++k) {
+      front |= 1u << others[static_cast<size_t>(k)];
+      back |= 1u << others[others.size() - 1 - static_cast<size_t>(k)];
+    }
+    env.set_group(sweep_front + s, front);
+    env.set_group(sweep_back + s, back);
+  }
+  env.set_group(sweep_front + kPorts, kAllPorts);
 
   env.opt.watchdog = kNoWatchdog;
   env.opt.credit_load = 32;
@@ -791,9 +806,11 @@ void test_desc_reserve(Env& env) {
     }
     return -1;
   };
+  auto seq_before = [](int a, int b) {
+    return a != b && ((b - a) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1));
+  };
   auto is_later = [&](const VoqCopy& copy) {
-    return copy.input == voqs.destroyed.input && copy.seq != voqs.destroyed.seq &&
-           ((copy.seq - voqs.destroyed.seq) & ((1 << kSeqW) - 1)) < (1 << (kSeqW - 1));
+    return copy.input == voqs.destroyed.input && seq_before(voqs.destroyed.seq, copy.seq);
   };
   auto copies_queued = [&](int cls, bool later_only) {
     int count = 0;
@@ -803,24 +820,152 @@ void test_desc_reserve(Env& env) {
     return count;
   };
 
-  // Sweeps in flight, oldest first
-  struct Sweep {
-    int64_t sent = 0;
-    int64_t target = 0;
-    uint32_t buffers = 0;
-    bool placed = false;
-    int granted = 0;
+  // Copies of the input queued anywhere ahead of a number. At OUT_LIMIT.low
+  // 0 they leave one at a time in number order.
+  auto queued_before = [&](int seq) {
+    int count = 0;
+    for (int m = 0; m < kPorts; ++m) {
+      for (const VoqCopy& copy : voqs.at(m, low, output)) count += copy.input == input && seq_before(copy.seq, seq);
+    }
+    return count;
   };
-  std::deque<Sweep> sweeps;
+
+  // Cells not yet decided per input
+  struct Pending {
+    Cell* cell = nullptr;
+    int64_t sent = 0;
+    int fcn = 1;
+    int cls = 0;
+    bool alone = true;
+    bool sweep = false;
+    int predicted_ptr = -1;
+    int predicted_offset = -1;
+  };
+  std::vector<std::deque<Pending>> pending(static_cast<size_t>(kPorts));
+  std::vector<int64_t> last_send(static_cast<size_t>(kPorts), -100);
+  std::vector<int> decision_lag(static_cast<size_t>(kPorts), -1);
+  int aims_hit = 0;
+  int aims_missed = 0;
+  int aims_unsure = 0;
+  int input_steered = 0;
+  auto send_tracked = [&](int from, int prio, bool mcast, int dest, int fcn) -> Pending& {
+    Pending cell;
+    cell.cell = env.new_cell(from, prio, mcast, dest);
+    tracker.send(env, cell.cell);
+    cell.sent = tick;
+    cell.fcn = fcn;
+    cell.cls = cell.cell->cls;
+    cell.alone = pending[static_cast<size_t>(from)].empty() && env.queued(from) == 1;
+    pending[static_cast<size_t>(from)].push_back(cell);
+    last_send[static_cast<size_t>(from)] = tick;
+    return pending[static_cast<size_t>(from)].back();
+  };
+  auto lag_of = [&](int from) {
+    int lag = decision_lag[static_cast<size_t>(from)];
+    return lag >= 0 ? lag : decision_lag[static_cast<size_t>(sweepers[0])];
+  };
+
+  // The k-th available buffer at or after the pointer
+  auto ranked_buffer = [](int ptr, uint32_t avail, int rank) {
+    int seen = 0;
+    for (int k = 0; k < kPorts; ++k) {
+      int m = (ptr + k) % kPorts;
+      if (!((avail >> m) & 1u)) continue;
+      if (seen++ == rank) return m;
+    }
+    return -1;
+  };
+
+  // Decision of a cell sent now from an input, from a copy of the selector
+  // model run over the cells in flight. The model decides one SC ahead of
+  // the records, so lag - 2 decisions come first. A cell the model already
+  // holds is not enqueued again. A cell queued behind another at its ingress
+  // port is taken one slot after it.
+  struct Enqueue {
+    int input;
+    int cls;
+    int fcn;
+  };
+  struct Aim {
+    bool valid = false;
+    bool sure = true;
+    int ptr = -1;
+    int offset = -1;
+    int last = -1;
+  };
+  auto aim_of = [&](int from, int cls, int fcn) {
+    Aim aim;
+#ifdef JX_HAVE_SEL_MODEL
+    if (!env.have_selector_prediction()) return aim;
+    jx::SelectorModel model = env.selector_model();
+    const jx::SelDecision& next = env.selector_prediction();
+    const int own = lag_of(from) - 2;
+    if (own < 0) return aim;
+    std::vector<std::vector<Enqueue>> enqueue_at(static_cast<size_t>(own + 1));
+    for (int i = 0; i < kPorts; ++i) {
+      const auto& queue = pending[static_cast<size_t>(i)];
+      size_t skip = next.valid[static_cast<size_t>(i)] ? 1 : 0;
+      for (int c = 0; c < 2; ++c) {
+        for (int f = 1; f <= kPorts; ++f) skip += static_cast<size_t>(model.queue_count(i, c, f));
+      }
+      int64_t prev = -1;
+      for (size_t k = skip; k < queue.size(); ++k) {
+        int64_t at = queue[k].sent + lag_of(i) - tick - 2;
+        if (prev >= 0 && at < prev + 2) {
+          at = prev + 2;
+          if (at <= own) aim.sure = false;
+        }
+        at = std::max<int64_t>(at, 0);
+        prev = at;
+        if (at <= own) enqueue_at[static_cast<size_t>(at)].push_back({i, queue[k].cls, queue[k].fcn});
+      }
+    }
+    for (int d = 0; d <= own; ++d) {
+      for (const Enqueue& e : enqueue_at[static_cast<size_t>(d)]) model.enqueue(e.input, e.cls, e.fcn);
+      if (d == own) model.enqueue(from, cls, fcn);
+      jx::SelDecision dec = model.decide(env.cfg_age_enable, env.cfg_hold_limit);
+      if (d < own) continue;
+      const size_t f = static_cast<size_t>(from);
+      if (!dec.valid[f] || dec.cls[f] != cls || dec.fcn[f] != fcn) return aim;
+      aim.valid = true;
+      aim.ptr = dec.ptr;
+      aim.offset = dec.offset[f];
+      aim.last = ranked_buffer(dec.ptr, dec.avail, dec.offset[f] + fcn - 1);
+    }
+#else
+    (void)from;
+    (void)cls;
+    (void)fcn;
+#endif
+    return aim;
+  };
+
+  // Probes, one at a time, measure the send-to-grant latency
   int probes_sent = 0;
   int probes_seen = 0;
+  int probe_input = -1;
+  int64_t probe_sent = 0;
+  bool probe_open = false;
   int latency = -1;
   bool latency_same = true;
+
+  // Matches planned from the latency: 1 swept, 2 held by high-class copies
+  std::map<int64_t, int> plan;
   bool sweeping = false;
+  int sweeps_sent = 0;
   int broadcasts = 0;
-  std::vector<int64_t> block_targets;
+  std::vector<int64_t> broadcast_targets;
+  int sweeps_unsent = 0;
+  int sweep_hits = 0;
+  int sweep_misses = 0;
+  size_t next_sweeper = 0;
   int blocks = 0;
   int blocks_covered = 0;
+  int head_matches = 0;
+  int head_swept = 0;
+  int head_high = 0;
+  int head_other = 0;
+  int head_idle = 0;
 
   bool burst_granted = false;
   int burst_left = 0;
@@ -837,106 +982,141 @@ void test_desc_reserve(Env& env) {
   int shared_at_move = -1;
   ScRecord prev;
   bool have_prev = false;
+  bool mid_swept = false;
+  bool output_high = false;
+  bool output_low = false;
 
-  // Cells not yet decided per input, and the SC records from a send to the
-  // one that shows its decision, measured on cells sent with none ahead
-  struct Pending {
-    Cell* cell = nullptr;
-    int64_t sent = 0;
-    int fcn = 1;
-    int predicted = -1;
-    bool alone = true;
-  };
-  std::vector<std::deque<Pending>> pending(static_cast<size_t>(kPorts));
-  std::vector<int> decision_lag(static_cast<size_t>(kPorts), -1);
-  int predictions_hit = 0;
-  int predictions_missed = 0;
-  auto send_tracked = [&](int from, int prio, bool mcast, int dest, int fcn, int predicted) {
-    Pending cell;
-    cell.cell = env.new_cell(from, prio, mcast, dest);
-    tracker.send(env, cell.cell);
-    cell.sent = tick;
-    cell.fcn = fcn;
-    cell.predicted = predicted;
-    cell.alone = pending[static_cast<size_t>(from)].empty();
-    pending[static_cast<size_t>(from)].push_back(cell);
-  };
-  auto lag_of = [&](int from) {
-    int lag = decision_lag[static_cast<size_t>(from)];
-    return lag >= 0 ? lag : decision_lag[static_cast<size_t>(blocker)];
-  };
-
-  // Pointer of the decision that takes a sweep sent now. The model decides
-  // one SC ahead of the records, so lag - 2 decisions come first, and the
-  // cells in flight that they take add their FCNs.
-  auto project = [&]() {
-    int ptr = 0;
-#ifdef JX_HAVE_SEL_MODEL
-    const jx::SelectorModel& sel = env.selector_model();
-    ptr = sel.alloc_ptr();
-    int count = sel.decision_count();
-    uint32_t v = sel.step_lfsr();
-    const int own = lag_of(blocker) - 2;
-    for (int d = 0; d < own; ++d) {
-      for (int i = 0; i < kPorts; ++i) {
-        for (const Pending& cell : pending[static_cast<size_t>(i)]) {
-          if (cell.sent + lag_of(i) - tick - 2 == d) ptr += cell.fcn;
-        }
-      }
-      count = (count + 1) % jx::kExtraStepPeriod;
-      if (count != 0) continue;
-      ptr += static_cast<int>(v % static_cast<uint32_t>(kPorts));
-      v = jx::step_lfsr_next(v);
+  auto send_sweep = [&](int from, int64_t target) {
+    int fcn = -1;
+    Aim aim;
+    for (int f = 1; f <= kPorts && fcn < 0; ++f) {
+      aim = aim_of(from, high, f);
+      if (aim.valid && aim.last == mid) fcn = f;
     }
-#endif
-    return ((ptr % kPorts) + kPorts) % kPorts;
-  };
-
-  auto send_sweep = [&](int64_t target) {
-    Sweep sweep;
-    sweep.sent = tick;
-    sweep.target = target;
-    sweeps.push_back(sweep);
-    int fcn = 1;
-    int predicted = -1;
-    if (lag_of(blocker) >= 2) {
-      predicted = project();
-      fcn = (mid - predicted + kPorts) % kPorts + 1;
+    if (fcn < 0) {
+      ++aims_unsure;
+      fcn = 1;
+      aim = Aim();
+    } else if (!aim.sure) {
+      ++aims_unsure;
     }
 
-    // No FCN below P reaches the middle buffer from the pointer one past it.
-    // The sweep then goes to every output, and its one copy for the output
-    // of the pair reaches the output buffer in the high class.
+    // Only an FCN of P reaches the middle buffer from the pointer one past
+    // it. The sweep then goes to every output, and its one copy for the
+    // output of the pair reaches the output buffer in the high class.
+    int group = (sweeps_sent % 2 == 0 ? sweep_front : sweep_back) + fcn;
     if (fcn == kPorts) {
       ++broadcasts;
-      send_tracked(blocker, prio_high, true, sweep_group + kPorts, fcn, predicted);
-    } else {
-      send_tracked(blocker, prio_high, true, sweep_group + fcn, fcn, predicted);
+      group = sweep_front + kPorts;
+      if (target >= 0) broadcast_targets.push_back(target);
     }
+    Pending& cell = send_tracked(from, prio_high, true, group, fcn);
+    cell.sweep = true;
+    cell.predicted_ptr = aim.ptr;
+    cell.predicted_offset = aim.offset;
+    if (target >= 0) {
+      plan[target] = 1;
+      ++sweeps_sent;
+    }
+  };
+
+  // A sweeper is free when nothing of its own waits at its ingress port and
+  // its last cell is at least a slot old
+  auto free_sweeper = [&]() {
+    for (size_t k = 0; k < sweepers.size(); ++k) {
+      int p = sweepers[(next_sweeper + k) % sweepers.size()];
+      if (env.queued(p) != 0 || tick - last_send[static_cast<size_t>(p)] < 3) continue;
+      next_sweeper = (next_sweeper + k + 1) % sweepers.size();
+      return p;
+    }
+    return -1;
+  };
+
+  // Sweeps to every output whose copy for the output is granted up to the
+  // target
+  auto broadcasts_before = [&](int64_t target) {
+    int count = 0;
+    for (int64_t t : broadcast_targets) count += t >= tick && t <= target;
+    return count;
+  };
+
+  // A match can give the output to the destroyed copy unless a buffer ahead
+  // of its own in the wavefront order still holds a copy for the output. The
+  // matches before it take at most one of those copies each. While a
+  // high-class copy holds a shared slot, the later copies can fill the rest
+  // and leave the destroyed copy the reserved slot too early, so then every
+  // match counts once the slots run short.
+  auto exposed = [&](int64_t target) {
+    const int gap = static_cast<int>(target - tick);
+    const int high_held = env.shared_held(output, high) + broadcasts_before(target);
+    if (high_held > 0 && env.shared_held(output, low) + high_held + gap + end_margin >= 126) return true;
+    const int start_diagonal = diagonal_of(target);
+    const int rank = ((diagonal - start_diagonal) % kPorts + kPorts) % kPorts;
+    int ahead = 0;
+    for (int r = 0; r < rank; ++r) {
+      int m = ((output - (start_diagonal + r)) % kPorts + kPorts) % kPorts;
+      ahead += static_cast<int>(voqs.at(m, low, output).size());
+    }
+    return ahead <= gap + 1;
+  };
+
+  // First-priority matches before the target that are neither swept nor
+  // held, in which a copy ahead of the destroyed one leaves its buffer
+  auto open_first = [&](int64_t target) {
+    int count = 0;
+    for (int64_t k = tick; k < target; ++k) {
+      if (diagonal_of(k) != diagonal) continue;
+      auto it = plan.find(k);
+      count += it == plan.end() || it->second == 0;
+    }
+    return count;
+  };
+
+  // Plans the match the latency reaches. High-class copies for the output
+  // hold it. A first-priority match is swept once the destroyed copy can be
+  // the head of its VOQ by then, and is left open otherwise so that a copy
+  // ahead of it can leave. Every other exposed match is swept, so copies
+  // ahead of the destroyed one leave only in the open first-priority ones.
+  auto plan_match = [&]() {
+    const int64_t target = tick + latency;
+    const int gap = static_cast<int>(target - tick);
+    bool sweep = false;
+    if (burst_left > gap + 1) {
+      plan[target] = 2;
+    } else if (diagonal_of(target) == diagonal) {
+      int position = position_of_destroyed();
+      sweep = position >= 0 && open_first(target) >= position;
+    } else {
+      sweep = exposed(target);
+    }
+    if (!sweep) {
+      plan.emplace(target, 0);
+      return;
+    }
+    int from = free_sweeper();
+    if (from < 0) {
+      ++sweeps_unsent;
+      plan[target] = 0;
+      return;
+    }
+    send_sweep(from, target);
   };
 
   voqs.on_grant = [&](int m, const VoqCopy& head, const ScRecord&) {
-    if (head.input == blocker && head.cls == high) {
-      if (sweeps.empty() || !sweeps.front().placed) return;
-      Sweep sweep = sweeps.front();
-      if (++sweeps.front().granted == popcount(sweep.buffers)) sweeps.pop_front();
-      if (sweep.granted > 0) return;
-      int measured = static_cast<int>(tick - 1 - sweep.sent);
-      if (probes_seen < probes) {
+    if (head.cls == high && is_sweeper(head.input)) {
+      if (m == mid) mid_swept = true;
+      if (probe_open && head.input == probe_input) {
+        probe_open = false;
+        int measured = static_cast<int>(tick - 1 - probe_sent);
         if (latency >= 0 && measured != latency) latency_same = false;
         latency = std::max(latency, measured);
         ++probes_seen;
-      } else if (tick - 1 != sweep.target) {
-        latency_same = false;
       }
-      if (diagonal_of(tick - 1) == diagonal && destroyed_moved == false && position_of_destroyed() == 0) {
-        ++blocks;
-        blocks_covered += (sweep.buffers >> mid) & 1u;
-      }
-      return;
     }
     if (head.output != output) return;
+    if (head.cls == low && m != mid) output_low = true;
     if (head.cls == high) {
+      output_high = true;
       if (burst_left > 0) {
         burst_granted = true;
         --burst_left;
@@ -958,12 +1138,41 @@ void test_desc_reserve(Env& env) {
     }
   };
 
+  bool input_on = false;
   env.sc_hook = [&](const ScRecord& rec) {
     ++tick;
     diag_shift = ((rec.count - static_cast<int>(tick % kPorts)) % kPorts + kPorts) % kPorts;
+    const int64_t match = tick - 1;
+    const bool at_head = voqs.fired && !destroyed_moved && position_of_destroyed() == 0;
+    mid_swept = false;
+    output_high = false;
+    output_low = false;
     voqs.on_sc(rec);
     prev = rec;
     have_prev = true;
+
+    // What kept the destroyed copy at the head of its VOQ in this match
+    if (sweeping && at_head) {
+      ++head_matches;
+      if (mid_swept) {
+        ++head_swept;
+      } else if (output_high) {
+        ++head_high;
+      } else if (output_low) {
+        ++head_other;
+      } else if (!destroyed_moved) {
+        ++head_idle;
+      }
+      if (diagonal_of(match) == diagonal && !destroyed_moved) {
+        ++blocks;
+        blocks_covered += mid_swept;
+      }
+    }
+    auto it = plan.find(match);
+    if (it != plan.end() && it->second == 1) {
+      sweep_hits += mid_swept;
+      sweep_misses += !mid_swept;
+    }
 
     // Decisions of the cells in flight. A cell dropped at admission is never
     // decided.
@@ -973,26 +1182,16 @@ void test_desc_reserve(Env& env) {
                                  [](const Pending& cell) { return cell.cell->state == CellState::kDropped; }),
                   queue.end());
       if (!((rec.dec_valid >> i) & 1u) || queue.empty()) continue;
-      if (queue.front().alone) decision_lag[static_cast<size_t>(i)] = static_cast<int>(tick - queue.front().sent);
-      if (queue.front().predicted >= 0) {
-        if (rec.dec_ptr == queue.front().predicted) ++predictions_hit;
-        else ++predictions_missed;
+      const Pending& cell = queue.front();
+      int lag = static_cast<int>(tick - cell.sent);
+      int& known = decision_lag[static_cast<size_t>(i)];
+      if (cell.alone && (known < 0 || lag < known)) known = lag;
+      if (cell.sweep && cell.predicted_ptr >= 0) {
+        bool hit = rec.dec_ptr == cell.predicted_ptr && rec.dec_offset[i] == cell.predicted_offset;
+        aims_hit += hit;
+        aims_missed += !hit;
       }
       queue.pop_front();
-    }
-
-    // The copies of the oldest unplaced sweep
-    uint32_t placed = 0;
-    for (int m = 0; m < kPorts; ++m) {
-      if (((rec.cp_valid >> m) & 1u) && rec.cp_input[m] == blocker && rec.cp_class[m] == high) placed |= 1u << m;
-    }
-    if (placed != 0) {
-      for (Sweep& sweep : sweeps) {
-        if (sweep.placed) continue;
-        sweep.buffers = placed;
-        sweep.placed = true;
-        break;
-      }
     }
 
     // A limit write is taken in some SC before the environment learns of it,
@@ -1005,42 +1204,45 @@ void test_desc_reserve(Env& env) {
       cover_misses += !taken;
     }
 
-    // Probes, one at a time
-    if (probes_sent < probes && sweeps.empty() && tick % (3 * kPorts) == 0) {
+    // Probes, one at a time, from every sweeper and at both slot phases
+    if (probes_sent < probes && !probe_open && tick % (3 * kPorts) == probes_sent % 2) {
+      probe_input = sweepers[static_cast<size_t>(probes_sent % sweeper_count)];
+      probe_sent = tick;
+      probe_open = true;
       ++probes_sent;
-      send_sweep(-1);
+      send_sweep(probe_input, -1);
     }
-    if (!sweeping || destroyed_moved) return;
+    if (sweeping && !destroyed_moved && later_granted < 126) plan_match();
 
-    // One sweep per P SCs, at the first-priority match of the pair when the
-    // destroyed copy will be the head of its VOQ by then. Otherwise that
-    // match is left open so that the heads ahead of it can leave.
-    int64_t target = tick + latency;
-    if (diagonal_of(target) != diagonal) return;
-    int position = position_of_destroyed();
-    int free_matches = 0;
-    for (int64_t k = tick; k < target; ++k) {
-      if (diagonal_of(k) != diagonal) continue;
-      if (std::find(block_targets.begin(), block_targets.end(), k) == block_targets.end()) ++free_matches;
-    }
-    if (position >= 0 && free_matches >= position) {
-      block_targets.push_back(target);
-      send_sweep(target);
+    // Cells of the input, sent from here so that each one reaches the
+    // selector a fixed number of SCs after it is sent. Once the descriptor
+    // is destroyed, a cell whose copy the model places in the middle buffer
+    // waits an SC, so that the later copies queue where they can pass.
+    int in_flight = copies_queued(low, false) + static_cast<int>(pending[static_cast<size_t>(input)].size());
+    if (input_on && tick - last_send[static_cast<size_t>(input)] >= 2 && env.queued(input) == 0 &&
+        in_flight < backlog_cap) {
+      Aim aim = voqs.fired ? aim_of(input, low, 1) : Aim();
+      if (aim.valid && aim.last == mid) {
+        ++input_steered;
+      } else {
+        send_tracked(input, prio_low, false, output, 1);
+      }
     }
   };
 
   // Low-class cells of the input at line rate. With no shared slot for the
   // low class only the in-order copy moves, on the reserved slot, so the
-  // others queue in every middle buffer.
+  // others queue in every middle buffer. The input pauses while the
+  // descriptor error is armed.
   bool armed = false;
   int pause = 0;
   bool burst_sent = false;
   int position_at_burst = -1;
   int later_at_burst = -1;
+  int before_at_burst = -1;
+  input_on = true;
   for (int k = 0; k < max_scs && !destroyed_moved; ++k) {
-    if (k % 2 == 0 && pause == 0 && env.queued(input) == 0) {
-      send_tracked(input, prio_low, false, output, 1, -1);
-    }
+    input_on = pause == 0;
     env.run(kSc);
     if (probes_seen < probes) continue;
 
@@ -1056,17 +1258,21 @@ void test_desc_reserve(Env& env) {
       pause = 0;
     }
 
-    // A few copies ahead of the destroyed one in its buffer, high-class
-    // copies take the output while the shared slots open to the low class
+    // The later copies queue while the earlier ones leave in number order.
+    // When few are left ahead of the copy just before the destroyed one,
+    // high-class copies take the output while the shared slots open to the
+    // low class.
     if (armed && voqs.fired && !burst_sent) {
       int position = position_of_destroyed();
-      if (position >= 0 && position <= burst_trigger) {
+      int before = position > 0 ? queued_before(voqs.at(mid, low, output)[static_cast<size_t>(position - 1)].seq) : 0;
+      if (position >= 0 && before <= order_margin) {
         position_at_burst = position;
         later_at_burst = copies_queued(low, true);
+        before_at_burst = before;
         for (int p = 0; p < kPorts; ++p) {
           if (p == input) continue;
           for (int n = 0; n < burst_per_port; ++n) {
-            send_tracked(p, prio_high, false, output, 1, -1);
+            send_tracked(p, prio_high, false, output, 1);
             ++burst_left;
           }
         }
@@ -1083,16 +1289,23 @@ void test_desc_reserve(Env& env) {
     }
   }
   sweeping = false;
+  input_on = false;
   settle(env, tracker, 4 * timeout + 3000, 60000);
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   const VoqCopy& hit = voqs.destroyed;
-  std::printf("  input %d, output %d, middle buffer %d, sweeps from input %d\n", input, output, mid, blocker);
-  std::printf("  decision pointer predicted for %d sweeps, missed for %d\n", predictions_hit, predictions_missed);
-  std::printf("  send-to-grant latency %d matches%s, sweeps to every output %d, destroyed copy %d deep when the output "
-              "was opened, %d later copies queued then and %d at the limit change\n",
-              latency, latency_same ? "" : " (not constant)", broadcasts, position_at_burst, later_at_burst,
-              later_backlog_at_limit);
+  std::printf("  input %d, output %d, middle buffer %d, sweeps from inputs", input, output, mid);
+  for (int p : sweepers) std::printf(" %d", p);
+  std::printf("\n  sweep decisions predicted %d, mispredicted %d, aimed without a sure prediction %d, input cells "
+              "held back from the middle buffer %d\n",
+              aims_hit, aims_missed, aims_unsure, input_steered);
+  std::printf("  send-to-grant latency %d matches%s, sweeps %d (to every output %d, without a free input %d), "
+              "swept at their match %d, missed %d\n",
+              latency, latency_same ? "" : " (not constant)", sweeps_sent, broadcasts, sweeps_unsent, sweep_hits,
+              sweep_misses);
+  std::printf("  destroyed copy %d deep with %d earlier copies ahead of the one before it when the output was "
+              "opened, %d later copies queued then and %d at the limit change\n",
+              position_at_burst, before_at_burst, later_at_burst, later_backlog_at_limit);
   std::printf("  destroyed copy: stored %d (input %d, output %d, class %d, number %d), moved %d after "
               "%d copies ahead of it in its buffer and %d later copies of its input\n",
               voqs.fired ? 1 : 0, hit.input, hit.output, hit.cls, hit.seq, destroyed_moved ? 1 : 0,
@@ -1100,6 +1313,9 @@ void test_desc_reserve(Env& env) {
   std::printf("  destroyed copy granted the %s slot with %d shared slots held, reserve_ok %d\n",
               kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "no", shared_at_move,
               reserve_ok_at_move ? 1 : 0);
+  std::printf("  matches with the destroyed copy at the head %d: its buffer swept %d, output taken by a high-class "
+              "copy %d, by a copy from another buffer %d, neither %d\n",
+              head_matches, head_swept, head_high, head_other, head_idle);
   std::printf("  first-priority matches with the destroyed copy at the head: %d, its buffer swept in %d, "
               "limit window misses %d\n",
               blocks, blocks_covered, cover_misses);

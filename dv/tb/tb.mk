@@ -46,7 +46,7 @@ TB_TESTS     += inject_refused ob_link_ecc ob_free_ecc ib_free_fatal mb_free_fat
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= desc_reserve
+TB_KNOWN_FAIL_16 ?=
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 

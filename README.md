@@ -114,7 +114,7 @@ the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 45 of 46 pass, 1 listed as a known issue (`desc_reserve`) | `make tb-test TB_SIZES=16` |
+| top-level tests, 16 ports | all pass | 45 of 46 pass in the last full run, with `desc_reserve` then a known issue; `desc_reserve` has passed on its own since (seeds 123 and 1 to 9) | `make tb-test TB_SIZES=16`, `make tb-run-desc_reserve` |
 | top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +37.0 ps (jx_ibm) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
@@ -448,14 +448,9 @@ its layout is not complete (see the `make pnr` line).
   from an input through logic, but a path that the SDC declares false (the
   reset gate of `m_axis_tvalid` and `s_axis_tready`) never reaches that
   list, and only setup is checked there, not hold.
-- `desc_reserve` (R2-2) does not reach the state of the case at 16 ports,
-  so it fails there and is listed in `TB_KNOWN_FAIL_16`. With
-  seed 123 one of the first two sweeps missed its predicted pointer, and the
-  destroyed copy was granted a shared slot after 0 of the 126 later copies
-  (cycle 21,228). With seeds 1 and 2 every first-priority match was swept,
-  but the copy was granted a shared slot after 90 and 49 later copies. The
-  likely cause is that the backlog, kept below the cap of 128 copies per
-  pair, leaves the other middle buffers without copies for the output in
-  some matches that no sweep holds. At 4 ports the test passes
-  with seeds 123 and 1 to 4, and seed 5 fails the same way after 123 later
-  copies.
+- `desc_reserve` (R2-2) passes at 16 ports with its own seed and seeds 1
+  to 9, and at 4 ports with its own seed and 55 of the seeds 1 to 60. With
+  seeds 9, 21, 25, 28, 43 and 59 at 4 ports the destroyed copy leaves its
+  buffer after 125 of the 126 later copies, because a sweep to every output
+  near the end leaves a high-class copy in a shared slot of the output
+  (doc/design_review.rst section 3).
