@@ -309,7 +309,11 @@ descriptor is as follows.
   high-class copy holds a shared slot while the slots run short. The copies
   ahead of the destroyed one therefore leave only in the first-priority
   matches left open. The sweeps come from four other inputs in turn (three
-  at 4 ports), because an input sends one cell per slot. The decision that
+  at 4 ports), because an input sends one cell per slot. A sweep that ends
+  at the buffer leaves the pointer one past it, so a sweep in the next
+  decision would need every output. Unless a cell of the input follows the
+  sweep in its decision, another input therefore sends a low-class cell to
+  the next output in the same SC, which moves the pointer on. The decision that
   takes a sweep, and the FCN that puts its last copy in the buffer, come from
   a copy of the selector model run over the cells in flight (architecture
   sections 6.2 and 6.5). Once the descriptor is destroyed, a cell of the
@@ -328,22 +332,21 @@ descriptor is as follows.
   from a wrong pointer missed the buffer in a first-priority match.
 
   At 16 ports with seed 7 of the simulator the test now passes with its own
-  seed and with seeds 1 to 9. With seeds 123 and 1 to 5, 69 to 106 later
-  copies were queued when the output opened, every sweep decision was
-  predicted and every sweep took the buffer in its match (9 to 34 sweeps),
-  and the destroyed copy spent 117 to 172 matches at the head of its VOQ.
-  Then 126 later copies had reached the output buffer, and the destroyed
-  copy took the reserved slot of its class with all 126 shared slots held
-  by them and ``reserve_ok`` 1. It was lost exactly once, the loss timer
-  skipped its number, and the class went on. At 4 ports the test passes
-  with its own seed and with 55 of the seeds 1 to 60. With seeds 9, 21, 25,
-  28, 43 and 59 the destroyed copy was granted a slot after 125 later
-  copies. Near the end a sweep to every output left a high-class copy in a
-  shared slot while 125 later copies held the rest. With seed 9 a sweep
-  copy then waited behind another copy for its output, and the destroyed
-  copy took the last shared slot. With the others it took the reserved slot
-  in a match that no sweep held, because the high-class copy in the shared
-  slot had waited past its own match and was not foreseen.
+  seed and with seeds 1 to 9, and with its own seed under seeds 1 and 2 of
+  the simulator. With seeds 123 and 1 to 4, 69 to 104 later copies were
+  queued when the output opened, every sweep decision was predicted and
+  every sweep took the buffer in its match (16 to 20 sweeps), and the
+  destroyed copy spent 133 to 172 matches at the head of its VOQ. Then 126
+  later copies had reached the output buffer, and the destroyed copy took
+  the reserved slot of its class with all 126 shared slots held by them and
+  ``reserve_ok`` 1. It was lost exactly once, the loss timer skipped its
+  number, and the class went on. At 4 ports the test passes with its own
+  seed and with 59 of the seeds 1 to 60. With seed 28 the destroyed copy
+  took the reserved slot after 125 later copies, with one other copy in the
+  last shared slot. Without the low-class cell after a sweep, seeds 9,
+  21, 25, 28, 43 and 59 failed that way at 4 ports, because the sweeps near
+  the end went to every output and their copies for the output took each
+  shared slot that came free.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream

@@ -892,6 +892,7 @@ void test_desc_reserve(Env& env) {
     int ptr = -1;
     int offset = -1;
     int last = -1;
+    bool input_after = false;
   };
   auto aim_of = [&](int from, int cls, int fcn) {
     Aim aim;
@@ -931,6 +932,7 @@ void test_desc_reserve(Env& env) {
       aim.ptr = dec.ptr;
       aim.offset = dec.offset[f];
       aim.last = ranked_buffer(dec.ptr, dec.avail, dec.offset[f] + fcn - 1);
+      aim.input_after = dec.valid[static_cast<size_t>(input)] && dec.offset[static_cast<size_t>(input)] > dec.offset[f];
     }
 #else
     (void)from;
@@ -956,6 +958,7 @@ void test_desc_reserve(Env& env) {
   int broadcasts = 0;
   std::vector<int64_t> broadcast_targets;
   int sweeps_unsent = 0;
+  int followers = 0;
   int sweep_hits = 0;
   int sweep_misses = 0;
   size_t next_sweeper = 0;
@@ -986,6 +989,18 @@ void test_desc_reserve(Env& env) {
   bool output_high = false;
   bool output_low = false;
 
+  // A sweeper is free when nothing of its own waits at its ingress port and
+  // its last cell is at least a slot old
+  auto free_sweeper = [&]() {
+    for (size_t k = 0; k < sweepers.size(); ++k) {
+      int p = sweepers[(next_sweeper + k) % sweepers.size()];
+      if (env.queued(p) != 0 || tick - last_send[static_cast<size_t>(p)] < 2) continue;
+      next_sweeper = (next_sweeper + k + 1) % sweepers.size();
+      return p;
+    }
+    return -1;
+  };
+
   auto send_sweep = [&](int from, int64_t target) {
     int fcn = -1;
     Aim aim;
@@ -1014,22 +1029,24 @@ void test_desc_reserve(Env& env) {
     cell.sweep = true;
     cell.predicted_ptr = aim.ptr;
     cell.predicted_offset = aim.offset;
+
+    // A sweep that ends at the middle buffer leaves the pointer one past it,
+    // and a sweep in the next decision would then need every output. A
+    // low-class cell to the next output, taken after the sweep in the same
+    // decision, moves the pointer on. Its copy waits in the buffer after the
+    // middle one, whose pair with the output comes ahead of it in every match
+    // but the middle buffer's first-priority one.
+    if (target >= 0 && fcn < kPorts && !aim.input_after) {
+      int follower = free_sweeper();
+      if (follower >= 0) {
+        send_tracked(follower, prio_low, false, (output + 1) % kPorts, 1);
+        ++followers;
+      }
+    }
     if (target >= 0) {
       plan[target] = 1;
       ++sweeps_sent;
     }
-  };
-
-  // A sweeper is free when nothing of its own waits at its ingress port and
-  // its last cell is at least a slot old
-  auto free_sweeper = [&]() {
-    for (size_t k = 0; k < sweepers.size(); ++k) {
-      int p = sweepers[(next_sweeper + k) % sweepers.size()];
-      if (env.queued(p) != 0 || tick - last_send[static_cast<size_t>(p)] < 3) continue;
-      next_sweeper = (next_sweeper + k + 1) % sweepers.size();
-      return p;
-    }
-    return -1;
   };
 
   // Sweeps to every output whose copy for the output is granted up to the
@@ -1299,10 +1316,10 @@ void test_desc_reserve(Env& env) {
   std::printf("\n  sweep decisions predicted %d, mispredicted %d, aimed without a sure prediction %d, input cells "
               "held back from the middle buffer %d\n",
               aims_hit, aims_missed, aims_unsure, input_steered);
-  std::printf("  send-to-grant latency %d matches%s, sweeps %d (to every output %d, without a free input %d), "
-              "swept at their match %d, missed %d\n",
-              latency, latency_same ? "" : " (not constant)", sweeps_sent, broadcasts, sweeps_unsent, sweep_hits,
-              sweep_misses);
+  std::printf("  send-to-grant latency %d matches%s, sweeps %d (to every output %d, without a free input %d, "
+              "followed by a low-class cell %d), swept at their match %d, missed %d\n",
+              latency, latency_same ? "" : " (not constant)", sweeps_sent, broadcasts, sweeps_unsent, followers,
+              sweep_hits, sweep_misses);
   std::printf("  destroyed copy %d deep with %d earlier copies ahead of the one before it when the output was "
               "opened, %d later copies queued then and %d at the limit change\n",
               position_at_burst, before_at_burst, later_at_burst, later_backlog_at_limit);

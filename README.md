@@ -449,8 +449,8 @@ its layout is not complete (see the `make pnr` line).
   reset gate of `m_axis_tvalid` and `s_axis_tready`) never reaches that
   list, and only setup is checked there, not hold.
 - `desc_reserve` (R2-2) passes at 16 ports with its own seed and seeds 1
-  to 9, and at 4 ports with its own seed and 55 of the seeds 1 to 60. With
-  seeds 9, 21, 25, 28, 43 and 59 at 4 ports the destroyed copy leaves its
-  buffer after 125 of the 126 later copies, because a sweep to every output
-  near the end leaves a high-class copy in a shared slot of the output
-  (doc/design_review.rst section 3).
+  to 9, and at 4 ports with its own seed and 59 of the seeds 1 to 60. With
+  seed 28 at 4 ports the destroyed copy takes the reserved slot after 125
+  of the 126 later copies, with one other copy in the last shared slot of
+  the output, likely one of a sweep to every output (doc/design_review.rst
+  section 3).
