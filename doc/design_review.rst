@@ -332,7 +332,7 @@ descriptor is as follows.
   from a wrong pointer missed the buffer in a first-priority match.
 
   At 16 ports with seed 7 of the simulator the test now passes with its own
-  seed and with seeds 1 to 9, and with its own seed under seeds 1 and 2 of
+  seed and with seeds 1 to 13, and with its own seed under seeds 1 and 2 of
   the simulator. With seeds 123 and 1 to 4, 69 to 104 later copies were
   queued when the output opened, every sweep decision was predicted and
   every sweep took the buffer in its match (16 to 20 sweeps), and the
@@ -342,11 +342,13 @@ descriptor is as follows.
   ``reserve_ok`` 1. It was lost exactly once, the loss timer skipped its
   number, and the class went on. At 4 ports the test passes with its own
   seed and with 59 of the seeds 1 to 60. With seed 28 the destroyed copy
-  took the reserved slot after 125 later copies, with one other copy in the
-  last shared slot. Without the low-class cell after a sweep, seeds 9,
-  21, 25, 28, 43 and 59 failed that way at 4 ports, because the sweeps near
-  the end went to every output and their copies for the output took each
-  shared slot that came free.
+  took the reserved slot after 125 later copies, with a high-class copy in
+  the last shared slot. A sweep to every output leaves the pointer where it
+  was and has no room for a low-class cell after it, so near the end three
+  such sweeps followed one another. Their copies for the output filled the
+  last shared slot, and the copies of the sweeps that every match then
+  needed took each slot that came free. Without the low-class cell after a
+  sweep, seeds 9, 21, 25, 28, 43 and 59 failed in the same way at 4 ports.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream

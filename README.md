@@ -114,7 +114,7 @@ the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 38 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 45 of 46 pass in the last full run, with `desc_reserve` then a known issue; `desc_reserve` has passed on its own since (seeds 123 and 1 to 9) | `make tb-test TB_SIZES=16`, `make tb-run-desc_reserve` |
+| top-level tests, 16 ports | all pass | 45 of 46 pass in the last full run, with `desc_reserve` then a known issue; `desc_reserve` has passed on its own since (seeds 123 and 1 to 13) | `make tb-test TB_SIZES=16`, `make tb-run-desc_reserve` |
 | top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +37.0 ps (jx_ibm) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
@@ -449,8 +449,8 @@ its layout is not complete (see the `make pnr` line).
   reset gate of `m_axis_tvalid` and `s_axis_tready`) never reaches that
   list, and only setup is checked there, not hold.
 - `desc_reserve` (R2-2) passes at 16 ports with its own seed and seeds 1
-  to 9, and at 4 ports with its own seed and 59 of the seeds 1 to 60. With
+  to 13, and at 4 ports with its own seed and 59 of the seeds 1 to 60. With
   seed 28 at 4 ports the destroyed copy takes the reserved slot after 125
-  of the 126 later copies, with one other copy in the last shared slot of
-  the output, likely one of a sweep to every output (doc/design_review.rst
+  of the 126 later copies, with a high-class copy of a sweep to every
+  output in the last shared slot of the output (doc/design_review.rst
   section 3).
