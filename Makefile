@@ -18,6 +18,7 @@ help:
 	@echo "coverage, formal, mutants : coverage, SymbiYosys proofs and mutant runs"
 	@echo "model : Murphi models of the ordering and credit protocol (not in CI)"
 	@echo "synth, pnr : ASAP7 synthesis and layout (not in CI)"
+	@echo "synth-top : jx_top synthesized unit by unit and timed whole (not in CI)"
 	@echo "gate  : netlist tests of the reduced build after synthesis (not in CI)"
 
 # ----------------------------------------------------------------------------

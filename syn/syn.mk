@@ -29,19 +29,28 @@ ORFS      = $(ORFS_BASE) NUM_CORES=$(SYN_CORES)
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth synth-top pnr pnr-report
 
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
 # ----------------------------------------------------------------------------
 # The target fails on negative slack, on a nonempty budget list, and when
-# the timing run stops early or leaves no report.
+# the timing run stops early or leaves no report. Beside each netlist,
+# <design>_rtl.txt records the digest of the sources it was made from, so
+# that synth-top can tell whether the netlist may be reused.
 SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
+
+# $(call syn_digest,module,hierarchical,black boxes)
+syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(SYN_SIZE).f --top $(1) \
+                 syn/config.mk syn/constraints.sdc && \
+               echo "options SYNTH_HIERARCHICAL=$(2) SYNTH_BLACKBOXES=$(3)"; }
 
 synth:
 	@mkdir -p $(SYN_BUILD)
-	@rm -f $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt
+	@rm -f $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt $(SYN_TAG)_rtl.txt
+	@$(call syn_digest,$(SYN_TOP),$(SYN_HIER),) > $(SYN_TAG)_rtl.next
 	$(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$(SYN_TOP) SYNTH_HIERARCHICAL=$(SYN_HIER) synth
+	@mv $(SYN_TAG)_rtl.next $(SYN_TAG)_rtl.txt
 	JX_LIBS="$$($(ORFS) JX_SIZE=$(SYN_SIZE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	JX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v JX_TOP=$(SYN_TOP) \
 	JX_SDC=$(CURDIR)/syn/constraints.sdc JX_REPORT_DIR=$(SYN_BUILD) \
@@ -52,6 +61,91 @@ synth:
 	  cat $(SYN_TAG)_sta.log; \
 	  cat $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt || status=1; \
 	  exit $$status
+
+# ----------------------------------------------------------------------------
+# Hierarchical synthesis and timing of the whole jx_top
+# ----------------------------------------------------------------------------
+# The flat jx_top at full size runs out of memory, so each distinct unit is
+# synthesized once on its own and jx_top with the units as black boxes, and
+# the netlists are joined. A unit netlist of make synth or of an earlier run
+# is reused when its source digest is unchanged. The black boxes keep the
+# units' local parameters on their instances, which the flat unit netlists
+# do not declare, so they are removed. The joined netlist is timed with
+# constraints_top.sdc, which sets delays at the ports of jx_top only.
+#
+# The target fails on negative slack, on a part that does not synthesize,
+# on a netlist that does not link and on a missing report line. The timing
+# run is limited to SYN_STA_MEM_GB of virtual memory, so that on the shared
+# machine it stops instead of swapping.
+SYN_STA_MEM_GB ?= 8
+SYN_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
+               jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
+TOP_NAME     = jx_top_$(SYN_SIZE)_hier
+TOP_TAG      = $(SYN_BUILD)/$(TOP_NAME)
+TOP_PARTS    = $(SYN_UNITS:%=%_$(SYN_SIZE)) jx_top_$(SYN_SIZE)_shell
+TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
+                    "pclk  worst setup slack" "pclk  total negative slack" \
+                    "cells " "macros " "sta peak memory" "sta run time"
+
+synth-top:
+	@mkdir -p $(SYN_BUILD)
+	@rm -f $(TOP_TAG).v $(TOP_TAG)_slack.txt $(TOP_TAG)_worst.txt $(TOP_TAG)_time.txt
+	@synth_part() { \
+	   tag=$(SYN_BUILD)/$$2; \
+	   netlist=$(SYN_BUILD)/results/asap7/$$2/base/1_2_yosys.v; \
+	   $(call syn_digest,$$1,0,$$3) > $${tag}_rtl.next || return 1; \
+	   if [ -s $$netlist ] && cmp -s $${tag}_rtl.next $${tag}_rtl.txt; then \
+	     echo "=== reuse $$2"; rm -f $${tag}_rtl.next; return 0; \
+	   fi; \
+	   echo "=== synth $$2"; \
+	   rm -f $${tag}_rtl.txt; \
+	   design=$$1; nickname=$$2; blackboxes=$$3; \
+	   orfs_part() { \
+	     $(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$$design DESIGN_NICKNAME=$$nickname \
+	       SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$$blackboxes" "$$@"; \
+	   }; \
+	   orfs_part clean_synth > $${tag}_synth.log 2>&1 && \
+	   orfs_part $$netlist >> $${tag}_synth.log 2>&1 || \
+	     { tail -20 $${tag}_synth.log; return 1; }; \
+	   mv $${tag}_rtl.next $${tag}_rtl.txt; \
+	 }; \
+	 for unit in $(SYN_UNITS); do \
+	   synth_part $$unit $${unit}_$(SYN_SIZE) "" || exit 1; \
+	 done; \
+	 synth_part jx_top jx_top_$(SYN_SIZE)_shell "$(SYN_UNITS)" || exit 1
+	@cat $(foreach part,$(TOP_PARTS),$(SYN_BUILD)/results/asap7/$(part)/base/1_2_yosys.v) | \
+	   perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
+	   > $(TOP_TAG).v.part
+	@modules=$$(grep -c '^module' $(TOP_TAG).v.part); \
+	 twice=$$(grep '^module' $(TOP_TAG).v.part | sort | uniq -d); \
+	 if [ "$$modules" -ne $(words $(TOP_PARTS)) ] || [ -n "$$twice" ]; then \
+	   echo "$(TOP_TAG).v.part has $$modules modules for $(words $(TOP_PARTS)) parts $$twice"; exit 1; \
+	 fi
+	@mv $(TOP_TAG).v.part $(TOP_TAG).v
+	@for part in $(TOP_PARTS); do \
+	   log=$(SYN_BUILD)/logs/asap7/$$part/base/1_2_yosys.log; \
+	   printf "%-28s %s\n" $$part "$$(grep -h '^Elapsed time' $$log | tail -1)"; \
+	 done | tee $(TOP_TAG)_synth.txt
+	@JX_LIBS="$$($(ORFS) JX_SIZE=$(SYN_SIZE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	 JX_NETLIST=$(TOP_TAG).v JX_TOP=jx_top \
+	 JX_SDC=$(CURDIR)/syn/constraints_top.sdc JX_REPORT_DIR=$(SYN_BUILD) JX_TAG=$(TOP_NAME) \
+	 bash -c "ulimit -v $$(( $(SYN_STA_MEM_GB) * 1048576 )) && \
+	   exec /usr/bin/time -v -o $(TOP_TAG)_time.txt \
+	   sta -no_init -no_splash -threads $(SYN_CORES) -exit $(CURDIR)/syn/sta_top.tcl" \
+	   > $(TOP_TAG)_sta.log 2>&1; \
+	 status=$$?; \
+	 cat $(TOP_TAG)_sta.log; \
+	 if grep -q 'not found' $(TOP_TAG)_sta.log; then echo "unlinked ports or cells in $(TOP_TAG).v"; status=1; fi; \
+	 peak=$$(sed -n 's/^\s*Maximum resident set size (kbytes): //p' $(TOP_TAG)_time.txt); \
+	 took=$$(sed -n 's/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' $(TOP_TAG)_time.txt); \
+	 if [ -n "$$peak" ]; then echo "sta peak memory $$((peak / 1024)) MB" >> $(TOP_TAG)_slack.txt; fi; \
+	 if [ -n "$$took" ]; then echo "sta run time $$took" >> $(TOP_TAG)_slack.txt; fi; \
+	 for line in $(TOP_REPORT_LINES); do \
+	   grep -q "^$$line" $(TOP_TAG)_slack.txt 2>/dev/null || { echo "no '$$line' in $(TOP_TAG)_slack.txt"; status=1; }; \
+	 done; \
+	 [ -s $(TOP_TAG)_worst.txt ] || { echo "no $(TOP_TAG)_worst.txt"; status=1; }; \
+	 cat $(TOP_TAG)_slack.txt $(TOP_TAG)_worst.txt 2>/dev/null; \
+	 exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout with the stock flow
