@@ -40,9 +40,11 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 # that synth-top can tell whether the netlist may be reused.
 SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
 
+# Synthesis takes only the clock period from the SDC, so the port delays
+# are left out of the digest.
 # $(call syn_digest,module,hierarchical,black boxes)
-syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(SYN_SIZE).f --top $(1) \
-                 syn/config.mk syn/constraints.sdc && \
+syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(SYN_SIZE).f --top $(1) syn/config.mk && \
+               echo "clock period $$(sed -n 's/^set clk_period *//p' syn/constraints.sdc)" && \
                echo "options SYNTH_HIERARCHICAL=$(2) SYNTH_BLACKBOXES=$(3)"; }
 
 synth:
