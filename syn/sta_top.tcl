@@ -75,7 +75,10 @@ puts $out "netlist     $::env(JX_NETLIST)"
 puts $out "corner      slow (SS libraries), ideal clocks"
 puts $out "cells       $leaf_cells"
 puts $out "macros      $macros"
+close $out
+puts "$tag linked: $leaf_cells cells, $macros macros"
 
+set out [open $report_dir/${tag}_slack.txt a]
 set worst_all {}
 foreach clock {clk pclk} {
   if {[catch {
