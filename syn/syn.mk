@@ -138,7 +138,7 @@ synth-top:
 	 status=$$?; \
 	 cat $(TOP_TAG)_sta.log; \
 	 if grep -q 'not found' $(TOP_TAG)_sta.log; then echo "unlinked ports or cells in $(TOP_TAG).v"; status=1; fi; \
-	 if grep -q 'bad_alloc' $(TOP_TAG)_sta.log; then echo "timing run stopped at the limit of $(SYN_STA_MEM_GB) GB (SYN_STA_MEM_GB)"; fi; \
+	 if grep -qE 'bad_alloc|terminate called' $(TOP_TAG)_sta.log; then echo "timing run stopped at the limit of $(SYN_STA_MEM_GB) GB (SYN_STA_MEM_GB)"; fi; \
 	 peak=$$(sed -n 's/^\s*Maximum resident set size (kbytes): //p' $(TOP_TAG)_time.txt); \
 	 took=$$(sed -n 's/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' $(TOP_TAG)_time.txt); \
 	 if [ -n "$$peak" ]; then echo "sta peak memory $$((peak / 1024)) MB" >> $(TOP_TAG)_slack.txt; fi; \
