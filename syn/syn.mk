@@ -78,8 +78,9 @@ synth:
 # The target fails on negative slack, on a part that does not synthesize,
 # on a netlist that does not link and on a missing report line. The timing
 # run is limited to SYN_STA_MEM_GB of virtual memory, so that on the shared
-# machine it stops instead of swapping.
-SYN_STA_MEM_GB ?= 8
+# machine it stops instead of swapping. The full-size run peaks near 9.7 GB,
+# so it needs that much memory free.
+SYN_STA_MEM_GB ?= 12
 SYN_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
                jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
 TOP_NAME     = jx_top_$(SYN_SIZE)_hier
