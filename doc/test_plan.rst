@@ -169,7 +169,26 @@ mb_free_fatal         A double-bit free-list entry of middle buffer 2 under one
                       broadcast cell every two slots: the fatal event and ``irq``,
                       registers answering, the egress stopped from the event to a core
                       reset, and traffic after it
+word_ecc_single       A single-bit flip put by the testbench backdoor into word 0, 1,
+                      2 or 3 of one cell in an input, a middle and an output buffer,
+                      twice each: the word read once, one corrected event of that
+                      source in ``CNT_ECC_CORR`` and ``ECC_LOG``, interrupt bit 0
+                      alone, every copy delivered intact and no ``CNT_LOSS``
+word_ecc_double       As word_ecc_single with two bits of one lane: an input-buffer
+                      word kills every copy of its cell, a middle-buffer word the
+                      copy of that buffer alone, each counted in ``CNT_LOSS`` at its
+                      output with interrupt bits 1 and 3, and an output-buffer word
+                      leaves with ``tuser`` and interrupt bit 1 alone. The next cell
+                      of the input follows without the loss timer.
 ====================  ===============================================================
+
+``ECC_INJECT`` reaches only the first word written of a cell, so the two word
+tests flip bits through a testbench backdoor (``dv/tb/jx_tb_backdoor.cpp``).
+It watches the ports of one bank of the behavioral ``jx_sp_ram`` and flips the
+chosen bits in the entry of the next write of that bank, in the cycle after
+the write, through the ``mem`` array that ``dv/tb/jx_tb_backdoor.vlt`` makes
+public. A build with the RAM macros or the netlist has no such array, so the
+two tests fail there.
 
 1.2 Unit tests
 --------------
@@ -267,10 +286,11 @@ Interrupts                        irq_pin, errors,          ``irq`` against ``IN
                                   ib_free_fatal,            on a fatal event until its causes are cleared
                                   mb_free_fatal
 SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the input, middle and output buffers,
-                                  anon_timeout,             middle-buffer descriptors, group table entries, the
-                                  ecc_arrays,               link, free-list and second-copy arrays of the input
-                                  ob_link_ecc, ob_free_ecc  and middle buffers, and the link array and free list
-                                                            of the output buffers
+                                  anon_timeout,             each of the four words by backdoor flips,
+                                  ecc_arrays,               middle-buffer descriptors, group table entries, the
+                                  ob_link_ecc, ob_free_ecc, link, free-list and second-copy arrays of the input
+                                  word_ecc_single,          and middle buffers, and the link array and free list
+                                  word_ecc_double           of the output buffers
 Error injection                   inject_refused            ``pslverr`` for an array that the target does not have
                                                             and for an unknown target, and no injection armed by
                                                             a refused write

@@ -145,6 +145,7 @@ void Env::run_until(const std::function<bool()>& done, uint64_t limit, const cha
 void Env::clk_rise() {
   ingress_pre();
   egress_pre();
+  if (edge_hook) edge_hook();
 
   clk_level_ = true;
   top_->clk = 1;
@@ -810,6 +811,7 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
     error(id + "data differs in beat " + std::to_string(b));
     break;
   }
+  if (bad) bad_word[port] = word_bad;
 
   // Exactly once, within the admitted fanout
   if (cell->state == CellState::kLost) {

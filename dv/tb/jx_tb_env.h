@@ -376,6 +376,9 @@ class Env {
   void pulse_slot_sync(int width);
   // An admitted cell whose missing copies the test has matched with CNT_LOSS
   void write_off(Cell* cell);
+  // One more cell at the port must leave with tuser, after an uncorrectable
+  // output-buffer word that the test put there itself
+  void expect_bad_cell(int port) { ++sinks_[port].bad_armed; }
 
   // Checks
   void error(const std::string& what);
@@ -466,6 +469,15 @@ class Env {
 
   // Called with every SC record after the environment's own checks
   std::function<void(const ScRecord&)> sc_hook;
+
+  // Called before every rising clk edge, with the inputs of that edge applied
+  std::function<void()> edge_hook;
+  VerilatedContext* context() const { return ctx_.get(); }
+  const char* top_name() const { return top_->name(); }
+
+  // Word that differed from the image in the last bad frame of each port, -1
+  // if none did
+  std::array<int, 32> bad_word{};
 
  private:
   void clk_rise();

@@ -48,6 +48,12 @@ void test_ib_free_fatal(Env& env);
 void test_mb_free_fatal(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_words.cpp
+namespace tb {
+void test_word_ecc_single(Env& env);
+void test_word_ecc_double(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -930,6 +936,8 @@ const TestEntry kTests[] = {
     {"ob_free_ecc", tb::test_ob_free_ecc, 141},
     {"ib_free_fatal", tb::test_ib_free_fatal, 142},
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
+    {"word_ecc_single", tb::test_word_ecc_single, 144},
+    {"word_ecc_double", tb::test_word_ecc_double, 145},
 };
 
 }  // namespace

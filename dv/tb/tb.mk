@@ -20,8 +20,10 @@ TB_MODEL_DIR ?= dv/model
 
 TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp dv/tb/jx_tb_test_fault.cpp
 TB_SRCS      += dv/tb/jx_tb_test_release.cpp dv/tb/jx_tb_test_lists.cpp
-TB_HDRS      := dv/tb/jx_tb_env.h
+TB_SRCS      += dv/tb/jx_tb_backdoor.cpp dv/tb/jx_tb_test_words.cpp
+TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
+TB_VLT       := dv/tb/jx_tb_backdoor.vlt
 TB_MODEL_CPP := $(wildcard $(TB_MODEL_DIR)/jx_sel_model.cpp)
 TB_MODEL_DEFS :=
 ifneq ($(TB_MODEL_CPP),)
@@ -41,6 +43,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
                 ecc_log mid_buf_full mid_buf_top commit_lookups group_ecc sync_lock sync_lock_queued
 TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal link_fatal
 TB_TESTS     += inject_refused ob_link_ecc ob_free_ecc ib_free_fatal mb_free_fatal
+TB_TESTS     += word_ecc_single word_ecc_double
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
@@ -68,12 +71,12 @@ tb-build: $(TB_BUILD)/Vjx_top
 tb-build-all: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 
 # The stem of the build folder is the port count
-$(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_SVA) $(TB_MODEL_CPP) \
+$(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) \
                      $(wildcard $(TB_MODEL_DIR)/jx_*.h) \
                      $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F_16) $(TB_RTL_F_4)
 	@test -n "$(TB_RTL_F_$*)" || { echo "no file list for $* ports (TB_RTL_F_$*)"; exit 1; }
 	mkdir -p $(@D)
-	verilator $(TB_VFLAGS) -f $(TB_RTL_F_$*) $(TB_MON) $(TB_SVA) \
+	verilator $(TB_VFLAGS) $(TB_VLT) -f $(TB_RTL_F_$*) $(TB_MON) $(TB_SVA) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(TB_CFLAGS_BASE) -DJX_PORTS=$* $(TB_MODEL_DEFS)" --Mdir $(@D)/obj -o $(CURDIR)/$@ \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
