@@ -171,15 +171,19 @@ mb_free_fatal         A double-bit free-list entry of middle buffer 2 under one
                       reset, and traffic after it
 word_ecc_single       A single-bit flip put by the testbench backdoor into word 0, 1,
                       2 or 3 of one cell in an input, a middle and an output buffer,
-                      twice each: the word read once, one corrected event of that
-                      source in ``CNT_ECC_CORR`` and ``ECC_LOG``, interrupt bit 0
-                      alone, every copy delivered intact and no ``CNT_LOSS``
+                      twice with the switch otherwise empty and once under mixed
+                      traffic: one corrected event of that source per read of the
+                      word in ``CNT_ECC_CORR`` and ``ECC_LOG``, interrupt bit 0
+                      alone, every copy delivered intact and no ``CNT_LOSS``, then
+                      two words of one cell counted as two events
 word_ecc_double       As word_ecc_single with two bits of one lane: an input-buffer
                       word kills every copy of its cell, a middle-buffer word the
                       copy of that buffer alone, each counted in ``CNT_LOSS`` at its
                       output with interrupt bits 1 and 3, and an output-buffer word
                       leaves with ``tuser`` and interrupt bit 1 alone. The next cell
-                      of the input follows without the loss timer.
+                      of the input follows without the loss timer. A corrected word
+                      read after the broken one in the same cell leaves these effects
+                      as they are.
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word

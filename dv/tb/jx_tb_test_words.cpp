@@ -101,16 +101,27 @@ Cell* send_cell(Env& env, std::vector<Cell*>& sent, int input, bool broadcast, i
 // ----------------------------------------------------------------------------
 // One case
 // ----------------------------------------------------------------------------
-// Light: one cell passes the empty switch, so the armed bank holds no other
+// Flips of one case, by word
+struct Flip {
+  int word;
+  bool two;
+};
+
+// Light: one cell passes the empty switch, so the armed banks hold no other
 // cell. A middle-buffer case sends a broadcast cell, which puts one copy into
-// every middle buffer. Loaded: the bank is armed under mixed traffic and
+// every middle buffer. Loaded: one bank is armed under mixed traffic and
 // takes whichever word is written next.
-void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bool loaded, int round) {
+void word_case(Env& env, Backdoor& backdoor, Store store, const std::vector<Flip>& wanted, bool loaded, int round) {
   const int unit = env.randint(0, kPorts - 1);
-  const std::vector<int> bits = pick_bits(env, two);
   const uint32_t source = Backdoor::source(store, unit);
-  const std::string what = std::string(loaded ? "loaded " : "") + store_name(store) + " " +
-                           std::to_string(unit) + " word " + std::to_string(word) + " bits " + bits_text(bits);
+  bool two = false;
+  std::string what = std::string(loaded ? "loaded " : "") + store_name(store) + " " + std::to_string(unit);
+  std::vector<std::vector<int>> bits;
+  for (const Flip& f : wanted) {
+    bits.push_back(pick_bits(env, f.two));
+    two = two || f.two;
+    what += " word " + std::to_string(f.word) + " bits " + bits_text(bits.back());
+  }
 
   std::vector<MidCopy> copies;
   env.sc_hook = [&](const ScRecord& rec) {
@@ -123,10 +134,14 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
   uint64_t bad_before = env.bad_frames;
   env.bad_word[unit] = -2;
   std::vector<Cell*> sent;
-  WordFlip* flip = nullptr;
+  std::vector<WordFlip*> flips;
   auto arm = [&] {
-    flip = backdoor.arm(store, unit, word, bits);
-    if (flip && two && store == Store::kOutput) env.expect_bad_cell(unit);
+    for (size_t k = 0; k < wanted.size(); ++k) {
+      WordFlip* flip = backdoor.arm(store, unit, wanted[k].word, bits[k]);
+      if (flip) flips.push_back(flip);
+    }
+    if (flips.size() == wanted.size() && two && store == Store::kOutput) env.expect_bad_cell(unit);
+    return flips.size() == wanted.size();
   };
 
   // Traffic through the store
@@ -134,15 +149,11 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
     int input = store == Store::kInput ? unit : env.randint(0, kPorts - 1);
     bool broadcast = store == Store::kMiddle || (store == Store::kInput ? round % 2 == 0 : round % 2 == 1);
     int dest = store == Store::kOutput ? unit : env.randint(0, kPorts - 1);
-    arm();
-    if (!flip) return;
+    if (!arm()) return;
     send_cell(env, sent, input, broadcast, dest);
   } else {
     for (int slot = 0; slot < 48; ++slot) {
-      if (slot == 8) {
-        arm();
-        if (!flip) return;
-      }
+      if (slot == 8 && !arm()) return;
       for (int i = 0; i < kPorts; ++i) {
         double load = store == Store::kInput && i == unit ? 0.7 : 0.35;
         if (env.uniform() >= load) continue;
@@ -155,9 +166,15 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
   }
 
   // Every copy leaves except those killed, which stay open
+  auto all_read = [&] {
+    for (const WordFlip* f : flips) {
+      if (f->reads == 0) return false;
+    }
+    return true;
+  };
   const uint64_t open = two && store != Store::kOutput ? 1 : 0;
   uint64_t end = env.cycle() + 20000;
-  while (env.cycle() < end && !(env.outstanding() <= open && flip->reads > 0)) env.run(16);
+  while (env.cycle() < end && !(env.outstanding() <= open && all_read())) env.run(16);
   env.run(400);
   env.sc_hook = nullptr;
 
@@ -175,7 +192,7 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
   if (two && store == Store::kMiddle) {
     const MidCopy* copy = nullptr;
     for (const MidCopy& c : copies) {
-      if (c.mid == unit && c.cycle <= flip->write_cycle) copy = &c;
+      if (c.mid == unit && c.cycle <= flips.front()->write_cycle) copy = &c;
     }
     for (Cell* c : sent) {
       if (copy && c->input == copy->input && c->state == CellState::kAdmitted && c->delivered != c->pruned) hit = c;
@@ -186,28 +203,45 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
                                    " lost a copy");
   }
 
+  // Every flip reached its word once the word was stored, and every read of
+  // it counts. A loaded input buffer may read a multicast cell once per
+  // decision.
   View now = view(env);
   uint32_t corr = now.corr - base.corr;
   uint32_t uncorr = now.uncorr - base.uncorr;
-  std::printf("  %-52s entry %3d, reads %d, cells %zu, killed %s, CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, "
-              "ECC_LOG %s, INT_STATUS %s\n",
-              what.c_str(), flip->entry, flip->reads, sent.size(), hex(killed).c_str(), corr, uncorr,
-              hex(now.log).c_str(), hex(now.status).c_str());
-
-  // The flip reached the word, and every read of it was counted. A loaded
-  // input buffer may read a multicast cell once per decision.
-  env.expect(flip->flipped, what + ": the armed bank was never written");
+  uint32_t want_corr = 0;
+  uint32_t want_uncorr = 0;
+  std::string reads_text;
   bool once = store != Store::kInput || !loaded;
-  env.expect(once ? flip->reads == 1 : flip->reads >= 1,
-             what + ": the flipped entry was read " + std::to_string(flip->reads) + " times");
-  uint32_t reads = static_cast<uint32_t>(flip->reads);
+  for (size_t k = 0; k < flips.size(); ++k) {
+    const WordFlip* f = flips[k];
+    env.expect(f->flipped, what + ": bank " + std::to_string(f->bank) + " was never written");
+    env.expect(once ? f->reads == 1 : f->reads >= 1, what + ": the flipped entry of bank " +
+                                                         std::to_string(f->bank) + " was read " +
+                                                         std::to_string(f->reads) + " times");
+    (wanted[k].two ? want_uncorr : want_corr) += static_cast<uint32_t>(f->reads);
+    reads_text += (k ? "/" : "") + std::to_string(f->entry) + ":" + std::to_string(f->reads);
+  }
+  std::printf("  %-60s entry:reads %s, cells %zu, killed %s, CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, "
+              "ECC_LOG %s, INT_STATUS %s\n",
+              what.c_str(), reads_text.c_str(), sent.size(), hex(killed).c_str(), corr, uncorr,
+              hex(now.log).c_str(), hex(now.status).c_str());
+  env.expect(corr == want_corr, what + ": CNT_ECC_CORR rose by " + std::to_string(corr) + ", expected " +
+                                    std::to_string(want_corr));
+  env.expect(uncorr == want_uncorr, what + ": CNT_ECC_UNCORR rose by " + std::to_string(uncorr) +
+                                        ", expected " + std::to_string(want_uncorr));
+
+  // The log keeps the last event, so its kind is checked for one flip alone
   const uint32_t log = kEccLogValid | (two ? kEccLogUncorr : 0u) | source;
-  env.expect(corr == (two ? 0u : reads), what + ": CNT_ECC_CORR rose by " + std::to_string(corr));
-  env.expect(uncorr == (two ? reads : 0u), what + ": CNT_ECC_UNCORR rose by " + std::to_string(uncorr));
-  env.expect(now.log == log, what + ": ECC_LOG reads " + hex(now.log) + ", expected " + hex(log));
+  if (wanted.size() == 1) {
+    env.expect(now.log == log, what + ": ECC_LOG reads " + hex(now.log) + ", expected " + hex(log));
+  } else {
+    env.expect((now.log & (kEccLogValid | kEccLogFatal | kEccLogSource)) == (kEccLogValid | source),
+               what + ": ECC_LOG reads " + hex(now.log) + ", expected an event of source " + hex(source));
+  }
 
   // Causes and loss counts
-  uint32_t causes = (two ? kIntEccUncorr : kIntEccCorr) | (killed != 0 ? kIntKill : 0u);
+  uint32_t causes = (want_corr ? kIntEccCorr : 0u) | (want_uncorr ? kIntEccUncorr : 0u) | (killed ? kIntKill : 0u);
   env.expect((now.status & (kIntEccCauses | kIntLosses)) == causes,
              what + ": INT_STATUS reads " + hex(now.status) + ", expected causes " + hex(causes));
   for (int p = 0; p < kPorts; ++p) {
@@ -231,8 +265,9 @@ void word_case(Env& env, Backdoor& backdoor, Store store, int word, bool two, bo
     uint64_t bad = env.bad_frames - bad_before;
     env.expect(bad == (two ? 1u : 0u), what + ": " + std::to_string(bad) + " frames with tuser");
     int differs = env.bad_word[unit];
-    env.expect(!two || differs == -1 || differs == word,
-               what + ": the bad frame differs in word " + std::to_string(differs));
+    bool known = differs == -1;
+    for (const Flip& f : wanted) known = known || (f.two && f.word == differs);
+    env.expect(!two || known, what + ": the bad frame differs in word " + std::to_string(differs));
   }
 
   // The next cell of the input takes the same outputs without delay
@@ -253,11 +288,20 @@ void word_test(Env& env, bool two) {
   const Store stores[] = {Store::kInput, Store::kMiddle, Store::kOutput};
   for (int round = 0; round < kRounds; ++round) {
     for (Store store : stores) {
-      for (int word = 0; word < 4; ++word) word_case(env, backdoor, store, word, two, false, round);
+      for (int word = 0; word < 4; ++word) word_case(env, backdoor, store, {{word, two}}, false, round);
     }
   }
   for (Store store : stores) {
-    for (int word = 0; word < 4; ++word) word_case(env, backdoor, store, word, two, true, 0);
+    for (int word = 0; word < 4; ++word) word_case(env, backdoor, store, {{word, two}}, true, 0);
+  }
+
+  // Two words of one cell, the later one corrected. Each word gives its own
+  // event, and a corrected word read after an uncorrectable one leaves the
+  // cell as the uncorrectable word made it.
+  for (Store store : stores) {
+    int first = env.randint(0, 2);
+    int second = env.randint(first + 1, 3);
+    word_case(env, backdoor, store, {{first, two}, {second, false}}, false, 0);
   }
 
   // Traffic goes on through every store
