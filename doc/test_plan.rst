@@ -65,7 +65,9 @@ group_ecc             No ECC event in clean traffic, then a corrected and an
                       uncorrectable group table entry, counters, ``ECC_LOG`` and drops
 sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic
 sync_lock_queued      As sync_lock, with broadcast cells waiting in every input at the
-                      stretch
+                      stretch. At 16 ports the burst fills the congestion budget, so
+                      cells decided while it drains may be dropped as ADMIT, each as
+                      the switch model predicts
 core_reset            Core reset in mid-traffic, APB access during and right after it,
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept

@@ -673,13 +673,21 @@ void test_slot_sync(Env& env) {
 // ----------------------------------------------------------------------------
 // The lock pulse comes three cycles after a slot start, in light traffic or
 // with broadcast cells waiting in every input when the stretch falls.
+//
+// The burst puts 6 * kPorts copies on every output, and at 16 ports its
+// 1,536 copies fill the whole congestion budget, so the cells decided while
+// it drains may be pruned down to nothing and dropped with reason ADMIT.
+// Such drops are allowed until every output has had one SC for each copy,
+// and the verdict of each one is compared with the switch model.
 void lock_in_traffic(Env& env, bool queued) {
   auto groups = balanced_groups(env);
   setup(env);
   random_traffic(env, groups, 0.3, 1200);
 
+  const uint64_t burst_drain = queued ? 6 * kPorts * kSc : 0;
   env.apb_write(kRegSlotCtrl, 1u);
   if (queued) {
+    env.opt.allow_admission_drops = true;
     for (int k = 0; k < 6; ++k) {
       for (int i = 0; i < kPorts; ++i) env.send(multicast(env, i, kGroupAll));
     }
@@ -689,7 +697,9 @@ void lock_in_traffic(Env& env, bool queued) {
   env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + 3; }, 2 * kSlot,
                 "slot position of the pulse");
   env.pulse_slot_sync(2);
-  random_traffic(env, groups, 0.3, 1200);
+  random_traffic(env, groups, 0.3, burst_drain);
+  env.opt.allow_admission_drops = false;
+  random_traffic(env, groups, 0.3, 1200 - burst_drain);
   uint32_t status = env.apb_read(kRegStatus);
   uint32_t stretches = env.apb_read(kRegCntStretch);
   std::printf("  SCs stretched %" PRIu64 ", CNT_STRETCH %u, STATUS 0x%x\n", env.sc_stretched - stretched,
@@ -699,6 +709,13 @@ void lock_in_traffic(Env& env, bool queued) {
   env.expect((status & 1u) != 0, "STATUS does not show lock");
   finish_traffic(env);
   expect_traffic(env, 100);
+
+  // Pruning is the only drop
+  for (int p = 0; p < kPorts; ++p) {
+    uint32_t errors = env.apb_read(port_reg(p, kCntDropErr));
+    env.expect(errors == 0, "port " + std::to_string(p) + ": CNT_DROP_ERR reads " + std::to_string(errors));
+  }
+  if (queued) std::printf("  cells pruned while the burst drained: %" PRIu64 "\n", env.drops_seen);
 }
 
 void test_sync_lock(Env& env) { lock_in_traffic(env, false); }
