@@ -137,7 +137,8 @@ low_share             One output overloaded in both classes: no low-class start 
 ecc_arrays            Single-bit errors injected again and again into the link,
                       free-list and second-copy arrays of an input and a middle
                       buffer: counted as corrected, ``ECC_LOG`` and interrupt bit 0,
-                      no loss
+                      no loss. Bursts to one output queue copies behind the VOQ
+                      heads while the middle-buffer link is armed
 ib_desc_loss          A double-bit error in an input-buffer descriptor: the one cell
                       lost with no copy sent, ``ECC_LOG``, interrupt bit 1, no
                       ``CNT_LOSS``, traffic going on after it

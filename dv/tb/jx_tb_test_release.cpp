@@ -603,10 +603,23 @@ void test_ecc_arrays(Env& env) {
   // entry of a free list to be written and read again. The array is armed
   // again every four slots, because a link or copy entry may be rewritten
   // before it is read, and then its error is never seen.
+  //
+  // A middle buffer writes a link only for a copy queued behind the head of
+  // its VOQ, which the background load seldom leaves in one given buffer at
+  // 16 ports. With hot set, every input sends two cells of one class to one
+  // output every 32 windows, so that copies queue in every middle buffer.
   const int busy_input = static_cast<int>(targets[0].source - kEccTargetInput);
-  auto traffic = [&](uint64_t cycles, uint32_t arm) {
-    for (uint64_t t = 0; t < cycles; t += 4 * kSlot) {
+  auto traffic = [&](uint64_t cycles, uint32_t arm, bool hot) {
+    uint64_t window = 0;
+    for (uint64_t t = 0; t < cycles; t += 4 * kSlot, ++window) {
       if (arm != 0) env.apb_write(kRegEccInject, arm);
+      if (hot && window % 32 == 0) {
+        int output = static_cast<int>(window / 32) % kPorts;
+        for (int i = 0; i < kPorts; ++i) {
+          env.send(env.new_cell(i, 7, false, output));
+          env.send(env.new_cell(i, 7, false, output));
+        }
+      }
       for (int k = 0; k < 4; ++k) {
         if (env.uniform() < 0.8) {
           env.send(env.new_cell(busy_input, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
@@ -617,13 +630,14 @@ void test_ecc_arrays(Env& env) {
     env.drain(100000);
   };
 
-  traffic(600, 0);
+  traffic(600, 0, false);
   for (const Target& target : targets) {
     for (const auto& array : arrays) {
       std::string what = std::string(target.name) + " " + array.name;
       uint32_t corrected = env.apb_read(kRegCntEccCorr);
       uint32_t uncorrectable = env.apb_read(kRegCntEccUncorr);
-      traffic(target.cycles, ecc_inject(target.source, array.array, kPatternSingle));
+      bool hot = target.source >= kEccTargetMid && array.array == kArrayLink;
+      traffic(target.cycles, ecc_inject(target.source, array.array, kPatternSingle), hot);
       uint32_t corrected_now = env.apb_read(kRegCntEccCorr);
       uint32_t uncorrectable_now = env.apb_read(kRegCntEccUncorr);
       uint32_t log = env.apb_read(kRegEccLog);
