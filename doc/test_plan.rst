@@ -65,7 +65,9 @@ group_ecc             No ECC event in clean traffic, then a corrected and an
                       uncorrectable group table entry, counters, ``ECC_LOG`` and drops
 sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic
 sync_lock_queued      As sync_lock, with broadcast cells waiting in every input at the
-                      stretch
+                      stretch. At 16 ports the burst fills the congestion budget, so
+                      cells decided while it drains may be dropped as ADMIT, each as
+                      the switch model predicts
 core_reset            Core reset in mid-traffic, APB access during and right after it,
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept
@@ -136,7 +138,8 @@ low_share             One output overloaded in both classes: no low-class start 
 ecc_arrays            Single-bit errors injected again and again into the link,
                       free-list and second-copy arrays of an input and a middle
                       buffer: counted as corrected, ``ECC_LOG`` and interrupt bit 0,
-                      no loss
+                      no loss. Bursts to one output queue copies behind the VOQ
+                      heads while the middle-buffer link is armed
 ib_desc_loss          A double-bit error in an input-buffer descriptor: the one cell
                       lost with no copy sent, ``ECC_LOG``, interrupt bit 1, no
                       ``CNT_LOSS``, traffic going on after it
