@@ -356,3 +356,194 @@ descriptor is as follows.
   cells of every input in both classes, loses no good copy. At 16 ports the
   arm fires only after the egress resumes, because the stopped egress closes
   admission first. The test passes at both sizes.
+
+
+4. Findings on the List Register Files and Port Budgets
+=======================================================
+
+The list register files of the input, middle and output buffers, the port
+budgets, the registered outputs of the egress, ingress, group table and
+matcher, the matcher's own mask of the VOQ it has just granted and
+``STATUS.fatal`` were reviewed after they were built, on the RTL of commit
+df9b241. The registered corrected words of the middle and output buffers were
+reviewed on the same terms on commit fcefb63 (R3-10 to R3-13). Cases were
+worked through the RTL against the microarchitecture and the interface
+specification, and the list mechanics were run in standalone iverilog
+simulations of ``jx_ibm``, ``jx_mid_buf``, ``jx_output_list`` and
+``jx_egress`` with random SC stretches, reference queues and the RAM
+read-during-write check, and of ``jx_output`` for the kill of each delivered word.
+These testbenches are not part of the repository, and no top-level test,
+synthesis or proof was run for the review. No case lost, duplicated or
+corrupted a cell in a sound list. The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Queue 0 of an input buffer holds one cell, and the link array is armed
+       through ``ECC_INJECT``. The decision takes that cell in phase 1 while
+       the ingress enqueues the next cell into queue 0. The link of the
+       leaving cell is written with the pattern and the arm is used up, but
+       that entry is never read, so no event is raised
+       (``rtl/jx_ibm.v`` lines 229, 266 and 675). The output buffer leaves
+       out exactly this write, and the middle buffer unlinks before it links.
+     - minor
+     - open, listed in the README known issues
+     - none
+   * - R3-2
+     - Section 3.12 gives ``inj_ob_arm`` a width of ``P``, but the bus has one
+       arm per array, ``P x 4`` (``rtl/jx_top.v``, ``rtl/jx_defs.vh``).
+     - minor
+     - section 3.12 gives ``P x 4``
+     - none
+   * - R3-3
+     - Section 3.4 says that ``ib_free_take`` takes the slot at the first
+       beat. The take is registered, so it comes one cycle later, the buffer
+       offers the same slot in that cycle, and the ingress holds a first beat
+       that follows directly (``rtl/jx_ingress.v`` lines 184 to 197). The bound
+       of section 5.2 needs the take to reach the buffer before any release
+       of the cell, and this is not stated.
+     - minor
+     - sections 3.4 and 5.2 state the registered take and the cycle in which
+       the ingress starts no cell
+     - ``a_rel_held`` in the input buffer ownership checker
+   * - R3-4
+     - Section 2.4 and the SDC say that every buffer corrects its word in
+       the cycle that it drives it. The input buffer drives ``rd_word`` from
+       flops (``rtl/jx_ibm.v`` lines 691 to 707), so the allocator is held to
+       the 400 ps receiver budget without need, and the README expects the
+       input buffer to miss the word budget in layout for a reason it does
+       not have.
+     - minor
+     - removed with the corrected-word budget (section 2.4 and the SDC)
+     - none
+   * - R3-5
+     - An output raises ``evt_fatal`` for an allocation without a free slot and
+       for an egress request on an empty class queue
+       (``rtl/jx_output.v`` line 602). Both are logged as fatal ECC events,
+       counted in ``CNT_ECC_UNCORR`` and set ``STATUS.fatal``, but interface
+       sections 9.2 and 9.3 define cause 2 and ``STATUS.fatal`` by ECC events
+       only.
+     - minor
+     - interface section 9.2 lists the broken-list event of an output buffer
+     - none
+   * - R3-6
+     - The arm pulse of a second ``ECC_INJECT`` write to an array lands in
+       the cycle in which the first arm is used. The array is flipped at that
+       write and stays armed, so its next write is flipped as well
+       (``rtl/jx_ibm.v`` line 199, ``rtl/jx_mid_buf.v`` line 445,
+       ``rtl/jx_output.v`` line 203). Interface section 9.3 does not cover
+       that cycle.
+     - minor
+     - interface section 9.3 states that such an arm also arms the next write
+     - none
+   * - R3-7
+     - The minimum port delays give the driver 40 ps after its own clock and
+       the receiver 40 ps after its own clock, from different clock pins, so
+       any skew between the two units comes out of the receiver's hold with
+       no margin (``syn/constraints.sdc``). The budget list checks setup only.
+     - minor
+     - open, listed in the README known issues
+     - none
+   * - R3-8
+     - A single-bit error in a middle-buffer link entry and one in word 1 of
+       the cell being delivered are both checked in phase 2 and give one
+       ``evt_ecc_corr`` pulse, so ``CNT_ECC_CORR`` counts one of two errors
+       (``rtl/jx_mid_buf.v`` lines 468 to 472). The input buffer ORs its
+       phase-1 checks and its free-list check the same way
+       (``rtl/jx_ibm.v`` lines 724 to 728). Section 14 says that every error
+       is counted, and section 10.6 keeps the output buffer's checks apart
+       for that reason.
+     - minor
+     - open, listed in the README known issues
+     - none
+   * - R3-9
+     - The release of the core reset leaves one synchronizer flop and reaches
+       every control flop of the chip, while each unit takes ``rst`` as a
+       core input 500 ps after the clock. ``syn/sta.tcl`` declares paths from
+       the synchronizer false and the unit layouts see an ideal port, so the
+       release is timed nowhere. The ORs that form ``head_ok_any`` and
+       ``head_ahead_any`` in ``jx_top`` are likewise left to the 100 ps wire
+       margin and not timed.
+     - minor
+     - the head-report ORs are timed in the whole-design run of ``make synth-
+       top``; the reset release stays untimed and is listed in the README known
+       issues
+     - none
+   * - R3-10
+     - With the corrected words registered, the first egress beat comes in
+       phase 3 of SC ``n+6`` (section 2.2), but the stage table of section
+       2.2 still gives 3 cycles from the read to the first beat and a total
+       of 39.
+     - minor
+     - no change: with the first beat in phase 3 the stage table's 3 cycles and
+       39 in total hold, and ``make tb-run-latency`` measures 39. Before the
+       change the table was one cycle over the measured 38
+     - none
+   * - R3-11
+     - Section 2.3 now says that each store corrects a word in the cycle
+       after its read and drives it in the cycle after that, while its
+       input-buffer row gives the read in phase ``b`` and the word out in
+       phase ``b+1``. The input buffer reads bank ``b`` in phase ``b-1``
+       (bank 0 in phase 5 of the allocation SC, ``rtl/jx_ibm.v`` lines 644
+       to 650), so the read column, and the same phrase in section 2.2, are
+       one phase late.
+     - minor
+     - sections 2.2 and 2.3 give the read of bank ``b`` in phase ``b-1``
+     - none
+   * - R3-12
+     - The output buffer writes each delivered word into its bank straight
+       from the ``mb_dl_word`` input ports through the delivery multiplexer,
+       and the kill of word 3 runs from ``mb_dl_word_kill`` into the write
+       enables of the list register files in phase 5. The middle buffer has
+       the same structure for ``cp_word``, and its first layout stopped on
+       3,785 hold buffers at the macros' write-data pins. With the macro
+       clock about 140 ps after the flops' clock, a 40 ps input hold budget
+       and a 50 ps macro hold time, each of the 2,304 write-data pins of an
+       output would need up to about 150 ps of hold repair. ``make synth``
+       checks setup only, so no run shows it.
+     - minor
+     - open, see the layout of ``jx_output`` in the README
+     - none
+   * - R3-13
+     - Section 2.4 gives the macro clock arrival after clock tree synthesis
+       as about 140 ps without the make target that measured it.
+     - minor
+     - section 2.4 names the layout that measured it
+     - none
+
+The cases below were worked through the same RTL and held.
+
+- No list RAM reads the address it writes in a sound list. The middle buffer
+  reads in phases 0, 1 and 3 and writes in phases 4 and 5. The input buffer
+  bypasses the link of a head written in phase 0 and hands the head to the
+  arriving cell in phase 1. The output buffer leaves out the link write of a
+  tail that leaves in the same cycle, and a ring read meets a ring write only
+  with 128 slots in the ring.
+- Every list RAM word is used in the cycle after its read, with no write to
+  that address in between, and every use is gated by a valid that implies a
+  defined read, so the undefined word of the model cannot reach state.
+- A slot freed in SC ``k`` is in ``spare_reg`` by phase 0 of SC ``k+2`` for
+  every phase of the free, and its credit reaches ``M_(k+1)`` at the
+  earliest, so an allocation always finds a slot. The random simulation
+  filled the output buffer to 128 slots in every seed without an allocation
+  that found none.
+- At ``sc_start`` of SC ``g`` the matcher's result registers hold
+  ``M_(g-1)``, so its mask names exactly the VOQ that the middle buffer
+  starts to deliver in that SC and still shows as ungranted. Stretched SCs
+  change nothing, because every user samples the match and ``reserve_ok`` at
+  ``sc_start``, and the loss timers of the granted output and class are
+  stopped by the arrival kept from ``sc_start``.
+- An ``EG_CREDIT`` write takes effect in the second cycle after its execute
+  cycle, and the first-beat check follows the count rule of interface
+  section 5.3 around the load. The egress pick in phase 4 uses the values
+  that its registers take in phase 5.
+- The registered group-table grant keeps one lookup per port per slot across
+  ``slot_start``, and the registered ingress ``tready`` follows the FIFO
+  level exactly.
