@@ -651,7 +651,9 @@ queued behind the head of its VOQ, because a copy that becomes the head at
 once keeps its descriptor in flops and its entry is never read. In the input
 buffer the free-list write is the release or read-out of a cell number, or the
 sweep that fills the free list after a core reset, and the entry is read when
-its cell is offered to ingress again. In a middle buffer the free-list write is
+its cell is offered to ingress again. Its link write is an enqueue behind the
+tail of a nonempty queue, unless that tail leaves the queue in the same
+cycle. In a middle buffer the free-list write is
 the unlink of a delivered cell, and the entry is read when a copy is allocated
 from it, which happens only after the first 128 cells since the core reset
 have been handed out in ascending order (architecture section 8.1). In an

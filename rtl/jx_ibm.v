@@ -226,7 +226,12 @@ module jx_ibm (
   );
 
   wire [CW-1:0] enq_tail = tail_reg[enq_queue_reg];
-  wire enq_link = enq_valid_reg && (qcount_reg[enq_queue_reg*CNT_W+:CNT_W] != {CNT_W{1'b0}});
+  wire [CNT_W-1:0] enq_count = qcount_reg[enq_queue_reg*CNT_W+:CNT_W];
+  wire enq_link = enq_valid_reg && (enq_count != {CNT_W{1'b0}});
+
+  // The link written behind a tail that leaves in the same cycle is never
+  // read, so it does not use up an armed link injection.
+  wire enq_link_dead = enq_link && deq_step && (alloc_queue_reg == enq_queue_reg) && (enq_count == COUNT_ONE);
 
   // Descriptor and second copy
   wire [FAN_CODE_W-1:0] enq_fan_code = {enq_fan_check, enq_fanout_reg};
@@ -672,7 +677,7 @@ module jx_ibm (
   assign inj_write[`JX_INJ_DATA] = |bank_write;
   assign inj_write[`JX_INJ_DESC] = enq_valid_reg;
   assign inj_write[`JX_INJ_COPY] = enq_valid_reg;
-  assign inj_write[`JX_INJ_LINK] = enq_link;
+  assign inj_write[`JX_INJ_LINK] = enq_link && !enq_link_dead;
   assign inj_write[`JX_INJ_FREE] = push_a;
 
   // Correction in phase b, word out in phase b+1
