@@ -394,7 +394,8 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        (``rtl/jx_ibm.v`` lines 229, 266 and 675). The output buffer leaves
        out exactly this write, and the middle buffer unlinks before it links.
      - minor
-     - open, listed in the README known issues
+     - the link write of a tail that leaves in the same cycle no longer
+       uses up the arm (interface section 9.3)
      - none
    * - R3-2
      - Section 3.12 gives ``inj_ob_arm`` a width of ``P``, but the bus has one

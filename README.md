@@ -111,12 +111,13 @@ the customer's.
 |---|---|---|---|
 | delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9994, no drop | `make tb-run-tput_uniform` |
 | delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
-| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,660 | the same two targets |
+| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,682 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 45 of 46 pass in the last full run, with `desc_reserve` then a known issue; `desc_reserve` has passed on its own since (seeds 123 and 1 to 13) | `make tb-test TB_SIZES=16`, `make tb-run-desc_reserve` |
-| top-level tests, 4 ports | all pass | 46 of 46 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 48 of 48 pass | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 48 of 48 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +26.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.3% (922 of 938) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
@@ -202,16 +203,36 @@ decoder and its queue state. In the middle buffer they were 69% at 16 ports
 and 76% at 4. These shares were measured with Yosys, mapped to ASAP7 cells,
 on the unit and on the same array code in a module of its own.
 
-The whole jx_top at full size was run once
-(`make synth SYN_TOP=jx_top SYN_SIZE=full`) with a wall-clock limit of 60
-minutes and did not finish. It passed the memory check of the flow, so every
-array over 4,096 bits of the whole design is in a RAM macro. After 54
-minutes, while Yosys was optimizing the flattened design in generic gates
-and before ABC maps it to ASAP7 cells, the kernel stopped Yosys for lack of
-memory on the shared 24 GB machine, at 9.4 GB resident. The units were
-therefore synthesized one by one from the same configuration and
-constraints, as described above. That run was made before the register
-files and has not been repeated.
+The whole 16-port jx_top is synthesized in parts and timed whole by
+`make synth-top SYN_CORES=2`. Each of the twelve distinct units is
+synthesized once on its own, as by `make synth`, and jx_top is synthesized
+with the units as black boxes. The netlists are joined into
+build/syn/jx_top_full_hier.v, in which the 87 unit instances refer to the
+twelve unit modules. A unit netlist is reused when the digest of its sources
+in build/syn/<unit>_full_rtl.txt is unchanged. OpenSTA times the joined
+netlist at the slow corner with ideal clocks under syn/constraints_top.sdc,
+whose delays apply at the ports of jx_top only, so every path between two
+units, the head-report ORs of jx_top included, is timed in full. The AXI,
+flow-control and interrupt ports take the core budget of
+doc/architecture.rst section 2.4, and the APB ports keep the values of the
+unit runs in the pclk domain. The target fails on negative slack, on an
+unlinked cell or port and on a missing report line. The run was made on the
+RTL of commit fcefb63, before the change to the input buffer's link
+injection arm (9c8a875), and its results are listed in the table below.
+
+| figure | value |
+|---|---|
+| standard cells and macros | 2,908,087, of them 1,880 RAM macros |
+| worst setup slack, clk | +111.6 ps (sc_phase of the slot timer to the macro address of an input buffer) |
+| total negative slack and failing endpoints, clk | 0.0 ps, 0 |
+| worst setup slack, pclk | +6,740.0 ps |
+| peak memory and run time of the timing run | 9,654 MB, 3 min 50 s |
+| synthesis of all 13 parts | about 46 minutes, jx_alloc the longest (16 minutes, 1.9 GB) |
+
+The timing run needs about 10 GB free, and `SYN_STA_MEM_GB` (12 by default)
+stops it before the machine swaps. An earlier flat synthesis of the whole
+jx_top (`make synth SYN_TOP=jx_top`), made before the register files, was
+stopped by the kernel at 9.4 GB after 54 minutes in Yosys.
 
 ### Layout of the reduced build
 
@@ -394,18 +415,19 @@ its layout is not complete (see the `make pnr` line).
   the wrappers) did not finish within ten minutes, also with the cell sums
   left out or with 32 cells (doc/test_plan.rst, section 3.1), so cell
   ownership and resequencer order are not proved beyond those depths.
-- The full-size jx_top has no synthesis figure. Its flattened run ran out of
-  memory after 54 minutes, before the mapping to ASAP7 cells, so timing is
-  known per unit only, under the port budgets of the synthesis section. The
-  tightest paths before placement are sc_phase to the macro address of the
-  input buffer (+37.0 ps), the corrected word of the middle buffer toward
-  the outputs (+40.2 ps) and the egress word toward its word buffer
-  (+68.9 ps). No unit of the full build has been timed after placement.
+- The full-size jx_top is timed whole only with ideal clocks and no wires
+  (`make synth-top`, +111.6 ps). The tightest unit paths under the port
+  budgets are `reserve_ok` of the middle buffer (+26.1 ps), sc_phase to the
+  macro address of the input buffer (+37.0 ps) and `eg_avail` of the output
+  buffer (+73.8 ps). No unit of the full build has been timed after
+  placement, and the whole-design run was not repeated after the change of
+  the input buffer's link injection arm.
 - The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
-  reduced jx_top has not been timed.
+  reduced jx_top has not been timed (`make synth-top` was run at full size
+  only).
 - `make pnr` has not laid out every unit of the reduced build.
   jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
   e39a133, and jx_cong and jx_copy_sel on commit a8eb416, all under the
@@ -431,12 +453,21 @@ its layout is not complete (see the `make pnr` line).
   buffer and let the receivers take it one phase later, which adds one cycle
   to the cell path (39 of the 48 allowed) and needs the bank phases of
   architecture section 2.3 moved by one. It has not been built.
-- The list register files, the port budgets, the registered match, egress,
-  ingress and group-table outputs, and the matcher's own mask of the VOQ it
-  has just granted change the architecture, but they have not had the
-  independent review that doc/design_review.rst records for the plan. They
-  were checked by the top-level suites at both sizes, the bound checkers and
-  the bounded proofs only.
+- Three findings of the review of the list register files, port budgets and
+  registered outputs are open (doc/design_review.rst section 4). The minimum
+  port delays leave no margin for clock skew between two units (R3-7). Two
+  errors that one input or middle buffer checks in the same cycle raise one
+  event, so `CNT_ECC_CORR` or `CNT_ECC_UNCORR` counts one of them (R3-8).
+  The release of the core reset from its synchronizer to every unit is
+  declared false and timed nowhere (R3-9).
+- In `ecc_arrays` the second-copy injections of the input and middle
+  buffers raise no event of their own, because a buffer checks the second
+  copy only when the descriptor is uncorrectable. The events counted in
+  those windows most likely come from the free-list injection before them,
+  so the second copy is tested only in the input buffer, by
+  `ib_desc_fatal`, where both copies are destroyed. No test makes a
+  middle-buffer second copy carry the input number of a destroyed
+  descriptor.
 - The netlist tests (`make gate-tb`, `make gate-reset`) were last run on
   commit f36c8a4, before the list arrays moved into register files and
   before the registered egress, ingress, group table and matcher outputs.
@@ -445,7 +476,9 @@ its layout is not complete (see the `make pnr` line).
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Mutant row m02 is waived, with its reason in dv/mutants/mutants.tsv. Row
+- Row m02, the one waived mutant row, left dv/mutants/mutants.tsv because
+  its line is gone with the receive register of the output buffer, and m36
+  was drawn in its place. Row
   m23 left the table because its line is gone with the old copy selector
   segment, and m31 was drawn in its place. Rows m09 (matcher hold register),
   m20 (middle-buffer link read) and m17 (middle-buffer word-out phase) left
