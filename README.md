@@ -464,10 +464,9 @@ its layout is not complete (see the `make pnr` line).
   buffers raise no event of their own, because a buffer checks the second
   copy only when the descriptor is uncorrectable. The events counted in
   those windows most likely come from the free-list injection before them,
-  so the second copy is tested only in the input buffer, by
-  `ib_desc_fatal`, where both copies are destroyed. No test makes a
-  middle-buffer second copy carry the input number of a destroyed
-  descriptor.
+  and no test flips one bit of a second copy together with an
+  uncorrectable descriptor, so the correction of a second copy is not
+  tested in either buffer.
 - The netlist tests (`make gate-tb`, `make gate-reset`) were last run on
   commit f36c8a4, before the list arrays moved into register files and
   before the registered egress, ingress, group table and matcher outputs.
