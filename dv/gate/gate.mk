@@ -19,6 +19,7 @@ GATE_COMB      := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
 GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
 GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v
+GATE_RAM_MODS  := $(basename $(notdir $(GATE_RAMS)))
 
 # ----------------------------------------------------------------------------
 # Hierarchical netlist
@@ -36,6 +37,7 @@ GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_
 
 gate-netlist:
 	@mkdir -p $(GATE_SYN)
+	@rm -f $(GATE_NETLIST)
 	@for unit in $(GATE_UNITS); do \
 	   echo "=== synth $$unit"; \
 	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
@@ -46,8 +48,21 @@ gate-netlist:
 	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
 	   SYNTH_BLACKBOXES="$(GATE_UNITS)" $(GATE_SYN)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v \
 	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
-	cat $(GATE_PARTS) | perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' > $(GATE_NETLIST)
-	@grep -c '^module' $(GATE_NETLIST)
+	@for part in $(GATE_PARTS); do \
+	   test -s $$part || { echo "no unit netlist at $$part"; exit 1; }; \
+	 done
+	perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
+	  $(GATE_PARTS) > $(GATE_NETLIST).part
+	@defined="$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GATE_NETLIST).part | sort | xargs)"; \
+	 expected="$$(echo $(GATE_UNITS) jx_top | tr ' ' '\n' | sort | xargs)"; \
+	 [ "$$defined" = "$$expected" ] || { echo "netlist defines: $$defined"; echo "expected: $$expected"; exit 1; }
+	@for ram in $(GATE_RAM_MODS); do \
+	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).part); \
+	   [ "$$count" -gt 0 ] || { echo "no $$ram instance in the netlist, but its model is in GATE_RAMS"; exit 1; }; \
+	   echo "$$ram: $$count instances"; \
+	 done
+	mv $(GATE_NETLIST).part $(GATE_NETLIST)
+	@echo "$$(grep -c '^module' $(GATE_NETLIST)) modules, $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cell instances"
 
 # A missing netlist fails the netlist tests instead of starting a synthesis
 $(GATE_NETLIST):
@@ -71,7 +86,7 @@ GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
 GATE_VLT     := $(GATE_BUILD)/jx_gate_hier.vlt
 GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --x-initial unique \
                 --x-assign unique --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style \
-                -Wno-SPECIFYIGN
+                -Wno-SPECIFYIGN -Werror-MODDUP
 GATE_VFLAGS  := --cc --exe --hierarchical $(GATE_VBASE) --top-module jx_top
 GATE_JOBS    ?= 2
 GATE_CFLAGS  := -std=c++17 -O1 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
