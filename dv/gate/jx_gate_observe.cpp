@@ -71,10 +71,12 @@ void Env::port_observe() {
 
   // EG_CREDIT load at the edge the interface specifies, so the downstream
   // credit count follows the write. The load edge itself is not observed.
+  // The load is queued at the end of the execute cycle and applied by
+  // credit_post one cycle later, in the second cycle after the execute cycle.
   if (load_check_port_ >= 0 && load_check_edges_ == 1) port_credit_value_ = apb_req_data_;
   if (load_check_port_ >= 0 && load_check_edges_ == 4) {
-    load_now_ |= 1u << load_check_port_;
-    load_value_[load_check_port_] = port_credit_value_;
+    load_next_ |= 1u << load_check_port_;
+    load_value_next_[load_check_port_] = port_credit_value_;
   }
   xoff_now_ = in_reset ? 0u : static_cast<uint32_t>(top_->xoff);
 }
