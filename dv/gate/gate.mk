@@ -62,7 +62,7 @@ gate-netlist:
 	   echo "$$ram: $$count instances"; \
 	 done
 	mv $(GATE_NETLIST).part $(GATE_NETLIST)
-	@echo "$$(grep -c '^module' $(GATE_NETLIST)) modules, $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) cell instances"
+	@awk -f dv/gate/gate_cells.awk $(GATE_NETLIST) | sort
 
 # A missing netlist fails the netlist tests instead of starting a synthesis
 $(GATE_NETLIST):
