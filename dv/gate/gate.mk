@@ -20,6 +20,8 @@ GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
 GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v
 GATE_RAM_MODS  := $(basename $(notdir $(GATE_RAMS)))
+# Access rule of the register-file macros, bound to every instance
+GATE_CHECKS    := dv/gate/jx_gate_regfile_check.v
 
 # ----------------------------------------------------------------------------
 # Hierarchical netlist
@@ -77,7 +79,7 @@ $(GATE_NETLIST):
 # Every unit is verilated on its own as a hierarchical block, and each per-port
 # unit is compiled once for its four instances. Verilator's inlining of the
 # cell instances grows much faster than the cell count (see gate-profile), so
-# the 780,000 cells of the whole netlist are never inlined into one module.
+# the 480,000 cells of the whole netlist are never inlined into one module.
 # The top-level run verilates the blocks one after another and stays resident
 # at 3.3 GB meanwhile, and each block's run reads the whole netlist again, so
 # no --build is given. The C++ is compiled by a separate make after that run
@@ -115,9 +117,10 @@ $(GATE_VLT):
 	mkdir -p $(@D)
 	{ echo '`verilator_config'; for unit in $(GATE_UNITS); do echo "hier_block -module \"$$unit\""; done; } > $@
 
-$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_VLT) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS)
+$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_VLT) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS) \
+                       $(GATE_CHECKS)
 	mkdir -p $(GATE_BUILD)
-	nice verilator $(GATE_VFLAGS) $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_NETLIST) \
+	nice verilator $(GATE_VFLAGS) $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_CHECKS) $(GATE_NETLIST) \
 	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_BUILD)/obj -o $(CURDIR)/$(GATE_BUILD)/Vjx_top \
 	  > $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)

@@ -1,0 +1,32 @@
+// ============================================================================
+// jx_gate_regfile_check.v : register-file access rule at the macro pins
+// ============================================================================
+
+// The macro's read data is undefined when the read address is being
+// written, so the netlist must never issue such a read. The model only
+// returns X there, which Verilator turns into a random value, so the rule is
+// checked at the pins and a violation stops the run.
+module jx_gate_regfile_check (
+    input wire       rclk,
+    input wire       ren_in,
+    input wire [6:0] raddr_in,
+    input wire       wen_in,
+    input wire [6:0] waddr_in
+);
+
+  always @(posedge rclk) begin
+    if (ren_in && wen_in && (raddr_in == waddr_in)) begin
+      $display("%%Error: %m: register-file read of address %0d while it is written", raddr_in);
+      $stop;
+    end
+  end
+
+endmodule
+
+bind fakeregfile_128x64 jx_gate_regfile_check u_access_check (
+    .rclk    (rclk),
+    .ren_in  (ren_in),
+    .raddr_in(raddr_in),
+    .wen_in  (wen_in),
+    .waddr_in(waddr_in)
+);
