@@ -141,13 +141,16 @@ gate-rtl: $(GATE_RTL_BUILD)/Vjx_top
 	@$(call gate_run,$(GATE_RTL_BUILD))
 
 # A copy of the netlist with bit 7 of the egress data inverted on every port,
-# which unicast must fail with a data mismatch. The driving cell's output is
-# renamed to an implicit net, so the fault does not depend on the cell type.
+# which unicast must fail with a data mismatch. The bit is renamed to an
+# implicit net throughout jx_egress, so the fault does not depend on the cell
+# type, and the unit's own readers of its registered output (the hold path of
+# the output flop) still see the true value.
 GATE_FAULT_BUILD ?= $(GATE_BUILD)-fault
 GATE_FAULT_NET   := $(GATE_FAULT_BUILD)/jx_top_$(PNR_SIZE).v
 
 GATE_FAULT_PERL  := if (/^module jx_egress\b/) { $$in = 1 } \
-                    if ($$in && s/\.(Y|Q)\(m_axis_tdata\[7\]\)/.$$1(fault_tdata_7)/) { $$hit = 1 } \
+                    if ($$in && /\.(Y|Q)\(m_axis_tdata\[7\]\)/) { $$hit = 1 } \
+                    if ($$in) { s/(?<![\\\w])m_axis_tdata\[7\](?![\w\$$])/fault_tdata_7/g } \
                     if ($$in && /^endmodule/) { print "  assign m_axis_tdata[7] = ~fault_tdata_7;\n"; $$in = 0 } \
                     END { exit !$$hit }
 
