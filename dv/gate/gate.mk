@@ -6,7 +6,8 @@ GATE_BUILD   ?= build/gate
 GATE_PORTS   ?= 4
 GATE_SYN     := $(CURDIR)/$(GATE_BUILD)/syn
 GATE_NETLIST ?= $(GATE_BUILD)/jx_top_$(PNR_SIZE).v
-GATE_TESTS   ?= unicast multicast
+# Top-level tests whose checks all run on the ports alone
+GATE_TESTS   ?= unicast multicast broadcast bcast_vs_unicast credit_exhaust random_mixed bcast_skew
 GATE_SEED    ?= 7
 
 # ----------------------------------------------------------------------------
