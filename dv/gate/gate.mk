@@ -7,7 +7,10 @@ GATE_PORTS   ?= 4
 GATE_SYN     := $(CURDIR)/$(GATE_BUILD)/syn
 GATE_NETLIST ?= $(GATE_BUILD)/jx_top_$(PNR_SIZE).v
 # Top-level tests whose checks all run on the ports alone
-GATE_TESTS   ?= unicast multicast broadcast bcast_vs_unicast credit_exhaust random_mixed bcast_skew
+GATE_TESTS   ?= unicast multicast broadcast bcast_vs_unicast errors random_mixed credit_exhaust \
+                core_reset apb_reset tput_uniform tput_two_ports bcast_skew group_commit ecc_kill \
+                ecc_log commit_lookups reset_ports ecc_arrays ib_desc_loss ib_desc_fatal link_fatal \
+                inject_refused mb_free_fatal
 GATE_SEED    ?= 7
 
 # ----------------------------------------------------------------------------
