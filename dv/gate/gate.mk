@@ -121,10 +121,23 @@ $(GATE_VLT):
 	mkdir -p $(@D)
 	{ echo '`verilator_config'; for unit in $(GATE_UNITS); do echo "hier_block -module \"$$unit\""; done; } > $@
 
-$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_VLT) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS) \
-                       $(GATE_CHECKS)
+# The build is redone when its Verilog file list or flags change, not only
+# when a file is newer than the binary
+GATE_VFILES  := $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_CHECKS) $(GATE_NETLIST)
+GATE_STAMP   := $(GATE_BUILD)/build.args
+
+.PHONY: gate-force
+
+gate-force: ;
+
+$(GATE_STAMP): gate-force
+	@mkdir -p $(@D)
+	@echo '$(GATE_VFLAGS) $(GATE_VFILES) $(GATE_CFLAGS)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(GATE_BUILD)/Vjx_top: $(GATE_STAMP) $(GATE_VFILES) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP)
 	mkdir -p $(GATE_BUILD)
-	nice verilator $(GATE_VFLAGS) $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_CHECKS) $(GATE_NETLIST) \
+	nice verilator $(GATE_VFLAGS) $(GATE_VFILES) \
 	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_BUILD)/obj -o $(CURDIR)/$(GATE_BUILD)/Vjx_top \
 	  > $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)
