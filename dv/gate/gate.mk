@@ -90,7 +90,7 @@ $(GATE_NETLIST):
 # has exited, at -O1, which takes about half the time of -O2.
 GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
 GATE_VLT     := $(GATE_BUILD)/jx_gate_hier.vlt
-GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --x-initial unique \
+GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --assert --x-initial unique \
                 --x-assign unique --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-SPECIFYIGN -Werror-MODDUP
 GATE_VFLAGS  := --cc --exe --hierarchical $(GATE_VBASE) --top-module jx_top

@@ -5,7 +5,9 @@
 // The macro's read data is undefined when the read address is being
 // written, so the netlist must never issue such a read. The model only
 // returns X there, which Verilator turns into a random value, so the rule is
-// checked at the pins and a violation stops the run.
+// checked at the pins. It is an immediate assertion, so that it starts with
+// the harness's other checkers once both resets have reached the core, and
+// not in the power-up cycles that run from random flop values.
 module jx_gate_regfile_check (
     input wire       rclk,
     input wire       ren_in,
@@ -15,10 +17,9 @@ module jx_gate_regfile_check (
 );
 
   always @(posedge rclk) begin
-    if (ren_in && wen_in && (raddr_in == waddr_in)) begin
-      $display("%%Error: %m: register-file read of address %0d while it is written", raddr_in);
-      $stop;
-    end
+    a_no_read_during_write :
+    assert (!(ren_in && wen_in && (raddr_in == waddr_in)))
+    else $error("register-file read of address %0d while it is written", raddr_in);
   end
 
 endmodule
