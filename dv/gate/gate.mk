@@ -6,7 +6,11 @@ GATE_BUILD   ?= build/gate
 GATE_PORTS   ?= 4
 GATE_SYN     := $(CURDIR)/$(GATE_BUILD)/syn
 GATE_NETLIST ?= $(GATE_BUILD)/jx_top_$(PNR_SIZE).v
-GATE_TESTS   ?= unicast multicast
+# Top-level tests whose checks all run on the ports alone
+GATE_TESTS   ?= unicast multicast broadcast bcast_vs_unicast errors random_mixed credit_exhaust \
+                core_reset apb_reset tput_uniform tput_two_ports bcast_skew group_commit ecc_kill \
+                ecc_log commit_lookups reset_ports ecc_arrays ib_desc_loss ib_desc_fatal link_fatal \
+                inject_refused mb_free_fatal
 GATE_SEED    ?= 7
 
 # ----------------------------------------------------------------------------
@@ -19,6 +23,9 @@ GATE_COMB      := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
 GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
 GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v
+GATE_RAM_MODS  := $(basename $(notdir $(GATE_RAMS)))
+# Access rule of the register-file macros, bound to every instance
+GATE_CHECKS    := dv/gate/jx_gate_regfile_check.v
 
 # ----------------------------------------------------------------------------
 # Hierarchical netlist
@@ -36,6 +43,7 @@ GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_
 
 gate-netlist:
 	@mkdir -p $(GATE_SYN)
+	@rm -f $(GATE_NETLIST)
 	@for unit in $(GATE_UNITS); do \
 	   echo "=== synth $$unit"; \
 	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
@@ -46,8 +54,21 @@ gate-netlist:
 	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
 	   SYNTH_BLACKBOXES="$(GATE_UNITS)" $(GATE_SYN)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v \
 	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
-	cat $(GATE_PARTS) | perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' > $(GATE_NETLIST)
-	@grep -c '^module' $(GATE_NETLIST)
+	@for part in $(GATE_PARTS); do \
+	   test -s $$part || { echo "no unit netlist at $$part"; exit 1; }; \
+	 done
+	perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
+	  $(GATE_PARTS) > $(GATE_NETLIST).part
+	@defined="$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GATE_NETLIST).part | sort | xargs)"; \
+	 expected="$$(echo $(GATE_UNITS) jx_top | tr ' ' '\n' | sort | xargs)"; \
+	 [ "$$defined" = "$$expected" ] || { echo "netlist defines: $$defined"; echo "expected: $$expected"; exit 1; }
+	@for ram in $(GATE_RAM_MODS); do \
+	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).part); \
+	   [ "$$count" -gt 0 ] || { echo "no $$ram instance in the netlist, but its model is in GATE_RAMS"; exit 1; }; \
+	   echo "$$ram: $$count instances"; \
+	 done
+	mv $(GATE_NETLIST).part $(GATE_NETLIST)
+	@awk -f dv/gate/gate_cells.awk $(GATE_NETLIST) | sort
 
 # A missing netlist fails the netlist tests instead of starting a synthesis
 $(GATE_NETLIST):
@@ -62,16 +83,16 @@ $(GATE_NETLIST):
 # Every unit is verilated on its own as a hierarchical block, and each per-port
 # unit is compiled once for its four instances. Verilator's inlining of the
 # cell instances grows much faster than the cell count (see gate-profile), so
-# the 780,000 cells of the whole netlist are never inlined into one module.
+# the 480,000 cells of the whole netlist are never inlined into one module.
 # The top-level run verilates the blocks one after another and stays resident
 # at 3.3 GB meanwhile, and each block's run reads the whole netlist again, so
 # no --build is given. The C++ is compiled by a separate make after that run
 # has exited, at -O1, which takes about half the time of -O2.
 GATE_SRCS    := $(TB_SRCS) dv/gate/jx_gate_observe.cpp
 GATE_VLT     := $(GATE_BUILD)/jx_gate_hier.vlt
-GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --x-initial unique \
+GATE_VBASE   := --verilate-jobs 1 --output-split-cfuncs 3000 -O2 --assert --x-initial unique \
                 --x-assign unique --timescale 1ns/10ps -Wno-fatal -Wno-lint -Wno-style \
-                -Wno-SPECIFYIGN
+                -Wno-SPECIFYIGN -Werror-MODDUP
 GATE_VFLAGS  := --cc --exe --hierarchical $(GATE_VBASE) --top-module jx_top
 GATE_JOBS    ?= 2
 GATE_CFLAGS  := -std=c++17 -O1 -I$(CURDIR)/dv/tb -I$(CURDIR)/$(TB_MODEL_DIR) \
@@ -100,9 +121,23 @@ $(GATE_VLT):
 	mkdir -p $(@D)
 	{ echo '`verilator_config'; for unit in $(GATE_UNITS); do echo "hier_block -module \"$$unit\""; done; } > $@
 
-$(GATE_BUILD)/Vjx_top: $(GATE_NETLIST) $(GATE_VLT) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP) $(GATE_SEQ_VLT) $(GATE_RAMS)
+# The build is redone when its Verilog file list or flags change, not only
+# when a file is newer than the binary
+GATE_VFILES  := $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_CHECKS) $(GATE_NETLIST)
+GATE_STAMP   := $(GATE_BUILD)/build.args
+
+.PHONY: gate-force
+
+gate-force: ;
+
+$(GATE_STAMP): gate-force
+	@mkdir -p $(@D)
+	@echo '$(GATE_VFLAGS) $(GATE_VFILES) $(GATE_CFLAGS)' > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(GATE_BUILD)/Vjx_top: $(GATE_STAMP) $(GATE_VFILES) $(GATE_SRCS) $(TB_HDRS) $(TB_MODEL_CPP)
 	mkdir -p $(GATE_BUILD)
-	nice verilator $(GATE_VFLAGS) $(GATE_VLT) $(GATE_COMB) $(GATE_SEQ_VLT) $(GATE_RAMS) $(GATE_NETLIST) \
+	nice verilator $(GATE_VFLAGS) $(GATE_VFILES) \
 	  $(addprefix $(CURDIR)/,$(GATE_SRCS) $(TB_MODEL_CPP)) \
 	  -CFLAGS "$(GATE_CFLAGS)" --Mdir $(GATE_BUILD)/obj -o $(CURDIR)/$(GATE_BUILD)/Vjx_top \
 	  > $(GATE_BUILD)/build.log 2>&1 || (tail -40 $(GATE_BUILD)/build.log; exit 1)
@@ -123,13 +158,16 @@ gate-rtl: $(GATE_RTL_BUILD)/Vjx_top
 	@$(call gate_run,$(GATE_RTL_BUILD))
 
 # A copy of the netlist with bit 7 of the egress data inverted on every port,
-# which unicast must fail with a data mismatch. The driving cell's output is
-# renamed to an implicit net, so the fault does not depend on the cell type.
+# which unicast must fail with a data mismatch. The bit is renamed to an
+# implicit net throughout jx_egress, so the fault does not depend on the cell
+# type, and the unit's own readers of its registered output (the hold path of
+# the output flop) still see the true value.
 GATE_FAULT_BUILD ?= $(GATE_BUILD)-fault
 GATE_FAULT_NET   := $(GATE_FAULT_BUILD)/jx_top_$(PNR_SIZE).v
 
 GATE_FAULT_PERL  := if (/^module jx_egress\b/) { $$in = 1 } \
-                    if ($$in && s/\.(Y|Q)\(m_axis_tdata\[7\]\)/.$$1(fault_tdata_7)/) { $$hit = 1 } \
+                    if ($$in && /\.(Y|Q)\(m_axis_tdata\[7\]\)/) { $$hit = 1 } \
+                    if ($$in) { s/(?<![\\\w])m_axis_tdata\[7\](?![\w\$$])/fault_tdata_7/g } \
                     if ($$in && /^endmodule/) { print "  assign m_axis_tdata[7] = ~fault_tdata_7;\n"; $$in = 0 } \
                     END { exit !$$hit }
 
