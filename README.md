@@ -334,12 +334,15 @@ not finish either, because its small memories are built from flip-flops
 (each is below the 4,096-bit limit for a RAM macro). `make gate-netlist`
 therefore synthesizes each of the 12 units on its own, and jx_top with the
 units as black boxes, and concatenates the 13 netlists into one hierarchical
-netlist of about 780,000 cells (440 of them fakeram macros), which took 17
-minutes with `SYN_CORES=2`. The netlist tests have two parts, as follows.
+netlist. On commit fcefb63 it holds 487,282 standard cells and 476 macros,
+36 of them fakeregfile_128x64, counting every unit instance, and took 10
+minutes with `SYN_CORES=2`. The target fails on a missing unit netlist, on
+a module set other than the 12 units and jx_top, and on a RAM model without
+an instance. The netlist tests have two parts, as follows.
 
 | target | what it runs | checks kept |
 |---|---|---|
-| `make gate-tb` | the `unicast` and `multicast` top-level tests in Verilator at 4 ports | cell data, exactly-once delivery within the fanout, per-flow order, downstream credits, the port counters read over APB, and each cell's ingress verdict from the switch model |
+| `make gate-tb` | the 23 top-level tests of `GATE_TESTS` whose checks need only the ports, `unicast` and `multicast` among them, in Verilator at 4 ports | cell data, exactly-once delivery within the fanout, per-flow order, downstream credits, the port counters read over APB, each cell's ingress verdict from the switch model, and no read of a register-file address in the cycle it is written (a checker bound to every fakeregfile_128x64) |
 | `make gate-reset` | an Icarus testbench that starts from X, holds both resets for 64 cycles and runs 2,000 cycles after release | every control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, xoff, pready, pslverr, irq) known in late reset and in every cycle after it |
 
 A netlist has no internal signals, so the gate-level build leaves out the
@@ -348,13 +351,13 @@ ports alone (`JX_TB_PORT_ONLY`). The decision-by-decision model comparison,
 the idle credit check, the XOFF timing check and the EG_CREDIT load timing
 need the monitor and are not run there. `make gate-rtl` runs the same
 harness and tests on the reduced RTL, so that a failure can be placed in the
-netlist or in the harness. Both tests pass it on commit e39a133 (`unicast`
-in 6,297 cycles).
+netlist or in the harness. All 23 tests pass it on commit fcefb63.
 
 The Verilator build of `make gate-tb` verilates each unit netlist on its own
 as a hierarchical block (`hier_block` and `--hierarchical`), so each per-port
-unit is built once for its four instances and no module holds more than the
-63,427 cells of jx_ibm. Verilator's inlining of the cell instances into
+unit is built once for its four instances. The largest module was the 63,427
+cells of jx_ibm when the figures below were measured, and it is 33,734 cells
+since its lists moved into register files. Verilator's inlining of the cell instances into
 their module grows much faster than the cell count. With `make gate-profile
 GATE_UNIT=jx_ctrl` the inline step takes 1.5 s of the 18.7 s for 9,935
 cells, and with `GATE_UNIT=jx_ibm` 125 s of the 210 s for 63,427 cells, so
@@ -375,15 +378,23 @@ rtl/ the netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
+| `make gate-tb` | pass, the 23 tests of `GATE_TESTS` with the cycle counts of `make gate-rtl`, `unicast` in 6,297 cycles (3 s) and `multicast` in 11,835 cycles (6 s), after a build of 8 minutes (7.5 in Verilator) | fcefb63 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (13 minutes with the Icarus compile) | fcefb63 |
+| `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,914, after a build of 8 minutes | fcefb63 |
+| `make gate-tb` | pass, the same 23 tests, before the register-file access check, after a build of 15 minutes | df9b241 |
+| `make gate-reset` | pass, 27 control outputs known in all 2,004 checks (24 minutes) | df9b241 |
 | `make gate-tb` | pass, `unicast` in 6,297 cycles (4 s) and `multicast` in 11,835 cycles (8 s), the same cycle counts as `make gate-rtl`, after a build of 18 minutes (12 in Verilator, 6 in the C++ compiler) | e39a133 |
 | `make gate-tb` | pass, `unicast` in 6,297 cycles and `multicast` in 11,835 cycles, after a build of 39 minutes beside other work | f36c8a4 |
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (23 minutes with the Icarus compile) | f36c8a4 |
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (22 minutes with the Icarus compile) | e39a133 |
 | `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,913, after a build of 18 minutes | e39a133 |
 
-Both tests of `make gate-tb` also pass with `TB_SEED` set to 1, 2, 3, 4 and
-5, which start the flip-flops and RAMs of the netlist from other random
-values.
+On commits e39a133, df9b241 and fcefb63, `unicast` and `multicast` of
+`make gate-tb` also pass with `TB_SEED` set to 1, 2, 3, 4 and 5, which start
+the flip-flops and RAMs of the netlist from other random values. On the
+fcefb63 netlist `tput_uniform` gives 0.9997 and `tput_two_ports` 0.9993 at
+4 ports with no drop, and `bcast_skew` 0 cycles over 40 cells. The
+`make gate-profile` figures above were not measured again.
 
 ## Known issues
 
@@ -467,10 +478,13 @@ its layout is not complete (see the `make pnr` line).
   and no test flips one bit of a second copy together with an
   uncorrectable descriptor, so the correction of a second copy is not
   tested in either buffer.
-- The netlist tests (`make gate-tb`, `make gate-reset`) were last run on
-  commit f36c8a4, before the list arrays moved into register files and
-  before the registered egress, ingress, group table and matcher outputs.
-  They have not been run on this tree.
+- The netlist tests were last run on commit fcefb63, before the change of
+  the input buffer's link injection arm (9c8a875). `make gate-reset` runs in
+  Icarus, which has no `bind`, so the register-file access checker is not in
+  it. The fakeram7 single-port macros have no access checker in any
+  netlist run. In the port-only runs the harness places the EG_CREDIT load
+  edge itself, so a netlist that loads at another edge is caught only when
+  credits are in flight.
 - The netlist tests compare with the model at the ports only. A netlist has
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
