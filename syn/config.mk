@@ -36,7 +36,10 @@ JX_MACROS               = fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(JX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Every pin of a RAM macro sits on one edge, and the rows stop 2 um short of
+# each macro. A 4 um halo leaves 4 um of rows between neighbouring macros,
+# so the clock and hold buffers of the macro pins can be placed next to them.
+export MACRO_PLACE_HALO = 4 4
 
 # ----------------------------------------------------------------------------
 # Corners
