@@ -118,16 +118,18 @@ the customer's.
 | top-level tests, 4 ports | all pass | 48 of 48 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +26.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,252 of 2,277) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.3% (922 of 938) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,271 of 2,296) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.3% (927 of 943) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m02) | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m36) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The latency row was measured after the corrected cell words were
-registered (synthesis section below). Every other figure of the table except
-the synthesis row comes from the clean-clone CI run of commit fc18eb8, where the waived mutant row m02
-survived and the other 29 were killed.
+queue. The test rows come from `make test` on the RTL of commit a7ef582,
+and the coverage and mutant rows from `make coverage` and `make mutants` on
+commit 9c8a875, which changed the input buffer's link injection arm. On
+9c8a875 the 4-port suite (48 of 48) and the input buffer proof were run
+again, and the 16-port suite was not. The clean-clone CI run of main
+repeats every row except the synthesis rows.
 
 ### Synthesis of the full build
 
