@@ -491,9 +491,17 @@ its layout is not complete (see the `make pnr` line).
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Row m02, the one waived mutant row, left dv/mutants/mutants.tsv because
-  its line is gone with the receive register of the output buffer, and m36
-  was drawn in its place. Row
+- Mutant row m36 survives and is waived. It adds 32 rows instead of one to
+  the row of the second entry that the input buffer pushes into its free
+  ring when a release and a read-out meet in one cycle with the write
+  pointer odd. That leaves a stale ring entry and drops another, but no
+  test wraps the ring after such a push while the stale entry's cell is
+  still in use, so `random_mixed`, `errors` and `multi_stall` pass with it.
+  A test that races ingress drops with read-outs near a full input buffer
+  for several ring laps is not written yet.
+- Row m02, the earlier waived mutant row, left dv/mutants/mutants.tsv
+  because its line is gone with the receive register of the output buffer,
+  and m36 was drawn in its place. Row
   m23 left the table because its line is gone with the old copy selector
   segment, and m31 was drawn in its place. Rows m09 (matcher hold register),
   m20 (middle-buffer link read) and m17 (middle-buffer word-out phase) left
