@@ -35,8 +35,8 @@ Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
 ports the whole suite of 48 tests took 127 s of wall clock and 252 s of run
 time with two runs at a time (``make tb-test TB_SIZES=4 TB_JOBS=2``).
-At 16 ports the suite of 40 tests took 1,318 s and 3,920 s on a busy machine
-(``make TB_SIZES=16 TB_JOBS=3 tb-test``).
+At 16 ports the suite of 48 tests took 843 s of wall clock and 3,118 s of
+run time inside ``make test`` on a busy machine.
 
 ====================  ===============================================================
 Test                  What it covers
