@@ -16,9 +16,10 @@ SYN_TOP     ?= jx_top
 # SYN_HIER=1 keeps the unit hierarchy, so each per-port unit is mapped once
 SYN_HIER    ?= 0
 # pnr: the reduced build is laid out unit by unit, because the whole
-# reduced jx_top is past 40,000 cells. The input buffer (about 64,000 cells
-# per port) and the middle buffer (about 50,000) are left out of the default
-# list, because neither fits in this machine's memory beside other work.
+# reduced jx_top is past 40,000 cells. The input and middle buffers are left
+# out of the default list, because the detailed routing of the middle buffer
+# with its 39 macros peaked at 13.9 GB, which this machine has free only
+# with no other work beside it.
 PNR_SIZE    ?= reduced
 PNR_UNITS   ?= jx_slot_timer jx_matcher jx_copy_sel jx_group_table jx_ingress \
                jx_ctrl jx_egress jx_output jx_alloc jx_cong

@@ -301,6 +301,8 @@ the budget and the cap of the present threshold.
 | jx_ctrl | cd2349d | 10,600 | 0 | 1,673.1 | +181.7 / +49.8 | +297.3 / +18.6 | 0 | 0 |
 | jx_copy_sel | a8eb416 | 4,776 | 0 | 646.1 | +430.1 / +55.5 | +821.7 / +17.1 | 0 | 0 |
 | jx_cong | a8eb416 | 2,608 | 0 | 377.0 | +600.5 / +25.2 | +911.0 / +17.7 | 0 | 0 |
+| jx_ingress | 729d0ba | 13,844 | 0 | 2,123.8 | +137.0 / +62.2 | +279.1 / +18.2 | 0 | 0 |
+| jx_mid_buf | fcefb63 | 17,630 | 39 | 16,086.9 | +51.9 / +78.0 | +257.5 / +13.2 | 0 | 0 |
 
 The allocator has 4,759 pins on about 2,200 um2 of cells, so its die is
 sized for the pin perimeter (15% utilization) rather than for its cells. Its
@@ -314,18 +316,38 @@ that the middle buffer could be laid out. It is listed as a miss.
 Before their list arrays moved into register files, jx_ibm (about 64,000
 cells per port) and jx_mid_buf (about 50,000) were past what this machine
 could route beside other work. With the arrays in `jx_tp_ram` macros the
-full-size units synthesize to 41,665 and 18,942 standard cells (see the
+full-size units synthesize to 41,665 and 18,675 standard cells (see the
 synthesis table). The first layout of the reduced jx_mid_buf (commit
-be17c01, before its word-out phase came from a register, 16,749 standard cells and 39 macros on a 198 um die at 41%
-utilization) stopped in clock tree synthesis. After the clock tree, the
-corrected word outputs missed their 1,167 ps budget at WC by up to 565.5 ps
-on 577 endpoints (`dl_word[233]`, `dl_word_kill`), and the repair left
--425.6 ps. The hold repair then put 3,785 buffers on the write-data pins of
-the cell-store macros, and detailed placement could not place them
-(DPL-0036). Synthesis with ideal clocks had given this path +40.2 ps, so the
-clock insertion delay of the macros and the wires across the die take the
-rest. jx_ibm and jx_output have not been laid out with their register
-files.
+be17c01, 16,749 standard cells and 39 macros on a 198 um die at 41%
+utilization) stopped in clock tree synthesis. Its corrected words, driven
+straight from the decoder, missed their budget at WC by 425.6 ps after
+repair, because the macro clock arrived up to 140 ps after that of the flops
+and the wires crossed the die. The hold repair then put 3,785 buffers on the
+write-data pins of the cell-store macros, and detailed placement could not
+place them (DPL-0036), because with a 2 um halo the rows stop at the pin edge
+of every macro.
+
+The middle and output buffers now register their corrected words
+(doc/architecture.rst section 2.4), and syn/config.mk gives every macro a
+4 um halo, which leaves rows between neighbouring macros for the clock and
+hold buffers of their pins. With these, the second layout of jx_mid_buf
+(commit fcefb63 with the halo of 729d0ba) meets every figure, as listed in
+the table above. Clock tree synthesis put 1,527 hold buffers in place, and
+the detailed router reached 0 violations in its fourth iteration after 67
+minutes, at a peak of 13.9 GB. After routing the macro clocks arrive 244 to
+318 ps after the clock input at WC and the flop clocks 298 to 343 ps.
+TritonCTS builds only one level of tree over the macros, so their clocks
+are not balanced. Clock tree settings were tried on the unit before its
+words were registered (cluster size and diameter, buffer distance, routing
+layers and a 5 um halo), and only the 4 um halo was kept, because detailed
+placement passed with it and the stock clock tree. The whole flow took 88
+minutes.
+
+jx_output and jx_ibm have not been laid out with their register files. The
+first layout of jx_output was started on commit fcefb63 and stopped before
+clock tree synthesis, so that the CI run had the machine to itself. Its
+delivered words are written into its banks straight from the input ports,
+like the copies of the middle buffer (doc/design_review.rst, R3-12).
 
 ### Netlist tests
 
@@ -441,31 +463,22 @@ its layout is not complete (see the `make pnr` line).
   netlist of `make gate-netlist` has about 780,000 cells, but the whole
   reduced jx_top has not been timed (`make synth-top` was run at full size
   only).
-- `make pnr` has not laid out every unit of the reduced build.
-  jx_slot_timer, jx_matcher and jx_group_table meet every figure on commit
-  e39a133, and jx_cong and jx_copy_sel on commit a8eb416, all under the
-  earlier port delays of 500 ps, and none has been laid out again under the
-  port budgets. jx_egress passed clock tree synthesis and global routing on
-  commit 24834bf, but its detailed routing did not finish in two attempts
-  (out of memory at 6.9 GB, then out of time). It needs about two hours and
-  8 GB on its own, and its outputs have since been registered. jx_alloc
-  reached detailed routing on its second attempt with 11,177 violations
-  after the first iteration and was stopped. jx_mid_buf stopped in clock
-  tree synthesis on its first attempt (next item). jx_ctrl meets every
-  figure on its second layout (commit cd2349d, under the port budgets),
-  whose RTL predates the STATUS fatal flag and the injection arms of the
-  output-buffer lists, and it has not been laid out on the present RTL. jx_ibm,
-  jx_output and jx_ingress have not been laid out on this tree.
-- The corrected-word outputs of the middle buffer do not meet their budget
-  after clock tree synthesis. In the first layout of the reduced jx_mid_buf
-  they missed it by 425.6 ps at WC after repair, although synthesis with
-  ideal clocks gives +40.2 ps, and the layout stopped in detailed placement
-  of 3,785 hold buffers on the macros' write-data pins. The input and output
-  buffers drive their corrected words the same way and are likely to miss
-  as well. The proposed fix is to register the corrected word in the driving
-  buffer and let the receivers take it one phase later, which adds one cycle
-  to the cell path (39 of the 48 allowed) and needs the bank phases of
-  architecture section 2.3 moved by one. It has not been built.
+- `make pnr` has not laid out every unit of the reduced build, so no
+  release is tagged. jx_ingress (commit 729d0ba) and jx_mid_buf (commit
+  fcefb63, second attempt) meet every figure under the port budgets, and
+  jx_ctrl does on commit cd2349d, whose RTL predates the STATUS fatal flag
+  and the injection arms of the output-buffer lists. jx_slot_timer,
+  jx_matcher and jx_group_table meet every figure on commit e39a133, and
+  jx_cong and jx_copy_sel on commit a8eb416, all under the earlier port
+  delays of 500 ps and the 2 um macro halo, and none has been laid out
+  again. jx_egress passed clock tree synthesis and global routing on commit
+  24834bf, but its detailed routing did not finish in two attempts (out of
+  memory at 6.9 GB, then out of time), and its outputs and its word input
+  have changed since. jx_alloc reached detailed routing on its second
+  attempt with 11,177 violations after the first iteration and was
+  stopped. Both are misses after two attempts. jx_output and jx_ibm have
+  not been laid out with their register files; the first layout of
+  jx_output was stopped before clock tree synthesis.
 - Three findings of the review of the list register files, port budgets and
   registered outputs are open (doc/design_review.rst section 4). The minimum
   port delays leave no margin for clock skew between two units (R3-7). Two
