@@ -152,6 +152,12 @@ inline uint32_t port_reg(int port, uint32_t offset) {
 
 inline int popcount(uint32_t v) { return __builtin_popcount(v); }
 
+inline std::string hex(uint32_t v) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "0x%x", v);
+  return text;
+}
+
 // Cell count of random traffic at 16 ports, scaled to the port count
 inline uint64_t per_port(uint64_t cells) { return cells * static_cast<uint64_t>(kPorts) / 16u; }
 

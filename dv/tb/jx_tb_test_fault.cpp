@@ -35,12 +35,6 @@ void start(Env& env) {
   env.configure();
 }
 
-std::string hex(uint32_t v) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%x", v);
-  return text;
-}
-
 std::string cell_name(const Cell* cell) {
   return "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial);
 }

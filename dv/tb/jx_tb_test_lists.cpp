@@ -22,12 +22,6 @@ constexpr uint32_t kIntLosses = kIntKill | kIntLossTimeout | kIntLate;
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
-std::string hex(uint32_t v) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%x", v);
-  return text;
-}
-
 struct EccView {
   uint32_t corr = 0;
   uint32_t uncorr = 0;

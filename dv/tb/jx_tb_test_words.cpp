@@ -22,12 +22,6 @@ constexpr uint32_t kIntLosses    = kIntKill | kIntLossTimeout | kIntLate;
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
-std::string hex(uint32_t v) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%x", v);
-  return text;
-}
-
 const char* store_name(Store store) {
   switch (store) {
     case Store::kInput: return "input buffer";
