@@ -74,7 +74,7 @@ failed targets. The targets are listed in the table below.
 | `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | yes, every row |
 | `make model` | Murphi models of the ordering and credit protocol | no |
-| `make synth`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing, layout of the reduced build unit by unit, and its sign-off figures | no |
+| `make synth`, `make synth-top`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing of one unit or of the whole jx_top, layout of the reduced build unit by unit, and its sign-off figures | no |
 | `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check | no |
 
 In CI, `make test` builds the 16-port top level first and starts its runs,
