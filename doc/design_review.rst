@@ -510,7 +510,8 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        output would need up to about 150 ps of hold repair. ``make synth``
        checks setup only, so no run shows it.
      - minor
-     - open, see the layout of ``jx_output`` in the README
+     - open. The first layout of ``jx_output`` needed 765 hold buffers
+       (-31.5 ps at worst) and placed them, and it was not routed
      - none
    * - R3-13
      - Section 2.4 gives the macro clock arrival after clock tree synthesis

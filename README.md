@@ -344,10 +344,14 @@ placement passed with it and the stock clock tree. The whole flow took 88
 minutes.
 
 jx_output and jx_ibm have not been laid out with their register files. The
-first layout of jx_output was started on commit fcefb63 and stopped before
-clock tree synthesis, so that the CI run had the machine to itself. Its
-delivered words are written into its banks straight from the input ports,
-like the copies of the middle buffer (doc/design_review.rst, R3-12).
+first layout of jx_output (commit fcefb63 with the 4 um halo) was stopped
+after clock tree synthesis, so that the CI run had the machine to itself.
+Its delivered words are written into its banks straight from the input
+ports, like the copies of the middle buffer (doc/design_review.rst, R3-12).
+After the clock tree, 14 setup endpoints were repaired to 0 violations, and
+272 hold endpoints (-31.5 ps at worst, at the macro address and write-data
+pins) took 765 hold buffers, which detailed placement placed with 33,485
+cells in all. Global and detailed routing were not run.
 
 ### Netlist tests
 
@@ -477,8 +481,9 @@ its layout is not complete (see the `make pnr` line).
   have changed since. jx_alloc reached detailed routing on its second
   attempt with 11,177 violations after the first iteration and was
   stopped. Both are misses after two attempts. jx_output and jx_ibm have
-  not been laid out with their register files; the first layout of
-  jx_output was stopped before clock tree synthesis.
+  not been laid out with their register files. The first layout of
+  jx_output passed clock tree synthesis with 765 hold buffers and was
+  stopped before routing.
 - Three findings of the review of the list register files, port budgets and
   registered outputs are open (doc/design_review.rst section 4). The minimum
   port delays leave no margin for clock skew between two units (R3-7). Two
