@@ -86,18 +86,20 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` (commit fc18eb8, empty HOME) passed
-all six targets in 1,086 s on the otherwise idle 8-core machine. Each
-target's time, side by side, is given below.
+The last clean-clone run of `.ci/run` (commit 8a6a9e5, empty HOME) passed
+all six targets in 1,738 s on the 8-core machine, while a layout of
+jx_output ran beside it for its first 21 minutes. The run before it
+(commit fc18eb8, with two tests fewer) took 1,086 s on the otherwise idle
+machine. Each target's time, side by side, is given below.
 
-| target | time (s) |
-|---|---|
-| `make lint` | 89 |
-| `make elab` | 229 |
-| `make test` | 982 |
-| `make formal` | 314 |
-| `make coverage` | 747 |
-| `make mutants` | 857 |
+| target | time (s), 8a6a9e5 beside a layout | time (s), fc18eb8 idle |
+|---|---|---|
+| `make lint` | 102 | 89 |
+| `make elab` | 331 | 229 |
+| `make test` | 1,590 | 982 |
+| `make formal` | 599 | 314 |
+| `make coverage` | 1,431 | 747 |
+| `make mutants` | 1,407 | 857 |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -124,12 +126,9 @@ the customer's.
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m36) | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. The test rows come from `make test` on the RTL of commit a7ef582,
-and the coverage and mutant rows from `make coverage` and `make mutants` on
-commit 9c8a875, which changed the input buffer's link injection arm. On
-9c8a875 the 4-port suite (48 of 48) and the input buffer proof were run
-again, and the 16-port suite was not. The clean-clone CI run of main
-repeats every row except the synthesis rows.
+queue. Every figure of the table except the synthesis rows comes from the
+clean-clone CI run of commit 8a6a9e5, where the waived mutant row m36
+survived and the other 29 were killed.
 
 ### Synthesis of the full build
 
