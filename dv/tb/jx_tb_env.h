@@ -662,6 +662,31 @@ class Env {
 #endif
 };
 
+// ----------------------------------------------------------------------------
+// Register snapshots of the ECC and loss tests
+// ----------------------------------------------------------------------------
+struct EccView {
+  uint32_t corr = 0;
+  uint32_t uncorr = 0;
+  uint32_t log = 0;
+  uint32_t status = 0;
+};
+
+inline EccView ecc_view(Env& env) {
+  EccView v;
+  v.corr = env.apb_read(kRegCntEccCorr);
+  v.uncorr = env.apb_read(kRegCntEccUncorr);
+  v.log = env.apb_read(kRegEccLog);
+  v.status = env.apb_read(kRegIntStatus);
+  return v;
+}
+
+inline std::array<uint32_t, 32> read_loss(Env& env) {
+  std::array<uint32_t, 32> loss{};
+  for (int p = 0; p < kPorts; ++p) loss[p] = env.apb_read(port_reg(p, kCntLoss));
+  return loss;
+}
+
 }  // namespace tb
 
 #endif

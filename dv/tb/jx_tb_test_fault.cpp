@@ -112,12 +112,6 @@ void settle(Env& env, const Tracker& tracker, uint64_t quiet, uint64_t limit) {
   env.run(200);
 }
 
-std::array<uint32_t, 32> read_loss(Env& env) {
-  std::array<uint32_t, 32> loss{};
-  for (int p = 0; p < kPorts; ++p) loss[p] = env.apb_read(port_reg(p, kCntLoss));
-  return loss;
-}
-
 uint32_t sum_of(const std::array<uint32_t, 32>& v) {
   uint32_t total = 0;
   for (int p = 0; p < kPorts; ++p) total += v[p];

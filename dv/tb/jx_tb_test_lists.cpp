@@ -22,22 +22,6 @@ constexpr uint32_t kIntLosses = kIntKill | kIntLossTimeout | kIntLate;
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
-struct EccView {
-  uint32_t corr = 0;
-  uint32_t uncorr = 0;
-  uint32_t log = 0;
-  uint32_t status = 0;
-};
-
-EccView ecc_view(Env& env) {
-  EccView v;
-  v.corr = env.apb_read(kRegCntEccCorr);
-  v.uncorr = env.apb_read(kRegCntEccUncorr);
-  v.log = env.apb_read(kRegEccLog);
-  v.status = env.apb_read(kRegIntStatus);
-  return v;
-}
-
 void print_view(const std::string& what, const EccView& now, const EccView& base) {
   std::printf("  %-36s CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, ECC_LOG %s, INT_STATUS %s\n", what.c_str(),
               now.corr - base.corr, now.uncorr - base.uncorr, hex(now.log).c_str(), hex(now.status).c_str());

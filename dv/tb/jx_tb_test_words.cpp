@@ -31,21 +31,14 @@ const char* store_name(Store store) {
   return "";
 }
 
-struct View {
-  uint32_t corr = 0;
-  uint32_t uncorr = 0;
-  uint32_t log = 0;
-  uint32_t status = 0;
+struct View : EccView {
   std::array<uint32_t, 32> loss{};
 };
 
 View view(Env& env) {
   View v;
-  v.corr = env.apb_read(kRegCntEccCorr);
-  v.uncorr = env.apb_read(kRegCntEccUncorr);
-  v.log = env.apb_read(kRegEccLog);
-  v.status = env.apb_read(kRegIntStatus);
-  for (int p = 0; p < kPorts; ++p) v.loss[p] = env.apb_read(port_reg(p, kCntLoss));
+  static_cast<EccView&>(v) = ecc_view(env);
+  v.loss = read_loss(env);
   return v;
 }
 
