@@ -30,6 +30,28 @@ ORFS      = $(ORFS_BASE) NUM_CORES=$(SYN_CORES)
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 
+# Units synthesized on their own for the netlists of the whole jx_top
+JX_UNITS    := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
+               jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
+
+# $(call join_netlist,parts,netlist) joins the unit netlists and jx_top,
+# synthesized with the units as black boxes, into one hierarchical netlist.
+# The black boxes keep the units' local parameters on their instances, which
+# the flat unit netlists do not declare, so they are removed. It fails on a
+# missing part and on a module set other than the units and jx_top, and the
+# netlist is written only when the checks pass.
+define join_netlist
+for part in $(1); do \
+   test -s $$part || { echo "no netlist at $$part"; exit 1; }; \
+ done; \
+ perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
+   $(1) > $(2).part || exit 1; \
+ defined="$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(2).part | sort | xargs)"; \
+ expected="$$(echo $(JX_UNITS) jx_top | tr ' ' '\n' | sort | xargs)"; \
+ [ "$$defined" = "$$expected" ] || { echo "$(2) defines: $$defined"; echo "expected: $$expected"; exit 1; }; \
+ mv $(2).part $(2)
+endef
+
 .PHONY: synth synth-top pnr pnr-report
 
 # ----------------------------------------------------------------------------
@@ -71,10 +93,8 @@ synth:
 # The flat jx_top at full size runs out of memory, so each distinct unit is
 # synthesized once on its own and jx_top with the units as black boxes, and
 # the netlists are joined. A unit netlist of make synth or of an earlier run
-# is reused when its source digest is unchanged. The black boxes keep the
-# units' local parameters on their instances, which the flat unit netlists
-# do not declare, so they are removed. The joined netlist is timed with
-# constraints_top.sdc, which sets delays at the ports of jx_top only.
+# is reused when its source digest is unchanged. The joined netlist is timed
+# with constraints_top.sdc, which sets delays at the ports of jx_top only.
 #
 # The target fails on negative slack, on a part that does not synthesize,
 # on a netlist that does not link and on a missing report line. The timing
@@ -82,11 +102,9 @@ synth:
 # machine it stops instead of swapping. The full-size run peaks near 9.7 GB,
 # so it needs that much memory free.
 SYN_STA_MEM_GB ?= 12
-SYN_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
-               jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
 TOP_NAME     = jx_top_$(SYN_SIZE)_hier
 TOP_TAG      = $(SYN_BUILD)/$(TOP_NAME)
-TOP_PARTS    = $(SYN_UNITS:%=%_$(SYN_SIZE)) jx_top_$(SYN_SIZE)_shell
+TOP_PARTS    = $(JX_UNITS:%=%_$(SYN_SIZE)) jx_top_$(SYN_SIZE)_shell
 TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
                     "pclk  worst setup slack" "pclk  total negative slack" \
                     "cells " "macros " "sta peak memory" "sta run time"
@@ -113,19 +131,11 @@ synth-top:
 	     { tail -20 $${tag}_synth.log; return 1; }; \
 	   mv $${tag}_rtl.next $${tag}_rtl.txt; \
 	 }; \
-	 for unit in $(SYN_UNITS); do \
+	 for unit in $(JX_UNITS); do \
 	   synth_part $$unit $${unit}_$(SYN_SIZE) "" || exit 1; \
 	 done; \
-	 synth_part jx_top jx_top_$(SYN_SIZE)_shell "$(SYN_UNITS)" || exit 1
-	@cat $(foreach part,$(TOP_PARTS),$(SYN_BUILD)/results/asap7/$(part)/base/1_2_yosys.v) | \
-	   perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
-	   > $(TOP_TAG).v.part
-	@modules=$$(grep -c '^module' $(TOP_TAG).v.part); \
-	 twice=$$(grep '^module' $(TOP_TAG).v.part | sort | uniq -d); \
-	 if [ "$$modules" -ne $(words $(TOP_PARTS)) ] || [ -n "$$twice" ]; then \
-	   echo "$(TOP_TAG).v.part has $$modules modules for $(words $(TOP_PARTS)) parts $$twice"; exit 1; \
-	 fi
-	@mv $(TOP_TAG).v.part $(TOP_TAG).v
+	 synth_part jx_top jx_top_$(SYN_SIZE)_shell "$(JX_UNITS)" || exit 1
+	@$(call join_netlist,$(foreach part,$(TOP_PARTS),$(SYN_BUILD)/results/asap7/$(part)/base/1_2_yosys.v),$(TOP_TAG).v)
 	@for part in $(TOP_PARTS); do \
 	   log=$(SYN_BUILD)/logs/asap7/$$part/base/1_2_yosys.log; \
 	   printf "%-28s %s\n" $$part "$$(grep -h '^Elapsed time' $$log | tail -1)"; \

@@ -32,11 +32,9 @@ GATE_CHECKS    := dv/gate/jx_gate_regfile_check.v
 # ----------------------------------------------------------------------------
 # The flat synthesis of the reduced jx_top does not finish, so each unit is
 # synthesized on its own and jx_top is synthesized with the units as black
-# boxes. The netlist is their concatenation, with one module per unit. The
-# black boxes keep the units' local parameters on their instances, which the
-# flat unit netlists do not declare, so they are removed.
-GATE_UNITS   := jx_slot_timer jx_ctrl jx_group_table jx_cong jx_ingress jx_ibm \
-                jx_copy_sel jx_alloc jx_matcher jx_mid_buf jx_output jx_egress
+# boxes. The netlist is their join (join_netlist of syn/syn.mk), with one
+# module per unit.
+GATE_UNITS   := $(JX_UNITS)
 GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_$(PNR_SIZE)/base/1_2_yosys.v)
 
 .PHONY: gate-netlist
@@ -54,20 +52,13 @@ gate-netlist:
 	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
 	   SYNTH_BLACKBOXES="$(GATE_UNITS)" $(GATE_SYN)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v \
 	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
-	@for part in $(GATE_PARTS); do \
-	   test -s $$part || { echo "no unit netlist at $$part"; exit 1; }; \
-	 done
-	perl -ne 'if (/^(\s*jx_\w+) #\($$/) { print "$$1\n"; $$skip = 1; next } if ($$skip) { next unless s/^\s*\) /  /; $$skip = 0 } print' \
-	  $(GATE_PARTS) > $(GATE_NETLIST).part
-	@defined="$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GATE_NETLIST).part | sort | xargs)"; \
-	 expected="$$(echo $(GATE_UNITS) jx_top | tr ' ' '\n' | sort | xargs)"; \
-	 [ "$$defined" = "$$expected" ] || { echo "netlist defines: $$defined"; echo "expected: $$expected"; exit 1; }
+	@$(call join_netlist,$(GATE_PARTS),$(GATE_NETLIST).joined)
 	@for ram in $(GATE_RAM_MODS); do \
-	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).part); \
+	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).joined); \
 	   [ "$$count" -gt 0 ] || { echo "no $$ram instance in the netlist, but its model is in GATE_RAMS"; exit 1; }; \
 	   echo "$$ram: $$count instances"; \
 	 done
-	mv $(GATE_NETLIST).part $(GATE_NETLIST)
+	mv $(GATE_NETLIST).joined $(GATE_NETLIST)
 	@awk -f dv/gate/gate_cells.awk $(GATE_NETLIST) | sort
 
 # A missing netlist fails the netlist tests instead of starting a synthesis
