@@ -2,12 +2,8 @@
 # sta.tcl : slow-corner timing of a synthesized netlist
 # ============================================================================
 
-foreach lib $::env(JX_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(JX_NETLIST)
-link_design $::env(JX_TOP)
-read_sdc $::env(JX_SDC)
+source [file join [file dirname [info script]] sta_load.tcl]
+lassign [jx_load_design] cells macros
 
 # Before placement the reset tree is one unbuffered net with thousands of
 # loads, so paths launched by the reset synchronizers are left to the
@@ -22,8 +18,6 @@ set tag        $::env(JX_TAG)
 
 # Worst slack and size
 set worst [sta::worst_slack -max]
-set cells [llength [get_cells -hierarchical *]]
-set macros [llength [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]]
 set out [open $report_dir/${tag}_slack.txt w]
 puts $out "design      $::env(JX_TOP)"
 puts $out "netlist     $::env(JX_NETLIST)"

@@ -2,61 +2,13 @@
 # sta_top.tcl : slow-corner timing of the stitched jx_top netlist
 # ============================================================================
 
+source [file join [file dirname [info script]] sta_load.tcl]
+
 set report_dir $::env(JX_REPORT_DIR)
 set tag        $::env(JX_TAG)
 set errors     {}
 
-proc jx_fail {message} {
-  puts "$::tag fails: $message"
-  exit 1
-}
-
-# ----------------------------------------------------------------------------
-# Libraries and netlist
-# ----------------------------------------------------------------------------
-if {[llength $::env(JX_LIBS)] == 0} {
-  jx_fail "no libraries"
-}
-foreach lib $::env(JX_LIBS) {
-  if {![file readable $lib]} {
-    jx_fail "no library at $lib"
-  }
-  if {[catch {read_liberty $lib} message]} {
-    jx_fail "library $lib not read: $message"
-  }
-}
-if {![file readable $::env(JX_NETLIST)]} {
-  jx_fail "no netlist at $::env(JX_NETLIST)"
-}
-if {[catch {read_verilog $::env(JX_NETLIST)} message] ||
-    [catch {link_design $::env(JX_TOP)} message]} {
-  jx_fail "netlist not linked: $message"
-}
-
-# The linker turns a module it cannot find into an empty black box, so
-# every leaf instance must have a library cell
-set leaf_cells  0
-set macros      0
-set black_boxes {}
-set iterator [sta::leaf_instance_iterator]
-while {[$iterator has_next]} {
-  set instance [$iterator next]
-  incr leaf_cells
-  set cell_name [[$instance cell] name]
-  if {[$instance liberty_cell] eq "NULL"} {
-    lappend black_boxes "[get_full_name $instance] ($cell_name)"
-  } elseif {[string match fake* $cell_name]} {
-    incr macros
-  }
-}
-$iterator finish
-if {[llength $black_boxes] > 0} {
-  jx_fail "[llength $black_boxes] unlinked instances, first [lindex $black_boxes 0]"
-}
-
-if {[catch {read_sdc $::env(JX_SDC)} message]} {
-  jx_fail "constraints not read: $message"
-}
+lassign [jx_load_design] leaf_cells macros
 
 # Before placement the reset tree is one unbuffered net with thousands of
 # loads, so paths launched by the reset synchronizers are left to the
