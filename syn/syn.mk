@@ -58,7 +58,7 @@ endef
 # Synthesis and slow-corner timing
 # ----------------------------------------------------------------------------
 # The target fails on negative slack, on a nonempty budget list, and when
-# the timing run stops early or leaves no report. Beside each netlist,
+# the timing run stops early or leaves a report line out. Beside each netlist,
 # <design>_rtl.txt records the digest of the sources it was made from, so
 # that synth-top can tell whether the netlist may be reused.
 SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
@@ -69,6 +69,9 @@ SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
 syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(SYN_SIZE).f --top $(1) syn/config.mk && \
                echo "clock period $$(sed -n 's/^set clk_period *//p' syn/constraints.sdc)" && \
                echo "options SYNTH_HIERARCHICAL=$(2) SYNTH_BLACKBOXES=$(3)"; }
+
+SYN_REPORT_LINES := "worst setup slack" "total negative slack" "worst hold slack" \
+                    "cells " "macros " "budget list" "false-path list"
 
 synth:
 	@mkdir -p $(SYN_BUILD)
@@ -84,6 +87,9 @@ synth:
 	  > $(SYN_TAG)_sta.log 2>&1; \
 	  status=$$?; \
 	  cat $(SYN_TAG)_sta.log; \
+	  for line in $(SYN_REPORT_LINES); do \
+	    grep -q "^$$line" $(SYN_TAG)_slack.txt 2>/dev/null || { echo "no '$$line' in $(SYN_TAG)_slack.txt"; status=1; }; \
+	  done; \
 	  cat $(SYN_TAG)_slack.txt $(SYN_TAG)_budget.txt || status=1; \
 	  exit $$status
 
