@@ -5,9 +5,9 @@
 source [file join [file dirname [info script]] sta_load.tcl]
 lassign [jx_load_design] cells macros
 
-# Before placement the reset tree is one unbuffered net with thousands of
-# loads, so paths launched by the reset synchronizers are left to the
-# layout timing and only data paths are timed here.
+# Paths launched by a reset synchronizer inside a unit (the APB side of
+# jx_ctrl) are timed in the whole-design run of make synth-top, where the
+# clock of the synchronizer and its loads are all present.
 set reset_flops [get_cells -quiet -hierarchical *rst_sync*chain_reg*]
 if {[llength $reset_flops] > 0} {
   set_false_path -from $reset_flops

@@ -10,13 +10,60 @@ set errors     {}
 
 lassign [jx_load_design] leaf_cells macros
 
-# Before placement the reset tree is one unbuffered net with thousands of
-# loads, so paths launched by the reset synchronizers are left to the
-# layout timing, as in the unit runs.
-set reset_flops [get_cells -quiet -hierarchical *rst_sync*chain_reg*]
-if {[llength $reset_flops] > 0} {
-  set_false_path -from $reset_flops
+# ----------------------------------------------------------------------------
+# Reset release paths
+# ----------------------------------------------------------------------------
+# The release of the core reset leaves the last flop of u_core_rst_sync and
+# enters every unit at its rst input. Synthesis buffers the net inside each
+# unit, but jx_top is synthesized with the units as black boxes, so one
+# cell drives every unit input. The release is timed in a path group of its
+# own, so that the clk figures stay those of the data paths. The APB-side
+# synchronizers are timed with the rest of the pclk domain.
+set reset_inputs {}
+foreach cell [get_cells *] {
+  set pin [get_pins -quiet [get_full_name $cell]/rst]
+  if {[get_property $cell is_hierarchical] && [llength $pin] == 1} {
+    lappend reset_inputs $pin
+  }
 }
+if {[llength $reset_inputs] == 0} {
+  jx_fail "no unit with a rst input"
+}
+set release_starts [get_fanin -to $reset_inputs -startpoints_only -flat]
+set release_names [lsort -unique [lmap pin $release_starts {get_full_name [$pin instance]}]]
+if {[llength $release_names] != 1 || ![string match u_core_rst_sync* [lindex $release_names 0]]} {
+  jx_fail "rst inputs driven from [join $release_names {, }], expected one flop of u_core_rst_sync"
+}
+set release_flop [[lindex $release_starts 0] instance]
+group_path -name core_reset -from $release_flop
+
+set release_driver {}
+foreach pin [get_pins -of_objects [get_nets -of_objects [lindex $reset_inputs 0]]] {
+  if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq "output"} {
+    lappend release_driver $pin
+  }
+}
+if {[llength $release_driver] != 1} {
+  jx_fail "[llength $release_driver] drivers of the rst net"
+}
+
+# The synchronizer sets its flops together and shifts zeros in, so rst rises
+# only asynchronously and never on a clock edge. Only its fall is timed.
+set_false_path -rise_through $release_driver
+
+# Each unit times rst from the input delay of constraints.sdc, so the
+# release must reach every unit input within that budget
+proc jx_unit_sdc_value {name} {
+  set file [file join [file dirname [info script]] constraints.sdc]
+  set channel [open $file]
+  set text [read $channel]
+  close $channel
+  if {![regexp -line "^set $name +(\[0-9.\]+) *$" $text -> value]} {
+    jx_fail "no $name in $file"
+  }
+  return $value
+}
+set release_budget [expr {[jx_unit_sdc_value core_out_budget] + [jx_unit_sdc_value wire_margin]}]
 
 # ----------------------------------------------------------------------------
 # Slack per clock
@@ -30,25 +77,31 @@ puts $out "macros      $macros"
 close $out
 puts "$tag linked: $leaf_cells cells, $macros macros"
 
+# Worst slack, total negative slack and failing endpoints of one path group
+proc jx_group_slack {group} {
+  set worst {}
+  set tns 0.0
+  set failing 0
+  foreach path [find_timing_paths -path_delay max -path_group $group \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set worst [get_property $path slack]
+  }
+  if {$worst eq {}} {
+    error "no timed path"
+  }
+  foreach path [find_timing_paths -path_delay max -path_group $group -slack_max 0 \
+                  -group_path_count 1000000 -endpoint_path_count 1] {
+    set tns [expr {$tns + [get_property $path slack]}]
+    incr failing
+  }
+  return [list $worst $tns $failing]
+}
+
 set out [open $report_dir/${tag}_slack.txt a]
 set worst_all {}
 foreach clock {clk pclk} {
   if {[catch {
-    set worst {}
-    set tns 0.0
-    set failing 0
-    foreach path [find_timing_paths -path_delay max -path_group $clock \
-                    -group_path_count 1 -endpoint_path_count 1] {
-      set worst [get_property $path slack]
-    }
-    if {$worst eq {}} {
-      error "no timed path"
-    }
-    foreach path [find_timing_paths -path_delay max -path_group $clock -slack_max 0 \
-                    -group_path_count 1000000 -endpoint_path_count 1] {
-      set tns [expr {$tns + [get_property $path slack]}]
-      incr failing
-    }
+    lassign [jx_group_slack $clock] worst tns failing
     puts $out [format "%-5s worst setup slack %.1f ps" $clock $worst]
     puts $out [format "%-5s total negative slack %.1f ps" $clock $tns]
     puts $out [format "%-5s failing endpoints %d" $clock $failing]
@@ -61,9 +114,6 @@ foreach clock {clk pclk} {
 }
 close $out
 
-# ----------------------------------------------------------------------------
-# Worst paths
-# ----------------------------------------------------------------------------
 # Each end is named with the unit it sits in, the child of jx_top above it
 proc jx_unit_of {pin} {
   set top [sta::top_instance]
@@ -80,6 +130,110 @@ proc jx_unit_of {pin} {
   return "[[$instance cell] name] [get_full_name $instance]"
 }
 
+# ----------------------------------------------------------------------------
+# Reset release
+# ----------------------------------------------------------------------------
+# The arrival at every unit input is taken at the loads of the released net
+# inside the unit. Before placement the wires are ideal, so every unit sees
+# the arrival at the driver of the net under the load of all its inputs.
+set out [open $report_dir/${tag}_slack.txt a]
+if {[catch {
+  set unit_loads [dict create]
+  set top_loads 0
+  foreach load [get_fanout -from $release_driver -flat -pin_levels 1] {
+    if {[get_property $load direction] ne "input"} {
+      continue
+    }
+    set name [get_full_name $load]
+    if {[regexp {^([^/]+)/} $name -> unit]} {
+      dict lappend unit_loads $unit $load
+    } else {
+      incr top_loads
+    }
+  }
+
+  # Every unit instance with a rst input must be on the net
+  set units [lmap pin $reset_inputs {get_full_name [$pin instance]}]
+  set missing {}
+  foreach unit $units {
+    if {![dict exists $unit_loads $unit]} {
+      lappend missing $unit
+    }
+  }
+  if {[llength $missing] > 0} {
+    error "[llength $missing] rst inputs not on the released net, first [lindex $missing 0]"
+  }
+
+  # The release is a falling rst, so the fall arrival is taken
+  set latest {}
+  set latest_unit {}
+  set latest_slew {}
+  set most_loads 0
+  set most_unit {}
+  dict for {unit loads} $unit_loads {
+    foreach load $loads {
+      set arrival [get_property $load arrival_max_fall]
+      if {$latest eq {} || $arrival > $latest} {
+        set latest $arrival
+        set latest_unit $unit
+        set latest_slew [get_property $load slew_max_fall]
+      }
+    }
+    if {[llength $loads] > $most_loads} {
+      set most_loads [llength $loads]
+      set most_unit $unit
+    }
+  }
+  set release_slack [expr {$release_budget - $latest}]
+  puts $out [format "rst   release to unit inputs %.1f ps after clk, budget %.0f ps, slack %.1f ps, slew %.1f ps at %s" \
+               $latest $release_budget $release_slack $latest_slew $latest_unit]
+  set unit_load_count 0
+  dict for {unit loads} $unit_loads {
+    incr unit_load_count [llength $loads]
+  }
+  puts $out [format "rst   released net %d unit inputs, one %s for %d loads in the units and %d in jx_top, at most %d behind one input (%s)" \
+               [llength $units] [get_property [$release_driver instance] ref_name] \
+               $unit_load_count $top_loads $most_loads $most_unit]
+  if {$release_slack < 0} {
+    lappend errors [format "reset release reaches the unit inputs %.1f ps after the budget" [expr {-$release_slack}]]
+  }
+
+  # The valid and ready outputs are gated with rst behind registers that are
+  # cleared before the release, and constraints.sdc declares the path from
+  # rst to them false in the unit runs. The same paths are listed here and
+  # then taken out of the release figures.
+  set gated_outputs [get_ports -quiet {m_axis_tvalid* s_axis_tready*}]
+  set gated_worst {}
+  foreach path [find_timing_paths -path_delay max -from $release_flop -to $gated_outputs \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set gated_worst [get_property $path slack]
+  }
+  if {$gated_worst eq {}} {
+    error "no timed path to the reset-gated outputs"
+  }
+  puts $out [format "rst   release to reset-gated outputs slack %.1f ps, %d ports, false in constraints.sdc" \
+               $gated_worst [llength $gated_outputs]]
+  set_false_path -from $release_flop -to $gated_outputs
+
+  lassign [jx_group_slack core_reset] worst tns failing
+  set worst_end {}
+  foreach path [find_timing_paths -path_delay max -path_group core_reset \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set worst_end [jx_unit_of [get_property $path endpoint]]
+  }
+  puts $out [format "rst   release worst setup slack %.1f ps (%s)" $worst $worst_end]
+  puts $out [format "rst   release failing endpoints %d" $failing]
+  if {$worst_all eq {} || $worst < $worst_all} {
+    set worst_all $worst
+  }
+} message]} {
+  lappend errors "reset release: $message"
+}
+close $out
+
+# ----------------------------------------------------------------------------
+# Worst paths
+# ----------------------------------------------------------------------------
 if {[catch {
   set rows {}
   foreach path [find_timing_paths -path_delay max -group_path_count 10 \

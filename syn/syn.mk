@@ -102,17 +102,27 @@ synth:
 # is reused when its source digest is unchanged. The joined netlist is timed
 # with constraints_top.sdc, which sets delays at the ports of jx_top only.
 #
-# The target fails on negative slack, on a part that does not synthesize,
-# on a netlist that does not link and on a missing report line. The timing
-# run is limited to SYN_STA_MEM_GB of virtual memory, so that on the shared
-# machine it stops instead of swapping. The full-size run peaks near 9.7 GB,
-# so it needs that much memory free.
+# The release of the core reset is timed from its synchronizer to the rst
+# input of every unit, against the input delay of the unit runs, and on to
+# every flop behind it. Its paths to the reset-gated valid and ready outputs
+# are reported on a line of their own and not counted, because
+# constraints.sdc declares them false. The target fails on negative slack,
+# the release included, on a part that does not synthesize, on a netlist
+# that does not link and on a missing report line. The timing run is limited
+# to SYN_STA_MEM_GB of virtual memory, so that on the shared machine it stops
+# instead of swapping. The full-size run peaks near 9.7 GB, so it needs that
+# much memory free.
 SYN_STA_MEM_GB ?= 12
 TOP_NAME     = jx_top_$(SYN_SIZE)_hier
 TOP_TAG      = $(SYN_BUILD)/$(TOP_NAME)
 TOP_PARTS    = $(JX_UNITS:%=%_$(SYN_SIZE)) jx_top_$(SYN_SIZE)_shell
 TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
+                    "clk   failing endpoints" \
                     "pclk  worst setup slack" "pclk  total negative slack" \
+                    "pclk  failing endpoints" \
+                    "rst   release to unit inputs" "rst   released net" \
+                    "rst   release to reset-gated outputs" \
+                    "rst   release worst setup slack" "rst   release failing endpoints" \
                     "cells " "macros " "sta peak memory" "sta run time"
 
 synth-top:
