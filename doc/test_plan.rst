@@ -188,6 +188,13 @@ word_ecc_double       As word_ecc_single with two bits of one lane: an input-buf
                       of the input follows without the loss timer. A corrected word
                       read after the broken one in the same cell leaves these effects
                       as they are.
+core_reset_response   A read of ``ID`` and a write of ``ID`` with ``rst_n`` falling 0
+                      to 40 ``clk`` cycles after the start of the access: each read
+                      returns ``ID`` without error or fails with ``prdata`` 0, and
+                      each write fails
+group_ecc_rate        One multicast cell per slot from every port to a group of its
+                      own with a single-bit entry error: ``CNT_ECC_CORR`` rises by one
+                      per lookup
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word

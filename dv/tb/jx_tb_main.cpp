@@ -54,6 +54,12 @@ void test_word_ecc_single(Env& env);
 void test_word_ecc_double(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_apb.cpp
+namespace tb {
+void test_core_reset_response(Env& env);
+void test_group_ecc_rate(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -955,6 +961,8 @@ const TestEntry kTests[] = {
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
     {"word_ecc_single", tb::test_word_ecc_single, 144},
     {"word_ecc_double", tb::test_word_ecc_double, 145},
+    {"core_reset_response", tb::test_core_reset_response, 146},
+    {"group_ecc_rate", tb::test_group_ecc_rate, 147},
 };
 
 }  // namespace
