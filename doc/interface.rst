@@ -282,8 +282,12 @@ Each egress port is an AXI4-Stream source that follows the AXI4-Stream
 handshake and honors ``m_axis_tready`` on every beat. A cell is 8 beats with
 ``tlast`` on beat 7. ``tuser`` is set on beat 7 when an uncorrectable error was
 found in any word of the cell in the output buffer. Such a cell is still sent
-in full. Cell starts at one port are at least 12 cycles apart, which is the
-line rate.
+in full. A port requests its cells from the output buffer at least 12 cycles
+apart, which is the line rate, and its cell starts are at least 12 cycles
+apart as well unless a cell waits at its first beat for a credit. That
+happens only after a load of ``EG_CREDIT`` below the number of cells
+requested and not yet started (section 5.3), and the next cell can then
+start right after the last beat of the waiting one.
 
 At each output the cells of one (input, class) leave in the order in which
 they entered the switch, and every admitted cell leaves exactly once at every
