@@ -549,3 +549,185 @@ The cases below were worked through the same RTL and held.
 - The registered group-table grant keeps one lookup per port per slot across
   ``slot_start``, and the registered ingress ``tready`` follows the FIFO
   level exactly.
+
+
+5. Findings on the Egress, Control, Matcher and Group Table
+===========================================================
+
+The egress, the output-buffer lists, the control unit, the matcher and the
+group table were reviewed whole on the RTL of commit 03de685, because the
+earlier reviews read only their registered outputs and the list mechanics.
+The files read in full were ``rtl/jx_egress.v`` (lines 1 to 340),
+``rtl/jx_output_list.v`` (1 to 270), ``rtl/jx_ctrl.v`` (1 to 238),
+``rtl/jx_ctrl_apb.v`` (1 to 158), ``rtl/jx_ctrl_regs.v`` (1 to 670),
+``rtl/jx_ctrl_evt.v`` (1 to 355), ``rtl/jx_matcher.v`` (1 to 364),
+``rtl/jx_group_table.v`` (1 to 536), ``rtl/jx_sync_bit.v`` (1 to 24) and
+``rtl/jx_reset_sync.v`` (1 to 25). They were read against interface sections
+1, 2, 5 and 8 to 12 and architecture sections 2.4, 3.1 to 3.3, 3.8 to 3.11,
+4, 9, 10.4, 11, 13 and 14. Cases were worked through the RTL by hand, and the
+two faults that a test can show were run as the top-level tests
+``core_reset_response`` and ``group_ecc_rate``. No synthesis, layout or proof
+was run, so the timing findings come from reading the logic and the SDC. The
+findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - A read of ``ID`` is launched, the core executes it and raises
+       ``hs_ack``, and ``rst_n`` falls before the APB side has taken the
+       response. The core reset clears ``rsp_rdata_reg`` and ``rsp_err_reg``
+       (``rtl/jx_ctrl_regs.v`` lines 293 and 294) while the acknowledge is
+       still in the synchronizer, and the APB side samples them at the
+       response (``rtl/jx_ctrl_apb.v`` lines 135 to 138). The read completes
+       with ``prdata`` 0 and ``pslverr`` 0, where sections 8.1 and 12.1 allow
+       only ``ID`` without error or ``pslverr`` with ``prdata`` 0. A refused
+       write (to ``ID``) completes without ``pslverr`` in the same way. At 4
+       ports this happened with ``rst_n`` falling 18 to 29 ``clk`` cycles
+       after the start of the access, for 12 of 41 reads and 12 of 41
+       writes. In silicon the APB flops can also capture a word that changes
+       at their sampling edge.
+     - major
+     - the response registers are loaded only with the acknowledge and keep
+       their value through a core reset, because the APB side may still
+       sample them, and the handshake checker asserts that ``hs_rdata`` and
+       ``hs_err`` are stable from the rise of ``hs_ack`` until the request
+       falls. In an uncommitted build without lines 293 and 294,
+       ``core_reset_response`` passed at 4 ports and so did ``core_reset``
+       and ``apb_reset``
+     - ``core_reset_response`` (known failure)
+   * - R4-2
+     - ``rst_n`` falls between two ``clk`` edges with ``irq`` or ``xoff``
+       high. Both keep their level until the next ``clk`` edge, and for the
+       whole reset when ``clk`` is stopped, because ``irq_reg``
+       (``rtl/jx_ctrl_regs.v`` line 462) and ``xoff_reg``
+       (``rtl/jx_ingress.v`` lines 615 to 631) have a synchronous reset and
+       no gate. Interface section 12 requires both to be 0 while the core
+       domain is in reset, and architecture section 2.4 gates only
+       ``m_axis_tvalid`` and ``s_axis_tready`` for that reason.
+       ``reset_ports`` leaves out the cycle in which ``rst_n`` falls.
+     - minor
+     - ``irq`` and ``xoff`` are gated with the unit reset like the AXI valid
+       and ready outputs, with the same false path in
+       ``syn/constraints.sdc``, or section 12 states that they fall at edge
+       ``A``
+     - none
+   * - R4-3
+     - A high-class cell is requested with the last credit, and before its
+       first beat software loads ``EG_CREDIT`` with a high count of 0 (a
+       reload of section 5.3). The cell waits at its first beat
+       (``rtl/jx_egress.v`` lines 143 and 144). Two returns arrive in
+       consecutive cycles, so the cell starts and the pick requests the next
+       one (lines 216 and 222). Its words arrive while the first cell is
+       still sending, and it starts 8 to 11 cycles after the first, where
+       section 5.1 said that cell starts are at least 12 cycles apart. The
+       requests keep their spacing.
+     - minor
+     - section 5.1 states the spacing of the requests and the case of a cell
+       held for a credit (corrected)
+     - none, ``a_req_spacing`` checks the requests
+   * - R4-4
+     - At 16 ports every port sends one multicast cell per slot to a group
+       whose entry holds a single-bit error. Each replica serves 8 lookups
+       per 12-cycle slot, so the decoders find 16 corrected errors per slot,
+       but the table sends at most one event per cycle from a pending count
+       that saturates at 15 (``rtl/jx_group_table.v`` lines 515 to 534). The
+       count rises by 4 per slot, fills after 4 slots and then loses 4
+       events per slot, so ``CNT_ECC_CORR`` misses them, while architecture
+       section 14 counts every error and the test plan one event per read.
+       A queued event also reaches the counters and ``ECC_LOG`` later than
+       the lag of interface section 9.7, which two replicas that both read a
+       corrupted entry in one cycle cause at 4 ports too, and ``ECC_LOG``
+       can then end on a group-table event older than the last event of
+       another source.
+     - minor
+     - the group table passes the number of corrected and of uncorrectable
+       reads of each cycle (0 to 3) to ``jx_ctrl_evt``, which adds it to the
+       counters, and interface section 9.4 allows the group table up to
+       three per cycle
+     - ``group_ecc_rate`` (passes at 4 ports, where 4 lookups per slot never
+       fill the count)
+   * - R4-5
+     - ``syn/constraints.sdc`` declares ``clk`` and ``pclk`` asynchronous
+       (lines 18 to 22), so the 49 bundled request wires (``hs_addr``,
+       ``hs_wdata``, ``hs_write``) and the 33 response wires (``hs_rdata``,
+       ``hs_err``) are timed nowhere. The handshake needs each of them to
+       settle before its synchronized flag, about two cycles of the receiving
+       clock, and no run bounds their delay against the flag. The comment
+       there also says that the response is held until the far side has
+       sampled it, which R4-1 shows is not so across a core reset.
+     - minor
+     - a maximum delay of one ``clk`` period on these paths in the unit and
+       the top-level SDC, which the layout of ``jx_ctrl`` then meets
+     - none
+   * - R4-6
+     - After the closing beat, an egress port without a cell reloads its
+       output register in every cycle from a buffer entry that has never been
+       written (``rtl/jx_egress.v`` lines 162 to 166, ``out_load`` with
+       ``beat_ok`` 0). ``m_axis_tdata`` is then undefined in simulation and
+       random in silicon while ``m_axis_tvalid`` is 0. AXI4-Stream allows
+       this, but a gate-level run carries X to the pins, and the interface
+       specification does not say what ``tdata`` holds.
+     - minor
+     - ``out_data_reg`` is loaded only with a beat (``beat_load``), so
+       ``tdata`` holds the last beat, or 0 after a reset
+     - none
+   * - R4-7
+     - ``rtl/jx_ctrl_regs.v`` places the register fields with literal bit
+       ranges and fillers (lines 396 to 413, 549 to 570 and 609 to 626, for
+       example ``wdata_reg[27:16]`` for ``AGE.hold_limit``) and gives the
+       reset values as literals, where the house style asks for named fields.
+       ``rtl/jx_egress.v`` compares ``cells_next`` and ``wr_word_reg`` with
+       ``2'd2`` and ``2'd3`` instead of ``ENTRIES`` and ``WORDS - 1`` (lines
+       222 and 299), and ``rtl/jx_group_table.v`` declares the temporary
+       ``k`` of its RAM port loop at module level (line 62).
+     - style
+     - local parameters for the field ranges and reset values, named
+       constants in the egress, and ``k`` moved into the ``ram_ports`` block
+     - none
+
+The cases below were worked through the same RTL and held.
+
+- The address decode gives ``pslverr`` for exactly the unmapped addresses of
+  interface section 8.2 at both sizes, including the wrap of the port index
+  inside the port range, and for writes to every read-only register and to
+  the active window. Write-only fields and ``SLOT_CTRL.lock_req`` read 0, and
+  every reset value matches sections 9.1 to 9.5.
+- The execute cycle ends at the fourth ``clk`` edge after the launch, an
+  ``EG_CREDIT`` load reaches the egress count in the second cycle after it,
+  and the lags of section 9.7 (2, 3 and 4 cycles) hold for every source
+  except the queued group-table events of R4-4.
+- ``ECC_LOG`` keeps a fatal event over an uncorrectable one over a corrected
+  one and then the lowest of the 49 source ids at 16 ports, and each ECC
+  counter adds one per reporting source and cycle. ``ECC_INJECT`` refuses
+  exactly the targets and arrays of section 9.3.
+- A commit raises the group table's busy flag in the cycle after the commit
+  pulse, not at the bank swap, so a shadow write between the commit and the
+  swap is refused. The copy ends only after both replicas have written their
+  last entry. The RAM sources of one bank and replica never meet in a cycle,
+  and no read word is overwritten before it is used.
+- The matcher's phase-0 view holds the copies of SC ``g-1``, the grants of
+  ``M_(g-1)`` and every return up to the last cycle of SC ``g-1``. The
+  rotation makes ``M_j`` start at diagonal ``j mod P``, the shared total
+  never passes 126, so its 7-bit sum does not wrap, and a return in the
+  ``sc_start`` cycle of a reserved grant refills that slot.
+- The egress count follows ``count' = min(255, base + return) - take``
+  through loads, returns and charges in one cycle, and the pick reserves a
+  credit for every cell it requests, so only a lower load makes a requested
+  cell wait (R4-3). A buffer entry is never written while it is sent, and the
+  closing beat takes no credit and no count.
+- The output lists keep head, tail and count right when a pop and an append
+  of one class meet at 0, 1 and 2 cells, and the link check in phase 0 and
+  the free-list check in phase 5 never give one event for two errors.
+- Every output of these units comes from a flop or from one or two gates
+  after a flop. The longest input paths found (``credit_return`` to the beat
+  load of the egress, ``reserve_ok`` through the 16-way rotation to the
+  request register of the matcher, and ``lk_group`` to the macro address of
+  the group table) look well inside the 1,167 ps receiver budget, but no
+  synthesis was run to confirm it.

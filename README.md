@@ -490,6 +490,10 @@ its layout is not complete (see the `make pnr` line).
   event, so `CNT_ECC_CORR` or `CNT_ECC_UNCORR` counts one of them (R3-8).
   The release of the core reset from its synchronizer to every unit is
   declared false and timed nowhere (R3-9).
+- `core_reset_response` fails at both sizes. A core reset that lands while
+  a register response crosses to the APB side clears the response, so the
+  access completes with `prdata` 0 and no `pslverr` (doc/design_review.rst
+  section 5, R4-1). The other findings of that section are open as well.
 - In `ecc_arrays` the second-copy injections of the input and middle
   buffers raise no event of their own, because a buffer checks the second
   copy only when the descriptor is uncorrectable. The events counted in
