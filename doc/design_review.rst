@@ -566,9 +566,9 @@ The files read in full were ``rtl/jx_egress.v`` (lines 1 to 340),
 1, 2, 5 and 8 to 12 and architecture sections 2.4, 3.1 to 3.3, 3.8 to 3.11,
 4, 9, 10.4, 11, 13 and 14. Cases were worked through the RTL by hand, and the
 two faults that a test can show were run as the top-level tests
-``core_reset_response`` and ``group_ecc_rate``. No synthesis, layout or proof
-was run, so the timing findings come from reading the logic and the SDC. The
-findings are listed in the table below.
+``core_reset_response`` and ``group_ecc_rate`` at 4 and at 16 ports. No
+synthesis, layout or proof was run, so the timing findings come from reading
+the logic and the SDC. The findings are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -589,8 +589,8 @@ findings are listed in the table below.
        with ``prdata`` 0 and ``pslverr`` 0, where sections 8.1 and 12.1 allow
        only ``ID`` without error or ``pslverr`` with ``prdata`` 0. A refused
        write (to ``ID``) completes without ``pslverr`` in the same way. At 4
-       ports this happened with ``rst_n`` falling 18 to 29 ``clk`` cycles
-       after the start of the access, for 12 of 41 reads and 12 of 41
+       and at 16 ports this happened with ``rst_n`` falling 18 to 29 ``clk``
+       cycles after the start of the access, for 12 of 41 reads and 12 of 41
        writes. In silicon the APB flops can also capture a word that changes
        at their sampling edge.
      - major
@@ -601,7 +601,7 @@ findings are listed in the table below.
        falls. In an uncommitted build without lines 293 and 294,
        ``core_reset_response`` passed at 4 ports and so did ``core_reset``
        and ``apb_reset``
-     - ``core_reset_response`` (known failure)
+     - ``core_reset_response`` (known failure at both sizes)
    * - R4-2
      - ``rst_n`` falls between two ``clk`` edges with ``irq`` or ``xoff``
        high. Both keep their level until the next ``clk`` edge, and for the
@@ -641,6 +641,7 @@ findings are listed in the table below.
        count rises by 4 per slot, fills after 4 slots and then loses 4
        events per slot, so ``CNT_ECC_CORR`` misses them, while architecture
        section 14 counts every error and the test plan one event per read.
+       In ``group_ecc_rate`` 960 lookups raised ``CNT_ECC_CORR`` by 731.
        A queued event also reaches the counters and ``ECC_LOG`` later than
        the lag of interface section 9.7, which two replicas that both read a
        corrupted entry in one cycle cause at 4 ports too, and ``ECC_LOG``
@@ -651,8 +652,8 @@ findings are listed in the table below.
        reads of each cycle (0 to 3) to ``jx_ctrl_evt``, which adds it to the
        counters, and interface section 9.4 allows the group table up to
        three per cycle
-     - ``group_ecc_rate`` (passes at 4 ports, where 4 lookups per slot never
-       fill the count)
+     - ``group_ecc_rate`` (known failure at 16 ports; it passes at 4 ports,
+       where 4 lookups per slot never fill the count)
    * - R4-5
      - ``syn/constraints.sdc`` declares ``clk`` and ``pclk`` asynchronous
        (lines 18 to 22), so the 49 bundled request wires (``hs_addr``,

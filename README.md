@@ -493,7 +493,11 @@ its layout is not complete (see the `make pnr` line).
 - `core_reset_response` fails at both sizes. A core reset that lands while
   a register response crosses to the APB side clears the response, so the
   access completes with `prdata` 0 and no `pslverr` (doc/design_review.rst
-  section 5, R4-1). The other findings of that section are open as well.
+  section 5, R4-1).
+- `group_ecc_rate` fails at 16 ports. The group table sends at most one ECC
+  event per cycle from a count that saturates at 15, so 16 lookups per slot
+  of corrected entries raised `CNT_ECC_CORR` by 731 for 960 errors (R4-4).
+  The other findings of section 5 are open as well.
 - In `ecc_arrays` the second-copy injections of the input and middle
   buffers raise no event of their own, because a buffer checks the second
   copy only when the descriptor is uncorrectable. The events counted in
