@@ -608,15 +608,15 @@ the logic and the SDC. The findings are listed in the table below.
        whole reset when ``clk`` is stopped, because ``irq_reg``
        (``rtl/jx_ctrl_regs.v`` line 462) and ``xoff_reg``
        (``rtl/jx_ingress.v`` lines 615 to 631) have a synchronous reset and
-       no gate. Interface section 12 requires both to be 0 while the core
-       domain is in reset, and architecture section 2.4 gates only
-       ``m_axis_tvalid`` and ``s_axis_tready`` for that reason.
-       ``reset_ports`` leaves out the cycle in which ``rst_n`` falls.
+       no gate. Interface section 12 required both to be 0 while the core
+       domain is in reset, and architecture section 2.4 gates
+       ``m_axis_tvalid`` and ``s_axis_tready`` for that reason, while
+       interface section 1.2 lets an assertion take effect a few cycles
+       later. ``reset_ports`` leaves out the cycle in which ``rst_n`` falls.
      - minor
-     - ``irq`` and ``xoff`` are gated with the unit reset like the AXI valid
-       and ready outputs, with the same false path in
-       ``syn/constraints.sdc``, or section 12 states that they fall at edge
-       ``A``
+     - section 12 states that ``xoff`` and ``irq`` fall at edge ``A``
+       (corrected). Gating them like the AXI valid and ready outputs would
+       also clear them with ``clk`` stopped
      - none
    * - R4-3
      - A high-class cell is requested with the last credit, and before its

@@ -825,8 +825,10 @@ cells of several inputs for one output                      the order between in
 No port accepts a transfer while the logic behind it is in reset. While the
 core domain is in reset ``s_axis_tready`` and ``m_axis_tvalid`` are 0,
 ``xoff`` and ``irq`` are 0, ``credit_return`` and ``slot_sync`` are ignored,
-and APB accesses fail. While the APB domain is in reset ``pready``,
-``pslverr`` and ``prdata`` stay 0.
+and APB accesses fail. ``s_axis_tready`` and ``m_axis_tvalid`` fall as soon
+as ``rst_n`` falls, and ``xoff`` and ``irq`` fall at edge ``A`` of section
+12.1, so they keep their level while ``clk`` is stopped. While the APB domain
+is in reset ``pready``, ``pslverr`` and ``prdata`` stay 0.
 
 12.1 Core reset alone
 ---------------------
