@@ -497,7 +497,7 @@ its layout is not complete (see the `make pnr` line).
 - `group_ecc_rate` fails at 16 ports. The group table sends at most one ECC
   event per cycle from a count that saturates at 15, so 16 lookups per slot
   of corrected entries raised `CNT_ECC_CORR` by 731 for 960 errors (R4-4).
-  The other findings of section 5 are open as well.
+  Findings R4-5 to R4-7 of that section are open as well.
 - In `ecc_arrays` the second-copy injections of the input and middle
   buffers raise no event of their own, because a buffer checks the second
   copy only when the descriptor is uncorrectable. The events counted in
