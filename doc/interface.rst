@@ -282,8 +282,12 @@ Each egress port is an AXI4-Stream source that follows the AXI4-Stream
 handshake and honors ``m_axis_tready`` on every beat. A cell is 8 beats with
 ``tlast`` on beat 7. ``tuser`` is set on beat 7 when an uncorrectable error was
 found in any word of the cell in the output buffer. Such a cell is still sent
-in full. Cell starts at one port are at least 12 cycles apart, which is the
-line rate.
+in full. A port requests its cells from the output buffer at least 12 cycles
+apart, which is the line rate, and its cell starts are at least 12 cycles
+apart as well unless a cell waits at its first beat for a credit. That
+happens only after a load of ``EG_CREDIT`` below the number of cells
+requested and not yet started (section 5.3), and the next cell can then
+start right after the last beat of the waiting one.
 
 At each output the cells of one (input, class) leave in the order in which
 they entered the switch, and every admitted cell leaves exactly once at every
@@ -821,8 +825,10 @@ cells of several inputs for one output                      the order between in
 No port accepts a transfer while the logic behind it is in reset. While the
 core domain is in reset ``s_axis_tready`` and ``m_axis_tvalid`` are 0,
 ``xoff`` and ``irq`` are 0, ``credit_return`` and ``slot_sync`` are ignored,
-and APB accesses fail. While the APB domain is in reset ``pready``,
-``pslverr`` and ``prdata`` stay 0.
+and APB accesses fail. ``s_axis_tready`` and ``m_axis_tvalid`` fall as soon
+as ``rst_n`` falls, and ``xoff`` and ``irq`` fall at edge ``A`` of section
+12.1, so they keep their level while ``clk`` is stopped. While the APB domain
+is in reset ``pready``, ``pslverr`` and ``prdata`` stay 0.
 
 12.1 Core reset alone
 ---------------------
