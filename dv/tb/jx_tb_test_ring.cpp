@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdint>
+#include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
@@ -21,18 +22,31 @@ constexpr int    kGroupBroadcast  = 4095;
 constexpr int    kBufferCells     = 128;
 constexpr int    kTargetLimit     = 120;
 constexpr int    kNearFull        = 112;
-constexpr int    kMinLaps         = 24;
-constexpr int    kMinLapsNearFull = 2;
-constexpr int    kMinRounds       = 6;
-constexpr int    kMinRaced        = 50;
 constexpr double kStartChance     = 0.09;
 constexpr double kFaultChance     = 0.15;
+
+// Churn length and the least that it must reach. The full build runs more
+// than ten times slower per cycle, so it churns for fewer laps.
+struct Goals {
+  uint64_t cycles;
+  double laps;
+  double laps_near_full;
+  uint64_t rounds;
+  int64_t raced;
+};
+constexpr Goals kGoals = kPorts > 8 ? Goals{16000, 7.0, 0.4, 2, 30} : Goals{72000, 24.0, 2.0, 6, 50};
+
+std::string laps_text(double laps) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "%.1f", laps);
+  return text;
+}
 
 // Cycles of the churn phase, +cycles=N to change them
 uint64_t churn_cycles() {
   const char* arg = Verilated::commandArgsPlusMatch("cycles=");
   if (arg && std::strlen(arg) > 8) return std::strtoull(arg + 8, nullptr, 10);
-  return kPorts > 8 ? 60000 : 72000;
+  return kGoals.cycles;
 }
 
 // One input buffer kept near full, with the harness view of its cells
@@ -229,7 +243,7 @@ void test_ib_ring_laps(Env& env) {
   env.check_counters();
 
   // Report and checks of every target
-  env.expect(rounds >= kMinRounds, "only " + std::to_string(rounds) + " rounds ended by a pruned copy");
+  env.expect(rounds >= kGoals.rounds, "only " + std::to_string(rounds) + " rounds ended by a pruned copy");
   std::printf("  broadcast cells sent by the other inputs: %" PRIu64 ", rounds ended by a pruned copy: %" PRIu64 "\n",
               broadcasts, rounds);
   for (const Target& t : targets) {
@@ -246,13 +260,12 @@ void test_ib_ring_laps(Env& env) {
     env.expect(t.faults_dropped == t.faults_sent, id + "not every cell with a fault was dropped");
     env.expect(t.dequeued == t.admitted, id + std::to_string(t.admitted) + " cells admitted but " +
                                              std::to_string(t.dequeued) + " read out");
-    env.expect(laps >= kMinLaps, id + "fewer than " + std::to_string(kMinLaps) + " laps of the free ring");
-    env.expect(laps_near >= kMinLapsNearFull,
-               id + "fewer than " + std::to_string(kMinLapsNearFull) + " laps at " + std::to_string(kNearFull) +
-                   " cells or more");
+    env.expect(laps >= kGoals.laps, id + "fewer laps of the free ring than " + laps_text(kGoals.laps));
+    env.expect(laps_near >= kGoals.laps_near_full, id + "fewer laps at " + std::to_string(kNearFull) +
+                                                       " cells or more than " + laps_text(kGoals.laps_near_full));
     env.expect(t.good_dropped > 0, id + "no cell dropped at the port limit");
-    env.expect(t.raced >= kMinRaced, id + "fewer than " + std::to_string(kMinRaced) +
-                                         " drops in an SC that read out a cell");
+    env.expect(t.raced >= kGoals.raced, id + "fewer than " + std::to_string(kGoals.raced) +
+                                            " drops in an SC that read out a cell");
   }
 
   // Quiet switch after the drain
