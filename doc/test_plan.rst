@@ -752,6 +752,11 @@ the middle buffer took its word-out phase from a register. Rows m33, m34
 and m35 were drawn in their places, one row at a time with
 ``draw.py draw --count 1`` and its default seed, so each went to the
 control class that the table then had fewer of. All three are killed.
+Row m36 was waived, because ``random_mixed``, ``errors`` and
+``multi_stall`` pass with it. It now names ``ib_ring_laps``, whose drops at
+the port limit and for faults free slots in the SCs in which the input
+buffer reads cells out. The cell ownership checker of the input buffer
+fails on it, and ``make mutants MUTANT_ARGS=m36`` reports it killed.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests

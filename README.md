@@ -508,14 +508,27 @@ its layout is not complete (see the `make pnr` line).
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Mutant row m36 survives and is waived. It adds 32 rows instead of one to
-  the row of the second entry that the input buffer pushes into its free
-  ring when a release and a read-out meet in one cycle with the write
-  pointer odd. That leaves a stale ring entry and drops another, but no
-  test wraps the ring after such a push while the stale entry's cell is
-  still in use, so `random_mixed`, `errors` and `multi_stall` pass with it.
-  A test that races ingress drops with read-outs near a full input buffer
-  for several ring laps is not written yet.
+- Mutant row m36 adds 32 rows instead of one to the row of the second entry
+  that the input buffer pushes into its free ring when a release and a
+  read-out meet in one cycle with the write pointer odd. That leaves a stale
+  ring entry and drops another. `random_mixed`, `errors` and `multi_stall`
+  pass with it, so the row was waived. It now names `ib_ring_laps`, and
+  `make mutants MUTANT_ARGS=m36` reports it killed. At 4 ports with seed
+  146 the cell ownership checker of input buffer 0 fails at cycle 15,027,
+  when the stale entry is handed out while its cell is still in use. In a
+  build without that checker (`jx_ibm_own_sva`) the test fails as well, on
+  a copy that differs from the switch model at cycle 16,766. The mutant
+  figure of the measured results comes from the CI run of 8a6a9e5, and
+  `make mutants` has not been run over the whole table since.
+- An input buffer stays near full only for a while. A unicast cell is held
+  back only in an SC whose copy capacity other inputs take up, which puts
+  one copy on every output, twice the egress line rate. The excess is taken
+  up by the output buffers and the congestion budget until copies are
+  pruned. `ib_ring_laps` therefore holds its buffers just below a port
+  limit of 120 in rounds that end at the first pruned copy. With seed 146
+  its buffers held 112 cells or more in 12% of the SCs at 4 ports (3.9 of
+  41 ring laps) and in 13% to 14% at 16 ports (0.6 to 0.9 of about 9
+  laps).
 - Row m02, the earlier waived mutant row, left dv/mutants/mutants.tsv
   because its line is gone with the receive register of the output buffer,
   and m36 was drawn in its place. Row
