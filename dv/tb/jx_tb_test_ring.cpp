@@ -244,7 +244,8 @@ void test_ib_ring_laps(Env& env) {
 
   // Report and checks of every target
   env.expect(rounds >= kGoals.rounds, "only " + std::to_string(rounds) + " rounds ended by a pruned copy");
-  std::printf("  broadcast cells sent by the other inputs: %" PRIu64 ", rounds ended by a pruned copy: %" PRIu64 "\n",
+  std::printf("  broadcast cells sent by the other inputs: %" PRIu64
+              ", rounds ended by a pruned copy: %" PRIu64 "\n",
               broadcasts, rounds);
   for (const Target& t : targets) {
     std::string id = "input buffer " + std::to_string(t.port) + ": ";
@@ -261,23 +262,25 @@ void test_ib_ring_laps(Env& env) {
     env.expect(t.dequeued == t.admitted, id + std::to_string(t.admitted) + " cells admitted but " +
                                              std::to_string(t.dequeued) + " read out");
     env.expect(laps >= kGoals.laps, id + "fewer laps of the free ring than " + laps_text(kGoals.laps));
-    env.expect(laps_near >= kGoals.laps_near_full, id + "fewer laps at " + std::to_string(kNearFull) +
-                                                       " cells or more than " + laps_text(kGoals.laps_near_full));
-    env.expect(t.good_dropped > 0, id + "no cell dropped at the port limit");
+    env.expect(laps_near >= kGoals.laps_near_full,
+               id + "fewer laps at " + std::to_string(kNearFull) + " cells or more than " +
+                   laps_text(kGoals.laps_near_full));
+    env.expect(t.good_dropped > 0, id + "no cell without a fault dropped");
     env.expect(t.raced >= kGoals.raced, id + "fewer than " + std::to_string(kGoals.raced) +
                                             " drops in an SC that read out a cell");
   }
 
   // Quiet switch after the drain
   uint32_t status = env.apb_read(kRegIntStatus);
-  env.expect((status & (kIntEccCorr | kIntEccUncorr | kIntFatal | kIntKill | kIntLossTimeout | kIntLate)) == 0,
-             "INT_STATUS reads " + hex(status) + " after clean traffic");
+  const uint32_t unexpected = kIntEccCorr | kIntEccUncorr | kIntFatal | kIntKill | kIntLossTimeout | kIntLate;
+  env.expect((status & unexpected) == 0, "INT_STATUS reads " + hex(status) + " after clean traffic");
   env.expect(env.apb_read(kRegCntEccCorr) == 0 && env.apb_read(kRegCntEccUncorr) == 0,
              "ECC events counted in clean traffic");
   env.expect((env.apb_read(kRegStatus) & kStatusFatal) == 0, "STATUS.fatal set");
   for (int p = 0; p < kPorts; ++p) {
     env.expect(env.apb_read(port_reg(p, kCntLoss)) == 0, "port " + std::to_string(p) + ": CNT_LOSS is not 0");
-    env.expect(env.apb_read(port_reg(p, kPortStatus)) == 0, "port " + std::to_string(p) + ": XOFF after the drain");
+    env.expect(env.apb_read(port_reg(p, kPortStatus)) == 0,
+               "port " + std::to_string(p) + ": XOFF after the drain");
   }
   int64_t admitted = 0;
   for (const Target& t : targets) admitted += t.admitted;
