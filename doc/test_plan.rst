@@ -192,9 +192,10 @@ ib_ring_laps          Input buffers 0, 6 and 11 (0 at 4 ports) held just below a
                       port limit of 120 by broadcast cells from the other inputs, in
                       rounds that end at the first pruned copy, while their cells
                       with a fault or at the limit are dropped in SCs that read out
-                      other cells: at least 24 laps of each free ring, every fault
-                      reported with its own reason, every admitted cell read out and
-                      delivered once, no ECC event, loss or XOFF at the end
+                      other cells: at least 7 laps of each free ring (24 at 4 ports),
+                      every fault reported with its own reason, every admitted cell
+                      read out and delivered once, no ECC event, loss or XOFF at the
+                      end
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
