@@ -195,6 +195,14 @@ core_reset_response   A read of ``ID`` and a write of ``ID`` with ``rst_n`` fall
 group_ecc_rate        One multicast cell per slot from every port to a group of its
                       own with a single-bit entry error: ``CNT_ECC_CORR`` rises by one
                       per lookup
+ib_ring_laps          Input buffers 0, 6 and 11 (0 at 4 ports) held just below a
+                      port limit of 120 by broadcast cells from the other inputs, in
+                      rounds that end at the first pruned copy, while their cells
+                      with a fault or at the limit are dropped in SCs that read out
+                      other cells: at least 7 laps of each free ring (24 at 4 ports),
+                      every fault reported with its own reason, every admitted cell
+                      read out and delivered once, no ECC event, loss or XOFF at the
+                      end
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -752,6 +760,11 @@ the middle buffer took its word-out phase from a register. Rows m33, m34
 and m35 were drawn in their places, one row at a time with
 ``draw.py draw --count 1`` and its default seed, so each went to the
 control class that the table then had fewer of. All three are killed.
+Row m36 was waived, because ``random_mixed``, ``errors`` and
+``multi_stall`` pass with it. It now names ``ib_ring_laps``, whose drops at
+the port limit and for faults free slots in the SCs in which the input
+buffer reads cells out. The cell ownership checker of the input buffer
+fails on it, and ``make mutants MUTANT_ARGS=m36`` reports it killed.
 
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests

@@ -60,6 +60,11 @@ void test_core_reset_response(Env& env);
 void test_group_ecc_rate(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_ring.cpp
+namespace tb {
+void test_ib_ring_laps(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -963,6 +968,7 @@ const TestEntry kTests[] = {
     {"word_ecc_double", tb::test_word_ecc_double, 145},
     {"core_reset_response", tb::test_core_reset_response, 146},
     {"group_ecc_rate", tb::test_group_ecc_rate, 147},
+    {"ib_ring_laps", tb::test_ib_ring_laps, 148},
 };
 
 }  // namespace
