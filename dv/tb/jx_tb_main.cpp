@@ -966,9 +966,9 @@ const TestEntry kTests[] = {
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
     {"word_ecc_single", tb::test_word_ecc_single, 144},
     {"word_ecc_double", tb::test_word_ecc_double, 145},
-    {"core_reset_response", tb::test_core_reset_response, 146},
+    {"core_reset_response", tb::test_core_reset_response, 148},
     {"group_ecc_rate", tb::test_group_ecc_rate, 147},
-    {"ib_ring_laps", tb::test_ib_ring_laps, 148},
+    {"ib_ring_laps", tb::test_ib_ring_laps, 146},
 };
 
 }  // namespace
