@@ -881,8 +881,9 @@ void test_desc_reserve(Env& env) {
     int offset = -1;
     int last = -1;
     bool input_after = false;
+    bool extra_before = false;
   };
-  auto aim_of = [&](int from, int cls, int fcn) {
+  auto aim_of = [&](int from, int cls, int fcn, int extra = -1, int extra_cls = 0, int extra_fcn = 0) {
     Aim aim;
 #ifdef JX_HAVE_SEL_MODEL
     if (!env.have_selector_prediction()) return aim;
@@ -890,6 +891,7 @@ void test_desc_reserve(Env& env) {
     const jx::SelDecision& next = env.selector_prediction();
     const int own = lag_of(from) - 2;
     if (own < 0) return aim;
+    if (extra >= 0 && lag_of(extra) != lag_of(from)) return aim;
     std::vector<std::vector<Enqueue>> enqueue_at(static_cast<size_t>(own + 1));
     for (int i = 0; i < kPorts; ++i) {
       const auto& queue = pending[static_cast<size_t>(i)];
@@ -911,11 +913,17 @@ void test_desc_reserve(Env& env) {
     }
     for (int d = 0; d <= own; ++d) {
       for (const Enqueue& e : enqueue_at[static_cast<size_t>(d)]) model.enqueue(e.input, e.cls, e.fcn);
+      if (d == own && extra >= 0) model.enqueue(extra, extra_cls, extra_fcn);
       if (d == own) model.enqueue(from, cls, fcn);
       jx::SelDecision dec = model.decide(env.cfg_age_enable, env.cfg_hold_limit);
       if (d < own) continue;
       const size_t f = static_cast<size_t>(from);
       if (!dec.valid[f] || dec.cls[f] != cls || dec.fcn[f] != fcn) return aim;
+      if (extra >= 0) {
+        const size_t e = static_cast<size_t>(extra);
+        if (!dec.valid[e] || dec.cls[e] != extra_cls || dec.fcn[e] != extra_fcn) return aim;
+        aim.extra_before = dec.offset[e] < dec.offset[f];
+      }
       aim.valid = true;
       aim.ptr = dec.ptr;
       aim.offset = dec.offset[f];
@@ -926,6 +934,9 @@ void test_desc_reserve(Env& env) {
     (void)from;
     (void)cls;
     (void)fcn;
+    (void)extra;
+    (void)extra_cls;
+    (void)extra_fcn;
 #endif
     return aim;
   };
@@ -947,6 +958,8 @@ void test_desc_reserve(Env& env) {
   std::vector<int64_t> broadcast_targets;
   int sweeps_unsent = 0;
   int followers = 0;
+  int leaders = 0;
+  int late_broadcasts = 0;
   int sweep_hits = 0;
   int sweep_misses = 0;
   size_t next_sweeper = 0;
@@ -971,6 +984,8 @@ void test_desc_reserve(Env& env) {
   bool reserve_ok_at_move = false;
   int kind_at_move = 0;
   int shared_at_move = -1;
+  int high_at_move = -1;
+  int high_view = 0;
   ScRecord prev;
   bool have_prev = false;
   bool mid_swept = false;
@@ -989,6 +1004,14 @@ void test_desc_reserve(Env& env) {
     return -1;
   };
 
+  // The input sends a cell in this SC
+  bool input_on = false;
+  auto input_ready = [&]() {
+    int in_flight = copies_queued(low, false) + static_cast<int>(pending[static_cast<size_t>(input)].size());
+    return input_on && tick - last_send[static_cast<size_t>(input)] >= 2 && env.queued(input) == 0 &&
+           in_flight < backlog_cap;
+  };
+
   auto send_sweep = [&](int from, int64_t target) {
     int fcn = -1;
     Aim aim;
@@ -1004,10 +1027,42 @@ void test_desc_reserve(Env& env) {
       ++aims_unsure;
     }
 
+    // Near the end a sweep to every output is not sent, because its
+    // high-class copy for the output would take a shared slot that the last
+    // later copies need (architecture section 9.2). A low-class cell of a
+    // larger FCN to the other outputs is taken first in the same decision
+    // (section 6.2), so a shorter sweep then reaches the middle buffer. The
+    // input itself sends that cell when every sweeper is busy.
+    int lead = -1;
+    int lead_fcn = 0;
+    const bool near_end = target >= 0 && env.shared_held(output, low) + 2 * static_cast<int>(target - tick) +
+                                             end_margin >= 126;
+    if (fcn == kPorts && near_end) {
+      std::vector<int> leads(sweepers);
+      leads.push_back(input);
+      for (size_t k = 0; k < leads.size() && lead < 0; ++k) {
+        int p = leads[k];
+        if (p == from || env.queued(p) != 0 || tick - last_send[static_cast<size_t>(p)] < 2) continue;
+        for (int f = 1; kPorts - f > f && lead < 0; ++f) {
+          Aim led = aim_of(from, high, f, p, low, kPorts - f);
+          if (!led.valid || !led.extra_before || led.last != mid) continue;
+          lead = p;
+          lead_fcn = kPorts - f;
+          fcn = f;
+          aim = led;
+        }
+      }
+      if (lead < 0) ++late_broadcasts;
+    }
+
     // Only an FCN of P reaches the middle buffer from the pointer one past
     // it. The sweep then goes to every output, and its one copy for the
     // output of the pair reaches the output buffer in the high class.
     int group = (sweeps_sent % 2 == 0 ? sweep_front : sweep_back) + fcn;
+    if (lead >= 0) {
+      send_tracked(lead, prio_low, true, (sweeps_sent % 2 == 0 ? sweep_back : sweep_front) + lead_fcn, lead_fcn);
+      ++leaders;
+    }
     if (fcn == kPorts) {
       ++broadcasts;
       group = sweep_front + kPorts;
@@ -1024,7 +1079,14 @@ void test_desc_reserve(Env& env) {
     // decision, moves the pointer on. Its copy waits in the buffer after the
     // middle one, whose pair with the output comes ahead of it in every match
     // but the middle buffer's first-priority one.
-    if (target >= 0 && fcn < kPorts && !aim.input_after) {
+    // Near the end the input's own cell of this SC may follow the sweep
+    // instead, which keeps a sweeper free for the next decision.
+    bool input_follows = aim.input_after;
+    if (near_end && fcn < kPorts && lead < 0 && !input_follows && input_ready()) {
+      Aim with = aim_of(from, high, fcn, input, low, 1);
+      input_follows = with.valid && with.last == mid && with.input_after;
+    }
+    if (target >= 0 && fcn < kPorts && lead < 0 && !input_follows) {
       int follower = free_sweeper();
       if (follower >= 0) {
         send_tracked(follower, prio_low, false, (output + 1) % kPorts, 1);
@@ -1134,6 +1196,7 @@ void test_desc_reserve(Env& env) {
       later_at_move = later_granted;
       kind_at_move = env.grant_kind[static_cast<size_t>(m)];
       shared_at_move = env.grant_shared_held[static_cast<size_t>(m)];
+      high_at_move = high_view;
       reserve_ok_at_move =
           have_prev && prev.reserve_ok[static_cast<size_t>(m * kQueues + low * kPorts + output)] != 0;
     } else if (m == mid) {
@@ -1143,7 +1206,6 @@ void test_desc_reserve(Env& env) {
     }
   };
 
-  bool input_on = false;
   env.sc_hook = [&](const ScRecord& rec) {
     ++tick;
     diag_shift = ((rec.count - static_cast<int>(tick % kPorts)) % kPorts + kPorts) % kPorts;
@@ -1223,9 +1285,7 @@ void test_desc_reserve(Env& env) {
     // selector a fixed number of SCs after it is sent. Once the descriptor
     // is destroyed, a cell whose copy the model places in the middle buffer
     // waits an SC, so that the later copies queue where they can pass.
-    int in_flight = copies_queued(low, false) + static_cast<int>(pending[static_cast<size_t>(input)].size());
-    if (input_on && tick - last_send[static_cast<size_t>(input)] >= 2 && env.queued(input) == 0 &&
-        in_flight < backlog_cap) {
+    if (input_ready()) {
       Aim aim = voqs.fired ? aim_of(input, low, 1) : Aim();
       if (aim.valid && aim.last == mid) {
         ++input_steered;
@@ -1233,6 +1293,9 @@ void test_desc_reserve(Env& env) {
         send_tracked(input, prio_low, false, output, 1);
       }
     }
+
+    // Credit view of the next match
+    high_view = env.shared_held(output, high);
   };
 
   // Low-class cells of the input at line rate. With no shared slot for the
@@ -1304,10 +1367,11 @@ void test_desc_reserve(Env& env) {
   std::printf("\n  sweep decisions predicted %d, mispredicted %d, aimed without a sure prediction %d, input cells "
               "held back from the middle buffer %d\n",
               aims_hit, aims_missed, aims_unsure, input_steered);
-  std::printf("  send-to-grant latency %d matches%s, sweeps %d (to every output %d, without a free input %d, "
-              "followed by a low-class cell %d), swept at their match %d, missed %d\n",
-              latency, latency_same ? "" : " (not constant)", sweeps_sent, broadcasts, sweeps_unsent, followers,
-              sweep_hits, sweep_misses);
+  std::printf("  send-to-grant latency %d matches%s, sweeps %d (to every output %d, %d of them near the end, "
+              "without a free input %d, followed by a low-class cell %d, led by one %d), swept at their match %d, "
+              "missed %d\n",
+              latency, latency_same ? "" : " (not constant)", sweeps_sent, broadcasts, late_broadcasts, sweeps_unsent,
+              followers, leaders, sweep_hits, sweep_misses);
   std::printf("  destroyed copy %d deep with %d earlier copies ahead of the one before it when the output was "
               "opened, %d later copies queued then and %d at the limit change\n",
               position_at_burst, before_at_burst, later_at_burst, later_backlog_at_limit);
@@ -1315,8 +1379,9 @@ void test_desc_reserve(Env& env) {
               "%d copies ahead of it in its buffer and %d later copies of its input\n",
               voqs.fired ? 1 : 0, hit.input, hit.output, hit.cls, hit.seq, destroyed_moved ? 1 : 0,
               ahead_granted, later_at_move);
-  std::printf("  destroyed copy granted the %s slot with %d shared slots held, reserve_ok %d\n",
-              kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "no", shared_at_move,
+  std::printf("  destroyed copy granted the %s slot with %d shared slots held (%d of them high-class), "
+              "reserve_ok %d\n",
+              kind_at_move == 2 ? "reserved" : kind_at_move == 1 ? "shared" : "no", shared_at_move, high_at_move,
               reserve_ok_at_move ? 1 : 0);
   std::printf("  matches with the destroyed copy at the head %d: its buffer swept %d, output taken by a high-class "
               "copy %d, by a copy from another buffer %d, neither %d\n",
@@ -1331,7 +1396,9 @@ void test_desc_reserve(Env& env) {
              "the destroyed descriptor was not one of the input's low-class copies");
   env.expect(destroyed_moved, "the copy with the destroyed descriptor never left its middle buffer");
   env.expect(later_at_move == 126, std::to_string(later_at_move) +
-                                       " later copies reached the output buffer ahead of the destroyed one");
+                                       " later copies reached the output buffer ahead of the destroyed one, " +
+                                       std::to_string(high_at_move) +
+                                       " high-class copies held shared slots, so the aimed state was missed");
   env.expect(kind_at_move == 2 && shared_at_move == 126 && reserve_ok_at_move,
              "the destroyed head did not take the reserved slot with the shared slots held and reserve_ok");
   env.expect(tracker.missing() == 1,
