@@ -483,9 +483,11 @@ Signal                 Width        From, to            Meaning
 3.12 Events and ECC injection
 -----------------------------
 
-The units report events to the control unit as one-cycle pulses, listed in
-the table below. The control unit arms error injection with one-cycle pulses
-per array of each store.
+The units report events to the control unit as one-cycle pulses. An input
+buffer reports its ECC errors as counts, the number of errors of each kind
+that it found in the cycle before. The signals are listed in the table below.
+The control unit arms error injection with one-cycle pulses per array of each
+store.
 
 =================================================  ===========  ======================================================
 Signal                                             Width        Meaning
@@ -495,9 +497,11 @@ Signal                                             Width        Meaning
 ``ing_evt_pruned``                                 P            admitted with some outputs pruned
 ``eg_evt_valid``, ``_class``, ``_bad``             P each       cell sent, with class and bad mark
 ``out_evt_kill``, ``_loss``, ``_late``             P each       kill token, loss skip, late copy discarded
-``ib_``, ``mb_``, ``ob_ecc_corr``                  P each       corrected error per store
-``ib_``, ``mb_``, ``ob_ecc_uncorr``                P each       uncorrectable error per store
-``ib_``, ``mb_``, ``ob_fatal``                     P each       fatal error per store
+``ib_ecc_corr``                                    P x 3        corrected errors per input buffer
+``ib_ecc_uncorr``, ``ib_fatal``                    P x 2 each   uncorrectable and fatal errors per input buffer
+``mb_``, ``ob_ecc_corr``                           P each       corrected error per store
+``mb_``, ``ob_ecc_uncorr``                         P each       uncorrectable error per store
+``mb_``, ``ob_fatal``                              P each       fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
 ``inj_gt_arm``, ``inj_ob_arm``                     1, P x 4     arm the group table, or one array of one output
 ``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
@@ -636,6 +640,23 @@ A corrected entry raises ``evt_ecc_corr`` at the same point. Injection
 (array ids 1 to 4 of interface section 9.3) flips the pattern into the next
 write of the armed array. For the free list that is the first of the two
 pushes of a cycle.
+
+Phase 1 can check a cell word, the descriptor or its second copy, a link and
+a free-list entry in the same cycle, and a free-list entry can be checked in
+any cycle. Each event output is therefore a count, registered one cycle after
+the checks, of the errors of its kind found in that cycle. Every error adds
+exactly one, and no error waits for a later cycle. The counts are listed in
+the table below.
+
+====================  ====  ===========================================================
+Output                Bits  Checks counted
+====================  ====  ===========================================================
+``evt_ecc_corr``      3     word, descriptor, second copy, link, free-list entry
+``evt_ecc_uncorr``    2     word, descriptor
+``evt_fatal``         2     second copy with the descriptor lost, link, free-list entry
+====================  ====  ===========================================================
+
+Each count has room for all of its checks at once, so it cannot overflow.
 
 
 6. Copy Selector
@@ -1197,7 +1218,9 @@ section 9.7.
 14. ECC
 =======
 
-Every RAM carries SEC-DED, and every error is counted per source. The cell
+Every RAM carries SEC-DED, and every error is counted per source. An input
+buffer reports the errors that it finds in one cycle as counts (section 5.3),
+so two errors found together are counted twice. The cell
 words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.

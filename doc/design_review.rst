@@ -462,8 +462,13 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        is counted, and section 10.6 keeps the output buffer's checks apart
        for that reason.
      - minor
-     - open, listed in the README known issues
-     - none
+     - the input buffer reports the errors of each kind found in a cycle as
+       a count (section 5.3), and the control unit adds its uncorrectable
+       and fatal counts. The middle buffer is open.
+     - ``a_evt_corr_count``, ``a_evt_uncorr_count`` and
+       ``a_evt_fatal_count`` in the input buffer checker,
+       ``a_ecc_corr_total`` and ``a_ecc_uncorr_total`` in the control
+       checker
    * - R3-9
      - The release of the core reset leaves one synchronizer flop and reaches
        every control flop of the chip, while each unit takes ``rst`` as a

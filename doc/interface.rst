@@ -615,8 +615,8 @@ a cell poisoned by an uncorrectable word at its input buffer are therefore
 not reported again by the middle buffer that holds its copy.
 
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
-cycle, the log keeps a fatal event over an uncorrectable one over a corrected
-one, and then the lowest id. A fatal event sets ``ECC_LOG`` bits 8 and 9 and
+cycle, or one source reports several errors, the log keeps a fatal event over
+an uncorrectable one over a corrected one, and then the lowest id. A fatal event sets ``ECC_LOG`` bits 8 and 9 and
 interrupt bits 1 and 2.
 
 The arrays that ``ECC_INJECT`` can reach are listed in the table below. A
@@ -687,7 +687,9 @@ Address  Register            Bits   Access  Reset  Counts
 0x040    ``CNT_ECC_UNCORR``  31:0   RO      0      uncorrectable and fatal ECC errors, all sources
 =======  ==================  =====  ======  =====  ====================================================
 
-Each ECC source adds at most one per cycle to each ECC counter.
+An input buffer adds one for every error that it finds, also when it finds
+several in the same cycle, and its uncorrectable and fatal errors are separate
+errors. Every other source adds at most one per cycle to each ECC counter.
 
 9.5 Per-port configuration
 --------------------------

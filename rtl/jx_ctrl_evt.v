@@ -22,17 +22,17 @@ module jx_ctrl_evt (
     input wire [`JX_NUM_PORTS-1:0] out_evt_late,
 
     // ECC events
-    input wire                     gt_ecc_corr,
-    input wire                     gt_ecc_uncorr,
-    input wire [`JX_NUM_PORTS-1:0] ib_ecc_corr,
-    input wire [`JX_NUM_PORTS-1:0] ib_ecc_uncorr,
-    input wire [`JX_NUM_PORTS-1:0] ib_fatal,
-    input wire [`JX_NUM_PORTS-1:0] mb_ecc_corr,
-    input wire [`JX_NUM_PORTS-1:0] mb_ecc_uncorr,
-    input wire [`JX_NUM_PORTS-1:0] mb_fatal,
-    input wire [`JX_NUM_PORTS-1:0] ob_ecc_corr,
-    input wire [`JX_NUM_PORTS-1:0] ob_ecc_uncorr,
-    input wire [`JX_NUM_PORTS-1:0] ob_fatal,
+    input wire                                     gt_ecc_corr,
+    input wire                                     gt_ecc_uncorr,
+    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
+    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
+    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
+    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_corr,
+    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_uncorr,
+    input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
+    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
+    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
+    input wire [                `JX_NUM_PORTS-1:0] ob_fatal,
 
     // Timing and scheduler events
     input wire slot_evt_misaligned,
@@ -51,10 +51,16 @@ module jx_ctrl_evt (
   localparam integer PORT_CNTS = 8;
   localparam integer DROP_W = `JX_DROP_W;
   localparam integer SOURCES = 1 + 3 * P;
+  localparam integer IB_CORR_W = `JX_IB_CORR_W;
+  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
+  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
+  // Errors of one source in one cycle, either kind
+  localparam integer IB_BAD_W = ((IB_UNCORR_W > IB_FATAL_W) ? IB_UNCORR_W : IB_FATAL_W) + 1;
+  localparam integer LEAF_W = (IB_CORR_W > IB_BAD_W) ? IB_CORR_W : IB_BAD_W;
   localparam integer TREE_LEVELS = $clog2(SOURCES);
   localparam integer LEAVES = 1 << TREE_LEVELS;
   localparam integer TREE_NODES = 2 * LEAVES - 1;
-  localparam integer SUM_W = TREE_LEVELS + 1;
+  localparam integer SUM_W = TREE_LEVELS + LEAF_W;
   localparam integer CAUSES = 10;
 
   // Global counter index
@@ -96,21 +102,29 @@ module jx_ctrl_evt (
   // ==========================================================================
   // Input stage
   // ==========================================================================
-  reg [       P-1:0] ing_valid_reg;
-  reg [       P-1:0] ing_class_reg;
-  reg [       P-1:0] ing_drop_reg;
-  reg [P*DROP_W-1:0] ing_reason_reg;
-  reg [       P-1:0] eg_valid_reg;
-  reg [       P-1:0] eg_class_reg;
-  reg [       P-1:0] kill_reg;
-  reg [       P-1:0] skip_reg;
-  reg [       P-1:0] late_reg;
-  reg [ SOURCES-1:0] ecc_corr_reg;
-  reg [ SOURCES-1:0] ecc_uncorr_reg;
-  reg [ SOURCES-1:0] ecc_fatal_reg;
-  reg                misalign_reg;
-  reg                stretch_reg;
-  reg                hold_reg;
+  reg [            P-1:0] ing_valid_reg;
+  reg [            P-1:0] ing_class_reg;
+  reg [            P-1:0] ing_drop_reg;
+  reg [     P*DROP_W-1:0] ing_reason_reg;
+  reg [            P-1:0] eg_valid_reg;
+  reg [            P-1:0] eg_class_reg;
+  reg [            P-1:0] kill_reg;
+  reg [            P-1:0] skip_reg;
+  reg [            P-1:0] late_reg;
+  reg                     gt_corr_reg;
+  reg                     gt_uncorr_reg;
+  reg [  P*IB_CORR_W-1:0] ib_corr_reg;
+  reg [P*IB_UNCORR_W-1:0] ib_uncorr_reg;
+  reg [ P*IB_FATAL_W-1:0] ib_fatal_reg;
+  reg [            P-1:0] mb_corr_reg;
+  reg [            P-1:0] mb_uncorr_reg;
+  reg [            P-1:0] mb_fatal_reg;
+  reg [            P-1:0] ob_corr_reg;
+  reg [            P-1:0] ob_uncorr_reg;
+  reg [            P-1:0] ob_fatal_reg;
+  reg                     misalign_reg;
+  reg                     stretch_reg;
+  reg                     hold_reg;
 
   // Source order is the id order, so the lowest index is the lowest id
   always @(posedge clk) begin
@@ -124,9 +138,17 @@ module jx_ctrl_evt (
       kill_reg       <= {P{1'b0}};
       skip_reg       <= {P{1'b0}};
       late_reg       <= {P{1'b0}};
-      ecc_corr_reg   <= {SOURCES{1'b0}};
-      ecc_uncorr_reg <= {SOURCES{1'b0}};
-      ecc_fatal_reg  <= {SOURCES{1'b0}};
+      gt_corr_reg    <= 1'b0;
+      gt_uncorr_reg  <= 1'b0;
+      ib_corr_reg    <= {(P * IB_CORR_W) {1'b0}};
+      ib_uncorr_reg  <= {(P * IB_UNCORR_W) {1'b0}};
+      ib_fatal_reg   <= {(P * IB_FATAL_W) {1'b0}};
+      mb_corr_reg    <= {P{1'b0}};
+      mb_uncorr_reg  <= {P{1'b0}};
+      mb_fatal_reg   <= {P{1'b0}};
+      ob_corr_reg    <= {P{1'b0}};
+      ob_uncorr_reg  <= {P{1'b0}};
+      ob_fatal_reg   <= {P{1'b0}};
       misalign_reg   <= 1'b0;
       stretch_reg    <= 1'b0;
       hold_reg       <= 1'b0;
@@ -140,9 +162,17 @@ module jx_ctrl_evt (
       kill_reg       <= out_evt_kill;
       skip_reg       <= out_evt_loss;
       late_reg       <= out_evt_late;
-      ecc_corr_reg   <= {ob_ecc_corr, mb_ecc_corr, ib_ecc_corr, gt_ecc_corr};
-      ecc_uncorr_reg <= {ob_ecc_uncorr, mb_ecc_uncorr, ib_ecc_uncorr, gt_ecc_uncorr};
-      ecc_fatal_reg  <= {ob_fatal, mb_fatal, ib_fatal, 1'b0};
+      gt_corr_reg    <= gt_ecc_corr;
+      gt_uncorr_reg  <= gt_ecc_uncorr;
+      ib_corr_reg    <= ib_ecc_corr;
+      ib_uncorr_reg  <= ib_ecc_uncorr;
+      ib_fatal_reg   <= ib_fatal;
+      mb_corr_reg    <= mb_ecc_corr;
+      mb_uncorr_reg  <= mb_ecc_uncorr;
+      mb_fatal_reg   <= mb_fatal;
+      ob_corr_reg    <= ob_ecc_corr;
+      ob_uncorr_reg  <= ob_ecc_uncorr;
+      ob_fatal_reg   <= ob_fatal;
       misalign_reg   <= slot_evt_misaligned;
       stretch_reg    <= slot_evt_stretch;
       hold_reg       <= sel_evt_hold;
@@ -207,6 +237,61 @@ module jx_ctrl_evt (
   endgenerate
 
   // ==========================================================================
+  // ECC events per source
+  // ==========================================================================
+  // An input buffer reports counts, and each of its uncorrectable and fatal
+  // errors is a separate error. The other buffers report pulses, which
+  // count once per cycle.
+  wire [       SOURCES-1:0] ecc_corr;
+  wire [       SOURCES-1:0] ecc_uncorr;
+  wire [       SOURCES-1:0] ecc_fatal;
+  wire [SOURCES*LEAF_W-1:0] corr_count;
+  wire [SOURCES*LEAF_W-1:0] bad_count;
+
+  assign ecc_corr[0] = gt_corr_reg;
+  assign ecc_uncorr[0] = gt_uncorr_reg;
+  assign ecc_fatal[0] = 1'b0;
+  assign corr_count[0+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, gt_corr_reg};
+  assign bad_count[0+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, gt_uncorr_reg};
+
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_source
+      localparam integer IB = 1 + gp;
+      localparam integer MB = 1 + P + gp;
+      localparam integer OB = 1 + 2 * P + gp;
+      wire [  IB_CORR_W-1:0] ib_corr = ib_corr_reg[gp*IB_CORR_W+:IB_CORR_W];
+      wire [IB_UNCORR_W-1:0] ib_uncorr = ib_uncorr_reg[gp*IB_UNCORR_W+:IB_UNCORR_W];
+      wire [ IB_FATAL_W-1:0] ib_fatal_count = ib_fatal_reg[gp*IB_FATAL_W+:IB_FATAL_W];
+
+      // Input buffer
+      assign ecc_corr[IB] = |ib_corr;
+      assign ecc_uncorr[IB] = |ib_uncorr;
+      assign ecc_fatal[IB] = |ib_fatal_count;
+      assign corr_count[IB*LEAF_W+:LEAF_W] = {{(LEAF_W - IB_CORR_W) {1'b0}}, ib_corr};
+      assign bad_count[IB*LEAF_W+:LEAF_W] = {{(LEAF_W - IB_UNCORR_W) {1'b0}}, ib_uncorr} +
+          {{(LEAF_W - IB_FATAL_W) {1'b0}}, ib_fatal_count};
+
+      // Middle buffer
+      assign ecc_corr[MB] = mb_corr_reg[gp];
+      assign ecc_uncorr[MB] = mb_uncorr_reg[gp];
+      assign ecc_fatal[MB] = mb_fatal_reg[gp];
+      assign corr_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, mb_corr_reg[gp]};
+      assign bad_count[MB*LEAF_W+:LEAF_W] = {
+        {(LEAF_W - 1) {1'b0}}, mb_uncorr_reg[gp] | mb_fatal_reg[gp]
+      };
+
+      // Output buffer
+      assign ecc_corr[OB] = ob_corr_reg[gp];
+      assign ecc_uncorr[OB] = ob_uncorr_reg[gp];
+      assign ecc_fatal[OB] = ob_fatal_reg[gp];
+      assign corr_count[OB*LEAF_W+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, ob_corr_reg[gp]};
+      assign bad_count[OB*LEAF_W+:LEAF_W] = {
+        {(LEAF_W - 1) {1'b0}}, ob_uncorr_reg[gp] | ob_fatal_reg[gp]
+      };
+    end
+  endgenerate
+
+  // ==========================================================================
   // ECC totals
   // ==========================================================================
   // Balanced adder tree in heap order, node n at slot n - 1 with children
@@ -217,7 +302,7 @@ module jx_ctrl_evt (
   reg  [           SUM_W-1:0] corr_pop_reg;
   reg  [           SUM_W-1:0] bad_pop_reg;
 
-  assign ecc_bad = ecc_uncorr_reg | ecc_fatal_reg;
+  assign ecc_bad = ecc_uncorr | ecc_fatal;
 
   genvar gn;
   generate
@@ -226,8 +311,12 @@ module jx_ctrl_evt (
         assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {SUM_W{1'b0}};
         assign bad_tree[(gn-1)*SUM_W+:SUM_W]  = {SUM_W{1'b0}};
       end else if (gn >= LEAVES) begin : g_leaf
-        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {{(SUM_W - 1) {1'b0}}, ecc_corr_reg[gn-LEAVES]};
-        assign bad_tree[(gn-1)*SUM_W+:SUM_W]  = {{(SUM_W - 1) {1'b0}}, ecc_bad[gn-LEAVES]};
+        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {
+          {(SUM_W - LEAF_W) {1'b0}}, corr_count[(gn-LEAVES)*LEAF_W+:LEAF_W]
+        };
+        assign bad_tree[(gn-1)*SUM_W+:SUM_W] = {
+          {(SUM_W - LEAF_W) {1'b0}}, bad_count[(gn-LEAVES)*LEAF_W+:LEAF_W]
+        };
       end else begin : g_node
         assign corr_tree[(gn-1)*SUM_W+:SUM_W] = corr_tree[(2*gn-1)*SUM_W+:SUM_W] +
             corr_tree[(2*gn)*SUM_W+:SUM_W];
@@ -293,11 +382,11 @@ module jx_ctrl_evt (
       pick_uncorr_reg <= 1'b0;
       pick_fatal_reg  <= 1'b0;
     end else begin
-      if (|ecc_fatal_reg) pick_reg <= ecc_fatal_reg;
+      if (|ecc_fatal) pick_reg <= ecc_fatal;
       else if (|ecc_bad) pick_reg <= ecc_bad;
-      else pick_reg <= ecc_corr_reg;
+      else pick_reg <= ecc_corr;
       pick_uncorr_reg <= |ecc_bad;
-      pick_fatal_reg  <= |ecc_fatal_reg;
+      pick_fatal_reg  <= |ecc_fatal;
     end
   end
 
@@ -332,9 +421,9 @@ module jx_ctrl_evt (
     if (rst) begin
       cause_reg <= {CAUSES{1'b0}};
     end else begin
-      cause_reg[INT_ECC_CORR]   <= |ecc_corr_reg;
+      cause_reg[INT_ECC_CORR]   <= |ecc_corr;
       cause_reg[INT_ECC_UNCORR] <= |ecc_bad;
-      cause_reg[INT_FATAL]      <= |ecc_fatal_reg;
+      cause_reg[INT_FATAL]      <= |ecc_fatal;
       cause_reg[INT_KILL]       <= |kill_reg;
       cause_reg[INT_LOSS]       <= |skip_reg;
       cause_reg[INT_LATE]       <= |late_reg;

@@ -119,4 +119,12 @@
 `define JX_INJ_OB_ARRAYS   4
 `define JX_INJ_PATTERN_W   8
 
+// ----------------------------------------------------------------------------
+// ECC event counts
+// ----------------------------------------------------------------------------
+// Count widths, one count per error kind of a buffer
+`define JX_IB_CORR_W       3
+`define JX_IB_UNCORR_W     2
+`define JX_IB_FATAL_W      2
+
 `endif

@@ -57,11 +57,11 @@ module jx_ibm (
     output wire                  rd_word_poison,
 
     // Error injection and events
-    input wire [`JX_INJ_IB_ARRAYS-1:0] inj_arm,
-    input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
-    output wire evt_ecc_corr,
-    output wire evt_ecc_uncorr,
-    output wire evt_fatal
+    input  wire [`JX_INJ_IB_ARRAYS-1:0] inj_arm,
+    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire [    `JX_IB_CORR_W-1:0] evt_ecc_corr,
+    output wire [  `JX_IB_UNCORR_W-1:0] evt_ecc_uncorr,
+    output wire [   `JX_IB_FATAL_W-1:0] evt_fatal
 );
 
   // --------------------------------------------------------------------------
@@ -714,23 +714,63 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
-  reg  evt_corr_reg;
-  reg  evt_uncorr_reg;
-  reg  evt_fatal_reg;
+  // Phase 1 can check a word, the descriptor or its second copy, a link and
+  // a free-list entry in the same cycle, so each event is a count of the
+  // errors of its kind found in the cycle, with one bit per check.
+  localparam integer CORR_W = `JX_IB_CORR_W;
+  localparam integer UNCORR_W = `JX_IB_UNCORR_W;
+  localparam integer FATAL_W = `JX_IB_FATAL_W;
+  localparam integer CORR_CHECKS = 5;
+  localparam integer UNCORR_CHECKS = 2;
+  localparam integer FATAL_CHECKS = 3;
+
+  reg [CORR_W-1:0] evt_corr_reg;
+  reg [UNCORR_W-1:0] evt_uncorr_reg;
+  reg [FATAL_W-1:0] evt_fatal_reg;
+  reg [CORR_W-1:0] corr_count;
+  reg [UNCORR_W-1:0] uncorr_count;
+  reg [FATAL_W-1:0] fatal_count;
 
   wire link_used = |deq_link_used;
 
+  // Checks by kind
+  wire [CORR_CHECKS-1:0] corr_found = {
+    word_due && data_corr,
+    deq_step && desc_corr,
+    desc_lost && copy_corr,
+    link_used && link_corr,
+    pop && ring_corr
+  };
+  wire [UNCORR_CHECKS-1:0] uncorr_found = {word_due && data_uncorr, deq_step && desc_uncorr};
+  wire [FATAL_CHECKS-1:0] fatal_found = {
+    desc_lost && copy_uncorr, link_used && link_uncorr, pop && ring_uncorr
+  };
+
+  always @* begin : event_counts
+    integer k;
+    corr_count   = {CORR_W{1'b0}};
+    uncorr_count = {UNCORR_W{1'b0}};
+    fatal_count  = {FATAL_W{1'b0}};
+    for (k = 0; k < CORR_CHECKS; k = k + 1) begin
+      corr_count = corr_count + {{(CORR_W - 1) {1'b0}}, corr_found[k]};
+    end
+    for (k = 0; k < UNCORR_CHECKS; k = k + 1) begin
+      uncorr_count = uncorr_count + {{(UNCORR_W - 1) {1'b0}}, uncorr_found[k]};
+    end
+    for (k = 0; k < FATAL_CHECKS; k = k + 1) begin
+      fatal_count = fatal_count + {{(FATAL_W - 1) {1'b0}}, fatal_found[k]};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      evt_corr_reg   <= 1'b0;
-      evt_uncorr_reg <= 1'b0;
-      evt_fatal_reg  <= 1'b0;
+      evt_corr_reg   <= {CORR_W{1'b0}};
+      evt_uncorr_reg <= {UNCORR_W{1'b0}};
+      evt_fatal_reg  <= {FATAL_W{1'b0}};
     end else begin
-      evt_corr_reg <= (word_due && data_corr) || (deq_step && desc_corr) ||
-          (link_used && link_corr) || (pop && ring_corr) || (desc_lost && copy_corr);
-      evt_uncorr_reg <= (word_due && data_uncorr) || (deq_step && desc_uncorr);
-      evt_fatal_reg <= (link_used && link_uncorr) || (pop && ring_uncorr) ||
-          (desc_lost && copy_uncorr);
+      evt_corr_reg   <= corr_count;
+      evt_uncorr_reg <= uncorr_count;
+      evt_fatal_reg  <= fatal_count;
     end
   end
 

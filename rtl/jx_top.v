@@ -58,6 +58,9 @@ module jx_top (
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
   localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
+  localparam integer IB_CORR_W = `JX_IB_CORR_W;
+  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
+  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
 
   // ==========================================================================
   // Resets
@@ -233,9 +236,9 @@ module jx_top (
   wire [               P-1:0] out_evt_kill;
   wire [               P-1:0] out_evt_loss;
   wire [               P-1:0] out_evt_late;
-  wire [               P-1:0] ib_ecc_corr;
-  wire [               P-1:0] ib_ecc_uncorr;
-  wire [               P-1:0] ib_fatal;
+  wire [     P*IB_CORR_W-1:0] ib_ecc_corr;
+  wire [   P*IB_UNCORR_W-1:0] ib_ecc_uncorr;
+  wire [    P*IB_FATAL_W-1:0] ib_fatal;
   wire [               P-1:0] mb_ecc_corr;
   wire [               P-1:0] mb_ecc_uncorr;
   wire [               P-1:0] mb_fatal;
@@ -482,9 +485,9 @@ module jx_top (
           .rd_word_poison(ib_rd_poison[gp]),
           .inj_arm       (inj_ib_arm[gp*IB_ARRAYS+:IB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (ib_ecc_corr[gp]),
-          .evt_ecc_uncorr(ib_ecc_uncorr[gp]),
-          .evt_fatal     (ib_fatal[gp])
+          .evt_ecc_corr  (ib_ecc_corr[gp*IB_CORR_W+:IB_CORR_W]),
+          .evt_ecc_uncorr(ib_ecc_uncorr[gp*IB_UNCORR_W+:IB_UNCORR_W]),
+          .evt_fatal     (ib_fatal[gp*IB_FATAL_W+:IB_FATAL_W])
       );
 
     end

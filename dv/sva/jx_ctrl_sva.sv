@@ -49,10 +49,30 @@ module jx_ctrl_sva (
     input wire                     core_in_reset,
     input wire                     do_write,
     input wire [`JX_NUM_PORTS-1:0] port_sel,
-    input wire [             15:0] offset_sel
+    input wire [             15:0] offset_sel,
+
+    // ECC events and totals
+    input wire                                     gt_ecc_corr,
+    input wire                                     gt_ecc_uncorr,
+    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
+    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
+    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
+    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_corr,
+    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_uncorr,
+    input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
+    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
+    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
+    input wire [                `JX_NUM_PORTS-1:0] ob_fatal,
+    input wire [                             31:0] cnt_ecc_corr,
+    input wire [                             31:0] cnt_ecc_uncorr
 );
 
   localparam integer R_EG_CREDIT = 4;
+  localparam integer P = `JX_NUM_PORTS;
+  localparam integer IB_CORR_W = `JX_IB_CORR_W;
+  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
+  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
+  localparam integer ECC_LAG = 3;
 
   // ==========================================================================
   // APB protocol
@@ -168,6 +188,53 @@ module jx_ctrl_sva (
   assert property (@(posedge clk) disable iff (rst)
       (|{inj_gt_arm, inj_ib_arm, inj_mb_arm, inj_ob_arm}) |-> inj_pattern != '0);
 
+  // ==========================================================================
+  // ECC totals
+  // ==========================================================================
+  // Each reported error steps its counter once, after the lag of the
+  // counters. An output buffer reports an uncorrectable list entry on both
+  // of its pulses, which is one error.
+  int corr_errors;
+  int bad_errors;
+
+  always_comb begin
+    corr_errors = int'(gt_ecc_corr);
+    bad_errors  = int'(gt_ecc_uncorr);
+    for (int p = 0; p < P; p++) begin
+      corr_errors += int'(ib_ecc_corr[p*IB_CORR_W+:IB_CORR_W]) + int'(mb_ecc_corr[p]) +
+          int'(ob_ecc_corr[p]);
+      bad_errors += int'(ib_ecc_uncorr[p*IB_UNCORR_W+:IB_UNCORR_W]) +
+          int'(ib_fatal[p*IB_FATAL_W+:IB_FATAL_W]) + int'(mb_ecc_uncorr[p] || mb_fatal[p]) +
+          int'(ob_ecc_uncorr[p] || ob_fatal[p]);
+    end
+  end
+
+  a_ecc_corr_total :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      rst, 2
+  ) && !$past(
+      rst, ECC_LAG
+  ) |-> cnt_ecc_corr - $past(
+      cnt_ecc_corr
+  ) == 32'($past(
+      corr_errors, ECC_LAG
+  )));
+
+  a_ecc_uncorr_total :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      rst, 2
+  ) && !$past(
+      rst, ECC_LAG
+  ) |-> cnt_ecc_uncorr - $past(
+      cnt_ecc_uncorr
+  ) == 32'($past(
+      bad_errors, ECC_LAG
+  )));
+
 endmodule
 
 bind jx_ctrl jx_ctrl_sva u_sva (
@@ -206,5 +273,18 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .core_in_reset  (u_regs.in_reset_reg),
     .do_write       (u_regs.do_write),
     .port_sel       (u_regs.port_sel_reg),
-    .offset_sel     (u_regs.offset_sel_reg)
+    .offset_sel     (u_regs.offset_sel_reg),
+    .gt_ecc_corr    (gt_ecc_corr),
+    .gt_ecc_uncorr  (gt_ecc_uncorr),
+    .ib_ecc_corr    (ib_ecc_corr),
+    .ib_ecc_uncorr  (ib_ecc_uncorr),
+    .ib_fatal       (ib_fatal),
+    .mb_ecc_corr    (mb_ecc_corr),
+    .mb_ecc_uncorr  (mb_ecc_uncorr),
+    .mb_fatal       (mb_fatal),
+    .ob_ecc_corr    (ob_ecc_corr),
+    .ob_ecc_uncorr  (ob_ecc_uncorr),
+    .ob_fatal       (ob_fatal),
+    .cnt_ecc_corr   (u_evt.global_cnt_reg[3*32+:32]),
+    .cnt_ecc_uncorr (u_evt.global_cnt_reg[4*32+:32])
 );

@@ -45,7 +45,23 @@ module jx_ibm_sva (
     input wire                                     deq_read,
     input wire                                     link_hit,
     input wire                                     enq_valid_reg,
-    input wire [                  `JX_QUEUE_W-1:0] enq_queue_reg
+    input wire [                  `JX_QUEUE_W-1:0] enq_queue_reg,
+    // Checks and event counts
+    input wire                                     word_due,
+    input wire                                     data_corr,
+    input wire                                     data_uncorr,
+    input wire                                     desc_corr,
+    input wire                                     desc_uncorr,
+    input wire                                     copy_corr,
+    input wire                                     copy_uncorr,
+    input wire                                     link_used,
+    input wire                                     link_corr,
+    input wire                                     link_uncorr,
+    input wire                                     ring_corr,
+    input wire                                     ring_uncorr,
+    input wire [                `JX_IB_CORR_W-1:0] evt_ecc_corr,
+    input wire [              `JX_IB_UNCORR_W-1:0] evt_ecc_uncorr,
+    input wire [               `JX_IB_FATAL_W-1:0] evt_fatal
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -172,6 +188,52 @@ module jx_ibm_sva (
   a_aged_nonempty :
   assert property (@(posedge clk) disable iff (rst) aged_nonempty(qcount_reg, queue_aged));
 
+  // --------------------------------------------------------------------------
+  // ECC events
+  // --------------------------------------------------------------------------
+  // Every check that finds an error adds exactly one to the count of its kind
+  // in the next cycle. The second copy is used only for a lost descriptor.
+  wire desc_lost = deq_step && desc_uncorr;
+
+  int  corr_found;
+  int  uncorr_found;
+  int  fatal_found;
+
+  always_comb begin
+    corr_found = int'(word_due && data_corr) + int'(deq_step && desc_corr) +
+        int'(desc_lost && copy_corr) + int'(link_used && link_corr) + int'(pop && ring_corr);
+    uncorr_found = int'(word_due && data_uncorr) + int'(desc_lost);
+    fatal_found = int'(desc_lost && copy_uncorr) + int'(link_used && link_uncorr) +
+        int'(pop && ring_uncorr);
+  end
+
+  a_evt_corr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_corr) == $past(
+      corr_found
+  ));
+
+  a_evt_uncorr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_uncorr) == $past(
+      uncorr_found
+  ));
+
+  a_evt_fatal_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_fatal) == $past(
+      fatal_found
+  ));
+
+  // The checks of one cycle fit the counts
+  a_evt_counts_fit :
+  assert property (@(posedge clk) disable iff (rst)
+      corr_found < (1 << `JX_IB_CORR_W) && uncorr_found < (1 << `JX_IB_UNCORR_W) &&
+      fatal_found < (1 << `JX_IB_FATAL_W));
+
 endmodule
 
 bind jx_ibm jx_ibm_sva u_sva (
@@ -214,5 +276,20 @@ bind jx_ibm jx_ibm_sva u_sva (
     .deq_read       (deq_read),
     .link_hit       (link_hit),
     .enq_valid_reg  (enq_valid_reg),
-    .enq_queue_reg  (enq_queue_reg)
+    .enq_queue_reg  (enq_queue_reg),
+    .word_due       (word_due),
+    .data_corr      (data_corr),
+    .data_uncorr    (data_uncorr),
+    .desc_corr      (desc_corr),
+    .desc_uncorr    (desc_uncorr),
+    .copy_corr      (copy_corr),
+    .copy_uncorr    (copy_uncorr),
+    .link_used      (link_used),
+    .link_corr      (link_corr),
+    .link_uncorr    (link_uncorr),
+    .ring_corr      (ring_corr),
+    .ring_uncorr    (ring_uncorr),
+    .evt_ecc_corr   (evt_ecc_corr),
+    .evt_ecc_uncorr (evt_ecc_uncorr),
+    .evt_fatal      (evt_fatal)
 );

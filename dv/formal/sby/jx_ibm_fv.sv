@@ -80,9 +80,9 @@ module jx_ibm_fv (
   wire                      rd_word_valid;
   wire [`JX_WORD_W-1:0]     rd_word;
   wire                      rd_word_poison;
-  wire                      evt_ecc_corr;
-  wire                      evt_ecc_uncorr;
-  wire                      evt_fatal;
+  wire [`JX_IB_CORR_W-1:0]   evt_ecc_corr;
+  wire [`JX_IB_UNCORR_W-1:0] evt_ecc_uncorr;
+  wire [`JX_IB_FATAL_W-1:0]  evt_fatal;
 
   jx_ibm u_dut (
       .clk           (clk),
