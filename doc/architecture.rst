@@ -483,11 +483,11 @@ Signal                 Width        From, to            Meaning
 3.12 Events and ECC injection
 -----------------------------
 
-The units report events to the control unit as one-cycle pulses. An input
-buffer reports its ECC errors as counts, the number of errors of each kind
-that it found in the cycle before. The signals are listed in the table below.
-The control unit arms error injection with one-cycle pulses per array of each
-store.
+The units report events to the control unit as one-cycle pulses. The input
+and middle buffers report their ECC errors as counts, the number of errors of
+each kind that they found in the cycle before. The signals are listed in the
+table below. The control unit arms error injection with one-cycle pulses per
+array of each store.
 
 =================================================  ===========  ======================================================
 Signal                                             Width        Meaning
@@ -499,9 +499,9 @@ Signal                                             Width        Meaning
 ``out_evt_kill``, ``_loss``, ``_late``             P each       kill token, loss skip, late copy discarded
 ``ib_ecc_corr``                                    P x 3        corrected errors per input buffer
 ``ib_ecc_uncorr``, ``ib_fatal``                    P x 2 each   uncorrectable and fatal errors per input buffer
-``mb_``, ``ob_ecc_corr``                           P each       corrected error per store
-``mb_``, ``ob_ecc_uncorr``                         P each       uncorrectable error per store
-``mb_``, ``ob_fatal``                              P each       fatal error per store
+``mb_ecc_corr``, ``mb_ecc_uncorr``                 P x 2 each   corrected and uncorrectable errors per middle buffer
+``mb_fatal``                                       P            fatal error per middle buffer
+``ob_ecc_corr``, ``_uncorr``, ``ob_fatal``         P each       corrected, uncorrectable and fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
 ``inj_gt_arm``, ``inj_ob_arm``                     1, P x 4     arm the group table, or one array of one output
 ``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
@@ -937,6 +937,26 @@ lost the copy. If the input copy is uncorrectable as well, the buffer raises
 0, which the output counts as a loss of input 0 so that it does not wait on
 it. An uncorrectable link or free-list entry raises ``evt_fatal``.
 
+The free-list entry is checked in phase 1, the link in phase 2 and the entry
+in phase 4, and each cell word in the phase after its read, phases 1 to 4. A
+cycle therefore checks at most one list entry and one word, and no list entry
+meets another. ``evt_ecc_corr`` and ``evt_ecc_uncorr`` are counts, registered
+one cycle after the checks, of the errors of their kind found in that cycle,
+and ``evt_fatal`` stays a pulse. Every error adds exactly one. The event
+outputs are listed in the table below.
+
+====================  ====  ====================================================================
+Output                Bits  Checks counted
+====================  ====  ====================================================================
+``evt_ecc_corr``      2     word, and one of free-list entry, link, descriptor, input copy
+``evt_ecc_uncorr``    2     word, descriptor
+``evt_fatal``         1     one of free-list entry, link, input copy with the descriptor lost
+====================  ====  ====================================================================
+
+A word and a list entry fit each count, so it cannot overflow. A corrected
+word is counted only where the cell is not already poisoned at its input
+buffer, which has reported that error.
+
 
 9. Stage-Two Matcher
 ====================
@@ -1218,10 +1238,10 @@ section 9.7.
 14. ECC
 =======
 
-Every RAM carries SEC-DED, and every error is counted per source. An input
-buffer reports the errors that it finds in one cycle as counts (section 5.3),
-so two errors found together are counted twice. The cell
-words of all stores use eight (72,64) lanes per 576-bit word, where lane
+Every RAM carries SEC-DED, and every error is counted per source. The input
+and middle buffers report the errors that they find in one cycle as counts
+(sections 5.3 and 8.3), so two errors found together are counted twice. The
+cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.
 

@@ -462,11 +462,12 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        is counted, and section 10.6 keeps the output buffer's checks apart
        for that reason.
      - minor
-     - the input buffer reports the errors of each kind found in a cycle as
-       a count (section 5.3), and the control unit adds its uncorrectable
-       and fatal counts. The middle buffer is open.
+     - the input and middle buffers report the errors of each kind found in
+       a cycle as counts (sections 5.3 and 8.3), and the control unit adds
+       their uncorrectable and fatal counts separately
      - ``a_evt_corr_count``, ``a_evt_uncorr_count`` and
-       ``a_evt_fatal_count`` in the input buffer checker,
+       ``a_evt_fatal_count`` in the input and middle buffer checkers,
+       ``a_list_checks_apart`` in the middle buffer checker,
        ``a_ecc_corr_total`` and ``a_ecc_uncorr_total`` in the control
        checker
    * - R3-9

@@ -687,9 +687,11 @@ Address  Register            Bits   Access  Reset  Counts
 0x040    ``CNT_ECC_UNCORR``  31:0   RO      0      uncorrectable and fatal ECC errors, all sources
 =======  ==================  =====  ======  =====  ====================================================
 
-An input buffer adds one for every error that it finds, also when it finds
-several in the same cycle, and its uncorrectable and fatal errors are separate
-errors. Every other source adds at most one per cycle to each ECC counter.
+An input or middle buffer adds one for every error that it finds, also when
+it finds several in the same cycle, and its uncorrectable and fatal errors are
+separate errors. The group table and each output buffer add at most one per
+cycle to each ECC counter. An uncorrectable list entry of an output buffer
+raises both its uncorrectable and its fatal event, and it adds one.
 
 9.5 Per-port configuration
 --------------------------

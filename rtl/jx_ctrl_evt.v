@@ -27,8 +27,8 @@ module jx_ctrl_evt (
     input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
     input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
     input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
-    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_corr,
-    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_uncorr,
+    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_W-1:0] mb_ecc_corr,
+    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_W-1:0] mb_ecc_uncorr,
     input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
     input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
     input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
@@ -54,9 +54,14 @@ module jx_ctrl_evt (
   localparam integer IB_CORR_W = `JX_IB_CORR_W;
   localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
   localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
+  localparam integer MB_CORR_W = `JX_MB_CORR_W;
+  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
   // Errors of one source in one cycle, either kind
   localparam integer IB_BAD_W = ((IB_UNCORR_W > IB_FATAL_W) ? IB_UNCORR_W : IB_FATAL_W) + 1;
-  localparam integer LEAF_W = (IB_CORR_W > IB_BAD_W) ? IB_CORR_W : IB_BAD_W;
+  localparam integer MB_BAD_W = MB_UNCORR_W + 1;
+  localparam integer IB_LEAF_W = (IB_CORR_W > IB_BAD_W) ? IB_CORR_W : IB_BAD_W;
+  localparam integer MB_LEAF_W = (MB_CORR_W > MB_BAD_W) ? MB_CORR_W : MB_BAD_W;
+  localparam integer LEAF_W = (IB_LEAF_W > MB_LEAF_W) ? IB_LEAF_W : MB_LEAF_W;
   localparam integer TREE_LEVELS = $clog2(SOURCES);
   localparam integer LEAVES = 1 << TREE_LEVELS;
   localparam integer TREE_NODES = 2 * LEAVES - 1;
@@ -116,8 +121,8 @@ module jx_ctrl_evt (
   reg [  P*IB_CORR_W-1:0] ib_corr_reg;
   reg [P*IB_UNCORR_W-1:0] ib_uncorr_reg;
   reg [ P*IB_FATAL_W-1:0] ib_fatal_reg;
-  reg [            P-1:0] mb_corr_reg;
-  reg [            P-1:0] mb_uncorr_reg;
+  reg [  P*MB_CORR_W-1:0] mb_corr_reg;
+  reg [P*MB_UNCORR_W-1:0] mb_uncorr_reg;
   reg [            P-1:0] mb_fatal_reg;
   reg [            P-1:0] ob_corr_reg;
   reg [            P-1:0] ob_uncorr_reg;
@@ -143,8 +148,8 @@ module jx_ctrl_evt (
       ib_corr_reg    <= {(P * IB_CORR_W) {1'b0}};
       ib_uncorr_reg  <= {(P * IB_UNCORR_W) {1'b0}};
       ib_fatal_reg   <= {(P * IB_FATAL_W) {1'b0}};
-      mb_corr_reg    <= {P{1'b0}};
-      mb_uncorr_reg  <= {P{1'b0}};
+      mb_corr_reg    <= {(P * MB_CORR_W) {1'b0}};
+      mb_uncorr_reg  <= {(P * MB_UNCORR_W) {1'b0}};
       mb_fatal_reg   <= {P{1'b0}};
       ob_corr_reg    <= {P{1'b0}};
       ob_uncorr_reg  <= {P{1'b0}};
@@ -239,9 +244,10 @@ module jx_ctrl_evt (
   // ==========================================================================
   // ECC events per source
   // ==========================================================================
-  // An input buffer reports counts, and each of its uncorrectable and fatal
-  // errors is a separate error. The other buffers report pulses, which
-  // count once per cycle.
+  // The input and middle buffers report counts, and each of their
+  // uncorrectable and fatal errors is a separate error. An output buffer
+  // raises both of its pulses for one uncorrectable list entry, so its pulses
+  // count once.
   wire [       SOURCES-1:0] ecc_corr;
   wire [       SOURCES-1:0] ecc_uncorr;
   wire [       SOURCES-1:0] ecc_fatal;
@@ -262,6 +268,8 @@ module jx_ctrl_evt (
       wire [  IB_CORR_W-1:0] ib_corr = ib_corr_reg[gp*IB_CORR_W+:IB_CORR_W];
       wire [IB_UNCORR_W-1:0] ib_uncorr = ib_uncorr_reg[gp*IB_UNCORR_W+:IB_UNCORR_W];
       wire [ IB_FATAL_W-1:0] ib_fatal_count = ib_fatal_reg[gp*IB_FATAL_W+:IB_FATAL_W];
+      wire [  MB_CORR_W-1:0] mb_corr = mb_corr_reg[gp*MB_CORR_W+:MB_CORR_W];
+      wire [MB_UNCORR_W-1:0] mb_uncorr = mb_uncorr_reg[gp*MB_UNCORR_W+:MB_UNCORR_W];
 
       // Input buffer
       assign ecc_corr[IB] = |ib_corr;
@@ -272,13 +280,12 @@ module jx_ctrl_evt (
           {{(LEAF_W - IB_FATAL_W) {1'b0}}, ib_fatal_count};
 
       // Middle buffer
-      assign ecc_corr[MB] = mb_corr_reg[gp];
-      assign ecc_uncorr[MB] = mb_uncorr_reg[gp];
+      assign ecc_corr[MB] = |mb_corr;
+      assign ecc_uncorr[MB] = |mb_uncorr;
       assign ecc_fatal[MB] = mb_fatal_reg[gp];
-      assign corr_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, mb_corr_reg[gp]};
-      assign bad_count[MB*LEAF_W+:LEAF_W] = {
-        {(LEAF_W - 1) {1'b0}}, mb_uncorr_reg[gp] | mb_fatal_reg[gp]
-      };
+      assign corr_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - MB_CORR_W) {1'b0}}, mb_corr};
+      assign bad_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - MB_UNCORR_W) {1'b0}}, mb_uncorr} +
+          {{(LEAF_W - 1) {1'b0}}, mb_fatal_reg[gp]};
 
       // Output buffer
       assign ecc_corr[OB] = ob_corr_reg[gp];

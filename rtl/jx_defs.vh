@@ -126,5 +126,7 @@
 `define JX_IB_CORR_W       3
 `define JX_IB_UNCORR_W     2
 `define JX_IB_FATAL_W      2
+`define JX_MB_CORR_W       2
+`define JX_MB_UNCORR_W     2
 
 `endif

@@ -61,6 +61,8 @@ module jx_top (
   localparam integer IB_CORR_W = `JX_IB_CORR_W;
   localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
   localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
+  localparam integer MB_CORR_W = `JX_MB_CORR_W;
+  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
 
   // ==========================================================================
   // Resets
@@ -239,8 +241,8 @@ module jx_top (
   wire [     P*IB_CORR_W-1:0] ib_ecc_corr;
   wire [   P*IB_UNCORR_W-1:0] ib_ecc_uncorr;
   wire [    P*IB_FATAL_W-1:0] ib_fatal;
-  wire [               P-1:0] mb_ecc_corr;
-  wire [               P-1:0] mb_ecc_uncorr;
+  wire [     P*MB_CORR_W-1:0] mb_ecc_corr;
+  wire [   P*MB_UNCORR_W-1:0] mb_ecc_uncorr;
   wire [               P-1:0] mb_fatal;
   wire [               P-1:0] ob_ecc_corr;
   wire [               P-1:0] ob_ecc_uncorr;
@@ -602,8 +604,8 @@ module jx_top (
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
           .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (mb_ecc_corr[gm]),
-          .evt_ecc_uncorr(mb_ecc_uncorr[gm]),
+          .evt_ecc_corr  (mb_ecc_corr[gm*MB_CORR_W+:MB_CORR_W]),
+          .evt_ecc_uncorr(mb_ecc_uncorr[gm*MB_UNCORR_W+:MB_UNCORR_W]),
           .evt_fatal     (mb_fatal[gm])
       );
     end

@@ -57,8 +57,8 @@ module jx_ctrl_sva (
     input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
     input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
     input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
-    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_corr,
-    input wire [                `JX_NUM_PORTS-1:0] mb_ecc_uncorr,
+    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_W-1:0] mb_ecc_corr,
+    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_W-1:0] mb_ecc_uncorr,
     input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
     input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
     input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
@@ -72,6 +72,8 @@ module jx_ctrl_sva (
   localparam integer IB_CORR_W = `JX_IB_CORR_W;
   localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
   localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
+  localparam integer MB_CORR_W = `JX_MB_CORR_W;
+  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
   localparam integer ECC_LAG = 3;
 
   // ==========================================================================
@@ -201,11 +203,13 @@ module jx_ctrl_sva (
     corr_errors = int'(gt_ecc_corr);
     bad_errors  = int'(gt_ecc_uncorr);
     for (int p = 0; p < P; p++) begin
-      corr_errors += int'(ib_ecc_corr[p*IB_CORR_W+:IB_CORR_W]) + int'(mb_ecc_corr[p]) +
-          int'(ob_ecc_corr[p]);
-      bad_errors += int'(ib_ecc_uncorr[p*IB_UNCORR_W+:IB_UNCORR_W]) +
-          int'(ib_fatal[p*IB_FATAL_W+:IB_FATAL_W]) + int'(mb_ecc_uncorr[p] || mb_fatal[p]) +
-          int'(ob_ecc_uncorr[p] || ob_fatal[p]);
+      corr_errors += int'(ib_ecc_corr[p*IB_CORR_W+:IB_CORR_W]);
+      corr_errors += int'(mb_ecc_corr[p*MB_CORR_W+:MB_CORR_W]);
+      corr_errors += int'(ob_ecc_corr[p]);
+      bad_errors += int'(ib_ecc_uncorr[p*IB_UNCORR_W+:IB_UNCORR_W]);
+      bad_errors += int'(ib_fatal[p*IB_FATAL_W+:IB_FATAL_W]);
+      bad_errors += int'(mb_ecc_uncorr[p*MB_UNCORR_W+:MB_UNCORR_W]) + int'(mb_fatal[p]);
+      bad_errors += int'(ob_ecc_uncorr[p] || ob_fatal[p]);
     end
   end
 

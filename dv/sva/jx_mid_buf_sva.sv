@@ -5,47 +5,61 @@
 `include "jx_defs.vh"
 
 module jx_mid_buf_sva (
-    input wire                      clk,
-    input wire                      rst,
-    input wire                      sc_start,
-    input wire [   `JX_PHASE_W-1:0] sc_phase,
-    input wire                      cp_valid,
-    input wire [    `JX_PORT_W-1:0] cp_output,
-    input wire                      cp_class,
-    input wire [    `JX_PORT_W-1:0] cp_input,
-    input wire [     `JX_SEQ_W-1:0] cp_seq,
-    input wire                      cp_word_valid,
-    input wire                      cp_word_poison,
-    input wire                      gnt_valid,
-    input wire [    `JX_PORT_W-1:0] gnt_output,
-    input wire                      gnt_class,
-    input wire                      dl_valid,
-    input wire                      dl_anon,
-    input wire                      dl_word_valid,
-    input wire                      dl_word_kill,
-    input wire [`JX_NUM_QUEUES-1:0] reserve_ok,
-    input wire [`JX_CELL_CNT_W-1:0] occupancy,
+    input wire                       clk,
+    input wire                       rst,
+    input wire                       sc_start,
+    input wire [    `JX_PHASE_W-1:0] sc_phase,
+    input wire                       cp_valid,
+    input wire [     `JX_PORT_W-1:0] cp_output,
+    input wire                       cp_class,
+    input wire [     `JX_PORT_W-1:0] cp_input,
+    input wire [      `JX_SEQ_W-1:0] cp_seq,
+    input wire                       cp_word_valid,
+    input wire                       cp_word_poison,
+    input wire                       gnt_valid,
+    input wire [     `JX_PORT_W-1:0] gnt_output,
+    input wire                       gnt_class,
+    input wire                       dl_valid,
+    input wire                       dl_anon,
+    input wire                       dl_word_valid,
+    input wire                       dl_word_kill,
+    input wire [ `JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [ `JX_CELL_CNT_W-1:0] occupancy,
     // Internal state
-    input wire [     `JX_WORDS-1:0] bank_wr_sel,
-    input wire [     `JX_WORDS-1:0] bank_rd_sel,
-    input wire                      free_pop,
-    input wire                      unlink,
-    input wire                      rd_last_reg,
-    input wire                      dl_poison_reg,
-    input wire [`JX_CELL_CNT_W-1:0] free_count_reg,
-    input wire [`JX_CELL_CNT_W-1:0] fresh_reg,
-    input wire [`JX_NUM_QUEUES-1:0] head_valid_reg,
-    input wire [`JX_NUM_QUEUES-1:0] granted,
-    input wire                      evt_fatal,
+    input wire [      `JX_WORDS-1:0] bank_wr_sel,
+    input wire [      `JX_WORDS-1:0] bank_rd_sel,
+    input wire                       free_pop,
+    input wire                       unlink,
+    input wire                       rd_last_reg,
+    input wire                       dl_poison_reg,
+    input wire [ `JX_CELL_CNT_W-1:0] free_count_reg,
+    input wire [ `JX_CELL_CNT_W-1:0] fresh_reg,
+    input wire [ `JX_NUM_QUEUES-1:0] head_valid_reg,
+    input wire [ `JX_NUM_QUEUES-1:0] granted,
+    input wire                       evt_fatal,
     // List RAM controls
-    input wire                      free_read,
-    input wire                      link_read,
-    input wire                      entry_read,
-    input wire                      link_in,
-    input wire                      link_write,
-    input wire                      alloc_check,
-    input wire                      link_check,
-    input wire                      desc_check
+    input wire                       free_read,
+    input wire                       link_read,
+    input wire                       entry_read,
+    input wire                       link_in,
+    input wire                       link_write,
+    input wire                       alloc_check,
+    input wire                       link_check,
+    input wire                       desc_check,
+    // Checks and event counts
+    input wire                       word_own,
+    input wire                       word_corr,
+    input wire                       word_uncorr,
+    input wire                       alloc_corr,
+    input wire                       alloc_uncorr,
+    input wire                       link_corr,
+    input wire                       link_uncorr,
+    input wire                       desc_corr,
+    input wire                       desc_uncorr,
+    input wire                       input_corr,
+    input wire                       input_uncorr,
+    input wire [  `JX_MB_CORR_W-1:0] evt_ecc_corr,
+    input wire [`JX_MB_UNCORR_W-1:0] evt_ecc_uncorr
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
@@ -237,6 +251,53 @@ module jx_mid_buf_sva (
   a_kill_only_valid :
   assert property (@(posedge clk) disable iff (rst) dl_word_kill |-> dl_word_valid);
 
+  // ==========================================================================
+  // ECC events
+  // ==========================================================================
+  // Every check that finds an error adds exactly one to the count of its kind
+  // in the next cycle. The input copy is used only for a lost descriptor.
+  wire desc_lost = desc_check && desc_uncorr;
+
+  int  corr_found;
+  int  uncorr_found;
+  int  fatal_found;
+
+  always_comb begin
+    corr_found = int'(word_own && word_corr) + int'(alloc_check && alloc_corr) +
+        int'(link_check && link_corr) + int'(desc_check && desc_corr) +
+        int'(desc_lost && input_corr);
+    uncorr_found = int'(word_own && word_uncorr) + int'(desc_lost);
+    fatal_found = int'(alloc_check && alloc_uncorr) + int'(link_check && link_uncorr) +
+        int'(desc_lost && input_uncorr);
+  end
+
+  a_evt_corr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_corr) == $past(
+      corr_found
+  ));
+
+  a_evt_uncorr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_uncorr) == $past(
+      uncorr_found
+  ));
+
+  a_evt_fatal_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_fatal) == $past(
+      fatal_found
+  ));
+
+  // The list entries are checked in different phases
+  a_list_checks_apart :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {alloc_check, link_check, desc_check}
+  ));
+
 endmodule
 
 bind jx_mid_buf jx_mid_buf_sva u_sva (
@@ -278,5 +339,18 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .link_write    (link_write),
     .alloc_check   (alloc_check),
     .link_check    (link_check),
-    .desc_check    (desc_check)
+    .desc_check    (desc_check),
+    .word_own      (word_own),
+    .word_corr     (word_corr),
+    .word_uncorr   (word_uncorr),
+    .alloc_corr    (alloc_corr),
+    .alloc_uncorr  (alloc_uncorr),
+    .link_corr     (link_corr),
+    .link_uncorr   (link_uncorr),
+    .desc_corr     (desc_corr),
+    .desc_uncorr   (desc_uncorr),
+    .input_corr    (input_corr),
+    .input_uncorr  (input_uncorr),
+    .evt_ecc_corr  (evt_ecc_corr),
+    .evt_ecc_uncorr(evt_ecc_uncorr)
 );

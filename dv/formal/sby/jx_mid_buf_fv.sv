@@ -72,8 +72,8 @@ module jx_mid_buf_fv (
   wire [        NQ-1:0] reserve_ok;
   wire [`JX_NUM_PORTS-1:0] head_ahead;
   wire [     CNT_W-1:0] occupancy;
-  wire                  evt_ecc_corr;
-  wire                  evt_ecc_uncorr;
+  wire [`JX_MB_CORR_W-1:0]   evt_ecc_corr;
+  wire [`JX_MB_UNCORR_W-1:0] evt_ecc_uncorr;
   wire                  evt_fatal;
 
   jx_mid_buf u_dut (
