@@ -188,6 +188,27 @@ word_ecc_double       As word_ecc_single with two bits of one lane: an input-buf
                       of the input follows without the loss timer. A corrected word
                       read after the broken one in the same cell leaves these effects
                       as they are.
+ecc_copy_corr         In an input buffer and, after a core reset, in a middle
+                      buffer, the descriptor of one cell or copy destroyed through
+                      ``ECC_INJECT`` and one bit of its second copy flipped by the
+                      backdoor in the same entry: one corrected and one
+                      uncorrectable event of that source, ``ECC_LOG`` of the
+                      uncorrectable one, no fatal event and no ``STATUS.fatal``. The
+                      input buffer loses the cell with no copy sent and no
+                      ``CNT_LOSS`` and returns the counts of its fanout, and the
+                      middle buffer sends one anonymous token naming the copy's
+                      input, whose number is skipped once in ``CNT_LOSS``. The bit is
+                      placed by a first injection into the second copy alone, which
+                      raises no event. Traffic goes on at every port (input buffer
+                      with the switch model off)
+ecc_same_cycle        Two single-bit errors that one buffer checks in one cycle,
+                      twice per buffer: an input-buffer descriptor checked in phase
+                      1 of the unlink while a flipped free-list entry moves to the
+                      output stage, and a middle-buffer link and word 1 of the copy
+                      being delivered, both read in phase 1 (R3-8). Each pair counts
+                      two in ``CNT_ECC_CORR`` with ``ECC_LOG`` of that source and
+                      interrupt bit 0 alone. The test fails when the descriptor read,
+                      the move, the link write or the two reads miss their cycles
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -195,8 +216,11 @@ tests flip bits through a testbench backdoor (``dv/tb/jx_tb_backdoor.cpp``).
 It watches the ports of one bank of the behavioral ``jx_sp_ram`` and flips the
 chosen bits in the entry of the next write of that bank, in the cycle after
 the write, through the ``mem`` array that ``dv/tb/jx_tb_backdoor.vlt`` makes
-public. A build with the RAM macros or the netlist has no such array, so the
-two tests fail there.
+public. The two ECC tests above use the same backdoor on the ``jx_tp_ram``
+list arrays, where it also flips a stored entry at once and logs reads and
+writes, and read the free-list offer and returned counts of the input buffers
+and the delivery ports of the middle buffers. A build with the RAM macros or
+the netlist has no such arrays, so these four tests fail there.
 
 1.2 Unit tests
 --------------
@@ -288,7 +312,9 @@ Slot-sync lock                    slot_sync, sync_lock,     lock with one stretc
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
-                                  ib_free_fatal             fatal one in ``ECC_LOG``
+                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two errors of one source
+                                  ecc_copy_corr,            checked in one cycle counted as two
+                                  ecc_same_cycle
 Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
                                   ecc_log, slot_sync,       causes of ingress drops, ECC and slot sync, ``irq``
                                   ib_free_fatal,            on a fatal event until its causes are cleared
@@ -298,7 +324,10 @@ SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the in
                                   ecc_arrays,               middle-buffer descriptors, group table entries, the
                                   ob_link_ecc, ob_free_ecc, link, free-list and second-copy arrays of the input
                                   word_ecc_single,          and middle buffers, and the link array and free list
-                                  word_ecc_double           of the output buffers
+                                  word_ecc_double,          of the output buffers
+                                  ecc_copy_corr
+Second copy of a descriptor       ecc_copy_corr             an uncorrectable descriptor handled from a corrected
+                                                            second copy in an input and a middle buffer
 Error injection                   inject_refused            ``pslverr`` for an array that the target does not have
                                                             and for an unknown target, and no injection armed by
                                                             a refused write

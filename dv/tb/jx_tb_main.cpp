@@ -54,6 +54,12 @@ void test_word_ecc_single(Env& env);
 void test_word_ecc_double(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_ecc.cpp
+namespace tb {
+void test_ecc_copy_corr(Env& env);
+void test_ecc_same_cycle(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -955,6 +961,8 @@ const TestEntry kTests[] = {
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
     {"word_ecc_single", tb::test_word_ecc_single, 144},
     {"word_ecc_double", tb::test_word_ecc_double, 145},
+    {"ecc_copy_corr", tb::test_ecc_copy_corr, 146},
+    {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
 };
 
 }  // namespace
