@@ -135,11 +135,14 @@ reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
                       reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1
 low_share             One output overloaded in both classes: no low-class start with
                       ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
-ecc_arrays            Single-bit errors injected again and again into the link,
-                      free-list and second-copy arrays of an input and a middle
-                      buffer: counted as corrected, ``ECC_LOG`` and interrupt bit 0,
-                      no loss. Bursts to one output queue copies behind the VOQ
-                      heads while the middle-buffer link is armed
+ecc_arrays            Single-bit errors injected again and again into the link and
+                      free-list arrays of an input and a middle buffer: counted as
+                      corrected, ``ECC_LOG`` and interrupt bit 0, no loss. Bursts to
+                      one output queue copies behind the VOQ heads while the
+                      middle-buffer link is armed. Each free-list window is followed
+                      by unarmed traffic that takes every ring entry twice. The
+                      second copies are then armed under intact descriptors and
+                      raise no event
 ib_desc_loss          A double-bit error in an input-buffer descriptor: the one cell
                       lost with no copy sent, ``ECC_LOG``, interrupt bit 1, no
                       ``CNT_LOSS``, traffic going on after it
@@ -326,8 +329,9 @@ SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the in
                                   word_ecc_single,          and middle buffers, and the link array and free list
                                   word_ecc_double,          of the output buffers
                                   ecc_copy_corr
-Second copy of a descriptor       ecc_copy_corr             an uncorrectable descriptor handled from a corrected
-                                                            second copy in an input and a middle buffer
+Second copy of a descriptor       ecc_copy_corr,            an uncorrectable descriptor handled from a corrected
+                                  ecc_arrays                second copy in an input and a middle buffer, and no
+                                                            event from a second copy under an intact descriptor
 Error injection                   inject_refused            ``pslverr`` for an array that the target does not have
                                                             and for an unknown target, and no injection armed by
                                                             a refused write

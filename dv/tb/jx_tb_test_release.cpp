@@ -574,8 +574,14 @@ void test_low_share(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// Corrected errors in the link, free-list and second-copy arrays
+// Corrected errors in the link and free-list arrays, unused second copies
 // ----------------------------------------------------------------------------
+// A buffer checks the second copy of an entry only when its descriptor is
+// uncorrectable, so the second-copy windows must raise no event at all
+// (ecc_copy_corr corrects a second copy). A free-list entry is read only when
+// its cell is offered or allocated again, a ring lap after its write, so each
+// free-list window is followed by unarmed traffic that takes every ring entry
+// twice before the second-copy window starts.
 void test_ecc_arrays(Env& env) {
   std::vector<int> groups = spread_groups(env, 32, 0);
   env.power_on_reset();
@@ -609,52 +615,88 @@ void test_ecc_arrays(Env& env) {
   // 16 ports. With hot set, every input sends two cells of one class to one
   // output every 32 windows, so that copies queue in every middle buffer.
   const int busy_input = static_cast<int>(targets[0].source - kEccTargetInput);
-  auto traffic = [&](uint64_t cycles, uint32_t arm, bool hot) {
-    uint64_t window = 0;
-    for (uint64_t t = 0; t < cycles; t += 4 * kSlot, ++window) {
-      if (arm != 0) env.apb_write(kRegEccInject, arm);
-      if (hot && window % 32 == 0) {
-        int output = static_cast<int>(window / 32) % kPorts;
-        for (int i = 0; i < kPorts; ++i) {
-          env.send(env.new_cell(i, 7, false, output));
-          env.send(env.new_cell(i, 7, false, output));
-        }
+  const int busy_mid = static_cast<int>(targets[1].source - kEccTargetMid);
+  uint64_t busy_cells = 0;
+  uint64_t mid_copies = 0;
+  env.sc_hook = [&](const ScRecord& rec) { mid_copies += (rec.cp_valid >> busy_mid) & 1u; };
+  auto window = [&](uint64_t index, uint32_t arm, bool hot) {
+    if (arm != 0) env.apb_write(kRegEccInject, arm);
+    if (hot && index % 32 == 0) {
+      int output = static_cast<int>(index / 32) % kPorts;
+      for (int i = 0; i < kPorts; ++i) {
+        env.send(env.new_cell(i, 7, false, output));
+        env.send(env.new_cell(i, 7, false, output));
       }
-      for (int k = 0; k < 4; ++k) {
-        if (env.uniform() < 0.8) {
-          env.send(env.new_cell(busy_input, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
-        }
-      }
-      mixed_load(env, groups, 0.4, 4 * kSlot);
     }
+    for (int k = 0; k < 4; ++k) {
+      if (env.uniform() < 0.8) {
+        env.send(env.new_cell(busy_input, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
+        ++busy_cells;
+      }
+    }
+    mixed_load(env, groups, 0.4, 4 * kSlot);
+  };
+  auto traffic = [&](uint64_t cycles, uint32_t arm, bool hot) {
+    uint64_t index = 0;
+    for (uint64_t t = 0; t < cycles; t += 4 * kSlot, ++index) window(index, arm, hot);
     env.drain(100000);
+  };
+
+  // Two laps of the target's free ring: cells started at the input port, or
+  // copies allocated in the middle buffer, which takes no cell from its
+  // counter after the first 128
+  auto flush = [&](const Target& target) {
+    const bool mid = target.source >= kEccTargetMid;
+    const uint64_t need = 2 * 128;
+    const uint64_t start = mid ? mid_copies : busy_cells;
+    uint64_t index = 0;
+    uint64_t end = env.cycle() + 60000;
+    while ((mid ? mid_copies : busy_cells) - start < need && env.cycle() < end) window(index++, 0, mid);
+    env.drain(100000);
+    uint64_t taken = (mid ? mid_copies : busy_cells) - start;
+    env.expect(taken >= need, std::string(target.name) + ": the flush took " + std::to_string(taken) +
+                                  " free-list entries, expected " + std::to_string(need));
   };
 
   traffic(600, 0, false);
   for (const Target& target : targets) {
     for (const auto& array : arrays) {
       std::string what = std::string(target.name) + " " + array.name;
+      const bool second = array.array == kArraySecond;
       uint32_t corrected = env.apb_read(kRegCntEccCorr);
       uint32_t uncorrectable = env.apb_read(kRegCntEccUncorr);
+      uint32_t log_before = env.apb_read(kRegEccLog);
       bool hot = target.source >= kEccTargetMid && array.array == kArrayLink;
       traffic(target.cycles, ecc_inject(target.source, array.array, kPatternSingle), hot);
+      uint32_t in_window = env.apb_read(kRegCntEccCorr) - corrected;
+      if (array.array == kArrayFree) flush(target);
       uint32_t corrected_now = env.apb_read(kRegCntEccCorr);
       uint32_t uncorrectable_now = env.apb_read(kRegCntEccUncorr);
       uint32_t log = env.apb_read(kRegEccLog);
       uint32_t status = env.apb_read(kRegIntStatus);
       env.apb_write(kRegIntStatus, kIntCauses);
-      std::printf("  %-26s CNT_ECC_CORR +%u, CNT_ECC_UNCORR +%u, ECC_LOG 0x%08x, INT_STATUS 0x%03x\n",
-                  what.c_str(), corrected_now - corrected, uncorrectable_now - uncorrectable, log, status);
-      env.expect(corrected_now - corrected >= 1, what + ": CNT_ECC_CORR did not rise");
+      std::string flushed = array.array == kArrayFree
+                                ? " and +" + std::to_string(corrected_now - corrected - in_window) + " in the flush"
+                                : std::string();
+      std::printf("  %-26s CNT_ECC_CORR +%u%s, CNT_ECC_UNCORR +%u, ECC_LOG 0x%08x, INT_STATUS 0x%03x\n",
+                  what.c_str(), in_window, flushed.c_str(), uncorrectable_now - uncorrectable, log, status);
       env.expect(uncorrectable_now == uncorrectable, what + ": counted as uncorrectable");
+      env.expect((status & kIntEccBad) == 0, what + ": INT_STATUS shows an uncorrectable error or a loss");
+      if (second) {
+        env.expect(corrected_now == corrected, what + ": CNT_ECC_CORR rose with every descriptor intact");
+        env.expect(log == log_before, what + ": ECC_LOG changed from " + hex(log_before) + " to " + hex(log));
+        env.expect((status & kIntEccCorr) == 0, what + ": INT_STATUS bit 0 set with every descriptor intact");
+        continue;
+      }
+      env.expect(corrected_now - corrected >= 1, what + ": CNT_ECC_CORR did not rise");
       env.expect(log == (kEccLogValid | target.source),
                  what + ": ECC_LOG reads " + std::to_string(log) + ", expected a corrected event of source " +
                      std::to_string(target.source));
       env.expect((status & kIntEccCorr) != 0, what + ": INT_STATUS bit 0 not set");
-      env.expect((status & kIntEccBad) == 0, what + ": INT_STATUS shows an uncorrectable error or a loss");
       env.expect((log & kEccLogKind) == 0, what + ": logged as uncorrectable or fatal");
     }
   }
+  env.sc_hook = nullptr;
 
   env.final_checks();
   env.check_counters();

@@ -490,13 +490,6 @@ its layout is not complete (see the `make pnr` line).
   event, so `CNT_ECC_CORR` or `CNT_ECC_UNCORR` counts one of them (R3-8).
   The release of the core reset from its synchronizer to every unit is
   declared false and timed nowhere (R3-9).
-- In `ecc_arrays` the second-copy injections of the input and middle
-  buffers raise no event of their own, because a buffer checks the second
-  copy only when the descriptor is uncorrectable. The events counted in
-  those windows most likely come from the free-list injection before them,
-  and no test flips one bit of a second copy together with an
-  uncorrectable descriptor, so the correction of a second copy is not
-  tested in either buffer.
 - The netlist tests were last run on commit fcefb63, before the change of
   the input buffer's link injection arm (9c8a875). `make gate-reset` runs in
   Icarus, which has no `bind`, so the register-file access checker is not in
