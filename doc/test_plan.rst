@@ -135,11 +135,14 @@ reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
                       reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1
 low_share             One output overloaded in both classes: no low-class start with
                       ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
-ecc_arrays            Single-bit errors injected again and again into the link,
-                      free-list and second-copy arrays of an input and a middle
-                      buffer: counted as corrected, ``ECC_LOG`` and interrupt bit 0,
-                      no loss. Bursts to one output queue copies behind the VOQ
-                      heads while the middle-buffer link is armed
+ecc_arrays            Single-bit errors injected again and again into the link and
+                      free-list arrays of an input and a middle buffer: counted as
+                      corrected, ``ECC_LOG`` and interrupt bit 0, no loss. Bursts to
+                      one output queue copies behind the VOQ heads while the
+                      middle-buffer link is armed. Each free-list window is followed
+                      by unarmed traffic that takes every ring entry twice. The
+                      second copies are then armed under intact descriptors and
+                      raise no event
 ib_desc_loss          A double-bit error in an input-buffer descriptor: the one cell
                       lost with no copy sent, ``ECC_LOG``, interrupt bit 1, no
                       ``CNT_LOSS``, traffic going on after it
@@ -203,6 +206,27 @@ ib_ring_laps          Input buffers 0, 6 and 11 (0 at 4 ports) held just below a
                       every fault reported with its own reason, every admitted cell
                       read out and delivered once, no ECC event, loss or XOFF at the
                       end
+ecc_copy_corr         In an input buffer and, after a core reset, in a middle
+                      buffer, the descriptor of one cell or copy destroyed through
+                      ``ECC_INJECT`` and one bit of its second copy flipped by the
+                      backdoor in the same entry: one corrected and one
+                      uncorrectable event of that source, ``ECC_LOG`` of the
+                      uncorrectable one, no fatal event and no ``STATUS.fatal``. The
+                      input buffer loses the cell with no copy sent and no
+                      ``CNT_LOSS`` and returns the counts of its fanout, and the
+                      middle buffer sends one anonymous token naming the copy's
+                      input, whose number is skipped once in ``CNT_LOSS``. The bit is
+                      placed by a first injection into the second copy alone, which
+                      raises no event. Traffic goes on at every port (input buffer
+                      with the switch model off)
+ecc_same_cycle        Two single-bit errors that one buffer checks in one cycle,
+                      twice per buffer: an input-buffer descriptor checked in phase
+                      1 of the unlink while a flipped free-list entry moves to the
+                      output stage, and a middle-buffer link and word 1 of the copy
+                      being delivered, both read in phase 1 (R3-8). Each pair counts
+                      two in ``CNT_ECC_CORR`` with ``ECC_LOG`` of that source and
+                      interrupt bit 0 alone. The test fails when the descriptor read,
+                      the move, the link write or the two reads miss their cycles
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -210,8 +234,11 @@ tests flip bits through a testbench backdoor (``dv/tb/jx_tb_backdoor.cpp``).
 It watches the ports of one bank of the behavioral ``jx_sp_ram`` and flips the
 chosen bits in the entry of the next write of that bank, in the cycle after
 the write, through the ``mem`` array that ``dv/tb/jx_tb_backdoor.vlt`` makes
-public. A build with the RAM macros or the netlist has no such array, so the
-two tests fail there.
+public. The two ECC tests above use the same backdoor on the ``jx_tp_ram``
+list arrays, where it also flips a stored entry at once and logs reads and
+writes, and read the free-list offer and returned counts of the input buffers
+and the delivery ports of the middle buffers. A build with the RAM macros or
+the netlist has no such arrays, so these four tests fail there.
 
 1.2 Unit tests
 --------------
@@ -303,7 +330,9 @@ Slot-sync lock                    slot_sync, sync_lock,     lock with one stretc
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
-                                  ib_free_fatal             fatal one in ``ECC_LOG``
+                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two errors of one source
+                                  ecc_copy_corr,            checked in one cycle counted as two
+                                  ecc_same_cycle
 Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
                                   ecc_log, slot_sync,       causes of ingress drops, ECC and slot sync, ``irq``
                                   ib_free_fatal,            on a fatal event until its causes are cleared
@@ -313,7 +342,11 @@ SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the in
                                   ecc_arrays,               middle-buffer descriptors, group table entries, the
                                   ob_link_ecc, ob_free_ecc, link, free-list and second-copy arrays of the input
                                   word_ecc_single,          and middle buffers, and the link array and free list
-                                  word_ecc_double           of the output buffers
+                                  word_ecc_double,          of the output buffers
+                                  ecc_copy_corr
+Second copy of a descriptor       ecc_copy_corr,            an uncorrectable descriptor handled from a corrected
+                                  ecc_arrays                second copy in an input and a middle buffer, and no
+                                                            event from a second copy under an intact descriptor
 Error injection                   inject_refused            ``pslverr`` for an array that the target does not have
                                                             and for an unknown target, and no injection armed by
                                                             a refused write

@@ -65,6 +65,12 @@ namespace tb {
 void test_ib_ring_laps(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_ecc.cpp
+namespace tb {
+void test_ecc_copy_corr(Env& env);
+void test_ecc_same_cycle(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -969,6 +975,8 @@ const TestEntry kTests[] = {
     {"core_reset_response", tb::test_core_reset_response, 148},
     {"group_ecc_rate", tb::test_group_ecc_rate, 147},
     {"ib_ring_laps", tb::test_ib_ring_laps, 146},
+    {"ecc_copy_corr", tb::test_ecc_copy_corr, 149},
+    {"ecc_same_cycle", tb::test_ecc_same_cycle, 150},
 };
 
 }  // namespace

@@ -498,13 +498,6 @@ its layout is not complete (see the `make pnr` line).
   event per cycle from a count that saturates at 15, so 16 lookups per slot
   of corrected entries raised `CNT_ECC_CORR` by 731 for 960 errors (R4-4).
   Findings R4-5 to R4-7 of that section are open as well.
-- In `ecc_arrays` the second-copy injections of the input and middle
-  buffers raise no event of their own, because a buffer checks the second
-  copy only when the descriptor is uncorrectable. The events counted in
-  those windows most likely come from the free-list injection before them,
-  and no test flips one bit of a second copy together with an
-  uncorrectable descriptor, so the correction of a second copy is not
-  tested in either buffer.
 - The netlist tests were last run on commit fcefb63, before the change of
   the input buffer's link injection arm (9c8a875). `make gate-reset` runs in
   Icarus, which has no `bind`, so the register-file access checker is not in
