@@ -65,8 +65,8 @@ SYN_TAG     = $(SYN_BUILD)/$(SYN_TOP)_$(SYN_SIZE)
 
 # Synthesis takes only the clock period from the SDC, so the port delays
 # are left out of the digest.
-# $(call syn_digest,module,hierarchical,black boxes)
-syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(SYN_SIZE).f --top $(1) syn/config.mk && \
+# $(call syn_digest,module,hierarchical,black boxes[,size]), size SYN_SIZE if not given
+syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(or $(4),$(SYN_SIZE)).f --top $(1) syn/config.mk && \
                echo "clock period $$(sed -n 's/^set clk_period *//p' syn/constraints.sdc)" && \
                echo "options SYNTH_HIERARCHICAL=$(2) SYNTH_BLACKBOXES=$(3)"; }
 

@@ -34,6 +34,12 @@ GATE_CHECKS    := dv/gate/jx_gate_regfile_check.v
 # synthesized on its own and jx_top is synthesized with the units as black
 # boxes. The netlist is their join (join_netlist of syn/syn.mk), with one
 # module per unit.
+#
+# As in synth-top, <design>_reduced_rtl.txt beside each part records its
+# source digest (syn_digest of syn/syn.mk), and a part whose digest is
+# unchanged is reused. The digest is written only after a synthesis
+# succeeds, and a changed part is cleaned first, because the flow's own
+# make rules would otherwise keep a stale netlist.
 GATE_UNITS   := $(JX_UNITS)
 GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_$(PNR_SIZE)/base/1_2_yosys.v)
 
@@ -42,16 +48,31 @@ GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_
 gate-netlist:
 	@mkdir -p $(GATE_SYN)
 	@rm -f $(GATE_NETLIST)
-	@for unit in $(GATE_UNITS); do \
-	   echo "=== synth $$unit"; \
-	   $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
-	     $(GATE_SYN)/results/asap7/$${unit}_$(PNR_SIZE)/base/1_2_yosys.v \
-	     > $(GATE_SYN)/$$unit.log 2>&1 || { tail -20 $(GATE_SYN)/$$unit.log; exit 1; }; \
-	 done
-	@echo "=== synth jx_top"
-	@$(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=jx_top \
-	   SYNTH_BLACKBOXES="$(GATE_UNITS)" $(GATE_SYN)/results/asap7/jx_top_$(PNR_SIZE)/base/1_2_yosys.v \
-	   > $(GATE_SYN)/jx_top.log 2>&1 || { tail -20 $(GATE_SYN)/jx_top.log; exit 1; }
+	@synth_part() { \
+	   design=$$1; \
+	   blackboxes=$$2; \
+	   tag=$(GATE_SYN)/$${design}_$(PNR_SIZE); \
+	   netlist=$(GATE_SYN)/results/asap7/$${design}_$(PNR_SIZE)/base/1_2_yosys.v; \
+	   $(call syn_digest,$$design,0,$$blackboxes,$(PNR_SIZE)) > $${tag}_rtl.next || return 1; \
+	   if [ -s $$netlist ] && cmp -s $${tag}_rtl.next $${tag}_rtl.txt; then \
+	     echo "=== reuse $$design"; rm -f $${tag}_rtl.next; return 0; \
+	   fi; \
+	   rm -f $${tag}_rtl.txt; \
+	   begin=$$(date +%s); \
+	   orfs_part() { \
+	     $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$design \
+	       SYNTH_BLACKBOXES="$$blackboxes" "$$@"; \
+	   }; \
+	   orfs_part clean_synth > $(GATE_SYN)/$$design.log 2>&1 && \
+	   orfs_part $$netlist >> $(GATE_SYN)/$$design.log 2>&1 || \
+	     { tail -20 $(GATE_SYN)/$$design.log; return 1; }; \
+	   mv $${tag}_rtl.next $${tag}_rtl.txt; \
+	   echo "=== synth $$design ($$(( $$(date +%s) - begin )) s)"; \
+	 }; \
+	 for unit in $(GATE_UNITS); do \
+	   synth_part $$unit "" || exit 1; \
+	 done; \
+	 synth_part jx_top "$(GATE_UNITS)" || exit 1
 	@$(call join_netlist,$(GATE_PARTS),$(GATE_NETLIST).joined)
 	@for ram in $(GATE_RAM_MODS); do \
 	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).joined); \
