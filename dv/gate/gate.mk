@@ -24,7 +24,8 @@ GATE_SEQ_VLT   := $(GATE_CELL_DIR)/dff.v dv/gate/jx_gate_cells.v
 GATE_SEQ_IVL   := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELL_DIR)/empty.v
 GATE_RAMS      := syn/fakeram7_128x64.v syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v
 GATE_RAM_MODS  := $(basename $(notdir $(GATE_RAMS)))
-# Access rule of the register-file macros, bound to every instance
+# Access rule of the register-file macros, bound to every instance. The
+# fakeram7 rules need X and run in gate-reset only.
 GATE_CHECKS    := dv/gate/jx_gate_regfile_check.v
 
 # ----------------------------------------------------------------------------
@@ -215,9 +216,48 @@ gate-profile: $(GATE_SYN)/results/asap7/$(GATE_UNIT)_$(PNR_SIZE)/base/1_2_yosys.
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
 # ----------------------------------------------------------------------------
-gate-reset: $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v $(GATE_RAMS)
+# Icarus has no bind, so each RAM model is copied into the build folder with
+# its access checker placed inside, and the checkers start with the
+# testbench's output checks late in reset. Before the netlist is compiled,
+# the checkers run on a small case with one violation of each rule, and
+# must report exactly these four.
+GATE_IVL_DIR    := $(GATE_BUILD)/ivl
+GATE_IVL_RAMS   := $(addprefix $(GATE_IVL_DIR)/,$(notdir $(GATE_RAMS)))
+GATE_IVL_CHECKS := dv/gate/jx_gate_regfile_check.v dv/gate/jx_gate_sram_check.v
+GATE_IVL_FLAGS  := -g2012 -DJX_GATE_PORTS=$(GATE_PORTS)
+GATE_SELFTEST   := dv/gate/jx_gate_check_selftest_tb.v
+GATE_FIRES      := "register-file read of address 9 while it is written" \
+                   "fakeram enable unknown" \
+                   "fakeram write enable unknown while enabled" \
+                   "fakeram address"
+
+$(GATE_IVL_DIR)/%.v: syn/%.v dv/gate/gate_ivl_model.awk
+	mkdir -p $(@D)
+	awk -f dv/gate/gate_ivl_model.awk $< > $@ || { rm -f $@; exit 1; }
+
+.PHONY: gate-check-selftest
+
+gate-check-selftest: $(GATE_IVL_RAMS) $(GATE_IVL_CHECKS) $(GATE_SELFTEST)
+	iverilog $(GATE_IVL_FLAGS) -DJX_GATE_CHECK_ON=jx_gate_check_selftest_tb.checks_on \
+	  -s jx_gate_check_selftest_tb -o $(GATE_BUILD)/selftest.vvp $(GATE_IVL_RAMS) $(GATE_IVL_CHECKS) $(GATE_SELFTEST)
+	vvp -n $(GATE_BUILD)/selftest.vvp > $(GATE_BUILD)/selftest.log 2>&1
+	@grep -q '^violations done' $(GATE_BUILD)/selftest.log || { echo "FAIL the checker self-test did not finish"; exit 1; }
+	@for message in $(GATE_FIRES); do \
+	   count=$$(grep -c -F ": $$message" $(GATE_BUILD)/selftest.log); \
+	   [ "$$count" -eq 1 ] || { echo "FAIL '$$message' reported $$count times by the checker self-test"; exit 1; }; \
+	 done
+	@count=$$(grep -c '^ERROR' $(GATE_BUILD)/selftest.log); \
+	 [ "$$count" -eq 4 ] || { echo "FAIL $$count reports in the checker self-test, expected 4"; exit 1; }
+	@echo "PASS the macro access checkers report each violation of the self-test once"
+
+gate-reset: gate-check-selftest $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v
 	mkdir -p $(GATE_BUILD)
-	iverilog -g2005 -DJX_GATE_PORTS=$(GATE_PORTS) -s jx_gate_reset_tb -o $(GATE_BUILD)/reset.vvp \
-	  $(GATE_COMB) $(GATE_SEQ_IVL) $(GATE_RAMS) $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v
-	vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log
-	@grep -q '^PASS' $(GATE_BUILD)/reset.log
+	iverilog $(GATE_IVL_FLAGS) -DJX_GATE_CHECK_ON=jx_gate_reset_tb.checks_on -s jx_gate_reset_tb \
+	  -o $(GATE_BUILD)/reset.vvp $(GATE_COMB) $(GATE_SEQ_IVL) $(GATE_IVL_RAMS) $(GATE_IVL_CHECKS) \
+	  $(GATE_NETLIST) dv/gate/jx_gate_reset_tb.v
+	vvp -n $(GATE_BUILD)/reset.vvp > $(GATE_BUILD)/reset.log 2>&1
+	@grep -A1 -m 10 '^ERROR' $(GATE_BUILD)/reset.log; grep -E '^(PASS|FAIL)' $(GATE_BUILD)/reset.log; \
+	 grep -q '^PASS' $(GATE_BUILD)/reset.log || exit 1; \
+	 fired=$$(grep -c '^ERROR' $(GATE_BUILD)/reset.log); \
+	 [ "$$fired" -eq 0 ] || { echo "FAIL $$fired macro access reports in $(GATE_BUILD)/reset.log"; exit 1; }; \
+	 echo "PASS no macro access report in $(GATE_BUILD)/reset.log"

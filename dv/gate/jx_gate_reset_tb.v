@@ -19,6 +19,9 @@ module jx_gate_reset_tb;
   reg rst_n = 1'b0;
   reg presetn = 1'b0;
 
+  // Start of the macro access checkers (JX_GATE_CHECK_ON)
+  reg checks_on = 1'b0;
+
   always #0.833 clk = ~clk;
   always #5.003 pclk = ~pclk;
 
@@ -100,6 +103,7 @@ module jx_gate_reset_tb;
     repeat (RESET_CYCLES) @(posedge clk);
 
     // Late in reset, after the synchronizers have settled
+    checks_on = 1'b1;
     repeat (4) begin
       @(negedge clk);
       check_known("in reset");
