@@ -147,11 +147,15 @@ unit input arrives 500 ps after the clock (input delay 500 ps), which leaves
 100 ps for the wire and the small OR of the head reports at the top level.
 Every unit output comes from a flop, the corrected cell words of the three
 buffers (`rd_word*`, `dl_word*` and `eg_word*`) included, so these budgets
-hold for every port. doc/architecture.rst section 2.4 gives the rule. `make synth` writes the
-worst slack to build/syn/<unit>_full_slack.txt and lists in
-build/syn/<unit>_full_budget.txt every output port that misses its budget or
-is reached from an input through logic alone. It fails on negative slack or
-on a list that is not empty. Every row below has an empty list. The results
+hold for every port. doc/architecture.rst section 2.4 gives the rule. `make synth` writes the worst setup and hold slack to
+build/syn/<unit>_full_slack.txt and lists in build/syn/<unit>_full_budget.txt,
+with its setup and hold slack, every output port that misses its budget or
+its minimum delay or is reached from an input through logic. Feed-throughs
+are found in the netlist, so one that the SDC declares false (the reset gate
+of `m_axis_tvalid` and `s_axis_tready`) is listed as well, marked `false`
+with its slack once the exception is lifted, and is not counted. The target
+fails on negative setup slack, on a counted row and on a missing report
+line. No row below has a counted row. The results
 are listed in the following table.
 
 | unit | worst setup slack (ps) | standard cells | RAM macros | budget list | measured by |
@@ -168,6 +172,23 @@ are listed in the following table.
 | jx_ctrl | +264.4 | 32,282 | 0 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
 | jx_cong | +300.8 | 15,235 | 0 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
 | jx_slot_timer | +212.0 | 308 | 0 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
+
+Three units were timed again with the hold figures, with the setup slack and
+cell counts of the table above. Their results are listed in the following
+table.
+
+| unit | worst hold slack (ps) | false rows | measured by |
+|---|---|---|---|
+| jx_slot_timer | +47.8 | none | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
+| jx_ingress | +47.8 | `s_axis_tready` from `rst`, -230.9 ps setup, +112.6 ps hold | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
+| jx_egress | +47.8 | `m_axis_tvalid` from `rst`, -327.8 ps setup, +184.0 ps hold | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+
+The ECC event counts of the input and middle buffers (doc/architecture.rst
+section 14) changed both units after the table above was measured. On that
+RTL `make synth SYN_SIZE=full` gave +20.6 ps for jx_ibm (41,929 cells, sc_phase
+to the macro address of bank 2, a path the change did not touch, which gave
++53.0 ps on commit 03de685 in the same run conditions), +41.1 ps for jx_mid_buf
+and +264.4 ps for jx_ctrl (32,814 cells).
 
 Under the budgets four units needed changes. The egress now drives its AXI
 outputs and `ob_req` from flops, the ingress registers `s_axis_tready` and its
@@ -230,6 +251,29 @@ injection arm (9c8a875), and its results are listed in the table below.
 | peak memory and run time of the timing run | 9,654 MB, 3 min 50 s |
 | synthesis of all 13 parts | about 46 minutes, jx_alloc the longest (16 minutes, 1.9 GB) |
 
+The reduced jx_top was timed in the same way by `make synth-top
+SYN_SIZE=reduced SYN_CORES=2` on commit 5598cb2, whose RTL is that of
+03de685. The run also times the release of the core reset from its
+synchronizer to the `rst` input of every unit, against the 500 ps input
+budget of the unit runs, and on to every flop behind it. Its paths to the
+reset-gated valid and ready outputs are reported on their own line and not
+counted, because syn/constraints.sdc declares them false. The results are
+listed in the table below.
+
+| figure | value |
+|---|---|
+| standard cells and macros | 491,954, of them 476 RAM macros |
+| worst setup slack, clk | +266.4 ps (`out_valid_reg` of an egress to `m_axis_tvalid`) |
+| total negative slack and failing endpoints, clk | 0.0 ps, 0 |
+| worst setup slack, pclk | +6,740.0 ps |
+| release of the core reset at the unit `rst` inputs | 317.0 ps after the clock, +183.0 ps against the 500 ps input budget, 474.6 ps slew, one INVx1 for 82 loads in 27 units |
+| worst setup slack of the release to every flop behind it | +649.7 ps (in an output buffer), 0 failing endpoints |
+| release to the 8 reset-gated outputs, declared false | -231.6 ps |
+| peak memory and run time of the timing run | 1,766 MB, 1 min 55 s |
+| synthesis of all 13 parts and timing | 14 min 31 s, peak 1,753 MB in the timing run |
+
+The full-size run above was made before the release was timed.
+
 The timing run needs about 10 GB free, and `SYN_STA_MEM_GB` (12 by default)
 stops it before the machine swaps. An earlier flat synthesis of the whole
 jx_top (`make synth SYN_TOP=jx_top`), made before the register files, was
@@ -250,9 +294,10 @@ unit's own flops (`-reference_pin`). The minimum delays are one budget. A
 driving unit holds its outputs for 40 ps after its clock arrives (minimum
 output delay -40 ps), and a receiving unit assumes the same (minimum input
 delay 40 ps). The maximum delays follow the port budgets of the synthesis
-section below. The rows of this table up to commit a8eb416 were laid out
-under the earlier maximum delays of 500 ps on both sides, and have not been
-laid out again under the budgets. The earlier
+section below. The rows of this table on commits e39a133 and a8eb416 were laid
+out under the earlier maximum delays of 500 ps on both sides, and have not
+been laid out again under the budgets. jx_slot_timer was laid out again
+under the budgets on commit 03de685, in 12 minutes. The earlier
 constraints took a 50 ps minimum input delay from the ideal clock edge, so
 after clock tree synthesis every input path had to cover the unit's whole
 insertion delay (125 to 150 ps at WC in jx_matcher and 229 to 261 ps in
@@ -294,7 +339,7 @@ the budget and the cap of the present threshold.
 
 | unit | commit | standard cells | macros | cell area (um2) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | router DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|
-| jx_slot_timer | e39a133 | 329 | 0 | 41.8 | +795.9 / +49.5 | +994.8 / +20.8 | 0 | 0 |
+| jx_slot_timer | 03de685 | 330 | 0 | 41.8 | +175.2 / +46.3 | +300.3 / +21.1 | 0 | 0 |
 | jx_matcher | e39a133 | 4,605 | 0 | 594.3 | +343.8 / +56.1 | +505.3 / +32.1 | 0 | 0 |
 | jx_group_table | e39a133 | 1,819 | 8 | 27,308.1 | +201.2 / +85.3 | +449.3 / +20.3 | 0 | 0 |
 | jx_ctrl | cd2349d | 10,600 | 0 | 1,673.1 | +181.7 / +49.8 | +297.3 / +18.6 | 0 | 0 |
@@ -361,16 +406,27 @@ not finish either, because its small memories are built from flip-flops
 (each is below the 4,096-bit limit for a RAM macro). `make gate-netlist`
 therefore synthesizes each of the 12 units on its own, and jx_top with the
 units as black boxes, and concatenates the 13 netlists into one hierarchical
-netlist. On commit fcefb63 it holds 487,282 standard cells and 476 macros,
-36 of them fakeregfile_128x64, counting every unit instance, and took 10
-minutes with `SYN_CORES=2`. The target fails on a missing unit netlist, on
+netlist. On commit 03de685 it holds 491,478 standard cells and 476 macros,
+432 of them fakeram7_128x64, 8 fakeram7_2048x39 and 36 fakeregfile_128x64,
+counting every unit instance, and took 14 minutes with `SYN_CORES=2` beside
+other work. The target fails on a missing unit netlist, on
 a module set other than the 12 units and jx_top, and on a RAM model without
-an instance. The netlist tests have two parts, as follows.
+an instance.
+
+As in `make synth-top`, each part is kept with its digest (`syn_digest` of
+syn/syn.mk), which covers the sources the part reaches, the defines of the
+file list, syn/config.mk, the clock period and the synthesis options, and a
+part whose digest is unchanged is reused. On commit 03de685 a second `make
+gate-netlist` with nothing changed reused all 13 parts in 7 s and wrote the
+same netlist. After a comment-only change in jx_mid_buf it synthesized
+jx_mid_buf and jx_top again in 113 s. The digest does not cover the flow and
+its tools, so build/gate/syn must be removed after a flow update. The
+netlist tests have two parts, as follows.
 
 | target | what it runs | checks kept |
 |---|---|---|
 | `make gate-tb` | the 23 top-level tests of `GATE_TESTS` whose checks need only the ports, `unicast` and `multicast` among them, in Verilator at 4 ports | cell data, exactly-once delivery within the fanout, per-flow order, downstream credits, the port counters read over APB, each cell's ingress verdict from the switch model, and no read of a register-file address in the cycle it is written (a checker bound to every fakeregfile_128x64) |
-| `make gate-reset` | an Icarus testbench that starts from X, holds both resets for 64 cycles and runs 2,000 cycles after release | every control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, xoff, pready, pslverr, irq) known in late reset and in every cycle after it |
+| `make gate-reset` | an Icarus testbench that starts from X, holds both resets for 64 cycles and runs 2,000 cycles after release, after a self-test of the macro checkers | every control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, xoff, pready, pslverr, irq) known in late reset and in every cycle after it, and from late reset on, no read of a register-file address in the cycle it is written, no unknown enable at any fakeram7, and no unknown write enable or address at an enabled fakeram7 |
 
 A netlist has no internal signals, so the gate-level build leaves out the
 scheduling monitor and the bound SVA checkers, and the harness runs on its
@@ -379,6 +435,18 @@ the idle credit check, the XOFF timing check and the EG_CREDIT load timing
 need the monitor and are not run there. `make gate-rtl` runs the same
 harness and tests on the reduced RTL, so that a failure can be placed in the
 netlist or in the harness. All 23 tests pass it on commit fcefb63.
+
+Icarus has no `bind`, so `make gate-reset` copies each RAM model of syn/
+into build/gate/ivl with its checker instantiated inside
+(dv/gate/gate_ivl_model.awk), and the checkers start with the output checks
+late in reset. The fakeram7 checker (dv/gate/jx_gate_sram_check.v) holds the
+rules that the model itself makes necessary, because its if statements and
+its array index hide an unknown enable, write enable or address instead of
+passing it on. The rules need X, so they are not part of `make gate-tb`,
+where Verilator has two states. Before the netlist is compiled, the target
+runs the checkers on a small case (dv/gate/jx_gate_check_selftest_tb.v) with
+legal accesses and one violation of each rule, and fails unless each
+violation is reported exactly once and nothing else is reported.
 
 The Verilator build of `make gate-tb` verilates each unit netlist on its own
 as a hierarchical block (`hier_block` and `--hierarchical`), so each per-port
@@ -405,6 +473,9 @@ rtl/ the netlist was synthesized from with `make gate-netlist`.
 
 | target | result | commit |
 |---|---|---|
+| `make gate-tb` | pass, the 23 tests of `GATE_TESTS`, `unicast` in 6,297 cycles (3 s) and `multicast` in 11,835 cycles (6 s), `tput_uniform` 0.9997 and `tput_two_ports` 0.9993 with no drop, `bcast_skew` 0 cycles over 40 cells, after a build of 21 minutes beside other work | 03de685 |
+| `make gate-reset` | fail, 27 control outputs known in all 2,004 checks after 64 reset cycles and each of the 4 self-test violations reported once, but 72,976 macro access reports on the netlist, 71,676 of them an unknown enable at the cell-store macros of two middle buffers and all four outputs and 1,300 a register-file read during a write in the output lists (28 minutes with the Icarus compile) | 03de685 |
+| `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,914, after a build of 9 minutes | 03de685 |
 | `make gate-tb` | pass, the 23 tests of `GATE_TESTS` with the cycle counts of `make gate-rtl`, `unicast` in 6,297 cycles (3 s) and `multicast` in 11,835 cycles (6 s), after a build of 8 minutes (7.5 in Verilator) | fcefb63 |
 | `make gate-reset` | pass, 27 control outputs known in all 2,004 checks after 64 reset cycles (13 minutes with the Icarus compile) | fcefb63 |
 | `make gate-fault` | pass, `unicast` fails on the faulty netlist with 40 errors, the first "data differs in beat 0" at egress port 0 in cycle 4,914, after a build of 8 minutes | fcefb63 |
@@ -458,14 +529,15 @@ its layout is not complete (see the `make pnr` line).
   budgets are `reserve_ok` of the middle buffer (+26.1 ps), sc_phase to the
   macro address of the input buffer (+37.0 ps) and `eg_avail` of the output
   buffer (+73.8 ps). No unit of the full build has been timed after
-  placement, and the whole-design run was not repeated after the change of
-  the input buffer's link injection arm.
+  placement, and the full-size whole-design run was not repeated after the
+  change of the input buffer's link injection arm and the ECC event counts,
+  nor with the timing of the core reset release that it now includes.
 - The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
-  netlist of `make gate-netlist` has about 780,000 cells, but the whole
-  reduced jx_top has not been timed (`make synth-top` was run at full size
-  only).
+  netlist of `make gate-netlist` has about 490,000 cells, and it is timed
+  whole by `make synth-top SYN_SIZE=reduced` (+266.4 ps on commit 5598cb2),
+  with ideal clocks and no wires.
 - `make pnr` has not laid out every unit of the reduced build, so no
   release is tagged. jx_ingress (commit 729d0ba) and jx_mid_buf (commit
   fcefb63, second attempt) meet every figure under the port budgets, and
@@ -483,13 +555,26 @@ its layout is not complete (see the `make pnr` line).
   not been laid out with their register files. The first layout of
   jx_output passed clock tree synthesis with 765 hold buffers and was
   stopped before routing.
-- Three findings of the review of the list register files, port budgets and
+- Two findings of the review of the list register files, port budgets and
   registered outputs are open (doc/design_review.rst section 4). The minimum
-  port delays leave no margin for clock skew between two units (R3-7). Two
-  errors that one input or middle buffer checks in the same cycle raise one
-  event, so `CNT_ECC_CORR` or `CNT_ECC_UNCORR` counts one of them (R3-8).
-  The release of the core reset from its synchronizer to every unit is
-  declared false and timed nowhere (R3-9).
+  port delays leave no margin for clock skew between two units (R3-7). The
+  release of the core reset is timed only before placement with ideal
+  wires. One INVx1 of the jx_top netlist drives the `rst` input of every
+  unit, because jx_top is synthesized with the units as black boxes, and no
+  layout of jx_top buffers it. At 4 ports it meets the 500 ps budget
+  (317.0 ps, `make synth-top SYN_SIZE=reduced`), and it has not been timed
+  at 16 ports, where about 274 loads share that net (R3-9).
+- An ECC error of an input or middle buffer is reported as a count of the
+  errors found in the cycle (R3-8, fixed). The output buffer raises both its
+  uncorrectable and its fatal pulse for one broken list entry, so a word
+  error and a broken-list entry of one output in the same cycle still count
+  once. In jx_ibm the flop behind the corrected-event count has +50.6 ps
+  before placement (it had +120.0 ps before the count), below the +128.5 ps
+  of `rd_word`, so a late macro clock in layout would reach it first.
+  `ecc_same_cycle` tests only corrected pairs, and after the input-buffer
+  case of `ecc_copy_corr` the switch model cannot follow the lost cell, so
+  later traffic there is checked by the scoreboard, the counters and the
+  selector model only, as in `ib_desc_loss`.
 - `core_reset_response` fails at both sizes. A core reset that lands while
   a register response crosses to the APB side clears the response, so the
   access completes with `prdata` 0 and no `pslverr` (doc/design_review.rst
@@ -498,13 +583,23 @@ its layout is not complete (see the `make pnr` line).
   event per cycle from a count that saturates at 15, so 16 lookups per slot
   of corrected entries raised `CNT_ECC_CORR` by 731 for 960 errors (R4-4).
   Findings R4-5 to R4-7 of that section are open as well.
-- The netlist tests were last run on commit fcefb63, before the change of
-  the input buffer's link injection arm (9c8a875). `make gate-reset` runs in
-  Icarus, which has no `bind`, so the register-file access checker is not in
-  it. The fakeram7 single-port macros have no access checker in any
-  netlist run. In the port-only runs the harness places the EG_CREDIT load
-  edge itself, so a netlist that loads at another edge is caught only when
-  credits are in flight.
+- The netlist tests were last run on commit 03de685, before the ECC event
+  counts of the input and middle buffers and the later changes. On that
+  netlist `make gate-reset` fails. Three bits of the VOQ counters in the
+  jx_matcher netlist (`count_reg[1][13]`, `count_reg[1][23]` and
+  `count_reg[4][13]`) take their synchronous reset through logic of the
+  form Q & ~Q, which is 0 in hardware but stays X in Icarus. The X reaches
+  the grants of middle buffers 0 and 2 and from there the cell-store
+  enables of the middle and output buffers and the output lists, where the
+  macro checkers report it. The reduced RTL with the same models and
+  checkers gives no report, and holding those three flop inputs at 0 in
+  reset removed every report in a diagnostic run. The control outputs are
+  known in every check. The fakeram7 rules are checked only in this run,
+  which sends no traffic, because Verilator has two states, and the
+  register-file rule does not catch an unknown write enable while the read
+  enable is low. In the port-only runs the harness places the EG_CREDIT
+  load edge itself, so a netlist that loads at another edge is caught only
+  when credits are in flight.
 - The netlist tests compare with the model at the ports only. A netlist has
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
@@ -543,13 +638,11 @@ its layout is not complete (see the `make pnr` line).
   expected-number broadcast. One of its planted-fault runs (a freed slot
   returned to the shared pool before the reserve) reported a liveness
   violation that could not be confirmed by hand.
-- `make synth` lists output ports that miss their budget or are reached
-  from an input through logic, but a path that the SDC declares false (the
-  reset gate of `m_axis_tvalid` and `s_axis_tready`) never reaches that
-  list, and only setup is checked there, not hold.
 - `desc_reserve` (R2-2) passes at 16 ports with its own seed and seeds 1
-  to 13, and at 4 ports with its own seed and 59 of the seeds 1 to 60. With
-  seed 28 at 4 ports the destroyed copy takes the reserved slot after 125
-  of the 126 later copies, with a high-class copy of a sweep to every
-  output in the last shared slot of the output (doc/design_review.rst
-  section 3).
+  to 20, and at 4 ports with its own seed and seeds 1 to 100. A seed other
+  than the test's own is given as `+seed=N`, because `TB_SEED` sets only the
+  simulator seed. Near the end, 20 of the 101 runs at 4 ports still sent one
+  sweep to every output, because no input was free to send the leading
+  cell, and that sweep's copy for the output could take the last shared
+  slot. The test then fails and names the high-class copies held in the
+  shared slots (doc/design_review.rst section 3).
