@@ -54,6 +54,11 @@ void test_word_ecc_single(Env& env);
 void test_word_ecc_double(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_stress.cpp
+namespace tb {
+void test_stress_backpressure(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -955,6 +960,7 @@ const TestEntry kTests[] = {
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
     {"word_ecc_single", tb::test_word_ecc_single, 144},
     {"word_ecc_double", tb::test_word_ecc_double, 145},
+    {"stress_backpressure", tb::test_stress_backpressure, 146},
 };
 
 }  // namespace

@@ -21,6 +21,7 @@ TB_MODEL_DIR ?= dv/model
 TB_SRCS      := dv/tb/jx_tb_main.cpp dv/tb/jx_tb_env.cpp dv/tb/jx_tb_test_fault.cpp
 TB_SRCS      += dv/tb/jx_tb_test_release.cpp dv/tb/jx_tb_test_lists.cpp
 TB_SRCS      += dv/tb/jx_tb_backdoor.cpp dv/tb/jx_tb_test_words.cpp
+TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -44,6 +45,7 @@ TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xof
 TB_TESTS     += multi_stall irq_pin reset_ports low_share ecc_arrays ib_desc_loss ib_desc_fatal link_fatal
 TB_TESTS     += inject_refused ob_link_ecc ob_free_ecc ib_free_fatal mb_free_fatal
 TB_TESTS     += word_ecc_single word_ecc_double
+TB_TESTS     += stress_backpressure
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
