@@ -191,9 +191,10 @@ word_ecc_double       As word_ecc_single with two bits of one lane: an input-buf
 stress_backpressure   Every input kept two cells deep in unicast and multicast cells of
                       both classes, with ``m_axis_tready`` low half the time at every
                       egress, three downstream credits per class, XOFF at 3 and 1
-                      cells honored by the line card, and one of four groups at a
-                      time rewritten and committed while the others are looked up,
-                      for at least 36,000 cycles and 10 commits, then a full drain
+                      cells honored by the line card, ageing on at an age limit of
+                      4 SCs, and one of four groups at a time rewritten and
+                      committed while the others are looked up, for at least 36,000
+                      cycles and 10 commits, then a full drain
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word

@@ -59,6 +59,8 @@ void test_stress_backpressure(Env& env) {
   const uint64_t kLoadCycles = 36000;
   const uint64_t kCommits = 10;
   const int kRewriteSlots = 25;
+  const uint32_t kAgeLimit = 4;
+  const int kHoldLimit = 8;
 
   // Balanced groups of FCN 1 to NUM_PORTS-1, broadcast and the rotating set
   std::vector<int> fixed;
@@ -82,7 +84,8 @@ void test_stress_backpressure(Env& env) {
     env.set_group(rot.ids.back(), rot.fanout.back());
   }
 
-  // Scarce credits, tready low half the time and XOFF honored by the line card
+  // Scarce credits, tready low half the time, XOFF honored by the line card
+  // and ageing on
   env.opt.tready_prob = 0.5;
   env.opt.gap_prob = 0.1;
   env.opt.credit_load = 3;
@@ -91,9 +94,21 @@ void test_stress_backpressure(Env& env) {
   env.opt.honor_xoff = true;
   env.opt.allow_admission_drops = true;
   env.opt.watchdog = 60000;
+  env.cfg_age_enable = true;
+  env.cfg_hold_limit = kHoldLimit;
   for (int p = 0; p < kPorts; ++p) env.xoff_thresh[p] = 0x01030103u;
   env.power_on_reset();
   env.configure();
+
+  // Short age limit, because the outputs and not the selector hold the cells
+  // back, and heads rarely wait the reset limit of 256 SCs
+  env.apb_write(kRegAge, kAgeLimit | (static_cast<uint32_t>(kHoldLimit) << 16));
+  uint64_t age_picks = 0;
+#ifdef JX_HAVE_SEL_MODEL
+  env.sc_hook = [&](const ScRecord&) {
+    if (env.have_selector_prediction() && env.selector_prediction().age_pick >= 0) ++age_picks;
+  };
+#endif
 
   // Saturated ingress, half of it multicast and a fifth to the rotating set.
   // The load runs until the last of its commits, because a commit copy takes
@@ -155,6 +170,7 @@ void test_stress_backpressure(Env& env) {
   }
 
   // Every egress released, then a full drain
+  env.sc_hook = nullptr;
   env.opt.tready_prob = 1.0;
   env.drain(400000);
   env.final_checks();
@@ -178,11 +194,16 @@ void test_stress_backpressure(Env& env) {
   std::printf("  group commits %" PRIu64 ", cells to rewritten groups %" PRIu64
               ", ports with XOFF raised and dropped %d of %d\n",
               rot.commits, rot.cells_after_commit, xoff_ports, kPorts);
+  std::printf("  age picks %" PRIu64 ", age holds %" PRIu64 " in %" PRIu64 " runs, longest %d\n", age_picks,
+              env.hold_pulses, env.hold_runs, env.hold_run_max);
   std::printf("  SCs %" PRIu64 ", decisions compared %" PRIu64 ", differing %" PRIu64
               ", model SCs compared %" PRIu64 ", matches checked %" PRIu64 "\n",
               env.sc_seen, env.decisions_compared, env.decisions_skipped, env.model_scs_compared,
               env.matches_checked);
   env.expect(sent[0] > 0 && sent[1] > 0, "a class sent no copy");
+#ifdef JX_HAVE_SEL_MODEL
+  env.expect(age_picks > 0, "no age pick under the short age limit");
+#endif
   env.expect(rot.cells_after_commit > 0, "no cell sent to a rewritten group");
   env.expect(xoff_ports == kPorts, "XOFF did not rise and fall on every port");
   env.expect(env.xoff_state() == 0, "XOFF still raised after the traffic drained");
