@@ -143,7 +143,7 @@ void test_stress_backpressure(Env& env) {
     // a multicast cell when it creates the cell, so the group is kept out of
     // use from before the write until the commit copy has ended.
     if (rot.state == 0 && slot % kRewriteSlots == 0) {
-      rot.retired = static_cast<int>((rot.commits) % kRotating);
+      rot.retired = static_cast<int>(rot.commits % kRotating);
       rot.state = 1;
     } else if (rot.state == 1) {
       auto& list = rot.cells[static_cast<size_t>(rot.retired)];
