@@ -71,6 +71,11 @@ void test_ecc_copy_corr(Env& env);
 void test_ecc_same_cycle(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_stress.cpp
+namespace tb {
+void test_stress_backpressure(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -972,11 +977,12 @@ const TestEntry kTests[] = {
     {"mb_free_fatal", tb::test_mb_free_fatal, 143},
     {"word_ecc_single", tb::test_word_ecc_single, 144},
     {"word_ecc_double", tb::test_word_ecc_double, 145},
-    {"core_reset_response", tb::test_core_reset_response, 148},
+    {"core_reset_response", tb::test_core_reset_response, 146},
     {"group_ecc_rate", tb::test_group_ecc_rate, 147},
     {"ib_ring_laps", tb::test_ib_ring_laps, 146},
-    {"ecc_copy_corr", tb::test_ecc_copy_corr, 149},
-    {"ecc_same_cycle", tb::test_ecc_same_cycle, 150},
+    {"ecc_copy_corr", tb::test_ecc_copy_corr, 146},
+    {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
+    {"stress_backpressure", tb::test_stress_backpressure, 146},
 };
 
 }  // namespace

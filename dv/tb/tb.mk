@@ -24,6 +24,7 @@ TB_SRCS      += dv/tb/jx_tb_backdoor.cpp dv/tb/jx_tb_test_words.cpp
 TB_SRCS      += dv/tb/jx_tb_test_apb.cpp
 TB_SRCS      += dv/tb/jx_tb_test_ring.cpp
 TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
+TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -49,6 +50,7 @@ TB_TESTS     += inject_refused ob_link_ecc ob_free_ecc ib_free_fatal mb_free_fat
 TB_TESTS     += word_ecc_single word_ecc_double
 TB_TESTS     += core_reset_response group_ecc_rate ib_ring_laps
 TB_TESTS     += ecc_copy_corr ecc_same_cycle
+TB_TESTS     += stress_backpressure
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
