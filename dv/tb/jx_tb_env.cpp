@@ -35,8 +35,8 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   next_pclk_ = kPclkHalf + 211;
   top_->clk = 0;
   top_->pclk = 0;
-  top_->rst_n = 0;
-  top_->presetn = 0;
+  top_->rst_n = 1;
+  top_->presetn = 1;
   top_->s_axis_tvalid = 0;
   top_->s_axis_tlast = 0;
   top_->s_axis_tuser = 0;
@@ -48,6 +48,14 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   top_->pwrite = 0;
   top_->paddr = 0;
   top_->pwdata = 0;
+  top_->eval();
+
+  // The reset synchronizers set on the level of rst_n and presetn, but the
+  // simulator acts on an edge only, so both resets fall after the first
+  // evaluation. The synchronized resets are then high before the first clock
+  // edge, as in silicon, and every unit reset stage takes 1 at that edge.
+  top_->rst_n = 0;
+  top_->presetn = 0;
   top_->eval();
 #ifdef JX_HAVE_SEL_MODEL
   sel_model_.reset(new jx::SelectorModel(kPorts));
