@@ -213,16 +213,58 @@ from the decoder cannot meet a budget that also leaves the receiver time to
 write it into its own bank.
 
 The AXI valid and ready outputs of the ports (``m_axis_tvalid`` and
-``s_axis_tready``) are gated with the unit reset, because the core reset
-asserts asynchronously and interface section 12 requires both to be 0 while
-it is asserted. The flops behind the gate are cleared before the reset is
-released, so the path from the reset to these outputs is not timed. Every
-other path from an input or to an output is timed with the budgets above.
+``s_axis_tready``) are gated with the unit reset in the ingress and egress
+ports, and again in ``jx_top`` with the output of the core reset synchronizer
+(section 2.5), because the core reset asserts asynchronously and interface
+section 12 requires both to be 0 while it is asserted. The flops behind the
+gates are cleared before the reset is released, so the path from the reset to
+these outputs is not timed. Every other path from an input or to an output is
+timed with the budgets above.
 
 ``make synth`` checks the rule at the slow corner. It writes every output
 that misses its output delay, and every output that an input reaches through
 logic alone, to ``build/syn/<unit>_<size>_budget.txt``, and it fails when
 that list is not empty or the worst setup slack is negative.
+
+2.5 Core reset
+--------------
+
+``rst_n`` enters ``jx_top`` through the three-flop synchronizer
+``jx_reset_sync``, which sets its flops as soon as ``rst_n`` falls and
+releases on ``clk``. Its output drives the data inputs of the unit reset
+stage, one flop per unit instance (87 at 16 ports, 27 at 4 ports), and each
+stage flop drives the ``rst`` input of its own unit. The release from the
+synchronizer therefore has a full cycle to reach the stage, and each unit
+sees ``rst`` as an ordinary core input from one flop, within the 500 ps
+input budget of section 2.4. The distribution of ``rst`` inside a unit is
+timed by the layout of that unit. The stage flops are kept in synthesis, so
+that they are not merged into one.
+
+Every unit enters and leaves reset one cycle after the synchronizer, and all
+units do so in the same cycle. The gates of ``m_axis_tvalid`` and
+``s_axis_tready`` in ``jx_top`` stay on the synchronizer output, so both
+outputs fall as soon as ``rst_n`` falls. The gates open one cycle before the
+units leave reset, while the flops behind them are still cleared, so the
+release never changes these outputs. The edges of a core reset are listed in
+the table below, counted as ``clk`` edges at which ``rst_n`` is 0 for the
+assertion and at which it is 1 again for the release.
+
+================================  ===================================
+Event                             ``clk`` edge
+================================  ===================================
+valid and ready gated to 0        none, when ``rst_n`` falls
+first edge that resets the units  second edge at which ``rst_n`` is 0
+synchronizer output falls         third edge at which ``rst_n`` is 1
+last edge that resets the units   fourth edge at which ``rst_n`` is 1
+================================  ===================================
+
+The cycle after the last edge that resets the units is the first cycle of
+SC 0 (section 13), so the units take their first step at the fifth edge at
+which ``rst_n`` is 1.
+
+``make synth-top`` times the release from the synchronizer to the stage flops
+with a full cycle and from each stage flop to the ``rst`` input of its unit
+against the input budget.
 
 
 3. Unit Boundaries

@@ -818,11 +818,14 @@ cells of several inputs for one output                      the order between in
 12. Resets
 ==========
 
-No port accepts a transfer while the logic behind it is in reset. While the
-core domain is in reset ``s_axis_tready`` and ``m_axis_tvalid`` are 0,
-``xoff`` and ``irq`` are 0, ``credit_return`` and ``slot_sync`` are ignored,
-and APB accesses fail. While the APB domain is in reset ``pready``,
-``pslverr`` and ``prdata`` stay 0.
+No port accepts a transfer while the logic behind it is in reset. The core
+domain is in reset from the second ``clk`` edge at which ``rst_n`` is 0 to the
+fourth ``clk`` edge at which it is 1 again, and the cycle after that edge is
+the first cycle of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
+the moment ``rst_n`` falls until the core domain has left reset. While the
+core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
+``slot_sync`` are ignored, and APB accesses fail. While the APB domain is in
+reset ``pready``, ``pslverr`` and ``prdata`` stay 0.
 
 12.1 Core reset alone
 ---------------------
@@ -848,9 +851,9 @@ it.
 ======  ===============================================================================
 Edge    Definition
 ======  ===============================================================================
-``A``   first ``clk`` edge at which ``rst_n`` is 0
+``A``   second ``clk`` edge at which ``rst_n`` is 0
 ``F``   third ``pclk`` edge after ``A``
-``E``   sixth ``clk`` edge at which ``rst_n`` is 1 again
+``E``   seventh ``clk`` edge at which ``rst_n`` is 1 again
 ``L``   second ``pclk`` edge after ``E``
 ======  ===============================================================================
 
@@ -865,19 +868,19 @@ that reason can be a shadow write or a commit.
 
 ``E`` holds when ``rst_n`` stays 0 for at least 4 ``pclk`` cycles. After a
 shorter pulse the core leaves its reset state 3 ``clk`` cycles after the APB
-side has seen the pulse, so ``E`` can come later. ``E`` lies 5 to 6 ``clk``
+side has seen the pulse, so ``E`` can come later. ``E`` lies 6 to 7 ``clk``
 cycles after the release, and the first edge after ``L`` lies 2 to 3
 ``pclk`` cycles after ``E``. The time from the release of ``rst_n`` to the
 first ``pclk`` edge at which a setup cycle can end with a working access is
-therefore 5 to 6 ``clk`` plus 2 to 3 ``pclk`` cycles, for any clock ratio. The
+therefore 6 to 7 ``clk`` plus 2 to 3 ``pclk`` cycles, for any clock ratio. The
 table below gives it for the ratios of section 8.1.
 
 ===========  ==================
 pclk period  time after release
 ===========  ==================
-10 ns        28.3 to 40 ns
-5 ns         18.3 to 25 ns
-3.6 ns       15.5 to 20.8 ns
+10 ns        30 to 41.7 ns
+5 ns         20 to 26.7 ns
+3.6 ns       17.2 to 22.5 ns
 ===========  ==================
 
 In a simulation with ideal clocks the rule is exact. In silicon a

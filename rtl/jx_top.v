@@ -77,6 +77,48 @@ module jx_top (
       .rst_sync   (prst)
   );
 
+  // --------------------------------------------------------------------------
+  // Unit reset stage
+  // --------------------------------------------------------------------------
+  // Every unit takes rst from a flop of its own, so the release has a full
+  // cycle from the synchronizer to this stage. The flops are kept, because
+  // synthesis would otherwise merge them into one.
+  localparam integer RST_SLOT_TIMER = 0;
+  localparam integer RST_CTRL = 1;
+  localparam integer RST_GROUP_TABLE = 2;
+  localparam integer RST_CONG = 3;
+  localparam integer RST_COPY_SEL = 4;
+  localparam integer RST_ALLOC = 5;
+  localparam integer RST_MATCHER = 6;
+  localparam integer RST_INGRESS = 7;
+  localparam integer RST_IBM = RST_INGRESS + P;
+  localparam integer RST_MID_BUF = RST_IBM + P;
+  localparam integer RST_OUTPUT = RST_MID_BUF + P;
+  localparam integer RST_EGRESS = RST_OUTPUT + P;
+  localparam integer UNIT_RESETS = RST_EGRESS + P;
+
+  reg [UNIT_RESETS-1:0] unit_rst_reg;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < UNIT_RESETS; gr = gr + 1) begin : g_unit_rst
+      (* keep *)
+      always @(posedge clk) unit_rst_reg[gr] <= rst;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // AXI handshake gates
+  // --------------------------------------------------------------------------
+  // Ready and valid must fall as soon as rst_n asserts, a cycle before the
+  // units follow, so they are gated with the synchronizer output. The units
+  // are still in reset in the cycle in which the gates open.
+  wire [P-1:0] ingress_tready;
+  wire [P-1:0] egress_tvalid;
+
+  assign s_axis_tready = ingress_tready & ~{P{rst}};
+  assign m_axis_tvalid = egress_tvalid & ~{P{rst}};
+
   // ==========================================================================
   // Interconnect
   // ==========================================================================
@@ -256,7 +298,7 @@ module jx_top (
   // ==========================================================================
   jx_slot_timer u_slot_timer (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (unit_rst_reg[RST_SLOT_TIMER]),
       .slot_sync_async  (slot_sync),
       .cfg_lock_req     (cfg_lock_req),
       .cfg_auto_realign (cfg_auto_realign),
@@ -283,7 +325,7 @@ module jx_top (
       .pready             (pready),
       .pslverr            (pslverr),
       .clk                (clk),
-      .rst                (rst),
+      .rst                (unit_rst_reg[RST_CTRL]),
       .irq                (irq),
       .cfg_port_enable    (cfg_port_enable),
       .cfg_class_map      (cfg_class_map),
@@ -353,7 +395,7 @@ module jx_top (
   // ==========================================================================
   jx_group_table u_group_table (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (unit_rst_reg[RST_GROUP_TABLE]),
       .sc_start      (sc_start),
       .slot_start    (slot_start),
       .lk_valid      (lk_valid),
@@ -381,7 +423,7 @@ module jx_top (
 
   jx_cong u_cong (
       .clk       (clk),
-      .rst       (rst),
+      .rst       (unit_rst_reg[RST_CONG]),
       .sc_start  (sc_start),
       .cfg_shift (cfg_cong_shift),
       .adm_valid (ib_enq_valid),
@@ -401,10 +443,10 @@ module jx_top (
 
       jx_ingress u_ingress (
           .clk                (clk),
-          .rst                (rst),
+          .rst                (unit_rst_reg[RST_INGRESS+gp]),
           .s_axis_tdata       (s_axis_tdata[gp*`JX_AXI_W+:`JX_AXI_W]),
           .s_axis_tvalid      (s_axis_tvalid[gp]),
-          .s_axis_tready      (s_axis_tready[gp]),
+          .s_axis_tready      (ingress_tready[gp]),
           .s_axis_tlast       (s_axis_tlast[gp]),
           .s_axis_tuser       (s_axis_tuser[gp]),
           .cfg_enable         (cfg_port_enable[gp]),
@@ -447,7 +489,7 @@ module jx_top (
 
       jx_ibm u_ibm (
           .clk           (clk),
-          .rst           (rst),
+          .rst           (unit_rst_reg[RST_IBM+gp]),
           .sc_start      (sc_start),
           .sc_phase      (sc_phase),
           .sc_count      (sc_count),
@@ -495,7 +537,7 @@ module jx_top (
   // ==========================================================================
   jx_copy_sel u_copy_sel (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (unit_rst_reg[RST_COPY_SEL]),
       .sc_start      (sc_start),
       .sc_phase      (sc_phase),
       .cfg_age_enable(cfg_age_enable),
@@ -516,7 +558,7 @@ module jx_top (
 
   jx_alloc u_alloc (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (unit_rst_reg[RST_ALLOC]),
       .sc_start      (sc_start),
       .sc_phase      (sc_phase),
       .dec_valid     (dec_valid),
@@ -545,7 +587,7 @@ module jx_top (
   // ==========================================================================
   jx_matcher u_matcher (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (unit_rst_reg[RST_MATCHER]),
       .sc_start       (sc_start),
       .sc_phase       (sc_phase),
       .cfg_class_limit(cfg_out_class_limit),
@@ -568,7 +610,7 @@ module jx_top (
     for (gm = 0; gm < P; gm = gm + 1) begin : g_mid
       jx_mid_buf u_mid_buf (
           .clk           (clk),
-          .rst           (rst),
+          .rst           (unit_rst_reg[RST_MID_BUF+gm]),
           .sc_start      (sc_start),
           .sc_phase      (sc_phase),
           .cp_valid      (cp_valid[gm]),
@@ -632,7 +674,7 @@ module jx_top (
 
       jx_output u_output (
           .clk             (clk),
-          .rst             (rst),
+          .rst             (unit_rst_reg[RST_OUTPUT+go]),
           .sc_start        (sc_start),
           .sc_phase        (sc_phase),
           .cfg_loss_timeout(cfg_loss_timeout),
@@ -673,7 +715,7 @@ module jx_top (
 
       jx_egress u_egress (
           .clk             (clk),
-          .rst             (rst),
+          .rst             (unit_rst_reg[RST_EGRESS+go]),
           .slot_start      (slot_start),
           .sc_phase        (sc_phase),
           .cfg_weight      (cfg_eg_weight[go*8+:8]),
@@ -686,7 +728,7 @@ module jx_top (
           .ob_word         (ob_word[go*`JX_DATA_W+:`JX_DATA_W]),
           .ob_word_bad     (ob_word_bad[go]),
           .m_axis_tdata    (m_axis_tdata[go*`JX_AXI_W+:`JX_AXI_W]),
-          .m_axis_tvalid   (m_axis_tvalid[go]),
+          .m_axis_tvalid   (egress_tvalid[go]),
           .m_axis_tready   (m_axis_tready[go]),
           .m_axis_tlast    (m_axis_tlast[go]),
           .m_axis_tuser    (m_axis_tuser[go]),

@@ -394,7 +394,7 @@ endmodule
 
 bind jx_top jx_cover_top u_cover (
     .clk         (clk),
-    .rst         (rst),
+    .rst         (unit_rst_reg[RST_SLOT_TIMER]),
     .ib_count    (ib_count),
     .mb_occupancy(mb_occupancy),
     .gt_req      (gt_req),

@@ -521,12 +521,13 @@ void read_id_at(Env& env, uint64_t edge, const char* what) {
   env.apb_wait(400, what);
 }
 
-// Core reset with the APB window edges of the interface: A is the first clk
-// edge with rst_n 0, F the third pclk edge after it, E the sixth clk edge with
-// rst_n 1 again and L the second pclk edge after that. Returns the pclk edge L.
+// Core reset with the APB window edges of the interface: A is the second clk
+// edge with rst_n 0, F the third pclk edge after it, E the seventh clk edge
+// with rst_n 1 again and L the second pclk edge after that. Returns the pclk
+// edge L.
 uint64_t core_reset_window(Env& env, bool access_in_reset) {
   env.core_reset_assert();
-  run_to_clk(env, env.cycle() + 1);
+  run_to_clk(env, env.cycle() + 2);
   const uint64_t edge_f = env.pcycle() + 3;
   if (access_in_reset) {
     read_id_at(env, edge_f + 2, "read during core reset");
@@ -541,7 +542,7 @@ uint64_t core_reset_window(Env& env, bool access_in_reset) {
   run_to_pclk(env, edge_f + 6);
   env.run(3);
   env.core_reset_release();
-  run_to_clk(env, env.cycle() + 6);
+  run_to_clk(env, env.cycle() + 7);
   return env.pcycle() + 2;
 }
 

@@ -206,7 +206,7 @@ endmodule
 
 bind jx_top jx_top_mon u_top_mon (
     .clk             (clk),
-    .rst             (rst),
+    .rst             (unit_rst_reg[RST_SLOT_TIMER]),
     .sc_start        (sc_start),
     .sc_phase        (sc_phase),
     .sc_second       (sc_second),
