@@ -14,11 +14,13 @@ lassign [jx_load_design] leaf_cells macros
 # Reset release paths
 # ----------------------------------------------------------------------------
 # The release of the core reset leaves the last flop of u_core_rst_sync and
-# enters every unit at its rst input. Synthesis buffers the net inside each
-# unit, but jx_top is synthesized with the units as black boxes, so one
-# cell drives every unit input. The release is timed in a path group of its
-# own, so that the clk figures stay those of the data paths. The APB-side
-# synchronizers are timed with the rest of the pclk domain.
+# reaches the D pins of the unit reset stage in jx_top with a full cycle.
+# Each stage flop drives the rst input of one unit. Synthesis buffers the net
+# inside each unit, but jx_top is synthesized with the units as black boxes,
+# so the cell behind each stage flop drives every load of its unit. The
+# release is timed in a path group of its own, so that the clk figures stay
+# those of the data paths. The APB-side synchronizers are timed with the rest
+# of the pclk domain.
 set reset_inputs {}
 foreach cell [get_cells *] {
   set pin [get_pins -quiet [get_full_name $cell]/rst]
@@ -29,26 +31,75 @@ foreach cell [get_cells *] {
 if {[llength $reset_inputs] == 0} {
   jx_fail "no unit with a rst input"
 }
-set release_starts [get_fanin -to $reset_inputs -startpoints_only -flat]
+
+# Stage flops, one of jx_top per unit input
+set top_instance [sta::top_instance]
+set stage_flops {}
+set stage_names {}
+foreach pin $reset_inputs {
+  set unit [get_full_name [$pin instance]]
+  set starts [get_fanin -to $pin -startpoints_only -flat]
+  set names [lsort -unique [lmap start $starts {get_full_name [$start instance]}]]
+  if {[llength $names] != 1} {
+    jx_fail "rst of $unit driven from [join $names {, }], expected one stage flop"
+  }
+  set name [lindex $names 0]
+  set flop [[lindex $starts 0] instance]
+  if {[$flop parent] ne $top_instance || [string match *rst_sync*chain_reg* $name]} {
+    jx_fail "rst of $unit driven from $name, expected a stage flop of jx_top"
+  }
+  if {[lsearch -exact $stage_names $name] >= 0} {
+    jx_fail "stage flop $name drives more than one rst input"
+  }
+  lappend stage_names $name
+  lappend stage_flops $flop
+}
+
+set stage_data {}
+foreach flop $stage_flops {
+  foreach pin [get_pins -of_objects $flop -filter "direction == input"] {
+    if {![get_property $pin is_register_clock]} {
+      lappend stage_data $pin
+    }
+  }
+}
+if {[llength $stage_data] != [llength $stage_flops]} {
+  jx_fail "[llength $stage_data] data pins on [llength $stage_flops] stage flops"
+}
+
+# Synchronizer flop and the released net to the stage
+set release_starts [get_fanin -to $stage_data -startpoints_only -flat]
 set release_names [lsort -unique [lmap pin $release_starts {get_full_name [$pin instance]}]]
 if {[llength $release_names] != 1 || ![string match u_core_rst_sync* [lindex $release_names 0]]} {
-  jx_fail "rst inputs driven from [join $release_names {, }], expected one flop of u_core_rst_sync"
+  jx_fail "stage flops driven from [join $release_names {, }], expected one flop of u_core_rst_sync"
 }
 set release_flop [[lindex $release_starts 0] instance]
-group_path -name core_reset -from $release_flop
+group_path -name core_reset -from [concat [list $release_flop] $stage_flops]
 
 set release_driver {}
-foreach pin [get_pins -of_objects [get_nets -of_objects [lindex $reset_inputs 0]]] {
+foreach pin [get_pins -of_objects [get_nets -of_objects [lindex $stage_data 0]]] {
   if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq "output"} {
     lappend release_driver $pin
   }
 }
 if {[llength $release_driver] != 1} {
-  jx_fail "[llength $release_driver] drivers of the rst net"
+  jx_fail "[llength $release_driver] drivers of the released net"
+}
+set release_loads {}
+foreach load [get_fanout -from $release_driver -flat -pin_levels 1] {
+  if {[get_property $load direction] eq "input"} {
+    lappend release_loads [get_full_name $load]
+  }
+}
+foreach pin $stage_data {
+  if {[lsearch -exact $release_loads [get_full_name $pin]] < 0} {
+    jx_fail "stage flop [get_full_name [$pin instance]] not on the released net"
+  }
 }
 
 # The synchronizer sets its flops together and shifts zeros in, so rst rises
-# only asynchronously and never on a clock edge. Only its fall is timed.
+# only asynchronously and never on a clock edge. Only its fall is timed. The
+# stage flops rise and fall on the clock, so both their edges are timed.
 set_false_path -rise_through $release_driver
 
 # Each unit times rst from the input delay of constraints.sdc, so the
@@ -133,45 +184,67 @@ proc jx_unit_of {pin} {
 # ----------------------------------------------------------------------------
 # Reset release
 # ----------------------------------------------------------------------------
-# The arrival at every unit input is taken at the loads of the released net
-# inside the unit. Before placement the wires are ideal, so every unit sees
-# the arrival at the driver of the net under the load of all its inputs.
+# The release is a falling rst, so fall arrivals are taken. The arrival at
+# every unit input is taken at the loads of its stage flop's net inside the
+# unit. Before placement the wires are ideal, so every unit sees the arrival
+# at the driver of its net under the load of all its inputs.
 set out [open $report_dir/${tag}_slack.txt a]
 if {[catch {
-  set unit_loads [dict create]
-  set top_loads 0
-  foreach load [get_fanout -from $release_driver -flat -pin_levels 1] {
-    if {[get_property $load direction] ne "input"} {
-      continue
-    }
-    set name [get_full_name $load]
-    if {[regexp {^([^/]+)/} $name -> unit]} {
-      dict lappend unit_loads $unit $load
-    } else {
-      incr top_loads
+  # Synchronizer to the stage flops, with a full cycle
+  set stage_latest {}
+  set stage_slew {}
+  foreach pin $stage_data {
+    set arrival [get_property $pin arrival_max_fall]
+    if {$stage_latest eq {} || $arrival > $stage_latest} {
+      set stage_latest $arrival
+      set stage_slew [get_property $pin slew_max_fall]
     }
   }
+  set stage_slack {}
+  foreach path [find_timing_paths -path_delay max -from $release_flop -to $stage_data \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set stage_slack [get_property $path slack]
+  }
+  if {$stage_slack eq {}} {
+    error "no timed path to the stage flops"
+  }
+  puts $out [format "rst   release to stage flops %.1f ps after clk, setup slack %.1f ps, slew %.1f ps" \
+               $stage_latest $stage_slack $stage_slew]
+  puts $out [format "rst   released net %d stage flops and %d other loads in jx_top, one %s" \
+               [llength $stage_data] [expr {[llength $release_loads] - [llength $stage_data]}] \
+               [get_property [$release_driver instance] ref_name]]
 
-  # Every unit instance with a rst input must be on the net
-  set units [lmap pin $reset_inputs {get_full_name [$pin instance]}]
-  set missing {}
-  foreach unit $units {
-    if {![dict exists $unit_loads $unit]} {
-      lappend missing $unit
-    }
-  }
-  if {[llength $missing] > 0} {
-    error "[llength $missing] rst inputs not on the released net, first [lindex $missing 0]"
-  }
-
-  # The release is a falling rst, so the fall arrival is taken
+  # Stage flops to the unit inputs, against the unit input budget
   set latest {}
   set latest_unit {}
   set latest_slew {}
   set most_loads 0
   set most_unit {}
-  dict for {unit loads} $unit_loads {
-    foreach load $loads {
+  set unit_load_count 0
+  set top_loads 0
+  set stage_cells {}
+  foreach pin $reset_inputs {
+    set unit [get_full_name [$pin instance]]
+    set driver {}
+    foreach net_pin [get_pins -of_objects [get_nets -of_objects $pin]] {
+      if {![get_property $net_pin is_hierarchical] && [get_property $net_pin direction] eq "output"} {
+        lappend driver $net_pin
+      }
+    }
+    if {[llength $driver] != 1} {
+      error "[llength $driver] drivers of the rst input of $unit"
+    }
+    lappend stage_cells [get_property [$driver instance] ref_name]
+    set loads 0
+    foreach load [get_fanout -from $driver -flat -pin_levels 1] {
+      if {[get_property $load direction] ne "input"} {
+        continue
+      }
+      if {[string first $unit/ [get_full_name $load]] != 0} {
+        incr top_loads
+        continue
+      }
+      incr loads
       set arrival [get_property $load arrival_max_fall]
       if {$latest eq {} || $arrival > $latest} {
         set latest $arrival
@@ -179,41 +252,52 @@ if {[catch {
         set latest_slew [get_property $load slew_max_fall]
       }
     }
-    if {[llength $loads] > $most_loads} {
-      set most_loads [llength $loads]
+    if {$loads == 0} {
+      error "no load behind the rst input of $unit"
+    }
+    incr unit_load_count $loads
+    if {$loads > $most_loads} {
+      set most_loads $loads
       set most_unit $unit
     }
   }
   set release_slack [expr {$release_budget - $latest}]
   puts $out [format "rst   release to unit inputs %.1f ps after clk, budget %.0f ps, slack %.1f ps, slew %.1f ps at %s" \
                $latest $release_budget $release_slack $latest_slew $latest_unit]
-  set unit_load_count 0
-  dict for {unit loads} $unit_loads {
-    incr unit_load_count [llength $loads]
-  }
-  puts $out [format "rst   released net %d unit inputs, one %s for %d loads in the units and %d in jx_top, at most %d behind one input (%s)" \
-               [llength $units] [get_property [$release_driver instance] ref_name] \
+  puts $out [format "rst   stage flops %d for %d unit inputs, driven by %s, %d loads in the units and %d in jx_top, at most %d behind one input (%s)" \
+               [llength $stage_flops] [llength $reset_inputs] [join [lsort -unique $stage_cells] {, }] \
                $unit_load_count $top_loads $most_loads $most_unit]
   if {$release_slack < 0} {
     lappend errors [format "reset release reaches the unit inputs %.1f ps after the budget" [expr {-$release_slack}]]
   }
 
-  # The valid and ready outputs are gated with rst behind registers that are
-  # cleared before the release, and constraints.sdc declares the path from
-  # rst to them false in the unit runs. The same paths are listed here and
-  # then taken out of the release figures.
+  # The valid and ready outputs are gated in jx_top with the synchronizer
+  # output, and in their units with rst, behind registers that are cleared
+  # before the release. The units are still in reset in the cycle in which
+  # the gate of jx_top opens. constraints.sdc declares the path from rst to
+  # them false in the unit runs. The same paths are listed here and then
+  # taken out of the release figures.
   set gated_outputs [get_ports -quiet {m_axis_tvalid* s_axis_tready*}]
   set gated_worst {}
-  foreach path [find_timing_paths -path_delay max -from $release_flop -to $gated_outputs \
-                  -group_path_count 1 -endpoint_path_count 1] {
+  foreach path [find_timing_paths -path_delay max -from [concat [list $release_flop] $stage_flops] \
+                  -to $gated_outputs -group_path_count 1 -endpoint_path_count 1] {
     set gated_worst [get_property $path slack]
   }
   if {$gated_worst eq {}} {
     error "no timed path to the reset-gated outputs"
   }
-  puts $out [format "rst   release to reset-gated outputs slack %.1f ps, %d ports, false in constraints.sdc" \
-               $gated_worst [llength $gated_outputs]]
-  set_false_path -from $release_flop -to $gated_outputs
+  set sync_ends {}
+  foreach path [find_timing_paths -path_delay max -from $release_flop -to $gated_outputs \
+                  -group_path_count [expr {2 * [llength $gated_outputs]}] -endpoint_path_count 1] {
+    lappend sync_ends [get_full_name [get_property $path endpoint]]
+  }
+  set sync_gated [llength [lsort -unique $sync_ends]]
+  puts $out [format "rst   release to reset-gated outputs slack %.1f ps, %d ports, %d gated by the synchronizer, false in constraints.sdc" \
+               $gated_worst [llength $gated_outputs] $sync_gated]
+  if {$sync_gated != [llength $gated_outputs]} {
+    lappend errors "only $sync_gated of [llength $gated_outputs] reset-gated outputs are gated by the synchronizer"
+  }
+  set_false_path -from [concat [list $release_flop] $stage_flops] -to $gated_outputs
 
   lassign [jx_group_slack core_reset] worst tns failing
   set worst_end {}

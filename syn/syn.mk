@@ -102,8 +102,9 @@ synth:
 # is reused when its source digest is unchanged. The joined netlist is timed
 # with constraints_top.sdc, which sets delays at the ports of jx_top only.
 #
-# The release of the core reset is timed from its synchronizer to the rst
-# input of every unit, against the input delay of the unit runs, and on to
+# The release of the core reset is timed from its synchronizer to the unit
+# reset stage of jx_top with a full cycle, from each stage flop to the rst
+# input of its unit against the input delay of the unit runs, and on to
 # every flop behind it. Its paths to the reset-gated valid and ready outputs
 # are reported on a line of their own and not counted, because
 # constraints.sdc declares them false. The target fails on negative slack,
@@ -120,7 +121,8 @@ TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
                     "clk   failing endpoints" \
                     "pclk  worst setup slack" "pclk  total negative slack" \
                     "pclk  failing endpoints" \
-                    "rst   release to unit inputs" "rst   released net" \
+                    "rst   release to stage flops" "rst   released net" \
+                    "rst   release to unit inputs" "rst   stage flops" \
                     "rst   release to reset-gated outputs" \
                     "rst   release worst setup slack" "rst   release failing endpoints" \
                     "cells " "macros " "sta peak memory" "sta run time"
