@@ -473,10 +473,16 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        ``head_ahead_any`` in ``jx_top`` are likewise left to the 100 ps wire
        margin and not timed.
      - minor
-     - the head-report ORs are timed in the whole-design run of ``make synth-
-       top``; the reset release stays untimed and is listed in the README known
-       issues
-     - none
+     - the head-report ORs are timed in the whole-design run of ``make
+       synth-top``. Each unit takes ``rst`` from a stage flop of its own in
+       ``jx_top`` (section 2.5), so the release has a full cycle from the
+       synchronizer to the stage and one flop behind each unit input, and
+       every unit leaves reset one cycle later, in the same cycle as the
+       others (interface section 12)
+     - the release lines of ``make synth-top``, which time the synchronizer
+       to the stage flops and each stage flop to its unit input against the
+       input budget, the checker ``dv/sva/jx_top_reset_sva.sv``, core_reset
+       and reset_ports
    * - R3-10
      - With the corrected words registered, the first egress beat comes in
        phase 3 of SC ``n+6`` (section 2.2), but the stage table of section
