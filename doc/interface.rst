@@ -818,10 +818,11 @@ cells of several inputs for one output                      the order between in
 12. Resets
 ==========
 
-No port accepts a transfer while the logic behind it is in reset. The core
-domain is in reset from the second ``clk`` edge at which ``rst_n`` is 0 to the
-fourth ``clk`` edge at which it is 1 again, and the cycle after that edge is
-the first cycle of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
+No port accepts a transfer while the logic behind it is in reset. When
+``rst_n`` is 0 for at least two ``clk`` edges, the core domain is in reset
+from the second ``clk`` edge at which ``rst_n`` is 0 to the fourth ``clk``
+edge at which it is 1 again, and the cycle after that edge is the first cycle
+of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
 the moment ``rst_n`` falls until the core domain has left reset. While the
 core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
 ``slot_sync`` are ignored, and APB accesses fail. While the APB domain is in
