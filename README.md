@@ -252,27 +252,34 @@ injection arm (9c8a875), and its results are listed in the table below.
 | synthesis of all 13 parts | about 46 minutes, jx_alloc the longest (16 minutes, 1.9 GB) |
 
 The reduced jx_top was timed in the same way by `make synth-top
-SYN_SIZE=reduced SYN_CORES=2` on commit 5598cb2, whose RTL is that of
-03de685. The run also times the release of the core reset from its
-synchronizer to the `rst` input of every unit, against the 500 ps input
-budget of the unit runs, and on to every flop behind it. Its paths to the
+SYN_SIZE=reduced SYN_CORES=2`. The run also times the release of the core
+reset. jx_top drives the `rst` input of every unit instance from a flop of
+its own (doc/architecture.rst section 2.5), so the release is timed from
+the synchronizer to these stage flops with a full cycle, from each stage
+flop to its unit's `rst` input against the 500 ps input budget of the unit
+runs, and on to every flop behind it. Its paths to the
 reset-gated valid and ready outputs are reported on their own line and not
 counted, because syn/constraints.sdc declares them false. The results are
 listed in the table below.
 
 | figure | value |
 |---|---|
-| standard cells and macros | 491,954, of them 476 RAM macros |
-| worst setup slack, clk | +266.4 ps (`out_valid_reg` of an egress to `m_axis_tvalid`) |
+| standard cells and macros | 491,989, of them 476 RAM macros |
+| worst setup slack, clk | +239.6 ps (`out_valid_reg` of an egress through the reset gate of jx_top to `m_axis_tvalid`) |
 | total negative slack and failing endpoints, clk | 0.0 ps, 0 |
-| worst setup slack, pclk | +6,740.0 ps |
-| release of the core reset at the unit `rst` inputs | 317.0 ps after the clock, +183.0 ps against the 500 ps input budget, 474.6 ps slew, one INVx1 for 82 loads in 27 units |
-| worst setup slack of the release to every flop behind it | +649.7 ps (in an output buffer), 0 failing endpoints |
-| release to the 8 reset-gated outputs, declared false | -231.6 ps |
-| peak memory and run time of the timing run | 1,766 MB, 1 min 55 s |
-| synthesis of all 13 parts and timing | 14 min 31 s, peak 1,753 MB in the timing run |
+| release from the synchronizer to the 27 stage flops | 206.6 ps after the clock, +1,430.1 ps setup slack, 145.4 ps slew, one INVx1 for the 27 D pins |
+| release from the stage flops to the unit `rst` inputs | 94.9 ps after the clock, +405.1 ps against the 500 ps budget, 82 loads in the units, at most 6 behind one input |
+| worst setup slack of the release to every flop in the units | +999.7 ps, 0 failing endpoints |
+| release to the 8 reset-gated outputs, declared false | +47.1 ps |
+| peak memory and run time of the timing run | 1,771 MB, 1 min 18 s |
 
-The full-size run above was made before the release was timed.
+Before the stage flops (commit 5598cb2, RTL of 03de685) the same run gave
++266.4 ps at clk, and one INVx1 drove the `rst` inputs of all 27 units
+(82 loads) with 317.0 ps arrival and 474.6 ps slew. Synthesis of all 13
+parts took 14 min 31 s, and a run that reuses them takes under 2 minutes.
+
+The full-size run above was made before the release was timed and before
+the stage flops.
 
 The timing run needs about 10 GB free, and `SYN_STA_MEM_GB` (12 by default)
 stops it before the machine swaps. An earlier flat synthesis of the whole
@@ -536,8 +543,8 @@ its layout is not complete (see the `make pnr` line).
   of them in ABC's mapping of about 460,000 generic gates, and the
   hierarchical one (`SYN_HIER=1`) did not finish either. The unit-by-unit
   netlist of `make gate-netlist` has about 490,000 cells, and it is timed
-  whole by `make synth-top SYN_SIZE=reduced` (+266.4 ps on commit 5598cb2),
-  with ideal clocks and no wires.
+  whole by `make synth-top SYN_SIZE=reduced` (+239.6 ps), with ideal clocks
+  and no wires.
 - `make pnr` has not laid out every unit of the reduced build, so no
   release is tagged. jx_ingress (commit 729d0ba) and jx_mid_buf (commit
   fcefb63, second attempt) meet every figure under the port budgets, and
@@ -555,15 +562,19 @@ its layout is not complete (see the `make pnr` line).
   not been laid out with their register files. The first layout of
   jx_output passed clock tree synthesis with 765 hold buffers and was
   stopped before routing.
-- Two findings of the review of the list register files, port budgets and
-  registered outputs are open (doc/design_review.rst section 4). The minimum
+- One finding of the review of the list register files, port budgets and
+  registered outputs is open (doc/design_review.rst section 4). The minimum
   port delays leave no margin for clock skew between two units (R3-7). The
-  release of the core reset is timed only before placement with ideal
-  wires. One INVx1 of the jx_top netlist drives the `rst` input of every
-  unit, because jx_top is synthesized with the units as black boxes, and no
-  layout of jx_top buffers it. At 4 ports it meets the 500 ps budget
-  (317.0 ps, `make synth-top SYN_SIZE=reduced`), and it has not been timed
-  at 16 ports, where about 274 loads share that net (R3-9).
+  release of the core reset passes through one stage flop per unit in
+  jx_top (R3-9, fixed) and has been timed at 4 ports only, before placement
+  with ideal wires (`make synth-top SYN_SIZE=reduced`). At 16 ports the
+  synchronizer drives 87 stage flops, and that run has not been made. The
+  units keep running for one `clk` edge after `rst_n` falls, while ready
+  and valid are already 0 at the pins, so at that edge an ingress can take
+  a beat that the source never saw accepted and an egress can count a beat
+  that the sink never saw. Both are cleared at the next edge. The gate of
+  jx_top adds 25.8 ps to `s_axis_tready` and `m_axis_tvalid`, which the unit
+  runs of `make synth` do not see.
 - An ECC error of an input or middle buffer is reported as a count of the
   errors found in the cycle (R3-8, fixed). The output buffer raises both its
   uncorrectable and its fatal pulse for one broken list entry, so a word
