@@ -349,6 +349,12 @@ descriptor is as follows.
   last shared slot, and the copies of the sweeps that every match then
   needed took each slot that came free. Without the low-class cell after a
   sweep, seeds 9, 21, 25, 28, 43 and 59 failed in the same way at 4 ports.
+
+  Near the end of the run the test now sends no sweep to every output while
+  another input is free. A low-class cell of larger FCN to the other outputs
+  is taken first in the sweep's decision (section 6.2), so a shorter sweep
+  reaches the buffer. With this the test passes at 4 ports with its own seed
+  and seeds 1 to 100, and at 16 ports with its own seed and seeds 1 to 20.
 - R2-4 (``anon_timeout``). The test destroys one descriptor through
   ``ECC_INJECT``, and the monitor names the copy it lands on. Exactly that
   copy is lost, the loss timer skips its number, and a later downstream
