@@ -1230,7 +1230,11 @@ register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the
 core domain. An access crosses as a four-phase request and acknowledge
 handshake with synchronized flags. The core side holds its reset state towards
 the APB side until the APB side has echoed it, so that even a short core
-reset is seen there and no request from before it is replayed. Events reach
+reset is seen there and no request from before it is replayed. The
+response word and error flag are loaded with the rise of the acknowledge and
+are not cleared by the core reset, so the APB side, which can still take a
+response in the cycles after the reset has cleared the acknowledge, always
+takes the one that the core produced. Events reach
 the counters, the ECC log and the interrupt logic with the lags of interface
 section 9.7.
 

@@ -600,14 +600,27 @@ the logic and the SDC. The findings are listed in the table below.
        writes. In silicon the APB flops can also capture a word that changes
        at their sampling edge.
      - major
-     - the response registers are loaded only with the acknowledge and keep
-       their value through a core reset, because the APB side may still
-       sample them, and the handshake checker asserts that ``hs_rdata`` and
-       ``hs_err`` are stable from the rise of ``hs_ack`` until the request
-       falls. In an uncommitted build without lines 293 and 294,
-       ``core_reset_response`` passed at 4 ports and so did ``core_reset``
-       and ``apb_reset``
-     - ``core_reset_response`` (known failure at both sizes)
+     - ``rsp_rdata_reg`` and ``rsp_err_reg`` are loaded only with the rise of
+       ``hs_ack`` and are left out of the core reset, because the APB side
+       can still take the response after the reset has cleared the
+       acknowledge. The APB side samples them only after ``hs_ack`` has
+       risen, and that rise loads them. The handshake checker asserts that
+       ``hs_rdata`` and ``hs_err`` are stable from the rise of ``hs_ack``
+       until the request falls, across a core reset as well
+       (``a_rsp_held``). A core reset in the middle of a request and an APB
+       reset while the core holds an acknowledge needed no change. In the
+       first the core drops its acknowledge and stays in its reset state
+       until the APB side has failed the access with ``pslverr`` and dropped
+       its request. In the second the request runs to its end, its response
+       is dropped, and the next access is launched only when the handshake
+       is idle again, so it never takes the old word. Interface section 12.1
+       and architecture section 13 state it (corrected)
+     - ``core_reset_response`` at both sizes in ``make tb-test
+       TB_SIZES=4`` and ``make tb-test TB_SIZES=16``. At each size 23 of 41
+       reads returned ``ID`` and 18 failed with ``pslverr``, none was wrong,
+       and all 41 writes of ``ID`` failed. ``core_reset`` and ``apb_reset``
+       pass at both sizes. A 4-port build with the core reset put back on
+       the two registers failed ``a_rsp_held`` in ``core_reset_response``
    * - R4-2
      - ``rst_n`` falls between two ``clk`` edges with ``irq`` or ``xoff``
        high. Both keep their level until the next ``clk`` edge, and for the

@@ -866,7 +866,10 @@ Edge    Definition
 
 An access whose setup cycle ends at ``F``, at ``L`` or at any ``pclk`` edge
 between them completes with no wait state, ``pslverr`` 1 and ``prdata`` 0. An
-access that is still waiting at ``F`` ends the same way at ``F``. A write in
+access that is still waiting at ``F`` ends the same way at ``F``. An access
+that completes before ``F`` returns the response of its execute cycle, also
+when ``rst_n`` has fallen since, because the core keeps its response through
+the reset. A write in
 flight can land before ``A``, never after it, and no request from before a
 core reset is carried out after it. The first access whose setup cycle ends
 after ``L`` is launched normally, with the wait states of section 8.1, and

@@ -290,8 +290,6 @@ module jx_ctrl_regs (
       wdata_reg      <= {DATA_W{1'b0}};
       group_reg      <= {GROUP_W{1'b0}};
       ack_reg        <= 1'b0;
-      rsp_rdata_reg  <= {DATA_W{1'b0}};
-      rsp_err_reg    <= 1'b0;
       gt_req_reg     <= 1'b0;
       gt_write_reg   <= 1'b0;
       gt_active_reg  <= 1'b0;
@@ -321,19 +319,15 @@ module jx_ctrl_regs (
             gt_write_reg  <= write_reg;
             gt_active_reg <= active_sel_reg;
           end else begin
-            state_reg     <= ST_DONE;
-            ack_reg       <= 1'b1;
-            rsp_rdata_reg <= (write_reg || exec_err) ? {DATA_W{1'b0}} : read_data;
-            rsp_err_reg   <= exec_err;
+            state_reg <= ST_DONE;
+            ack_reg   <= 1'b1;
           end
         end
         ST_GT: begin
           if (gt_ack) begin
-            state_reg     <= ST_DONE;
-            gt_req_reg    <= 1'b0;
-            ack_reg       <= 1'b1;
-            rsp_rdata_reg <= gt_write_reg ? {DATA_W{1'b0}} : {{(DATA_W - P) {1'b0}}, gt_rdata};
-            rsp_err_reg   <= gt_err;
+            state_reg  <= ST_DONE;
+            gt_req_reg <= 1'b0;
+            ack_reg    <= 1'b1;
           end
         end
         default: begin
@@ -343,6 +337,37 @@ module jx_ctrl_regs (
           end
         end
       endcase
+    end
+  end
+
+  // Response, loaded with the rise of the acknowledge
+  wire              exec_done;
+  wire              gt_done;
+  wire              rsp_load;
+  reg  [DATA_W-1:0] rsp_rdata_next;
+  reg               rsp_err_next;
+
+  assign exec_done = exec && !gt_access;
+  assign gt_done   = (state_reg == ST_GT) && gt_ack;
+  assign rsp_load  = !rst && (exec_done || gt_done);
+
+  always @(*) begin
+    if (gt_done) begin
+      rsp_rdata_next = gt_write_reg ? {DATA_W{1'b0}} : {{(DATA_W - P) {1'b0}}, gt_rdata};
+      rsp_err_next   = gt_err;
+    end else begin
+      rsp_rdata_next = (write_reg || exec_err) ? {DATA_W{1'b0}} : read_data;
+      rsp_err_next   = exec_err;
+    end
+  end
+
+  // Kept out of the core reset because the APB side can still take the
+  // response after the reset has cleared hs_ack, and only after the rise of
+  // hs_ack that loads it.
+  always @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_rdata_reg <= rsp_rdata_next;
+      rsp_err_reg   <= rsp_err_next;
     end
   end
 

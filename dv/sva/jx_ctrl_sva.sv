@@ -42,6 +42,8 @@ module jx_ctrl_sva (
     // Internal handshake
     input wire                     hs_req,
     input wire                     hs_ack,
+    input wire [             31:0] hs_rdata,
+    input wire                     hs_err,
     input wire                     ack_seen,
     input wire                     core_rst_seen,
     input wire                     req_seen,
@@ -131,6 +133,19 @@ module jx_ctrl_sva (
 
   a_ack_falls_idle :
   assert property (@(posedge clk) disable iff (rst) $fell(hs_ack) |-> $past(!req_seen));
+
+  // Response held from the acknowledge until the request falls, across a
+  // core reset as well, because the APB side can take it at any edge between
+  logic ack_past = 1'b0;
+  logic rsp_open = 1'b0;
+
+  always_ff @(posedge clk) begin
+    ack_past <= hs_ack;
+    rsp_open <= (hs_ack && !ack_past && !rst) || (rsp_open && hs_req);
+  end
+
+  a_rsp_held :
+  assert property (@(posedge clk) rsp_open |-> $stable(hs_rdata) && $stable(hs_err));
 
   // A request from before a core reset is never taken after it
   a_no_start_in_reset :
@@ -270,6 +285,8 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .inj_pattern    (inj_pattern),
     .hs_req         (hs_req),
     .hs_ack         (hs_ack),
+    .hs_rdata       (hs_rdata),
+    .hs_err         (hs_err),
     .ack_seen       (u_apb.ack_seen),
     .core_rst_seen  (u_apb.core_rst_seen),
     .req_seen       (u_regs.req_seen),

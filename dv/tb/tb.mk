@@ -51,8 +51,8 @@ TB_TESTS     += core_reset_response group_ecc_rate
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= core_reset_response group_ecc_rate
-TB_KNOWN_FAIL_4  ?= core_reset_response
+TB_KNOWN_FAIL_16 ?= group_ecc_rate
+TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on
