@@ -309,8 +309,8 @@ Signal                 Width        From, to          Meaning
 ``gt_commit``          1            control, table    commit pulse
 ``gt_commit_busy``     1            table, control    commit copy in progress
 ``gt_init_busy``       1            table, all ports  initialization after reset in progress
-``gt_ecc_corr``        1            table, control    corrected error event
-``gt_ecc_uncorr``      1            table, control    uncorrectable error event
+``gt_ecc_corr``        2            table, control    corrected errors found, 0 to 3
+``gt_ecc_uncorr``      2            table, control    uncorrectable errors found, 0 to 3
 =====================  ===========  ================  ===============================================================
 
 3.4 Ingress to input buffer
@@ -483,9 +483,9 @@ Signal                 Width        From, to            Meaning
 3.12 Events and ECC injection
 -----------------------------
 
-The units report events to the control unit as one-cycle pulses. The input
-and middle buffers report their ECC errors as counts, the number of errors of
-each kind that they found in the cycle before. The signals are listed in the
+The units report events to the control unit as one-cycle pulses. The group
+table and the input and middle buffers report their ECC errors as counts, the
+number of errors of each kind that they found in the cycle before. The signals are listed in the
 table below. The control unit arms error injection with one-cycle pulses per
 array of each store.
 
@@ -1242,9 +1242,10 @@ section 9.7.
 14. ECC
 =======
 
-Every RAM carries SEC-DED, and every error is counted per source. The input
-and middle buffers report the errors that they find in one cycle as counts
-(sections 5.3 and 8.3), so two errors found together are counted twice. The
+Every RAM carries SEC-DED, and every error is counted per source. The group
+table and the input and middle buffers report the errors that they find in one
+cycle as counts (sections 3.3, 5.3 and 8.3), so two errors found together are
+counted twice. The
 cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.

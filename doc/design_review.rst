@@ -667,12 +667,22 @@ the logic and the SDC. The findings are listed in the table below.
        can then end on a group-table event older than the last event of
        another source.
      - minor
-     - the group table passes the number of corrected and of uncorrectable
-       reads of each cycle (0 to 3) to ``jx_ctrl_evt``, which adds it to the
-       counters, and interface section 9.4 allows the group table up to
-       three per cycle
-     - ``group_ecc_rate`` (known failure at 16 ports; it passes at 4 ports,
-       where 4 lookups per slot never fill the count)
+     - the group table registers the number of corrected and of
+       uncorrectable reads of each cycle (0 to 3 each, from two lookups and a
+       software read) on ``evt_ecc_corr`` and ``evt_ecc_uncorr``, and
+       ``jx_ctrl_evt`` adds them into the counters as it adds the counts of
+       the input and middle buffers. No event waits, so every group-table
+       event follows the lags of interface section 9.7, and ``ECC_LOG``
+       takes the group table as one source per cycle under the rule of
+       section 9.3. The group table checker asserts each count against the
+       decoders of the cycle before. Interface section 9.4 and architecture
+       sections 3.3, 3.12 and 14 state it (corrected). ``make synth
+       SYN_TOP=jx_group_table SYN_SIZE=full`` gave +265.5 ps setup and
+       +43.7 ps hold slack with an empty port budget list
+     - ``group_ecc_rate`` at both sizes in ``make tb-test``, where
+       ``CNT_ECC_CORR`` rose by 240 for 240 lookups at 4 ports and by 960
+       for 960 at 16 ports, with ``group_ecc``, ``word_ecc_single`` and
+       ``ecc_arrays``
    * - R4-5
      - ``syn/constraints.sdc`` declares ``clk`` and ``pclk`` asynchronous
        (lines 18 to 22), so the 49 bundled request wires (``hs_addr``,

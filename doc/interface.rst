@@ -691,11 +691,13 @@ Address  Register            Bits   Access  Reset  Counts
 0x040    ``CNT_ECC_UNCORR``  31:0   RO      0      uncorrectable and fatal ECC errors, all sources
 =======  ==================  =====  ======  =====  ====================================================
 
-An input or middle buffer adds one for every error that it finds, also when
-it finds several in the same cycle, and its uncorrectable and fatal errors are
-separate errors. The group table and each output buffer add at most one per
-cycle to each ECC counter. An uncorrectable list entry of an output buffer
-raises both its uncorrectable and its fatal event, and it adds one.
+The group table and every input or middle buffer add one for every error
+that they find, also when they find several in the same cycle. The group
+table can find up to three in a cycle, in two lookups and a software read.
+The uncorrectable and fatal errors of a buffer are separate errors. Each
+output buffer adds at most one per cycle to each ECC counter. An
+uncorrectable list entry of an output buffer raises both its uncorrectable and
+its fatal event, and it adds one.
 
 9.5 Per-port configuration
 --------------------------

@@ -86,8 +86,8 @@ module jx_ctrl (
     input wire [`JX_NUM_PORTS-1:0] out_evt_late,
 
     // ECC events
-    input wire                                     gt_ecc_corr,
-    input wire                                     gt_ecc_uncorr,
+    input wire [                `JX_GT_CORR_W-1:0] gt_ecc_corr,
+    input wire [              `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr,
     input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
     input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
     input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,

@@ -22,8 +22,8 @@ module jx_ctrl_evt (
     input wire [`JX_NUM_PORTS-1:0] out_evt_late,
 
     // ECC events
-    input wire                                     gt_ecc_corr,
-    input wire                                     gt_ecc_uncorr,
+    input wire [                `JX_GT_CORR_W-1:0] gt_ecc_corr,
+    input wire [              `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr,
     input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
     input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
     input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
@@ -56,6 +56,8 @@ module jx_ctrl_evt (
   localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
   localparam integer MB_CORR_W = `JX_MB_CORR_W;
   localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
+  localparam integer GT_CORR_W = `JX_GT_CORR_W;
+  localparam integer GT_UNCORR_W = `JX_GT_UNCORR_W;
   // Errors of one source in one cycle, either kind
   localparam integer IB_BAD_W = ((IB_UNCORR_W > IB_FATAL_W) ? IB_UNCORR_W : IB_FATAL_W) + 1;
   localparam integer MB_BAD_W = MB_UNCORR_W + 1;
@@ -116,8 +118,8 @@ module jx_ctrl_evt (
   reg [            P-1:0] kill_reg;
   reg [            P-1:0] skip_reg;
   reg [            P-1:0] late_reg;
-  reg                     gt_corr_reg;
-  reg                     gt_uncorr_reg;
+  reg [    GT_CORR_W-1:0] gt_corr_reg;
+  reg [  GT_UNCORR_W-1:0] gt_uncorr_reg;
   reg [  P*IB_CORR_W-1:0] ib_corr_reg;
   reg [P*IB_UNCORR_W-1:0] ib_uncorr_reg;
   reg [ P*IB_FATAL_W-1:0] ib_fatal_reg;
@@ -143,8 +145,8 @@ module jx_ctrl_evt (
       kill_reg       <= {P{1'b0}};
       skip_reg       <= {P{1'b0}};
       late_reg       <= {P{1'b0}};
-      gt_corr_reg    <= 1'b0;
-      gt_uncorr_reg  <= 1'b0;
+      gt_corr_reg    <= {GT_CORR_W{1'b0}};
+      gt_uncorr_reg  <= {GT_UNCORR_W{1'b0}};
       ib_corr_reg    <= {(P * IB_CORR_W) {1'b0}};
       ib_uncorr_reg  <= {(P * IB_UNCORR_W) {1'b0}};
       ib_fatal_reg   <= {(P * IB_FATAL_W) {1'b0}};
@@ -244,8 +246,8 @@ module jx_ctrl_evt (
   // ==========================================================================
   // ECC events per source
   // ==========================================================================
-  // The input and middle buffers report counts, and each of their
-  // uncorrectable and fatal errors is a separate error. An output buffer
+  // The group table and the input and middle buffers report counts, and each
+  // of their uncorrectable and fatal errors is a separate error. An output buffer
   // raises both of its pulses for one uncorrectable list entry, so its pulses
   // count once.
   wire [       SOURCES-1:0] ecc_corr;
@@ -254,11 +256,12 @@ module jx_ctrl_evt (
   wire [SOURCES*LEAF_W-1:0] corr_count;
   wire [SOURCES*LEAF_W-1:0] bad_count;
 
-  assign ecc_corr[0] = gt_corr_reg;
-  assign ecc_uncorr[0] = gt_uncorr_reg;
+  // Group table
+  assign ecc_corr[0] = |gt_corr_reg;
+  assign ecc_uncorr[0] = |gt_uncorr_reg;
   assign ecc_fatal[0] = 1'b0;
-  assign corr_count[0+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, gt_corr_reg};
-  assign bad_count[0+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, gt_uncorr_reg};
+  assign corr_count[0+:LEAF_W] = {{(LEAF_W - GT_CORR_W) {1'b0}}, gt_corr_reg};
+  assign bad_count[0+:LEAF_W] = {{(LEAF_W - GT_UNCORR_W) {1'b0}}, gt_uncorr_reg};
 
   generate
     for (gp = 0; gp < P; gp = gp + 1) begin : g_source

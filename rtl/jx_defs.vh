@@ -128,5 +128,7 @@
 `define JX_IB_FATAL_W      2
 `define JX_MB_CORR_W       2
 `define JX_MB_UNCORR_W     2
+`define JX_GT_CORR_W       2
+`define JX_GT_UNCORR_W     2
 
 `endif

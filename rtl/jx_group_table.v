@@ -34,8 +34,8 @@ module jx_group_table (
     // Error injection and events
     input  wire                         inj_arm,
     input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
-    output wire                         evt_ecc_corr,
-    output wire                         evt_ecc_uncorr
+    output wire [    `JX_GT_CORR_W-1:0] evt_ecc_corr,
+    output wire [  `JX_GT_UNCORR_W-1:0] evt_ecc_uncorr
 );
 
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
@@ -49,7 +49,8 @@ module jx_group_table (
   localparam integer EW = DW + CW;
   localparam integer ADDR_W = GW;
   localparam integer COPY_W = GW + 1;
-  localparam integer PEND_W = 4;
+  localparam integer CORR_W = `JX_GT_CORR_W;
+  localparam integer UNCORR_W = `JX_GT_UNCORR_W;
   localparam integer HLAST = H - 1;
   localparam [HW-1:0] LAST_PICK = HLAST[HW-1:0];
 
@@ -495,12 +496,12 @@ module jx_group_table (
   // ==========================================================================
   // ECC events
   // ==========================================================================
-  // Three decoders can report in one cycle, so events queue in a small count
-  // and leave one per cycle.
-  reg [PEND_W-1:0] corr_pend_reg;
-  reg [PEND_W-1:0] uncorr_pend_reg;
-  reg [       2:0] new_corr;
-  reg [       2:0] new_uncorr;
+  // Two lookups and a software read can each find an error in one cycle, so
+  // the errors of each kind are counted and the count is registered.
+  reg [         2:0] new_corr;
+  reg [         2:0] new_uncorr;
+  reg [  CORR_W-1:0] corr_count_reg;
+  reg [UNCORR_W-1:0] uncorr_count_reg;
 
   always @* begin : ecc_sources
     integer r;
@@ -512,25 +513,19 @@ module jx_group_table (
     new_uncorr[2] = (sw_state_reg == SW_READ) && dec_uncorr[2];
   end
 
-  wire [PEND_W:0] corr_sum = {1'b0, corr_pend_reg} + {{PEND_W{1'b0}}, new_corr[0]}
-      + {{PEND_W{1'b0}}, new_corr[1]} + {{PEND_W{1'b0}}, new_corr[2]}
-      - {{PEND_W{1'b0}}, evt_ecc_corr};
-  wire [PEND_W:0] uncorr_sum = {1'b0, uncorr_pend_reg} + {{PEND_W{1'b0}}, new_uncorr[0]}
-      + {{PEND_W{1'b0}}, new_uncorr[1]} + {{PEND_W{1'b0}}, new_uncorr[2]}
-      - {{PEND_W{1'b0}}, evt_ecc_uncorr};
-
-  // Saturate rather than wrap, a lost count is better than a burst of false events
   always @(posedge clk) begin
     if (rst) begin
-      corr_pend_reg   <= {PEND_W{1'b0}};
-      uncorr_pend_reg <= {PEND_W{1'b0}};
+      corr_count_reg   <= {CORR_W{1'b0}};
+      uncorr_count_reg <= {UNCORR_W{1'b0}};
     end else begin
-      corr_pend_reg   <= corr_sum[PEND_W] ? {PEND_W{1'b1}} : corr_sum[PEND_W-1:0];
-      uncorr_pend_reg <= uncorr_sum[PEND_W] ? {PEND_W{1'b1}} : uncorr_sum[PEND_W-1:0];
+      corr_count_reg <= {{(CORR_W - 1) {1'b0}}, new_corr[0]} + {{(CORR_W - 1) {1'b0}}, new_corr[1]} +
+          {{(CORR_W - 1) {1'b0}}, new_corr[2]};
+      uncorr_count_reg <= {{(UNCORR_W - 1) {1'b0}}, new_uncorr[0]} +
+          {{(UNCORR_W - 1) {1'b0}}, new_uncorr[1]} + {{(UNCORR_W - 1) {1'b0}}, new_uncorr[2]};
     end
   end
 
-  assign evt_ecc_corr   = (corr_pend_reg != {PEND_W{1'b0}});
-  assign evt_ecc_uncorr = (uncorr_pend_reg != {PEND_W{1'b0}});
+  assign evt_ecc_corr   = corr_count_reg;
+  assign evt_ecc_uncorr = uncorr_count_reg;
 
 endmodule

@@ -134,8 +134,8 @@ module jx_top (
   wire                        gt_commit;
   wire                        gt_commit_busy;
   wire                        gt_init_busy;
-  wire                        gt_ecc_corr;
-  wire                        gt_ecc_uncorr;
+  wire [   `JX_GT_CORR_W-1:0] gt_ecc_corr;
+  wire [ `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr;
 
   // Ingress to input buffer
   wire [               P-1:0] ib_free_valid;

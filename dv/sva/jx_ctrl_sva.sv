@@ -54,8 +54,8 @@ module jx_ctrl_sva (
     input wire [             15:0] offset_sel,
 
     // ECC events and totals
-    input wire                                     gt_ecc_corr,
-    input wire                                     gt_ecc_uncorr,
+    input wire [                `JX_GT_CORR_W-1:0] gt_ecc_corr,
+    input wire [              `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr,
     input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
     input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
     input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
@@ -136,8 +136,8 @@ module jx_ctrl_sva (
 
   // Response held from the acknowledge until the request falls, across a
   // core reset as well, because the APB side can take it at any edge between
-  logic ack_past = 1'b0;
-  logic rsp_open = 1'b0;
+  logic ack_past;
+  logic rsp_open;
 
   always_ff @(posedge clk) begin
     ack_past <= hs_ack;

@@ -29,7 +29,11 @@ module jx_group_table_sva #(
     input wire [     3:0] src_sw_read,
     input wire [     3:0] src_sw_write,
     input wire [     3:0] src_copy_read,
-    input wire [     3:0] src_copy_write
+    input wire [     3:0] src_copy_write,
+    input wire [     2:0] new_corr,
+    input wire [     2:0] new_uncorr,
+    input wire [`JX_GT_CORR_W-1:0] evt_ecc_corr,
+    input wire [`JX_GT_UNCORR_W-1:0] evt_ecc_uncorr
 );
 
   // ==========================================================================
@@ -135,6 +139,23 @@ module jx_group_table_sva #(
   assert property (@(posedge clk) disable iff (rst)
       sw_commit && !commit_busy && !init_busy ##1 !rst |-> commit_busy);
 
+  // ==========================================================================
+  // ECC event counts
+  // ==========================================================================
+  a_evt_corr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_corr) == $past(
+      $countones(new_corr)
+  ));
+
+  a_evt_uncorr_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(evt_ecc_uncorr) == $past(
+      $countones(new_uncorr)
+  ));
+
 endmodule
 
 bind jx_group_table jx_group_table_sva u_sva (
@@ -159,5 +180,9 @@ bind jx_group_table jx_group_table_sva u_sva (
     .src_sw_read   (src_sw_read),
     .src_sw_write  (src_sw_write),
     .src_copy_read (src_copy_read),
-    .src_copy_write(src_copy_write)
+    .src_copy_write(src_copy_write),
+    .new_corr      (new_corr),
+    .new_uncorr    (new_uncorr),
+    .evt_ecc_corr  (evt_ecc_corr),
+    .evt_ecc_uncorr(evt_ecc_uncorr)
 );

@@ -51,7 +51,7 @@ TB_TESTS     += core_reset_response group_ecc_rate
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= group_ecc_rate
+TB_KNOWN_FAIL_16 ?=
 TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
