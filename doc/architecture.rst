@@ -1234,7 +1234,10 @@ reset is seen there and no request from before it is replayed. The
 response word and error flag are loaded with the rise of the acknowledge and
 are not cleared by the core reset, so the APB side, which can still take a
 response in the cycles after the reset has cleared the acknowledge, always
-takes the one that the core produced. Events reach
+takes the one that the core produced. The bundled request and response words are
+bounded to one ``clk`` period from their launching flops in
+``syn/constraints.sdc``, so that they settle well before the synchronized flag
+that qualifies them, which comes two cycles of the receiving clock later. Events reach
 the counters, the ECC log and the interrupt logic with the lags of interface
 section 9.7.
 

@@ -693,9 +693,25 @@ the logic and the SDC. The findings are listed in the table below.
        there also says that the response is held until the far side has
        sampled it, which R4-1 shows is not so across a core reset.
      - minor
-     - a maximum delay of one ``clk`` period on these paths in the unit and
-       the top-level SDC, which the layout of ``jx_ctrl`` then meets
-     - none
+     - ``syn/constraints.sdc`` bounds the request and response words to one
+       ``clk`` period from their launching flops with ``set_max_delay
+       -ignore_clock_latency`` in every run that has ``pclk``. OpenSTA keeps
+       a path between asynchronous clock groups out of every check, a
+       maximum delay included, so the added lines lift the clock group and
+       declare every other path between the two clocks false again (the
+       synchronizer inputs, the ports and every hold check). The lines
+       before them are unchanged, and the response is now held until the far
+       side has sampled it (R4-1)
+     - ``make synth SYN_TOP=jx_ctrl SYN_SIZE=full``, whose worst setup slack
+       of +264.4 ps includes these paths. A report of the paths between the
+       two clocks on the netlist of that run found 96 request endpoints with
+       at worst +1,102.7 ps (``hs_addr[1]`` to ``write_ok_reg``, 541.1 ps)
+       and 33 response endpoints with at worst +1,517.2 ps (``hs_err`` to
+       ``pslverr``), and no other path. The run fails its port budget list
+       exactly as the same run of commit c883176 does, with a hold
+       slack of -12.2 ps at ``prdata``, ``pready`` and ``pslverr`` and 16
+       constant ``inj_ob_arm`` outputs that the feed-through check cannot
+       time. No layout or ``make synth-top`` was run
    * - R4-6
      - After the closing beat, an egress port without a cell reloads its
        output register in every cycle from a buffer entry that has never been

@@ -159,3 +159,48 @@ set sync_inputs [get_ports -quiet slot_sync]
 if {[llength $sync_inputs] > 0} {
   set_false_path -from $sync_inputs
 }
+
+# The bundled words of the register handshake (hs_addr, hs_wdata and
+# hs_write towards the core, hs_rdata and hs_err back) must settle before the
+# synchronized flag that qualifies them, two cycles of the receiving clock
+# later, so they are bounded to one clk period from their launching flop.
+# OpenSTA keeps a path between asynchronous clock groups out of every check,
+# a maximum delay included, so the groups above are lifted in the runs that
+# have pclk and every other path between the two clocks is declared false
+# again. OpenSTA names an unnamed group group1, group2 and so on, and the
+# -all form of unset_clock_groups fails in the OpenSTA of the flow.
+if {[llength $apb_clock_port] > 0} {
+  unset_clock_groups -asynchronous -name group1
+
+  set handshake_request  [get_cells -quiet -hierarchical {*u_apb.hs_addr* *u_apb.hs_wdata* *u_apb.hs_write*}]
+  set handshake_response [get_cells -quiet -hierarchical {*u_regs.hs_rdata* *u_regs.hs_err*}]
+  set core_sync_flops    [get_cells -quiet -hierarchical {*u_req_sync.chain_reg* *u_echo_sync.chain_reg*}]
+  set apb_sync_flops     [get_cells -quiet -hierarchical {*u_ack_sync.chain_reg* *u_core_rst_sync.chain_reg*}]
+
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  if {[llength $core_sync_flops] > 0} {
+    set_false_path -from [get_clocks pclk] -to $core_sync_flops
+  }
+  if {[llength $apb_sync_flops] > 0} {
+    set_false_path -from [get_clocks clk] -to $apb_sync_flops
+  }
+  if {[llength $core_inputs] > 0} {
+    set_false_path -from $core_inputs -to [get_clocks pclk]
+  }
+  if {[llength $apb_inputs] > 0} {
+    set_false_path -from $apb_inputs -to [get_clocks clk]
+  }
+  if {[llength $core_outputs] > 0} {
+    set_false_path -from [get_clocks pclk] -to $core_outputs
+  }
+  if {[llength $apb_outputs] > 0} {
+    set_false_path -from [get_clocks clk] -to $apb_outputs
+  }
+  if {[llength $handshake_request] > 0} {
+    set_max_delay -ignore_clock_latency -from $handshake_request -to [get_clocks clk] $clk_period
+  }
+  if {[llength $handshake_response] > 0} {
+    set_max_delay -ignore_clock_latency -from $handshake_response -to [get_clocks pclk] $clk_period
+  }
+}
