@@ -722,8 +722,14 @@ the logic and the SDC. The findings are listed in the table below.
        specification does not say what ``tdata`` holds.
      - minor
      - ``out_data_reg`` is loaded only with a beat (``beat_load``), so
-       ``tdata`` holds the last beat, or 0 after a reset
-     - none
+       ``tdata`` holds the last beat, or 0 after a reset. The AXI outputs
+       still come straight from their flops, and only the enable of the data
+       register now depends on ``beat_ok``, which the valid flop already
+       used. Interface section 5.1 states what ``tdata`` holds (corrected).
+       ``make synth SYN_TOP=jx_egress SYN_SIZE=full`` gave +266.4 ps setup
+       and +47.8 ps hold slack with an empty port budget list
+     - the top-level suites at both sizes in ``make tb-test``. No test
+       checks ``tdata`` while ``m_axis_tvalid`` is 0
    * - R4-7
      - ``rtl/jx_ctrl_regs.v`` places the register fields with literal bit
        ranges and fillers (lines 396 to 413, 549 to 570 and 609 to 626, for

@@ -280,7 +280,8 @@ that arrive while it is high are still admitted under the rules of section
 
 Each egress port is an AXI4-Stream source that follows the AXI4-Stream
 handshake and honors ``m_axis_tready`` on every beat. A cell is 8 beats with
-``tlast`` on beat 7. ``tuser`` is set on beat 7 when an uncorrectable error was
+``tlast`` on beat 7. While ``m_axis_tvalid`` is 0, ``m_axis_tdata`` holds the
+last beat sent, or 0 after a core reset until the first beat of a cell. ``tuser`` is set on beat 7 when an uncorrectable error was
 found in any word of the cell in the output buffer. Such a cell is still sent
 in full. A port requests its cells from the output buffer at least 12 cycles
 apart, which is the line rate, and its cell starts are at least 12 cycles

@@ -152,6 +152,8 @@ module jx_egress (
   // --------------------------------------------------------------------------
   // Output register
   // --------------------------------------------------------------------------
+  // The data is loaded only with a beat, so an idle port holds its last beat
+  // instead of an entry that was never written.
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
@@ -161,12 +163,12 @@ module jx_egress (
     end else begin
       if (out_load) begin
         out_valid_reg <= beat_ok;
-        out_data_reg  <= beat_data;
         out_last_reg  <= last_beat;
         out_user_reg  <= last_beat && buf_bad_reg[rd_ptr_reg];
       end else if (close_reg) begin
         out_valid_reg <= 1'b1;
       end
+      if (beat_load) out_data_reg <= beat_data;
     end
   end
 
