@@ -740,9 +740,14 @@ the logic and the SDC. The findings are listed in the table below.
        222 and 299), and ``rtl/jx_group_table.v`` declares the temporary
        ``k`` of its RAM port loop at module level (line 62).
      - style
-     - local parameters for the field ranges and reset values, named
-       constants in the egress, and ``k`` moved into the ``ram_ports`` block
-     - none
+     - local parameters for the field ranges and reset values of
+       ``rtl/jx_ctrl_regs.v``, ``CELLS_FULL`` and ``WORD_LAST`` with named
+       widths in the egress, and ``k`` declared in the ``ram_ports`` block
+     - a Yosys equivalence check (``equiv_make``, ``equiv_simple`` and
+       ``equiv_induct``, outside the make targets) of each changed module
+       against its version before the change proved every compared cell at
+       4 ports, and at 16 ports for ``jx_ctrl_regs``. ``make lint`` and the
+       suites at both sizes pass
 
 The cases below were worked through the same RTL and held.
 

@@ -140,6 +140,58 @@ module jx_ctrl_regs (
   localparam [PAT_W-1:0] PATTERN_SINGLE = 8'h01;
   localparam [PAT_W-1:0] PATTERN_DOUBLE = 8'h03;
 
+  // Global register fields, bit or LSB and width
+  localparam integer CTRL_AGE_ENABLE = 0;
+  localparam integer CTRL_CONG_SHIFT = 4;
+  localparam integer CONG_SHIFT_W = 3;
+  localparam integer AGE_LIMIT = 0;
+  localparam integer AGE_HOLD_LIMIT = 16;
+  localparam integer AGE_W = 12;
+  localparam integer OUT_LIMIT_HIGH = 0;
+  localparam integer OUT_LIMIT_LOW = 8;
+  localparam integer OUT_LIMIT_W = 7;
+  localparam integer LOSS_TIMEOUT_W = 16;
+  localparam integer SLOT_LOCK_REQ = 0;
+  localparam integer SLOT_AUTO_REALIGN = 1;
+  localparam integer SLOT_REALIGN_COUNT = 4;
+  localparam integer REALIGN_COUNT_W = 4;
+  localparam integer STATUS_LOCKED = 0;
+  localparam integer STATUS_COMMIT_BUSY = 1;
+  localparam integer STATUS_INIT_BUSY = 2;
+  localparam integer STATUS_FATAL = 3;
+  localparam integer GT_COMMIT_GO = 0;
+  localparam integer INJ_TARGET_W = 8;
+
+  // Per-port register fields
+  localparam integer PORT_CFG_ENABLE = 0;
+  localparam integer PORT_CFG_CLASS_MAP = 8;
+  localparam integer CLASS_MAP_W = 8;
+  localparam integer PORT_LIMIT_PORT = 0;
+  localparam integer PORT_LIMIT_CLASS = 8;
+  localparam integer LIMIT_W = 8;
+  localparam integer CLASS_LIMIT_W = 2 * LIMIT_W;
+  localparam integer XOFF_HIGH_ON = 0;
+  localparam integer XOFF_HIGH_OFF = 8;
+  localparam integer XOFF_LOW_ON = 16;
+  localparam integer XOFF_LOW_OFF = 24;
+  localparam integer XOFF_W = 8;
+  localparam integer EG_WEIGHT_W = 8;
+  localparam integer EG_CREDIT_W = 16;
+  localparam integer PORT_STATUS_XOFF_W = 2;
+
+  // Reset values
+  localparam [CONG_SHIFT_W-1:0] CONG_SHIFT_RESET = 3'd2;
+  localparam [AGE_W-1:0] AGE_LIMIT_RESET = 12'd256;
+  localparam [AGE_W-1:0] HOLD_LIMIT_RESET = 12'd64;
+  localparam [OUT_LIMIT_W-1:0] OUT_LIMIT_RESET = 7'd126;
+  localparam [LOSS_TIMEOUT_W-1:0] LOSS_TIMEOUT_RESET = 16'd4096;
+  localparam [REALIGN_COUNT_W-1:0] REALIGN_COUNT_RESET = 4'd2;
+  localparam [CLASS_MAP_W-1:0] CLASS_MAP_RESET = 8'h0F;
+  localparam [LIMIT_W-1:0] LIMIT_RESET = 8'd128;
+  localparam [XOFF_W-1:0] XOFF_ON_RESET = 8'd96;
+  localparam [XOFF_W-1:0] XOFF_OFF_RESET = 8'd64;
+  localparam [EG_WEIGHT_W-1:0] EG_WEIGHT_RESET = 8'd32;
+
   // Access engine states
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_EXEC = 2'd1;
@@ -374,66 +426,67 @@ module jx_ctrl_regs (
   // ==========================================================================
   // Global registers
   // ==========================================================================
-  reg                      age_enable_reg;
-  reg  [              2:0] cong_shift_reg;
-  reg  [             11:0] age_limit_reg;
-  reg  [             11:0] hold_limit_reg;
-  reg  [              6:0] out_limit_high_reg;
-  reg  [              6:0] out_limit_low_reg;
-  reg  [             15:0] loss_timeout_reg;
-  reg                      lock_req_reg;
-  reg                      auto_realign_reg;
-  reg  [              3:0] realign_count_reg;
-  reg  [       CAUSES-1:0] int_status_reg;
-  reg  [       CAUSES-1:0] int_enable_reg;
-  reg                      irq_reg;
-  reg                      commit_reg;
-  reg                      commit_wait_reg;
-  reg  [COMMIT_WAIT_W-1:0] commit_timer_reg;
+  reg                        age_enable_reg;
+  reg  [   CONG_SHIFT_W-1:0] cong_shift_reg;
+  reg  [          AGE_W-1:0] age_limit_reg;
+  reg  [          AGE_W-1:0] hold_limit_reg;
+  reg  [    OUT_LIMIT_W-1:0] out_limit_high_reg;
+  reg  [    OUT_LIMIT_W-1:0] out_limit_low_reg;
+  reg  [ LOSS_TIMEOUT_W-1:0] loss_timeout_reg;
+  reg                        lock_req_reg;
+  reg                        auto_realign_reg;
+  reg  [REALIGN_COUNT_W-1:0] realign_count_reg;
+  reg  [         CAUSES-1:0] int_status_reg;
+  reg  [         CAUSES-1:0] int_enable_reg;
+  reg                        irq_reg;
+  reg                        commit_reg;
+  reg                        commit_wait_reg;
+  reg  [  COMMIT_WAIT_W-1:0] commit_timer_reg;
 
-  wire [              7:0] inject_target;
-  wire [              3:0] inject_port;
-  wire                     commit_busy;
-  wire                     commit_refused;
+  wire [   INJ_TARGET_W-1:0] inject_target;
+  wire [                3:0] inject_port;
+  wire                       commit_busy;
+  wire                       commit_refused;
 
-  assign inject_target = wdata_reg[7:0];
+  assign inject_target = wdata_reg[INJ_TARGET_W-1:0];
   assign inject_port = inject_target[3:0];
   assign commit_busy = gt_commit_busy || gt_init_busy || commit_wait_reg;
 
   // A commit while the group table is busy is the only refusal that
   // depends on state
-  assign commit_refused = global_sel_reg[G_GT_COMMIT] && write_reg && wdata_reg[0] && commit_busy;
+  assign commit_refused = global_sel_reg[G_GT_COMMIT] && write_reg && wdata_reg[GT_COMMIT_GO] &&
+      commit_busy;
   assign exec_err = static_err_reg || commit_refused;
 
   always @(posedge clk) begin
     if (rst) begin
       age_enable_reg     <= 1'b0;
-      cong_shift_reg     <= 3'd2;
-      age_limit_reg      <= 12'd256;
-      hold_limit_reg     <= 12'd64;
-      out_limit_high_reg <= 7'd126;
-      out_limit_low_reg  <= 7'd126;
-      loss_timeout_reg   <= 16'd4096;
+      cong_shift_reg     <= CONG_SHIFT_RESET;
+      age_limit_reg      <= AGE_LIMIT_RESET;
+      hold_limit_reg     <= HOLD_LIMIT_RESET;
+      out_limit_high_reg <= OUT_LIMIT_RESET;
+      out_limit_low_reg  <= OUT_LIMIT_RESET;
+      loss_timeout_reg   <= LOSS_TIMEOUT_RESET;
       auto_realign_reg   <= 1'b0;
-      realign_count_reg  <= 4'd2;
+      realign_count_reg  <= REALIGN_COUNT_RESET;
       int_enable_reg     <= {CAUSES{1'b0}};
     end else if (do_write) begin
       if (global_sel_reg[G_CTRL]) begin
-        age_enable_reg <= wdata_reg[0];
-        cong_shift_reg <= wdata_reg[6:4];
+        age_enable_reg <= wdata_reg[CTRL_AGE_ENABLE];
+        cong_shift_reg <= wdata_reg[CTRL_CONG_SHIFT+:CONG_SHIFT_W];
       end
       if (global_sel_reg[G_AGE]) begin
-        age_limit_reg  <= wdata_reg[11:0];
-        hold_limit_reg <= wdata_reg[27:16];
+        age_limit_reg  <= wdata_reg[AGE_LIMIT+:AGE_W];
+        hold_limit_reg <= wdata_reg[AGE_HOLD_LIMIT+:AGE_W];
       end
       if (global_sel_reg[G_OUT_LIMIT]) begin
-        out_limit_high_reg <= wdata_reg[6:0];
-        out_limit_low_reg  <= wdata_reg[14:8];
+        out_limit_high_reg <= wdata_reg[OUT_LIMIT_HIGH+:OUT_LIMIT_W];
+        out_limit_low_reg  <= wdata_reg[OUT_LIMIT_LOW+:OUT_LIMIT_W];
       end
-      if (global_sel_reg[G_LOSS_TIMEOUT]) loss_timeout_reg <= wdata_reg[15:0];
+      if (global_sel_reg[G_LOSS_TIMEOUT]) loss_timeout_reg <= wdata_reg[LOSS_TIMEOUT_W-1:0];
       if (global_sel_reg[G_SLOT_CTRL]) begin
-        auto_realign_reg  <= wdata_reg[1];
-        realign_count_reg <= wdata_reg[7:4];
+        auto_realign_reg  <= wdata_reg[SLOT_AUTO_REALIGN];
+        realign_count_reg <= wdata_reg[SLOT_REALIGN_COUNT+:REALIGN_COUNT_W];
       end
       if (global_sel_reg[G_INT_ENABLE]) int_enable_reg <= wdata_reg[CAUSES-1:0];
     end
@@ -445,8 +498,9 @@ module jx_ctrl_regs (
       lock_req_reg <= 1'b0;
       commit_reg   <= 1'b0;
     end else begin
-      lock_req_reg <= do_write && global_sel_reg[G_SLOT_CTRL] && wdata_reg[0];
-      commit_reg   <= do_write && global_sel_reg[G_GT_COMMIT] && wdata_reg[0] && !commit_busy;
+      lock_req_reg <= do_write && global_sel_reg[G_SLOT_CTRL] && wdata_reg[SLOT_LOCK_REQ];
+      commit_reg <= do_write && global_sel_reg[G_GT_COMMIT] && wdata_reg[GT_COMMIT_GO] &&
+          !commit_busy;
     end
   end
 
@@ -552,15 +606,15 @@ module jx_ctrl_regs (
   // ==========================================================================
   // Per-port registers
   // ==========================================================================
-  reg [     P-1:0] port_enable_reg;
-  reg [   P*8-1:0] class_map_reg;
-  reg [   P*8-1:0] port_limit_reg;
-  reg [  P*16-1:0] class_limit_reg;
-  reg [  P*32-1:0] xoff_thresh_reg;
-  reg [   P*8-1:0] eg_weight_reg;
-  reg [     P-1:0] credit_load_reg;
-  reg [  P*16-1:0] credit_value_reg;
-  reg [DATA_W-1:0] port_read;
+  reg [              P-1:0] port_enable_reg;
+  reg [  P*CLASS_MAP_W-1:0] class_map_reg;
+  reg [      P*LIMIT_W-1:0] port_limit_reg;
+  reg [P*CLASS_LIMIT_W-1:0] class_limit_reg;
+  reg [       P*DATA_W-1:0] xoff_thresh_reg;
+  reg [  P*EG_WEIGHT_W-1:0] eg_weight_reg;
+  reg [              P-1:0] credit_load_reg;
+  reg [  P*EG_CREDIT_W-1:0] credit_value_reg;
+  reg [         DATA_W-1:0] port_read;
 
   genvar gp;
   generate
@@ -571,34 +625,45 @@ module jx_ctrl_regs (
 
       always @(posedge clk) begin
         if (rst) begin
-          port_enable_reg[gp]         <= 1'b1;
-          class_map_reg[gp*8+:8]      <= 8'h0F;
-          port_limit_reg[gp*8+:8]     <= 8'd128;
-          class_limit_reg[gp*16+:16]  <= {8'd128, 8'd128};
-          xoff_thresh_reg[gp*32+:32]  <= {8'd64, 8'd96, 8'd64, 8'd96};
-          eg_weight_reg[gp*8+:8]      <= 8'd32;
-          credit_load_reg[gp]         <= 1'b0;
-          credit_value_reg[gp*16+:16] <= 16'd0;
+          port_enable_reg[gp] <= 1'b1;
+          class_map_reg[gp*CLASS_MAP_W+:CLASS_MAP_W] <= CLASS_MAP_RESET;
+          port_limit_reg[gp*LIMIT_W+:LIMIT_W] <= LIMIT_RESET;
+          class_limit_reg[gp*CLASS_LIMIT_W+:CLASS_LIMIT_W] <= {LIMIT_RESET, LIMIT_RESET};
+          xoff_thresh_reg[gp*DATA_W+:DATA_W] <= {
+            XOFF_OFF_RESET, XOFF_ON_RESET, XOFF_OFF_RESET, XOFF_ON_RESET
+          };
+          eg_weight_reg[gp*EG_WEIGHT_W+:EG_WEIGHT_W] <= EG_WEIGHT_RESET;
+          credit_load_reg[gp] <= 1'b0;
+          credit_value_reg[gp*EG_CREDIT_W+:EG_CREDIT_W] <= {EG_CREDIT_W{1'b0}};
         end else begin
           credit_load_reg[gp] <= port_write && offset_sel_reg[R_EG_CREDIT];
           if (port_write && offset_sel_reg[R_PORT_CFG]) begin
-            port_enable_reg[gp]    <= wdata_reg[0];
-            class_map_reg[gp*8+:8] <= wdata_reg[15:8];
+            port_enable_reg[gp] <= wdata_reg[PORT_CFG_ENABLE];
+            class_map_reg[gp*CLASS_MAP_W+:CLASS_MAP_W] <= wdata_reg[PORT_CFG_CLASS_MAP+:CLASS_MAP_W];
           end
           if (port_write && offset_sel_reg[R_PORT_LIMIT]) begin
-            port_limit_reg[gp*8+:8]    <= wdata_reg[7:0];
-            class_limit_reg[gp*16+:16] <= wdata_reg[23:8];
+            port_limit_reg[gp*LIMIT_W+:LIMIT_W] <= wdata_reg[PORT_LIMIT_PORT+:LIMIT_W];
+            class_limit_reg[gp*CLASS_LIMIT_W+:CLASS_LIMIT_W] <=
+                wdata_reg[PORT_LIMIT_CLASS+:CLASS_LIMIT_W];
           end
-          if (port_write && offset_sel_reg[R_XOFF_THRESH]) xoff_thresh_reg[gp*32+:32] <= wdata_reg;
-          if (port_write && offset_sel_reg[R_EG_WEIGHT]) eg_weight_reg[gp*8+:8] <= wdata_reg[7:0];
+          if (port_write && offset_sel_reg[R_XOFF_THRESH])
+            xoff_thresh_reg[gp*DATA_W+:DATA_W] <= wdata_reg;
+          if (port_write && offset_sel_reg[R_EG_WEIGHT])
+            eg_weight_reg[gp*EG_WEIGHT_W+:EG_WEIGHT_W] <= wdata_reg[EG_WEIGHT_W-1:0];
           if (port_write && offset_sel_reg[R_EG_CREDIT])
-            credit_value_reg[gp*16+:16] <= wdata_reg[15:0];
+            credit_value_reg[gp*EG_CREDIT_W+:EG_CREDIT_W] <= wdata_reg[EG_CREDIT_W-1:0];
         end
       end
 
       // Configuration fields
-      assign cfg_xoff_on[gp*16+:16]  = {xoff_thresh_reg[gp*32+16+:8], xoff_thresh_reg[gp*32+:8]};
-      assign cfg_xoff_off[gp*16+:16] = {xoff_thresh_reg[gp*32+24+:8], xoff_thresh_reg[gp*32+8+:8]};
+      assign cfg_xoff_on[gp*2*XOFF_W+:2*XOFF_W] = {
+        xoff_thresh_reg[gp*DATA_W+XOFF_LOW_ON+:XOFF_W],
+        xoff_thresh_reg[gp*DATA_W+XOFF_HIGH_ON+:XOFF_W]
+      };
+      assign cfg_xoff_off[gp*2*XOFF_W+:2*XOFF_W] = {
+        xoff_thresh_reg[gp*DATA_W+XOFF_LOW_OFF+:XOFF_W],
+        xoff_thresh_reg[gp*DATA_W+XOFF_HIGH_OFF+:XOFF_W]
+      };
     end
   endgenerate
 
@@ -606,7 +671,19 @@ module jx_ctrl_regs (
   // Read data
   // ==========================================================================
   // One-hot selects make both muxes a flat AND-OR.
-  reg     [DATA_W-1:0] port_word   [0:PORT_REGS-1];
+  reg     [DATA_W-1:0] port_word        [0:PORT_REGS-1];
+  reg     [DATA_W-1:0] cfg_word;
+  reg     [DATA_W-1:0] limit_word;
+  reg     [DATA_W-1:0] weight_word;
+  reg     [DATA_W-1:0] port_status_word;
+  reg     [DATA_W-1:0] ctrl_word;
+  reg     [DATA_W-1:0] age_word;
+  reg     [DATA_W-1:0] out_limit_word;
+  reg     [DATA_W-1:0] loss_word;
+  reg     [DATA_W-1:0] slot_word;
+  reg     [DATA_W-1:0] status_word;
+  reg     [DATA_W-1:0] cause_word;
+  reg     [DATA_W-1:0] enable_word;
   reg     [DATA_W-1:0] global_read;
   integer              rp;
   integer              rk;
@@ -614,14 +691,23 @@ module jx_ctrl_regs (
   always @(*) begin
     port_read = {DATA_W{1'b0}};
     for (rp = 0; rp < P; rp = rp + 1) begin
-      port_word[R_PORT_CFG]    = {16'd0, class_map_reg[rp*8+:8], 7'd0, port_enable_reg[rp]};
-      port_word[R_PORT_LIMIT]  = {8'd0, class_limit_reg[rp*16+:16], port_limit_reg[rp*8+:8]};
-      port_word[R_XOFF_THRESH] = xoff_thresh_reg[rp*32+:32];
-      port_word[R_EG_WEIGHT]   = {24'd0, eg_weight_reg[rp*8+:8]};
-      port_word[R_EG_CREDIT]   = {DATA_W{1'b0}};
-      port_word[R_PORT_STATUS] = {30'd0, xoff[rp*2+:2]};
-      port_word[6]             = {DATA_W{1'b0}};
-      port_word[7]             = {DATA_W{1'b0}};
+      cfg_word = {DATA_W{1'b0}};
+      cfg_word[PORT_CFG_ENABLE] = port_enable_reg[rp];
+      cfg_word[PORT_CFG_CLASS_MAP+:CLASS_MAP_W] = class_map_reg[rp*CLASS_MAP_W+:CLASS_MAP_W];
+      limit_word = {DATA_W{1'b0}};
+      limit_word[PORT_LIMIT_PORT+:LIMIT_W] = port_limit_reg[rp*LIMIT_W+:LIMIT_W];
+      limit_word[PORT_LIMIT_CLASS+:CLASS_LIMIT_W] = class_limit_reg[rp*CLASS_LIMIT_W+:CLASS_LIMIT_W];
+      weight_word = {DATA_W{1'b0}};
+      weight_word[EG_WEIGHT_W-1:0] = eg_weight_reg[rp*EG_WEIGHT_W+:EG_WEIGHT_W];
+      port_status_word = {DATA_W{1'b0}};
+      port_status_word[PORT_STATUS_XOFF_W-1:0] = xoff[rp*PORT_STATUS_XOFF_W+:PORT_STATUS_XOFF_W];
+
+      for (rk = 0; rk < PORT_REGS; rk = rk + 1) port_word[rk] = {DATA_W{1'b0}};
+      port_word[R_PORT_CFG]    = cfg_word;
+      port_word[R_PORT_LIMIT]  = limit_word;
+      port_word[R_XOFF_THRESH] = xoff_thresh_reg[rp*DATA_W+:DATA_W];
+      port_word[R_EG_WEIGHT]   = weight_word;
+      port_word[R_PORT_STATUS] = port_status_word;
       for (rk = 0; rk < 8; rk = rk + 1)
       port_word[R_CNT_FIRST+rk] = cnt_port[(rp*8+rk)*CNT_W+:CNT_W];
       for (rk = 0; rk < PORT_REGS; rk = rk + 1)
@@ -630,22 +716,40 @@ module jx_ctrl_regs (
   end
 
   always @(*) begin
+    ctrl_word = {DATA_W{1'b0}};
+    ctrl_word[CTRL_AGE_ENABLE] = age_enable_reg;
+    ctrl_word[CTRL_CONG_SHIFT+:CONG_SHIFT_W] = cong_shift_reg;
+    age_word = {DATA_W{1'b0}};
+    age_word[AGE_LIMIT+:AGE_W] = age_limit_reg;
+    age_word[AGE_HOLD_LIMIT+:AGE_W] = hold_limit_reg;
+    out_limit_word = {DATA_W{1'b0}};
+    out_limit_word[OUT_LIMIT_HIGH+:OUT_LIMIT_W] = out_limit_high_reg;
+    out_limit_word[OUT_LIMIT_LOW+:OUT_LIMIT_W] = out_limit_low_reg;
+    loss_word = {DATA_W{1'b0}};
+    loss_word[LOSS_TIMEOUT_W-1:0] = loss_timeout_reg;
+    slot_word = {DATA_W{1'b0}};
+    slot_word[SLOT_AUTO_REALIGN] = auto_realign_reg;
+    slot_word[SLOT_REALIGN_COUNT+:REALIGN_COUNT_W] = realign_count_reg;
+    status_word = {DATA_W{1'b0}};
+    status_word[STATUS_LOCKED] = slot_locked;
+    status_word[STATUS_COMMIT_BUSY] = gt_commit_busy || commit_wait_reg;
+    status_word[STATUS_INIT_BUSY] = gt_init_busy;
+    status_word[STATUS_FATAL] = fatal_seen_reg;
+    cause_word = {DATA_W{1'b0}};
+    cause_word[CAUSES-1:0] = int_status_reg;
+    enable_word = {DATA_W{1'b0}};
+    enable_word[CAUSES-1:0] = int_enable_reg;
+
     global_read = {DATA_W{1'b0}};
     if (global_sel_reg[G_ID]) global_read = global_read | ID_VALUE;
-    if (global_sel_reg[G_CTRL])
-      global_read = global_read | {25'd0, cong_shift_reg, 3'd0, age_enable_reg};
-    if (global_sel_reg[G_AGE])
-      global_read = global_read | {4'd0, hold_limit_reg, 4'd0, age_limit_reg};
-    if (global_sel_reg[G_OUT_LIMIT])
-      global_read = global_read | {17'd0, out_limit_low_reg, 1'b0, out_limit_high_reg};
-    if (global_sel_reg[G_LOSS_TIMEOUT]) global_read = global_read | {16'd0, loss_timeout_reg};
-    if (global_sel_reg[G_SLOT_CTRL])
-      global_read = global_read | {24'd0, realign_count_reg, 2'd0, auto_realign_reg, 1'b0};
-    if (global_sel_reg[G_STATUS])
-      global_read = global_read | {28'd0, fatal_seen_reg, gt_init_busy,
-                                   gt_commit_busy || commit_wait_reg, slot_locked};
-    if (global_sel_reg[G_INT_STATUS]) global_read = global_read | {22'd0, int_status_reg};
-    if (global_sel_reg[G_INT_ENABLE]) global_read = global_read | {22'd0, int_enable_reg};
+    if (global_sel_reg[G_CTRL]) global_read = global_read | ctrl_word;
+    if (global_sel_reg[G_AGE]) global_read = global_read | age_word;
+    if (global_sel_reg[G_OUT_LIMIT]) global_read = global_read | out_limit_word;
+    if (global_sel_reg[G_LOSS_TIMEOUT]) global_read = global_read | loss_word;
+    if (global_sel_reg[G_SLOT_CTRL]) global_read = global_read | slot_word;
+    if (global_sel_reg[G_STATUS]) global_read = global_read | status_word;
+    if (global_sel_reg[G_INT_STATUS]) global_read = global_read | cause_word;
+    if (global_sel_reg[G_INT_ENABLE]) global_read = global_read | enable_word;
     if (global_sel_reg[G_ECC_LOG]) global_read = global_read | ecc_log;
     for (rk = 0; rk < 5; rk = rk + 1)
     if (global_sel_reg[G_CNT_FIRST+rk]) global_read = global_read | cnt_global[rk*CNT_W+:CNT_W];

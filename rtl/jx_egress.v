@@ -47,7 +47,10 @@ module jx_egress (
   localparam integer GAP_W = 4;
   localparam integer BEAT_W = 3;
   localparam integer ENTRIES = 2;
+  localparam integer CELLS_W = 2;
   localparam integer WORDS = `JX_WORDS;
+  localparam integer WORD_W = 2;
+  localparam integer WORD_LAST_INT = WORDS - 1;
   localparam integer AW = `JX_AXI_W;
   localparam integer DW = `JX_DATA_W;
   localparam [TOKEN_W-1:0] TOKEN_SHARE = 10'd256;
@@ -56,6 +59,8 @@ module jx_egress (
   localparam [`JX_PHASE_W-1:0] PHASE_PICK = 3'd4;
   localparam [BEAT_W-1:0] BEAT_LAST = 3'd7;
   localparam [CREDIT_W-1:0] CREDIT_MAX = 8'hff;
+  localparam [CELLS_W-1:0] CELLS_FULL = ENTRIES[CELLS_W-1:0];
+  localparam [WORD_W-1:0] WORD_LAST = WORD_LAST_INT[WORD_W-1:0];
 
   // --------------------------------------------------------------------------
   // State
@@ -67,13 +72,13 @@ module jx_egress (
   reg                 load_reg;
   reg  [        15:0] load_value_reg;
   reg  [   GAP_W-1:0] gap_reg;
-  reg  [         1:0] cells_reg;
-  reg  [         1:0] cells_next;
+  reg  [ CELLS_W-1:0] cells_reg;
+  reg  [ CELLS_W-1:0] cells_next;
   reg                 start_reg;
   reg                 start_class_reg;
   reg                 req_ptr_reg;
   reg                 wr_ptr_reg;
-  reg  [         1:0] wr_word_reg;
+  reg  [  WORD_W-1:0] wr_word_reg;
   reg                 rd_ptr_reg;
   reg  [  BEAT_W-1:0] beat_reg;
   reg                 pin_ptr_reg;
@@ -221,7 +226,7 @@ module jx_egress (
   // No request falls in phase 4, so the gap is full in phase 5 when it is
   // full or one short now
   wire gap_ok = (gap_reg == GAP_MIN) || (gap_reg == GAP_MIN - 1'b1);
-  wire pick_window = (sc_phase == PHASE_PICK) && gap_ok && (cells_next != 2'd2);
+  wire pick_window = (sc_phase == PHASE_PICK) && gap_ok && (cells_next != CELLS_FULL);
   wire pick = pick_window && (high_ok || low_ok);
   wire pick_low = low_ok && (low_share || !high_ok);
 
@@ -253,12 +258,12 @@ module jx_egress (
       credit_reg[1]   <= {CREDIT_W{1'b0}};
       load_reg        <= 1'b0;
       gap_reg         <= GAP_MIN;
-      cells_reg       <= 2'd0;
+      cells_reg       <= {CELLS_W{1'b0}};
       start_reg       <= 1'b0;
       start_class_reg <= 1'b0;
       req_ptr_reg     <= 1'b0;
       wr_ptr_reg      <= 1'b0;
-      wr_word_reg     <= 2'd0;
+      wr_word_reg     <= {WORD_W{1'b0}};
       rd_ptr_reg      <= 1'b0;
       beat_reg        <= {BEAT_W{1'b0}};
       pin_ptr_reg     <= 1'b0;
@@ -298,7 +303,7 @@ module jx_egress (
         buf_ready_reg[{wr_ptr_reg, wr_word_reg}] <= 1'b1;
         if (ob_word_bad) buf_bad_reg[wr_ptr_reg] <= 1'b1;
         wr_word_reg <= wr_word_reg + 1'b1;
-        if (wr_word_reg == 2'd3) wr_ptr_reg <= !wr_ptr_reg;
+        if (wr_word_reg == WORD_LAST) wr_ptr_reg <= !wr_ptr_reg;
       end
 
       // Beats into the output register

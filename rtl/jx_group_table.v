@@ -60,8 +60,6 @@ module jx_group_table (
   localparam [1:0] SW_ACK = 2'd2;
   localparam [1:0] SW_GAP = 2'd3;
 
-  reg  [       1:0] k;
-
   // ==========================================================================
   // Bank state, init and commit
   // ==========================================================================
@@ -258,6 +256,7 @@ module jx_group_table (
   always @* begin : ram_ports
     integer b;
     integer r;
+    reg [1:0] k;
     for (b = 0; b < 2; b = b + 1) begin
       for (r = 0; r < 2; r = r + 1) begin
         k                 = {b[0], r[0]};
