@@ -612,14 +612,27 @@ the logic and the SDC. The findings are listed in the table below.
        writes. In silicon the APB flops can also capture a word that changes
        at their sampling edge.
      - major
-     - the response registers are loaded only with the acknowledge and keep
-       their value through a core reset, because the APB side may still
-       sample them, and the handshake checker asserts that ``hs_rdata`` and
-       ``hs_err`` are stable from the rise of ``hs_ack`` until the request
-       falls. In an uncommitted build without lines 293 and 294,
-       ``core_reset_response`` passed at 4 ports and so did ``core_reset``
-       and ``apb_reset``
-     - ``core_reset_response`` (known failure at both sizes)
+     - ``rsp_rdata_reg`` and ``rsp_err_reg`` are loaded only with the rise of
+       ``hs_ack`` and are left out of the core reset, because the APB side
+       can still take the response after the reset has cleared the
+       acknowledge. The APB side samples them only after ``hs_ack`` has
+       risen, and that rise loads them. The handshake checker asserts that
+       ``hs_rdata`` and ``hs_err`` are stable from the rise of ``hs_ack``
+       until the request falls, across a core reset as well
+       (``a_rsp_held``). A core reset in the middle of a request and an APB
+       reset while the core holds an acknowledge needed no change. In the
+       first the core drops its acknowledge and stays in its reset state
+       until the APB side has failed the access with ``pslverr`` and dropped
+       its request. In the second the request runs to its end, its response
+       is dropped, and the next access is launched only when the handshake
+       is idle again, so it never takes the old word. Interface section 12.1
+       and architecture section 13 state it (corrected)
+     - ``core_reset_response`` at both sizes in ``make tb-test
+       TB_SIZES=4`` and ``make tb-test TB_SIZES=16``. At each size 23 of 41
+       reads returned ``ID`` and 18 failed with ``pslverr``, none was wrong,
+       and all 41 writes of ``ID`` failed. ``core_reset`` and ``apb_reset``
+       pass at both sizes. A 4-port build with the core reset put back on
+       the two registers failed ``a_rsp_held`` in ``core_reset_response``
    * - R4-2
      - ``rst_n`` falls between two ``clk`` edges with ``irq`` or ``xoff``
        high. Both keep their level until the next ``clk`` edge, and for the
@@ -666,12 +679,22 @@ the logic and the SDC. The findings are listed in the table below.
        can then end on a group-table event older than the last event of
        another source.
      - minor
-     - the group table passes the number of corrected and of uncorrectable
-       reads of each cycle (0 to 3) to ``jx_ctrl_evt``, which adds it to the
-       counters, and interface section 9.4 allows the group table up to
-       three per cycle
-     - ``group_ecc_rate`` (known failure at 16 ports; it passes at 4 ports,
-       where 4 lookups per slot never fill the count)
+     - the group table registers the number of corrected and of
+       uncorrectable reads of each cycle (0 to 3 each, from two lookups and a
+       software read) on ``evt_ecc_corr`` and ``evt_ecc_uncorr``, and
+       ``jx_ctrl_evt`` adds them into the counters as it adds the counts of
+       the input and middle buffers. No event waits, so every group-table
+       event follows the lags of interface section 9.7, and ``ECC_LOG``
+       takes the group table as one source per cycle under the rule of
+       section 9.3. The group table checker asserts each count against the
+       decoders of the cycle before. Interface section 9.4 and architecture
+       sections 3.3, 3.12 and 14 state it (corrected). ``make synth
+       SYN_TOP=jx_group_table SYN_SIZE=full`` gave +265.5 ps setup and
+       +43.7 ps hold slack with an empty port budget list
+     - ``group_ecc_rate`` at both sizes in ``make tb-test``, where
+       ``CNT_ECC_CORR`` rose by 240 for 240 lookups at 4 ports and by 960
+       for 960 at 16 ports, with ``group_ecc``, ``word_ecc_single`` and
+       ``ecc_arrays``
    * - R4-5
      - ``syn/constraints.sdc`` declares ``clk`` and ``pclk`` asynchronous
        (lines 18 to 22), so the 49 bundled request wires (``hs_addr``,
@@ -682,9 +705,25 @@ the logic and the SDC. The findings are listed in the table below.
        there also says that the response is held until the far side has
        sampled it, which R4-1 shows is not so across a core reset.
      - minor
-     - a maximum delay of one ``clk`` period on these paths in the unit and
-       the top-level SDC, which the layout of ``jx_ctrl`` then meets
-     - none
+     - ``syn/constraints.sdc`` bounds the request and response words to one
+       ``clk`` period from their launching flops with ``set_max_delay
+       -ignore_clock_latency`` in every run that has ``pclk``. OpenSTA keeps
+       a path between asynchronous clock groups out of every check, a
+       maximum delay included, so the added lines lift the clock group and
+       declare every other path between the two clocks false again (the
+       synchronizer inputs, the ports and every hold check). The lines
+       before them are unchanged, and the response is now held until the far
+       side has sampled it (R4-1)
+     - ``make synth SYN_TOP=jx_ctrl SYN_SIZE=full``, whose worst setup slack
+       of +264.4 ps includes these paths. A report of the paths between the
+       two clocks on the netlist of that run found 96 request endpoints with
+       at worst +1,102.7 ps (``hs_addr[1]`` to ``write_ok_reg``, 541.1 ps)
+       and 33 response endpoints with at worst +1,517.2 ps (``hs_err`` to
+       ``pslverr``), and no other path. The run fails its port budget list
+       exactly as the same run of commit c883176 does, with a hold
+       slack of -12.2 ps at ``prdata``, ``pready`` and ``pslverr`` and 16
+       constant ``inj_ob_arm`` outputs that the feed-through check cannot
+       time. No layout or ``make synth-top`` was run
    * - R4-6
      - After the closing beat, an egress port without a cell reloads its
        output register in every cycle from a buffer entry that has never been
@@ -695,8 +734,14 @@ the logic and the SDC. The findings are listed in the table below.
        specification does not say what ``tdata`` holds.
      - minor
      - ``out_data_reg`` is loaded only with a beat (``beat_load``), so
-       ``tdata`` holds the last beat, or 0 after a reset
-     - none
+       ``tdata`` holds the last beat, or 0 after a reset. The AXI outputs
+       still come straight from their flops, and only the enable of the data
+       register now depends on ``beat_ok``, which the valid flop already
+       used. Interface section 5.1 states what ``tdata`` holds (corrected).
+       ``make synth SYN_TOP=jx_egress SYN_SIZE=full`` gave +266.4 ps setup
+       and +47.8 ps hold slack with an empty port budget list
+     - the top-level suites at both sizes in ``make tb-test``. No test
+       checks ``tdata`` while ``m_axis_tvalid`` is 0
    * - R4-7
      - ``rtl/jx_ctrl_regs.v`` places the register fields with literal bit
        ranges and fillers (lines 396 to 413, 549 to 570 and 609 to 626, for
@@ -707,9 +752,14 @@ the logic and the SDC. The findings are listed in the table below.
        222 and 299), and ``rtl/jx_group_table.v`` declares the temporary
        ``k`` of its RAM port loop at module level (line 62).
      - style
-     - local parameters for the field ranges and reset values, named
-       constants in the egress, and ``k`` moved into the ``ram_ports`` block
-     - none
+     - local parameters for the field ranges and reset values of
+       ``rtl/jx_ctrl_regs.v``, ``CELLS_FULL`` and ``WORD_LAST`` with named
+       widths in the egress, and ``k`` declared in the ``ram_ports`` block
+     - a Yosys equivalence check (``equiv_make``, ``equiv_simple`` and
+       ``equiv_induct``, outside the make targets) of each changed module
+       against its version before the change proved every compared cell at
+       4 ports, and at 16 ports for ``jx_ctrl_regs``. ``make lint`` and the
+       suites at both sizes pass
 
 The cases below were worked through the same RTL and held.
 

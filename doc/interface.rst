@@ -280,7 +280,8 @@ that arrive while it is high are still admitted under the rules of section
 
 Each egress port is an AXI4-Stream source that follows the AXI4-Stream
 handshake and honors ``m_axis_tready`` on every beat. A cell is 8 beats with
-``tlast`` on beat 7. ``tuser`` is set on beat 7 when an uncorrectable error was
+``tlast`` on beat 7. While ``m_axis_tvalid`` is 0, ``m_axis_tdata`` holds the
+last beat sent, or 0 after a core reset until the first beat of a cell. ``tuser`` is set on beat 7 when an uncorrectable error was
 found in any word of the cell in the output buffer. Such a cell is still sent
 in full. A port requests its cells from the output buffer at least 12 cycles
 apart, which is the line rate, and its cell starts are at least 12 cycles
@@ -691,11 +692,13 @@ Address  Register            Bits   Access  Reset  Counts
 0x040    ``CNT_ECC_UNCORR``  31:0   RO      0      uncorrectable and fatal ECC errors, all sources
 =======  ==================  =====  ======  =====  ====================================================
 
-An input or middle buffer adds one for every error that it finds, also when
-it finds several in the same cycle, and its uncorrectable and fatal errors are
-separate errors. The group table and each output buffer add at most one per
-cycle to each ECC counter. An uncorrectable list entry of an output buffer
-raises both its uncorrectable and its fatal event, and it adds one.
+The group table and every input or middle buffer add one for every error
+that they find, also when they find several in the same cycle. The group
+table can find up to three in a cycle, in two lookups and a software read.
+The uncorrectable and fatal errors of a buffer are separate errors. Each
+output buffer adds at most one per cycle to each ECC counter. An
+uncorrectable list entry of an output buffer raises both its uncorrectable and
+its fatal event, and it adds one.
 
 9.5 Per-port configuration
 --------------------------
@@ -870,7 +873,10 @@ Edge    Definition
 
 An access whose setup cycle ends at ``F``, at ``L`` or at any ``pclk`` edge
 between them completes with no wait state, ``pslverr`` 1 and ``prdata`` 0. An
-access that is still waiting at ``F`` ends the same way at ``F``. A write in
+access that is still waiting at ``F`` ends the same way at ``F``. An access
+that completes before ``F`` returns the response of its execute cycle, also
+when ``rst_n`` has fallen since, because the core keeps its response through
+the reset. A write in
 flight can land before ``A``, never after it, and no request from before a
 core reset is carried out after it. The first access whose setup cycle ends
 after ``L`` is launched normally, with the wait states of section 8.1, and
