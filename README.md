@@ -155,7 +155,7 @@ are found in the netlist, so one that the SDC declares false (the reset gate
 of `m_axis_tvalid` and `s_axis_tready`) is listed as well, marked `false`
 with its slack once the exception is lifted, and is not counted. The target
 fails on negative setup slack, on a counted row and on a missing report
-line. No row below has a counted row. The results
+line. No row below except jx_ctrl has a counted row. The results
 are listed in the following table.
 
 | unit | worst setup slack (ps) | standard cells | RAM macros | budget list | measured by |
@@ -166,10 +166,10 @@ are listed in the following table.
 | jx_mid_buf | +26.1 | 18,675 | 39 | 0 | `make synth SYN_TOP=jx_mid_buf SYN_SIZE=full` |
 | jx_output | +73.8 | 56,001 | 38 | 0 | `make synth SYN_TOP=jx_output SYN_SIZE=full` |
 | jx_ibm | +37.0 | 41,665 | 40 | 0 | `make synth SYN_TOP=jx_ibm SYN_SIZE=full` |
-| jx_group_table | +174.2 | 3,168 | 8 | 0 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
-| jx_egress | +266.4 | 24,546 | 0 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
+| jx_group_table | +265.5 | 3,148 | 8 | 0 | `make synth SYN_TOP=jx_group_table SYN_SIZE=full` |
+| jx_egress | +266.4 | 24,120 | 0 | 0 | `make synth SYN_TOP=jx_egress SYN_SIZE=full` |
 | jx_ingress | +202.3 | 13,631 | 0 | 0 | `make synth SYN_TOP=jx_ingress SYN_SIZE=full` |
-| jx_ctrl | +264.4 | 32,282 | 0 | 0 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
+| jx_ctrl | +264.4 | 32,833 | 0 | 34 | `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` |
 | jx_cong | +300.8 | 15,235 | 0 | 0 | `make synth SYN_TOP=jx_cong SYN_SIZE=full` |
 | jx_slot_timer | +212.0 | 308 | 0 | 0 | `make synth SYN_TOP=jx_slot_timer SYN_SIZE=full` |
 
@@ -188,7 +188,9 @@ section 14) changed both units after the table above was measured. On that
 RTL `make synth SYN_SIZE=full` gave +20.6 ps for jx_ibm (41,929 cells, sc_phase
 to the macro address of bank 2, a path the change did not touch, which gave
 +53.0 ps on commit 03de685 in the same run conditions), +41.1 ps for jx_mid_buf
-and +264.4 ps for jx_ctrl (32,814 cells).
+and +264.4 ps for jx_ctrl (32,814 cells). The rows of jx_group_table, jx_egress
+and jx_ctrl above were measured after the fixes of review section 5, and the
+hold slack of jx_group_table is +43.7 ps.
 
 Under the budgets four units needed changes. The egress now drives its AXI
 outputs and `ob_req` from flops, the ingress registers `s_axis_tready` and its
@@ -394,15 +396,39 @@ layers and a 5 um halo), and only the 4 um halo was kept, because detailed
 placement passed with it and the stock clock tree. The whole flow took 88
 minutes.
 
-jx_output and jx_ibm have not been laid out with their register files. The
-first layout of jx_output (commit fcefb63 with the 4 um halo) was stopped
-after clock tree synthesis, so that the CI run had the machine to itself.
-Its delivered words are written into its banks straight from the input
-ports, like the copies of the middle buffer (doc/design_review.rst, R3-12).
-After the clock tree, 14 setup endpoints were repaired to 0 violations, and
-272 hold endpoints (-31.5 ps at worst, at the macro address and write-data
-pins) took 765 hold buffers, which detailed placement placed with 33,485
-cells in all. Global and detailed routing were not run.
+jx_output and jx_ibm have not been laid out to the end with their register
+files. The first layout of jx_output (commit fcefb63 with the 4 um halo) was
+stopped after clock tree synthesis, so that the CI run had the machine to
+itself. Its delivered words are written into its banks straight from the
+input ports, like the copies of the middle buffer (doc/design_review.rst,
+R3-12). After the clock tree, 14 setup endpoints were repaired to 0
+violations, and 272 hold endpoints (-31.5 ps at worst, at the macro address
+and write-data pins) took 765 hold buffers, which detailed placement placed
+with 33,485 cells in all. The same layout was then resumed from its
+placement (jx_output is unchanged since fcefb63). After global routing one
+endpoint failed setup at WC, the corrected-event flop `evt_ecc_corr` from
+`rd_pipe_bank_reg` (-16.1 ps). Its detailed routing had 8,099 violations
+after the first iteration, which took 83 minutes on the shared machine at a
+peak of 17.6 GB, and it was stopped in the second iteration so that the CI
+run had the memory. This is the second attempt, and jx_output is listed as
+a miss.
+
+The first layout of jx_ibm (the RTL of the ECC event counts, before the
+control-unit changes that followed it) passed placement with 39,685 cells
+on a 222 um die and missed setup after clock tree synthesis. Repair left
+597 of 604 setup endpoints failing, with -327.6 ps worst and -70,003.7 ps
+total negative slack at WC. The worst path starts at the `sc_phase` input
+(500 ps after the clock) and runs through the bank select and the SEC-DED
+decoder of the read word into the new corrected-event count
+(`evt_ecc_corr`). The path from the macro output to the same flop has
++116.9 ps. Hold repair put 7,065 buffers on 1,546 endpoints and placed
+them. Repair after global routing left -353.0 ps on 608 endpoints, and the
+run was stopped there. The middle and output buffers decode
+their bank select one cycle ahead from a phase register, and the input
+buffer does not, so the redesign is to take its bank select and check
+enables from a register in the same way, and to pass the one-bit results
+of its checks to the control unit, which adds them, instead of adding them
+behind the decoder.
 
 ### Netlist tests
 
@@ -545,23 +571,33 @@ its layout is not complete (see the `make pnr` line).
   netlist of `make gate-netlist` has about 490,000 cells, and it is timed
   whole by `make synth-top SYN_SIZE=reduced` (+239.6 ps), with ideal clocks
   and no wires.
-- `make pnr` has not laid out every unit of the reduced build, so no
-  release is tagged. jx_ingress (commit 729d0ba) and jx_mid_buf (commit
-  fcefb63, second attempt) meet every figure under the port budgets, and
-  jx_ctrl does on commit cd2349d, whose RTL predates the STATUS fatal flag
-  and the injection arms of the output-buffer lists. jx_slot_timer,
-  jx_matcher and jx_group_table meet every figure on commit e39a133, and
-  jx_cong and jx_copy_sel on commit a8eb416, all under the earlier port
-  delays of 500 ps and the 2 um macro halo, and none has been laid out
-  again. jx_egress passed clock tree synthesis and global routing on commit
-  24834bf, but its detailed routing did not finish in two attempts (out of
-  memory at 6.9 GB, then out of time), and its outputs and its word input
-  have changed since. jx_alloc reached detailed routing on its second
-  attempt with 11,177 violations after the first iteration and was
-  stopped. Both are misses after two attempts. jx_output and jx_ibm have
-  not been laid out with their register files. The first layout of
-  jx_output passed clock tree synthesis with 765 hold buffers and was
-  stopped before routing.
+- `make pnr` has not laid out every unit of the reduced build on its
+  present RTL, so no release is tagged. jx_ingress (commit 729d0ba) and
+  jx_slot_timer (commit 03de685) meet every figure under the port budgets on
+  their present RTL. jx_mid_buf meets every figure on commit fcefb63 (second
+  attempt), before its ECC event counts. jx_ctrl does on commit cd2349d,
+  whose RTL predates the STATUS fatal flag, the injection arms of the
+  output-buffer lists, the ECC event counts and the fixes of review section
+  5. jx_matcher and jx_group_table meet every figure on commit e39a133, and
+  jx_cong and jx_copy_sel on commit a8eb416, under the earlier port delays of
+  500 ps and the 2 um macro halo, and the RTL of jx_matcher and
+  jx_group_table has changed since. jx_egress passed clock tree synthesis
+  and global routing on commit 24834bf, but its detailed routing did not
+  finish in two attempts (out of memory at 6.9 GB, then out of time), and
+  its outputs and its word input have changed since. jx_alloc reached
+  detailed routing on its second attempt with 11,177 violations after the
+  first iteration and was stopped. Both are misses after two attempts.
+  jx_output is a miss after two attempts as well. Both were stopped for
+  machine time, the first after clock tree synthesis and the second in
+  detailed routing. Its best figures are 0 setup and hold violations after
+  clock tree synthesis, -16.1 ps worst setup slack on one endpoint
+  (`evt_ecc_corr`) after global routing, and 8,099 router violations after
+  the first of up to 64 detailed-routing iterations, at a peak of 17.6 GB.
+  Its routing needs the machine to itself for about three hours. The first
+  layout of jx_ibm missed setup after clock tree synthesis (-327.6 ps, 597
+  endpoints, from the `sc_phase` input through the bank select and decoder
+  into the corrected-event count), and repair after global routing left
+  -353.0 ps. The proposed redesign is given in the layout section.
 - One finding of the review of the list register files, port budgets and
   registered outputs is open (doc/design_review.rst section 4). The minimum
   port delays leave no margin for clock skew between two units (R3-7). The
@@ -586,14 +622,25 @@ its layout is not complete (see the `make pnr` line).
   case of `ecc_copy_corr` the switch model cannot follow the lost cell, so
   later traffic there is checked by the scoreboard, the counters and the
   selector model only, as in `ib_desc_loss`.
-- `core_reset_response` fails at both sizes. A core reset that lands while
-  a register response crosses to the APB side clears the response, so the
-  access completes with `prdata` 0 and no `pslverr` (doc/design_review.rst
-  section 5, R4-1).
-- `group_ecc_rate` fails at 16 ports. The group table sends at most one ECC
-  event per cycle from a count that saturates at 15, so 16 lookups per slot
-  of corrected entries raised `CNT_ECC_CORR` by 731 for 960 errors (R4-4).
-  Findings R4-5 to R4-7 of that section are open as well.
+- `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` fails its port budget list,
+  on the RTL before the fixes of review section 5 and after them. `prdata`,
+  `pready` and `pslverr` have a hold slack of -12.2 ps against the minimum
+  APB output delay, and the feed-through check cannot time the 16 constant
+  `inj_ob_arm` outputs. The hold and feed-through checks had not been run
+  on jx_ctrl before.
+- The register-handshake constraint of syn/constraints.sdc (R4-5) lifts the
+  clock group between clk and pclk by the name `group1` that OpenSTA gives
+  it, so that group must stay the first unnamed one, or the handshake words
+  go untimed again. It has not been run in `make synth-top` or a layout.
+  No test checks `m_axis_tdata` while `m_axis_tvalid` is 0 (R4-6).
+- `tput_uniform` does not check the load it offered. Its random stimulus
+  averages 0.95, but at 16 ports seed 1001 offered 0.9374, and at 4 ports
+  20 seeds offered 0.9435 to 0.9586, so on some seeds the test passes
+  without running at the load point of interface section 6.1.
+- No test looks up a group while its banks swap, so the promise of
+  interface section 10 that each lookup sees the whole old or the whole new
+  table is not checked. `commit_lookups` and `stress_backpressure` keep the
+  rewritten group out of use during its commit.
 - The netlist tests were last run on commit 03de685, before the ECC event
   counts of the input and middle buffers and the later changes. On that
   netlist `make gate-reset` fails. Three bits of the VOQ counters in the
