@@ -33,10 +33,9 @@ build folds them onto its ports and uses FCNs and fanouts that fit.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 48 tests took 127 s of wall clock and 252 s of run
-time with two runs at a time (``make tb-test TB_SIZES=4 TB_JOBS=2``).
-At 16 ports the suite of 48 tests took 843 s of wall clock and 3,118 s of
-run time inside ``make test`` on a busy machine.
+ports the whole suite of 54 tests took 190 s of wall clock and 705 s of run
+time inside ``make test`` of the CI run of commit f95e8f7. At 16 ports the
+same run took 781 s of wall clock and 2,812 s of run time.
 
 ====================  ===============================================================
 Test                  What it covers
@@ -809,11 +808,11 @@ fails on it, and ``make mutants MUTANT_ARGS=m36`` reports it killed.
 =========  ====  ============================================================
 Outcome    Rows  Rows and tests
 =========  ====  ============================================================
-killed     29    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
-                 level: 21 rows by ``random_mixed``, ``apb_reset``,
-                 ``group_ecc``, ``sync_lock``, ``slot_sync``, ``mid_buf_top``
-                 and ``mid_buf_full``
-waived     1     m02 (equivalent in the design, not proved)
+killed     30    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
+                 level: 22 rows by ``random_mixed``, ``apb_reset``,
+                 ``group_ecc``, ``sync_lock``, ``slot_sync``, ``mid_buf_top``,
+                 ``mid_buf_full`` and ``ib_ring_laps``
+waived     0
 =========  ====  ============================================================
 
 In CI every row runs. A row recorded as killed that survives fails the run,

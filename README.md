@@ -86,20 +86,20 @@ and every Verilator build compiles through ccache, so a mutant recompiles only
 the files that its line changes. The mutant run takes its baseline (the
 unmutated design passing each named test) from the coverage runs, which are
 the same tests on the same seeds, and waits for them at its end.
-The last clean-clone run of `.ci/run` (commit 8a6a9e5, empty HOME) passed
-all six targets in 1,738 s on the 8-core machine, while a layout of
-jx_output ran beside it for its first 21 minutes. The run before it
-(commit fc18eb8, with two tests fewer) took 1,086 s on the otherwise idle
-machine. Each target's time, side by side, is given below.
+The last clean-clone run of `.ci/run` (commit f95e8f7, empty HOME) passed
+all six targets in 1,466 s on the 8-core machine with nothing else running.
+The run of commit 8a6a9e5 (six tests fewer) took 1,738 s, while a layout of
+jx_output ran beside it for its first 21 minutes. Each target's time, side
+by side, is given below.
 
-| target | time (s), 8a6a9e5 beside a layout | time (s), fc18eb8 idle |
+| target | time (s), f95e8f7 idle | time (s), 8a6a9e5 beside a layout |
 |---|---|---|
-| `make lint` | 102 | 89 |
-| `make elab` | 331 | 229 |
-| `make test` | 1,590 | 982 |
-| `make formal` | 599 | 314 |
-| `make coverage` | 1,431 | 747 |
-| `make mutants` | 1,407 | 857 |
+| `make lint` | 123 | 102 |
+| `make elab` | 309 | 331 |
+| `make test` | 1,409 | 1,590 |
+| `make formal` | 513 | 599 |
+| `make coverage` | 1,118 | 1,431 |
+| `make mutants` | 1,157 | 1,407 |
 
 The reduced build sets `JX_NUM_PORTS` to 4 through rtl/jx_reduced.f.
 
@@ -116,19 +116,20 @@ the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,682 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 48 of 48 pass | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 48 of 48 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 54 of 54 pass | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 54 of 54 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +26.1 ps (jx_mid_buf) at worst, per unit below | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,271 of 2,296) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.3% (927 of 943) | `make coverage` |
+| worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,335 of 2,361) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.4% (930 of 945) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 29 killed, 1 waived (m36) | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure of the table except the synthesis rows comes from the
-clean-clone CI run of commit 8a6a9e5, where the waived mutant row m36
-survived and the other 29 were killed.
+clean-clone CI run of commit f95e8f7. There every one of the 30 mutant rows
+was killed, m36 by `ib_ring_laps`.
 
 ### Synthesis of the full build
 
@@ -662,18 +663,6 @@ its layout is not complete (see the `make pnr` line).
   no internal signals, so `make gate-tb` leaves out the scheduling monitor,
   the comparison of each selector decision and match with the model, and the
   bound checkers.
-- Mutant row m36 adds 32 rows instead of one to the row of the second entry
-  that the input buffer pushes into its free ring when a release and a
-  read-out meet in one cycle with the write pointer odd. That leaves a stale
-  ring entry and drops another. `random_mixed`, `errors` and `multi_stall`
-  pass with it, so the row was waived. It now names `ib_ring_laps`, and
-  `make mutants MUTANT_ARGS=m36` reports it killed. At 4 ports with seed
-  146 the cell ownership checker of input buffer 0 fails at cycle 15,027,
-  when the stale entry is handed out while its cell is still in use. In a
-  build without that checker (`jx_ibm_own_sva`) the test fails as well, on
-  a copy that differs from the switch model at cycle 16,766. The mutant
-  figure of the measured results comes from the CI run of 8a6a9e5, and
-  `make mutants` has not been run over the whole table since.
 - An input buffer stays near full only for a while. A unicast cell is held
   back only in an SC whose copy capacity other inputs take up, which puts
   one copy on every output, twice the egress line rate. The excess is taken
