@@ -221,6 +221,35 @@ gates are cleared before the reset is released, so the path from the reset to
 these outputs is not timed. Every other path from an input or to an output is
 timed with the budgets above.
 
+The minimum delays protect the hold side of each connection. A receiving
+unit assumes that its inputs hold for the hold budget after its own clock
+arrives, and a driving unit holds its outputs for the hold budget plus a
+clock skew margin after its own clock arrives. The clock of the receiving
+unit can therefore arrive up to the margin later than that of the driving
+unit. Both delays are taken from the clock arrival at one flop of the unit
+(``-reference_pin`` in ``syn/constraints.sdc``), so the spread of the clock
+tree inside each unit is timed by the layout of that unit. The minimum delays
+of the core ports are listed in the table below, in ps.
+
+==========  ===========  =================  ====================  ===================
+Port group  Hold budget  Clock skew margin  Minimum output delay  Minimum input delay
+==========  ===========  =================  ====================  ===================
+core        40           50                 -90                   40
+==========  ===========  =================  ====================  ===================
+
+The margin is the spread of the flop clocks in the routed layout of the
+reduced ``jx_mid_buf`` (298 to 343 ps after the clock input at WC, 45 ps),
+rounded up. It applies to a port that is launched from a flop and captured by
+a flop. Every unit output is launched from a flop, but the copy words of
+``jx_mid_buf`` (``cp_word``) and the delivered words of ``jx_output``
+(``mb_dl_word``) are written straight into RAM macros, whose clocks arrive 244
+to 318 ps after the clock input (a spread of 74 ps), and the margin does not
+cover them. It does not cover a skew between two units larger than the spread
+inside one unit either, because only a layout of the whole design can show
+that skew. The ports of ``jx_top`` follow the same rule in ``make synth-top``,
+which assumes the hold budget at its core inputs and the hold budget plus the
+margin at its core outputs.
+
 ``make synth`` checks the rule at the slow corner. It writes every output
 that misses its output delay, and every output that an input reaches through
 logic alone, to ``build/syn/<unit>_<size>_budget.txt``, and it fails when

@@ -76,9 +76,18 @@ foreach port [all_outputs] {
 # ideal and the reference adds nothing. A unit with no flop on a clock keeps
 # the ideal edge.
 #
-# The minimum delays are one budget. A driving unit holds its outputs for
-# 40 ps after its own clock arrives (clock-to-Q alone is about 50 ps at BC
-# and 100 ps at WC), and a receiving unit assumes exactly that.
+# The minimum delays are one budget plus a skew margin. A receiving unit
+# assumes that its inputs hold for 40 ps after its own clock arrives, and a
+# driving unit holds its outputs for 40 ps plus clock_skew_margin after its
+# own clock (clock-to-Q alone is about 50 ps at BC and 100 ps at WC), so a
+# receiver clock up to the margin later than the driver's still meets hold.
+# The margin is the flop clock spread of the routed jx_mid_buf (298 to
+# 343 ps after the clock input at WC, 45 ps) rounded up, for a port launched
+# from a flop and captured by a flop. It does not cover an input written
+# straight into a RAM macro (the copies into jx_mid_buf and the delivered
+# words into jx_output), where the macro clocks spread by 74 ps, nor a skew
+# between two units larger than the spread inside one, which only a layout
+# of the whole design can show.
 #
 # The maximum delays add up to the clock. A driving unit must have each output
 # valid within core_out_budget after its clock, so its output delay is the
@@ -86,12 +95,13 @@ foreach port [all_outputs] {
 # the wire and the top-level gathering between the units, so for every
 # connection the output delay plus the input delay is the period plus
 # wire_margin.
-set core_out_budget 400
-set wire_margin     100
-set core_out_max  [expr {$clk_period - $core_out_budget}]
-set core_in_max   [expr {$core_out_budget + $wire_margin}]
-set core_in_min   40
-set core_out_min  -40
+set core_out_budget   400
+set wire_margin       100
+set clock_skew_margin 50
+set core_out_max      [expr {$clk_period - $core_out_budget}]
+set core_in_max       [expr {$core_out_budget + $wire_margin}]
+set core_in_min       40
+set core_out_min      [expr {-($core_in_min + $clock_skew_margin)}]
 
 set apb_in_max    3000
 set apb_in_min    100

@@ -27,16 +27,19 @@ set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 # clock can then be built to the same rule as the units: it drives the
 # switch within 400 ps of the clock plus 100 ps of wire, and has the rest
 # of the cycle after the switch's outputs are valid at 400 ps. The minimum
-# delays are the 40 ps hold budget of the units. The APB values are those
-# of the unit runs.
-set core_in_max   500
-set core_in_min   40
-set core_out_max  [expr {$clk_period - 400}]
-set core_out_min  -40
-set apb_in_max    3000
-set apb_in_min    100
-set apb_out_max   3000
-set apb_out_min   -100
+# delays follow the hold rule of the units. The switch assumes that its
+# inputs hold for 40 ps, and it holds its outputs for 40 ps plus the 50 ps
+# clock skew margin, because the logic beside it sits on its own branch of
+# the clock tree. The APB values are those of the unit runs.
+set clock_skew_margin 50
+set core_in_max       500
+set core_in_min       40
+set core_out_max      [expr {$clk_period - 400}]
+set core_out_min      [expr {-($core_in_min + $clock_skew_margin)}]
+set apb_in_max        3000
+set apb_in_min        100
+set apb_out_max       3000
+set apb_out_min       -100
 
 set apb_inputs   [get_ports {psel penable pwrite paddr* pwdata*}]
 set apb_outputs  [get_ports {prdata* pready pslverr}]
