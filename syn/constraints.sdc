@@ -11,7 +11,8 @@ set apb_period   10000
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # The APB clock exists only at the top level, not in unit runs
-set apb_clock_port [get_ports -quiet pclk]
+set apb_clock_port  [get_ports -quiet pclk]
+set apb_clock_group core_apb_async
 if {[llength $apb_clock_port] > 0} {
   create_clock -name pclk -period $apb_period $apb_clock_port
 
@@ -19,7 +20,8 @@ if {[llength $apb_clock_port] > 0} {
   # through two-flop synchronizers and holds the bundled address and data
   # stable until the far side has sampled them, so no path between the two
   # clocks is timed.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_clock_groups -name $apb_clock_group -asynchronous \
+    -group [get_clocks clk] -group [get_clocks pclk]
 }
 
 # ----------------------------------------------------------------------------
@@ -177,10 +179,10 @@ if {[llength $sync_inputs] > 0} {
 # OpenSTA keeps a path between asynchronous clock groups out of every check,
 # a maximum delay included, so the groups above are lifted in the runs that
 # have pclk and every other path between the two clocks is declared false
-# again. OpenSTA names an unnamed group group1, group2 and so on, and the
-# -all form of unset_clock_groups fails in the OpenSTA of the flow.
+# again. The group is lifted by its own name, because the -all form of
+# unset_clock_groups fails in the OpenSTA of the flow.
 if {[llength $apb_clock_port] > 0} {
-  unset_clock_groups -asynchronous -name group1
+  unset_clock_groups -asynchronous -name $apb_clock_group
 
   set handshake_request  [get_cells -quiet -hierarchical {*u_apb.hs_addr* *u_apb.hs_wdata* *u_apb.hs_write*}]
   set handshake_response [get_cells -quiet -hierarchical {*u_regs.hs_rdata* *u_regs.hs_err*}]

@@ -12,8 +12,10 @@ create_clock -name clk  -period $clk_period [get_ports clk]
 create_clock -name pclk -period $apb_period [get_ports pclk]
 
 # The APB to core handshake in jx_ctrl passes through two-flop synchronizers
-# with bundled address and data, so no path between the clocks is timed
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# with bundled address and data, so no path between the clocks is timed. The
+# bound on the bundled words is checked in the unit run of jx_ctrl.
+set_clock_groups -name core_apb_async -asynchronous \
+  -group [get_clocks clk] -group [get_clocks pclk]
 
 # ----------------------------------------------------------------------------
 # Port delays (ps)
