@@ -70,6 +70,38 @@ syn_digest = { python3 syn/rtl_digest.py --filelist rtl/jx_$(or $(4),$(SYN_SIZE)
                echo "clock period $$(sed -n 's/^set clk_period *//p' syn/constraints.sdc)" && \
                echo "options SYNTH_HIERARCHICAL=$(2) SYNTH_BLACKBOXES=$(3)"; }
 
+# $(call synth_part,work folder,size) defines the shell function
+# synth_part design nickname blackboxes, which synthesizes one part of a
+# hierarchical netlist into <work folder>/results/asap7/<nickname>. A part
+# whose source digest is unchanged is reused. A changed part is cleaned
+# first, because the flow's own make rules would otherwise keep a stale
+# netlist, and its digest is written only after its synthesis succeeds.
+define synth_part
+synth_part() { \
+   design=$$1; \
+   nickname=$$2; \
+   blackboxes=$$3; \
+   tag=$(1)/$$nickname; \
+   netlist=$(1)/results/asap7/$$nickname/base/1_2_yosys.v; \
+   $(call syn_digest,$$design,0,$$blackboxes,$(2)) > $${tag}_rtl.next || return 1; \
+   if [ -s $$netlist ] && cmp -s $${tag}_rtl.next $${tag}_rtl.txt; then \
+     echo "=== reuse $$nickname"; rm -f $${tag}_rtl.next; return 0; \
+   fi; \
+   echo "=== synth $$nickname"; \
+   rm -f $${tag}_rtl.txt; \
+   begin=$$(date +%s); \
+   orfs_part() { \
+     $(ORFS) WORK_HOME=$(1) JX_SIZE=$(2) DESIGN_NAME=$$design DESIGN_NICKNAME=$$nickname \
+       SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$$blackboxes" "$$@"; \
+   }; \
+   orfs_part clean_synth > $${tag}_synth.log 2>&1 && \
+   orfs_part $$netlist >> $${tag}_synth.log 2>&1 || \
+     { tail -20 $${tag}_synth.log; return 1; }; \
+   mv $${tag}_rtl.next $${tag}_rtl.txt; \
+   echo "=== $$nickname done in $$(( $$(date +%s) - begin )) s"; \
+ }
+endef
+
 SYN_REPORT_LINES := "worst setup slack" "total negative slack" "worst hold slack" \
                     "cells " "macros " "budget list" "false-path list"
 
@@ -130,25 +162,7 @@ TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
 synth-top:
 	@mkdir -p $(SYN_BUILD)
 	@rm -f $(TOP_TAG).v $(TOP_TAG)_slack.txt $(TOP_TAG)_worst.txt $(TOP_TAG)_time.txt
-	@synth_part() { \
-	   tag=$(SYN_BUILD)/$$2; \
-	   netlist=$(SYN_BUILD)/results/asap7/$$2/base/1_2_yosys.v; \
-	   $(call syn_digest,$$1,0,$$3) > $${tag}_rtl.next || return 1; \
-	   if [ -s $$netlist ] && cmp -s $${tag}_rtl.next $${tag}_rtl.txt; then \
-	     echo "=== reuse $$2"; rm -f $${tag}_rtl.next; return 0; \
-	   fi; \
-	   echo "=== synth $$2"; \
-	   rm -f $${tag}_rtl.txt; \
-	   design=$$1; nickname=$$2; blackboxes=$$3; \
-	   orfs_part() { \
-	     $(ORFS) JX_SIZE=$(SYN_SIZE) DESIGN_NAME=$$design DESIGN_NICKNAME=$$nickname \
-	       SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$$blackboxes" "$$@"; \
-	   }; \
-	   orfs_part clean_synth > $${tag}_synth.log 2>&1 && \
-	   orfs_part $$netlist >> $${tag}_synth.log 2>&1 || \
-	     { tail -20 $${tag}_synth.log; return 1; }; \
-	   mv $${tag}_rtl.next $${tag}_rtl.txt; \
-	 }; \
+	@$(call synth_part,$(SYN_BUILD),$(SYN_SIZE)); \
 	 for unit in $(JX_UNITS); do \
 	   synth_part $$unit $${unit}_$(SYN_SIZE) "" || exit 1; \
 	 done; \

@@ -49,31 +49,11 @@ GATE_PARTS   := $(foreach m,$(GATE_UNITS) jx_top,$(GATE_SYN)/results/asap7/$(m)_
 gate-netlist:
 	@mkdir -p $(GATE_SYN)
 	@rm -f $(GATE_NETLIST)
-	@synth_part() { \
-	   design=$$1; \
-	   blackboxes=$$2; \
-	   tag=$(GATE_SYN)/$${design}_$(PNR_SIZE); \
-	   netlist=$(GATE_SYN)/results/asap7/$${design}_$(PNR_SIZE)/base/1_2_yosys.v; \
-	   $(call syn_digest,$$design,0,$$blackboxes,$(PNR_SIZE)) > $${tag}_rtl.next || return 1; \
-	   if [ -s $$netlist ] && cmp -s $${tag}_rtl.next $${tag}_rtl.txt; then \
-	     echo "=== reuse $$design"; rm -f $${tag}_rtl.next; return 0; \
-	   fi; \
-	   rm -f $${tag}_rtl.txt; \
-	   begin=$$(date +%s); \
-	   orfs_part() { \
-	     $(ORFS) WORK_HOME=$(GATE_SYN) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$design \
-	       SYNTH_BLACKBOXES="$$blackboxes" "$$@"; \
-	   }; \
-	   orfs_part clean_synth > $(GATE_SYN)/$$design.log 2>&1 && \
-	   orfs_part $$netlist >> $(GATE_SYN)/$$design.log 2>&1 || \
-	     { tail -20 $(GATE_SYN)/$$design.log; return 1; }; \
-	   mv $${tag}_rtl.next $${tag}_rtl.txt; \
-	   echo "=== synth $$design ($$(( $$(date +%s) - begin )) s)"; \
-	 }; \
+	@$(call synth_part,$(GATE_SYN),$(PNR_SIZE)); \
 	 for unit in $(GATE_UNITS); do \
-	   synth_part $$unit "" || exit 1; \
+	   synth_part $$unit $${unit}_$(PNR_SIZE) "" || exit 1; \
 	 done; \
-	 synth_part jx_top "$(GATE_UNITS)" || exit 1
+	 synth_part jx_top jx_top_$(PNR_SIZE) "$(GATE_UNITS)" || exit 1
 	@$(call join_netlist,$(GATE_PARTS),$(GATE_NETLIST).joined)
 	@for ram in $(GATE_RAM_MODS); do \
 	   count=$$(grep -c "^ *$$ram " $(GATE_NETLIST).joined); \
