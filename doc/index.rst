@@ -8,3 +8,5 @@ Jiuhua-XBAR
    interface
    architecture
    design_review
+   test_plan
+   implementation

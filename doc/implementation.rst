@@ -1,0 +1,608 @@
+======================================
+Jiuhua-XBAR Implementation Results
+======================================
+
+Jiuhua-XBAR is implemented in the ASAP7 PDK at 600 MHz (1,667 ps) with Yosys
+and the OpenROAD flow scripts. The full 16-port build is synthesized unit by
+unit and timed as a whole before placement. The reduced 4-port build, which
+sets ``JX_NUM_PORTS`` to 4 through rtl/jx_reduced.f, is laid out unit by unit,
+and its netlist is run in the top-level testbench. No unit of the full build
+has been placed.
+
+Every figure names the commit it was measured on and the make target that
+produced it. Where a run did not record its commit, the figure carries the
+commit that first recorded it. Those commits change only documents and tests,
+so the RTL measured is that of their parent.
+
+Section numbers of the Jiuhua-XBAR Microarchitecture Specification are written
+as "architecture section N", those of the Interface Specification as
+"interface section N" and those of the Design Review Record as "review
+section N".
+
+
+1. Synthesis of the Full Build
+==============================
+
+1.1 Flow
+--------
+
+Every unit of the 16-port build is synthesized on its own by ``make synth
+SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2``, from the syn/config.mk and
+syn/constraints.sdc that the layout uses as well. The RAM wrappers map every
+cell store and table over 4,096 bits to fakeram7 macros and every list array
+to fakeregfile_128x64 macros. Slack is taken at the slow (SS) corner with ideal
+clocks before placement. Only data paths are timed, because the reset net is
+not yet buffered.
+
+The list arrays of the input, middle and output buffers were moved into
+two-port register files (``jx_tp_ram``), because as flops they were a large
+share of their units. Before the change they were 47% of the cells of the input
+buffer at 16 ports and 45% at 4, and 69% and 76% of the middle buffer, as
+measured with Yosys mapped to ASAP7 cells on each unit and on the same array
+code in a module of its own (recorded in 4944d87). The change took jx_ibm from
+80,479 standard cells to 41,665, jx_mid_buf from 58,554 to 18,942 and jx_output
+from 64,010 to 55,782.
+
+1.2 Port budgets
+----------------
+
+The port delays are budgets that add up to the clock, so a path that crosses
+from one unit into the next is timed in full by the two unit runs. The budgets
+are listed in the table below, and architecture section 2.4 gives the rule.
+
+==================  ===================  ===========================================
+Port                Delay in the SDC     Meaning
+==================  ===================  ===========================================
+unit output         1,267 ps output      valid 400 ps after the clock
+unit input          500 ps input         arrives 500 ps after the clock
+top-level wiring    (none)               100 ps left for the wire and the head-report OR
+==================  ===================  ===========================================
+
+Every unit output comes from a flop, including the corrected cell words of the
+three buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``), so the budgets
+hold for every port. A path from an input port to an output port cannot be
+timed by any budget, and four units were changed to remove theirs. The egress
+drives its AXI outputs and ``ob_req`` from flops, the ingress registers
+``s_axis_tready`` and its take of a free slot, the group table registers its
+lookup grant, and the matcher drives the match straight from its result
+registers. The middle buffer drives ``reserve_ok`` from flops, leaves the VOQ
+granted in the current SC to the matcher's own mask and takes the phase of its
+word outputs from a register. None of these changes added a stage to the cell
+path. A write of ``EG_CREDIT`` takes effect one cycle later (interface section
+5.3).
+
+The middle and output buffers register their corrected words behind the
+SEC-DED decoder, as the input buffer does, and drive word b in phase b+2.
+After clock tree synthesis the macro clock arrives about 140 ps after the
+clock of the flops, and a word driven straight from the decoder missed its
+budget in the first layout of the reduced jx_mid_buf (section 3.4). The output
+buffer writes each delivered word into its bank in the cycle it arrives, so
+its bank phases are unchanged, and decodes the address select of each bank
+from a phase register. The register adds one cycle to the cell path. The
+unicast latency is 39 cycles (``make tb-run-latency``) and the broadcast skew
+stays at 0 (``make tb-run-bcast_skew``).
+
+1.3 Budget list
+---------------
+
+``make synth`` writes the worst setup and hold slack to
+build/syn/<unit>_full_slack.txt. It lists in build/syn/<unit>_full_budget.txt,
+with setup and hold slack, every output port that misses its budget or its
+minimum delay or is reached from an input through logic. Feed-throughs are
+found in the netlist, so one that the SDC declares false (the reset gate of
+``m_axis_tvalid`` and ``s_axis_tready``) is listed as well. It is marked
+``false`` with its slack once the exception is lifted, and is not counted. The
+target fails on negative setup slack, on a counted row and on a missing report
+line.
+
+1.4 Results
+-----------
+
+The results of ``make synth SYN_TOP=<unit> SYN_SIZE=full`` are listed in the
+table below. The budget list column gives the counted rows.
+
+==============  ========  ===========  ============  ============  ============
+Unit            Commit    Worst setup  Standard      RAM macros    Budget list
+                          slack (ps)   cells
+==============  ========  ===========  ============  ============  ============
+jx_copy_sel     4944d87   +241.2       76,735        0             0
+jx_matcher      4944d87   +291.4       58,246        0             0
+jx_alloc        4944d87   +205.2       249,571       0             0
+jx_mid_buf      9c0f119   +41.1        not recorded  not recorded  not recorded
+jx_output       fcefb63   +73.8        56,001        38            0
+jx_ibm          9c0f119   +20.6        41,929        not recorded  not recorded
+jx_group_table  f95e8f7   +265.5       3,148         8             0
+jx_egress       f95e8f7   +266.4       24,120        0             0
+jx_ingress      4944d87   +202.3       13,631        0             0
+jx_ctrl         f95e8f7   +264.4       32,833        0             34
+jx_cong         4944d87   +300.8       15,235        0             0
+jx_slot_timer   4944d87   +212.0       308           0             0
+==============  ========  ===========  ============  ============  ============
+
+The rows of jx_ibm and jx_mid_buf are on the RTL of the ECC event counts
+(architecture section 14, merged in 070ffa6), and the files of both units are
+unchanged since. The run recorded in fcefb63, before those counts, gave
+jx_mid_buf +26.1 ps with 18,675 cells, and the run recorded in 4944d87 gave
+jx_ibm +37.0 ps with 41,665 cells. The worst path of jx_ibm runs from
+``sc_phase`` to the macro address of bank 2, which the counts did not touch,
+and the same path gave +53.0 ps on 03de685 in the same run conditions. In
+jx_ibm the flop behind the corrected-event count has +50.6 ps (+120.0 ps before
+the count), below the +128.5 ps of ``rd_word``. The worst path of jx_mid_buf on
+fcefb63 was ``reserve_ok``, and that of jx_output is ``eg_avail``, both core
+outputs that the registered words did not change.
+
+jx_ctrl fails its budget list on f95e8f7, after the fixes of review section 5,
+and on the RTL before them. ``prdata``, ``pready`` and ``pslverr`` have
+-12.2 ps hold slack against the minimum APB output delay, and the feed-through
+check cannot time the 16 constant ``inj_ob_arm`` outputs. The hold and
+feed-through checks had not been run on jx_ctrl before. The hold slack of
+jx_group_table on f95e8f7 is +43.7 ps.
+
+Three units were also timed for hold with the setup slack and cell counts
+above. Their results, recorded in 9c0f119, are listed in the table below. The
+egress has changed since that run.
+
+==================  ==============  ====================================================
+Unit                Worst hold      False rows
+                    slack (ps)
+==================  ==============  ====================================================
+jx_slot_timer       +47.8           none
+jx_ingress          +47.8           ``s_axis_tready`` from ``rst``, -230.9 ps setup, +112.6 ps hold
+jx_egress           +47.8           ``m_axis_tvalid`` from ``rst``, -327.8 ps setup, +184.0 ps hold
+==================  ==============  ====================================================
+
+
+2. Whole-Design Timing
+======================
+
+2.1 Flow
+--------
+
+``make synth-top SYN_CORES=2`` synthesizes each of the twelve distinct units
+once on its own, as ``make synth`` does, and jx_top with the units as black
+boxes. The netlists are joined into build/syn/jx_top_full_hier.v, in which the
+87 unit instances refer to the twelve unit modules. A unit netlist is reused
+when the digest of its sources in build/syn/<unit>_full_rtl.txt is unchanged.
+
+OpenSTA times the joined netlist at the slow corner with ideal clocks under
+syn/constraints_top.sdc. Its delays apply at the ports of jx_top only, so every
+path between two units, including the head-report ORs of jx_top, is timed in
+full. The AXI, flow-control and interrupt ports take the core budget of
+architecture section 2.4, and the APB ports keep the values of the unit runs
+in the pclk domain. The target fails on negative slack, on an unlinked cell or
+port and on a missing report line.
+
+The timing run needs about 10 GB free, and ``SYN_STA_MEM_GB`` (12 by default)
+stops it before the machine swaps. A flat synthesis of the whole full-size
+jx_top (``make synth SYN_TOP=jx_top``), made before the register files, was
+stopped by the kernel at 9.4 GB after 54 minutes in Yosys.
+
+2.2 Full build
+--------------
+
+The full build was timed on the RTL of fcefb63 by ``make synth-top``. The run
+predates the change to the input buffer's link injection arm (9c8a875), the
+ECC event counts, the unit reset stage and the timing of the core reset
+release, and has not been repeated. Its results are listed in the table below.
+
+=========================================  ==============================================
+Figure                                     Value
+=========================================  ==============================================
+standard cells and macros                  2,908,087, of them 1,880 RAM macros
+worst setup slack, clk                     +111.6 ps (``sc_phase`` of the slot timer to
+                                           the macro address of an input buffer)
+total negative slack, failing endpoints    0.0 ps, 0
+worst setup slack, pclk                    +6,740.0 ps
+peak memory and run time of timing         9,654 MB, 3 min 50 s
+synthesis of all 13 parts                  about 46 minutes, jx_alloc the longest
+                                           (16 minutes, 1.9 GB)
+=========================================  ==============================================
+
+2.3 Reduced build and core reset release
+----------------------------------------
+
+``make synth-top SYN_SIZE=reduced SYN_CORES=2`` also times the release of the
+core reset. jx_top drives the ``rst`` input of every unit instance from a
+stage flop of its own (architecture section 2.5). The release is timed from
+the synchronizer to these stage flops with a full cycle, from each stage flop
+to its unit's ``rst`` input against the 500 ps input budget of the unit runs,
+and on to every flop behind it. Its paths to the reset-gated valid and ready
+outputs are reported on their own line and not counted, because
+syn/constraints.sdc declares them false. The results, recorded in 2e6b265, are
+listed in the table below.
+
+==============================================  =============================================
+Figure                                          Value
+==============================================  =============================================
+standard cells and macros                       491,989, of them 476 RAM macros
+worst setup slack, clk                          +239.6 ps (``out_valid_reg`` of an egress
+                                                through the reset gate of jx_top to
+                                                ``m_axis_tvalid``)
+total negative slack, failing endpoints         0.0 ps, 0
+release, synchronizer to the 27 stage flops     206.6 ps after the clock, +1,430.1 ps setup
+                                                slack, 145.4 ps slew, one INVx1 for the 27 D
+                                                pins
+release, stage flops to unit ``rst`` inputs     94.9 ps after the clock, +405.1 ps against
+                                                the 500 ps budget, 82 loads, at most 6 behind
+                                                one input
+release to every flop in the units              +999.7 ps worst setup slack, 0 failing
+                                                endpoints
+release to the 8 reset-gated outputs (false)    +47.1 ps
+peak memory and run time of timing              1,771 MB, 1 min 18 s
+==============================================  =============================================
+
+Before the stage flops, in the run of 5598cb2, one INVx1 drove the ``rst``
+inputs of all 27 units (82 loads) with 317.0 ps arrival and 474.6 ps slew.
+Synthesis of all 13 parts of the reduced build took 14 min 31 s in that run,
+and a run that reuses them takes under 2 minutes. At 16 ports the synchronizer
+drives 87 stage flops, and that release has not been timed.
+
+
+3. Layout of the Reduced Build
+==============================
+
+3.1 Flow and constraints
+------------------------
+
+The 4-port build is laid out unit by unit with ``make pnr``, from one
+syn/config.mk and one syn/constraints.sdc. The whole reduced jx_top is past
+40,000 cells, too large to lay out in one piece. The clock is 600 MHz at the
+ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain, and
+every port has separate minimum and maximum delays.
+
+Each port of a unit faces a flop of a neighbouring unit on the same clock
+tree, so the port delays are taken from the clock arrival at one of the unit's
+own flops (``-reference_pin``). A driving unit holds its outputs for 40 ps
+after its clock arrives (minimum output delay -40 ps), and a receiving unit
+assumes the same (minimum input delay 40 ps). The maximum delays are the
+budgets of section 1.2. The earlier constraints took a 50 ps minimum input
+delay from the ideal clock edge. After clock tree synthesis every input path
+then had to cover the unit's whole insertion delay (125 to 150 ps at WC in
+jx_matcher and 229 to 261 ps in jx_egress), and the hold repair of jx_egress
+stopped at the flow's buffer limit of a fifth of the instance count, with
+4,153 endpoints failing at -119.1 ps.
+
+syn/config.mk repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``) and
+gives every macro a 4 um halo, which leaves rows between neighbouring macros
+for the clock and hold buffers of their pins. ``make pnr-report`` prints the
+figures of section 3.2 and checks that every port other than a clock has both
+a minimum and a maximum delay in the final constraints.
+
+3.2 Results
+-----------
+
+The units that meet every figure are listed in the table below, each with the
+commit it was laid out on. Setup and hold slack are given as WC setup / WC
+hold and BC setup / BC hold.
+
+==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
+Unit            Commit   Standard cells  Macros  Cell area (um2)  WC setup / hold (ps)  BC setup / hold (ps)  Router DRC  Unrouted nets
+==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
+jx_slot_timer   03de685  330             0       41.8             +175.2 / +46.3        +300.3 / +21.1        0           0
+jx_matcher      e39a133  4,605           0       594.3            +343.8 / +56.1        +505.3 / +32.1        0           0
+jx_group_table  e39a133  1,819           8       27,308.1         +201.2 / +85.3        +449.3 / +20.3        0           0
+jx_ctrl         cd2349d  10,600          0       1,673.1          +181.7 / +49.8        +297.3 / +18.6        0           0
+jx_copy_sel     a8eb416  4,776           0       646.1            +430.1 / +55.5        +821.7 / +17.1        0           0
+jx_cong         a8eb416  2,608           0       377.0            +600.5 / +25.2        +911.0 / +17.7        0           0
+jx_ingress      729d0ba  13,844          0       2,123.8          +137.0 / +62.2        +279.1 / +18.2        0           0
+jx_mid_buf      fcefb63  17,630          39      16,086.9         +51.9 / +78.0         +257.5 / +13.2        0           0
+==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
+
+jx_slot_timer (12 minutes for the whole flow) and jx_ingress are on their
+present RTL under the port budgets. jx_mid_buf is laid out with the 4 um halo
+of 729d0ba and predates its ECC event count. jx_ctrl is under the port budgets,
+but its RTL predates the ``STATUS`` fatal flag, the injection arms of the
+output-buffer lists, the ECC event counts and the fixes of review section 5.
+jx_matcher, jx_group_table, jx_copy_sel and jx_cong were laid out under the
+earlier maximum delays of 500 ps on both sides and the 2 um halo, and have not
+been laid out again. The RTL of jx_matcher and jx_group_table has changed
+since. jx_copy_sel and jx_cong are unchanged since, with the LFSR of the
+pointer step and the budget and cap of the present threshold. The first layout
+of jx_ctrl (e39a133) missed BC hold by 3.8 ps, before the 20 ps hold margin.
+
+The units not laid out to the end are listed in the table below. A unit is
+listed as a miss after two attempts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 26 52
+
+   * - Unit
+     - Commit
+     - Furthest step
+     - Result
+   * - jx_egress
+     - 24834bf
+     - detailed routing, two attempts
+     - Clock tree synthesis and global routing passed with no setup or hold
+       violation at either corner, +148.6 ps worst setup slack (WC) and
+       +25.2 ps worst hold slack (BC). Detailed routing ran out of memory at
+       6.9 GB, then out of time. Its outputs and its word input have changed
+       since. Miss.
+   * - jx_alloc
+     - cd2349d
+     - detailed routing, second attempt
+     - No setup violation after global routing (+201.5 ps at WC). Detailed
+       routing left 11,177 violations after the first of up to 64
+       iterations, at 9.7 GB, and was stopped after 47 minutes in the router
+       so that the middle buffer could be laid out. The first attempt stopped at pin placement. Miss.
+   * - jx_output
+     - fcefb63
+     - detailed routing, second attempt
+     - 0 setup and hold violations after clock tree synthesis, -16.1 ps worst
+       setup slack at WC after global routing on one endpoint
+       (``evt_ecc_corr`` from ``rd_pipe_bank_reg``), and 8,099 router
+       violations after the first iteration (83 minutes, 17.6 GB). Stopped
+       in the second iteration for machine time. Miss.
+   * - jx_ibm
+     - 070ffa6
+     - repair after global routing, first attempt
+     - Setup missed after clock tree synthesis, with 597 of 604 endpoints
+       failing at -327.6 ps worst and -70,003.7 ps total. Repair after global
+       routing left -353.0 ps on 608 endpoints, and the run was stopped.
+
+3.3 Run time and memory
+-----------------------
+
+``make pnr`` runs OpenROAD with three threads (``PNR_CORES``), and the router's
+memory and times are taken from its step logs. In units without macros the
+peak memory of the detailed router is about 1.2 GB plus 0.3 MB per cell. It
+was 1.3 GB for jx_slot_timer (329 cells) and 2.5 GB for jx_matcher (4,605
+cells) in the layouts of e39a133. The 6.9 GB that jx_egress (22,654 cells)
+reached in its first routing iteration lies on the same line, so its memory is
+that of its size. A large die costs memory and time as well. The die of
+jx_group_table is sized by its eight RAM macros (265 um on a side for 1,819
+cells), and its detailed routing needed 6.9 GB and 44 minutes. The die of
+jx_alloc is sized for its 4,759 pins rather than for its 2,200 um2 or so of cells
+(15% utilization).
+
+The run time depends on the cores the router gets. With four threads on the shared machine
+it got 1.0 to 1.8 cores of CPU time. At nice 5 with three threads jx_matcher
+got 1.9 cores, its detailed routing took 12.8 minutes instead of 26.6 and its
+whole flow 26 minutes. Most of the routing time is in the first two
+iterations (8.9 of 10.8 minutes). At the same rate per cell, jx_egress needs
+about two hours and 8 GB, and the routing of jx_output needs the machine to
+itself for about three hours.
+
+3.4 Buffers with RAM macros
+---------------------------
+
+With their list arrays as flops, jx_ibm (about 64,000 cells per port) and
+jx_mid_buf (about 50,000) were past what this machine could route beside other
+work. The first layout of the reduced jx_mid_buf (be17c01, 16,749 standard
+cells and 39 macros on a 198 um die at 41% utilization) stopped in clock tree
+synthesis. Its corrected words, driven straight from the decoder, missed
+their budget at WC by 425.6 ps after repair, because the macro clock arrived
+up to 140 ps after that of the flops and the wires crossed the die. The hold
+repair put 3,785 buffers on the write-data pins of the cell-store macros, and
+detailed placement could not place them (DPL-0036), because with a 2 um halo
+the rows stop at the pin edge of every macro.
+
+The second layout of jx_mid_buf, with registered words and the 4 um halo, met
+every figure. Clock tree synthesis placed 1,527 hold buffers, and the detailed
+router reached 0 violations in its fourth iteration after 67 minutes, at a
+peak of 13.9 GB. The whole flow took 88 minutes. After routing the macro
+clocks arrive 244 to 318 ps after the clock input at WC and the flop clocks
+298 to 343 ps. TritonCTS builds only one level of tree over the macros, so
+their clocks are not balanced. Cluster size and diameter, buffer distance,
+routing layers and a 5 um halo were tried on the unit before its words were
+registered, and only the 4 um halo was kept, because detailed placement passed
+with it and the stock clock tree.
+
+The delivered words of jx_output are written into its banks straight from the
+input ports, like the copies of the middle buffer (review R3-12). In its first
+attempt, stopped after clock tree synthesis, 14 setup endpoints were repaired
+to 0 violations, and 272 hold endpoints (-31.5 ps at worst, at the macro
+address and write-data pins) took 765 hold buffers, which detailed placement
+placed with 33,485 cells in all. The second attempt resumed from that
+placement, because jx_output is unchanged since fcefb63.
+
+jx_ibm, unchanged since 070ffa6, passed placement with 39,685 cells on a 222 um
+die. Its worst path starts at the ``sc_phase`` input (500 ps after the clock)
+and runs through the bank select and the SEC-DED decoder of the read word into
+the corrected-event count (``evt_ecc_corr``). The path from the macro output to
+the same flop has +116.9 ps. Hold repair placed 7,065 buffers on 1,546
+endpoints. The middle and output buffers decode their bank select one cycle
+ahead from a phase register, and the input buffer does not. The proposed
+redesign takes its bank select and check enables from a register in the same
+way and passes the one-bit results of its checks to the control unit, which
+adds them, instead of adding them behind the decoder.
+
+
+4. Netlist Tests
+================
+
+4.1 Netlist
+-----------
+
+``make gate`` runs the netlist of the reduced jx_top with the ASAP7 cell
+models and the fakeram models of syn/. A flat synthesis of the reduced jx_top
+was stopped after 45 minutes, 38 of them in ABC's mapping of about 460,000
+generic gates. The hierarchical one (``SYN_HIER=1``) did not finish either,
+because its small memories are built from flip-flops (each is below the
+4,096-bit limit for a RAM macro). ``make gate-netlist`` therefore synthesizes
+each of the 12 units on its own and jx_top with the units as black boxes, and
+concatenates the 13 netlists into one hierarchical netlist. The target fails
+on a missing unit netlist, on a module set other than the 12 units and jx_top,
+and on a RAM model without an instance.
+
+On 03de685 the netlist holds 491,478 standard cells and 476 macros (432
+fakeram7_128x64, 8 fakeram7_2048x39 and 36 fakeregfile_128x64), counting every
+unit instance, and took 14 minutes with ``SYN_CORES=2`` beside other work.
+Each part is kept with its digest (``syn_digest`` of syn/syn.mk), which covers
+the sources the part reaches, the defines of the file list, syn/config.mk, the
+clock period and the synthesis options. On 03de685 a second run with nothing
+changed reused all 13 parts in 7 s and wrote the same netlist, and after a
+comment-only change in jx_mid_buf it synthesized jx_mid_buf and jx_top again
+in 113 s. The digest does not cover the flow and its tools, so build/gate/syn
+must be removed after a flow update.
+
+4.2 Tests
+---------
+
+The netlist tests have two parts, listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Target
+     - Run
+     - Checks
+   * - ``make gate-tb``
+     - the 23 top-level tests of ``GATE_TESTS`` whose checks need only the
+       ports, ``unicast`` and ``multicast`` among them, in Verilator at 4
+       ports
+     - cell data, exactly-once delivery within the fanout, per-flow order,
+       downstream credits, the port counters read over APB, each cell's
+       ingress verdict from the switch model, and no read of a register-file
+       address in the cycle it is written (a checker bound to every
+       fakeregfile_128x64)
+   * - ``make gate-reset``
+     - an Icarus testbench that starts from X, holds both resets for 64
+       cycles and runs 2,000 cycles after release, after a self-test of the
+       macro checkers
+     - every control output (``s_axis_tready``, ``m_axis_tvalid``,
+       ``m_axis_tlast``, ``m_axis_tuser``, ``xoff``, ``pready``,
+       ``pslverr``, ``irq``) known in late reset and in every cycle after
+       it, and from late reset on, no read of a register-file address in
+       the cycle it is written, no unknown enable at any fakeram7, and no
+       unknown write enable or address at an enabled fakeram7
+
+A netlist has no internal signals, so the gate-level build leaves out the
+scheduling monitor and the bound SVA checkers, and the harness runs on the
+ports alone (``JX_TB_PORT_ONLY``). The decision-by-decision comparison with
+the model, the idle credit check, the XOFF timing check and the ``EG_CREDIT``
+load timing need the monitor and are not run. In the port-only runs the
+harness places the ``EG_CREDIT`` load edge itself, so a netlist that loads at
+another edge is caught only when credits are in flight. ``make gate-rtl`` runs
+the same harness and tests on the reduced RTL, so that a failure can be placed
+in the netlist or in the harness. All 23 tests pass it on fcefb63.
+
+Icarus has no ``bind``, so ``make gate-reset`` copies each RAM model of syn/
+into build/gate/ivl with its checker instantiated inside
+(dv/gate/gate_ivl_model.awk). The checkers start with the output checks late
+in reset. The fakeram7 checker (dv/gate/jx_gate_sram_check.v) holds the rules
+that the model itself makes necessary, because its if statements and its array
+index hide an unknown enable, write enable or address instead of passing it
+on. The rules need X, so they are checked only in this run, which sends no
+traffic, and not in ``make gate-tb``, where Verilator has two states. The
+register-file rule does not catch an unknown write enable while the read
+enable is low. Before the netlist is compiled, the target runs the checkers on
+a small case (dv/gate/jx_gate_check_selftest_tb.v) with legal accesses and one
+violation of each rule, and fails unless each violation is reported exactly
+once and nothing else is reported.
+
+``make gate-fault`` copies the netlist with bit 7 of the egress data inverted
+in jx_egress, builds it in the same way and passes only if ``unicast`` fails
+on it with a data mismatch, which shows that the harness sees the netlist's
+outputs.
+
+4.3 Verilator build
+-------------------
+
+The Verilator build of ``make gate-tb`` verilates each unit netlist on its own
+as a hierarchical block (``hier_block`` and ``--hierarchical``), so each
+per-port unit is built once for its four instances. Verilator's inlining of
+the cell instances into their module grows much faster than the cell count.
+The figures of ``make gate-profile`` below were recorded in 6fe37dc, when the
+largest module was the 63,427 cells of jx_ibm (33,734 since its lists moved
+into register files), and have not been measured again.
+
+==============================  ==========  ===============  ==============
+``make gate-profile``           Cells       Inline step (s)  Total (s)
+==============================  ==========  ===============  ==============
+``GATE_UNIT=jx_ctrl``           9,935       1.5              18.7
+``GATE_UNIT=jx_ibm``            63,427      125              210
+==============================  ==========  ===============  ==============
+
+An earlier build of the whole netlist as one module was still in Verilator
+after 55 minutes. The top-level Verilator run verilates the blocks one after
+another and stays resident at 3.3 GB meanwhile, and each block's run reads the
+whole netlist again (about 1.5 GB at first). The C++ is therefore compiled by
+a separate make, two jobs at a time (``GATE_JOBS``), after that run has
+exited.
+
+4.4 Results
+-----------
+
+The results on the netlist synthesized from the rtl/ of 03de685 are listed in
+the table below. This netlist predates the ECC event counts of the input and
+middle buffers and the later changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Target
+     - Result
+     - Detail
+   * - ``make gate-tb``
+     - pass
+     - the 23 tests of ``GATE_TESTS``, ``unicast`` in 6,297 cycles (3 s) and
+       ``multicast`` in 11,835 cycles (6 s), ``tput_uniform`` 0.9997 and
+       ``tput_two_ports`` 0.9993 with no drop, ``bcast_skew`` 0 cycles over
+       40 cells, after a build of 21 minutes beside other work
+   * - ``make gate-reset``
+     - fail
+     - 27 control outputs known in all 2,004 checks after 64 reset cycles,
+       and each of the 4 self-test violations reported once, but 72,976
+       macro access reports on the netlist (28 minutes with the Icarus
+       compile)
+   * - ``make gate-fault``
+     - pass
+     - ``unicast`` fails on the faulty netlist with 40 errors, the first
+       "data differs in beat 0" at egress port 0 in cycle 4,914, after a
+       build of 9 minutes
+
+Of the macro access reports of ``make gate-reset``, 71,676 are an unknown
+enable at the cell-store macros of two middle buffers and all four outputs,
+and 1,300 a register-file read during a write in the output lists. Three bits
+of the VOQ counters in the jx_matcher netlist (``count_reg[1][13]``,
+``count_reg[1][23]`` and ``count_reg[4][13]``) take their synchronous reset
+through logic of the form Q & ~Q, which is 0 in hardware but stays X in
+Icarus. The X reaches the grants of middle buffers 0 and 2 and from there the
+cell-store enables of the middle and output buffers and the output lists. The
+reduced RTL with the same models and checkers gives no report, and holding
+those three flop inputs at 0 in reset removed every report in a diagnostic
+run. The netlist of fcefb63 passed ``make gate-reset`` in 13 minutes, before
+the fakeram7 checkers and their self-test were added.
+
+On e39a133, df9b241 and fcefb63, ``unicast`` and ``multicast`` of ``make
+gate-tb`` also pass with ``TB_SEED`` set to 1 to 5, which start the flip-flops
+and RAMs of the netlist from other random values.
+
+
+5. Continuous Integration
+=========================
+
+The test command is ``make lint elab test formal coverage mutants``. .ci/run
+runs these targets side by side, each with its own log, result and time, then
+prints the logs in that order and one line that counts the passed and failed
+targets. It installs the Debian package ccache where it is missing.
+
+``make test`` builds the 16-port top level first and starts its runs, longest
+first, as soon as the build is done, while the model, unit and 4-port tests
+run beside them at a lower priority. Lint, elab, formal and coverage start at
+the same time, and the mutant builds start when lint and elab are done. The
+16-port build of ``make test`` is the only full-size Verilator build. Every
+Verilator build compiles through ccache, so a mutant recompiles only the files
+that its line changes. The mutant run takes its baseline (the unmutated design
+passing each named test) from the coverage runs, which are the same tests on
+the same seeds, and waits for them at its end.
+
+The clean-clone run of f95e8f7 (empty HOME) passed all six targets in 1,466 s
+on the 8-core machine with nothing else running. The run of 8a6a9e5, with six
+tests fewer, took 1,738 s while a layout of jx_output ran beside it for its
+first 21 minutes. The time of each target is listed in the table below.
+
+==================  ====================  ================================
+Target              f95e8f7, idle (s)     8a6a9e5, beside a layout (s)
+==================  ====================  ================================
+``make lint``       123                   102
+``make elab``       309                   331
+``make test``       1,409                 1,590
+``make formal``     513                   599
+``make coverage``   1,118                 1,431
+``make mutants``    1,157                 1,407
+==================  ====================  ================================
