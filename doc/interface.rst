@@ -834,8 +834,8 @@ credit load and a first beat in one cycle                   the first beat is pr
 credit load while returns are owed                          every later pulse adds one to the loaded count
                                                             (section 5.3)
 W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
-ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
-                                                            event chosen by the rule of section 9.3
+ECC events of several sources in one cycle                  each counter adds one per error as section 9.4 states,
+                                                            ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
                                                             the order within one (input, class) is kept
