@@ -271,6 +271,9 @@ module jx_matcher (
   // ==========================================================================
   // Registers
   // ==========================================================================
+  (* keep *)
+  wire [PW-1:0] start_next = start_reg + {{(PW - 1) {1'b0}}, sc_start};
+
   always @(posedge clk) begin
     if (rst) begin
       cp_seen_reg        <= {NP{1'b0}};
@@ -287,10 +290,10 @@ module jx_matcher (
       req_reg            <= {(2 * NM) {1'b0}};
       shared_ok_reg      <= {(2 * NP) {1'b0}};
     end else begin
+      start_reg <= start_next;
       if (sc_start) begin
         cp_seen_reg    <= cp_valid;
         cp_voq_reg     <= cp_voq;
-        start_reg      <= start_reg + 1'b1;
         start_used_reg <= start_reg;
         req_reg        <= req_next;
         shared_ok_reg  <= shared_ok;
@@ -308,15 +311,27 @@ module jx_matcher (
   end
 
   // VOQ counts net of grants
-  integer k;
+  // The next values of the counters are kept as nets of their own, so that
+  // synthesis applies the reset after them. Folded into the count logic, the
+  // reset reached some flops only through Q & ~Q, which stays X in a netlist
+  // simulation that starts from an unknown state.
+  (* keep *)
+  reg     [NP*NQ*CNT_W-1:0] count_next;
+  reg     [      CNT_W-1:0] count_step;
+  integer                   k;
+
+  always @* begin
+    for (k = 0; k < NP * NQ; k = k + 1) begin
+      count_step = {{(CNT_W - 1) {voq_dec[k] && !voq_inc[k]}}, voq_inc[k] != voq_dec[k]};
+      count_next[k*CNT_W+:CNT_W] = count_reg[k] + (sc_start ? count_step : {CNT_W{1'b0}});
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (k = 0; k < NP * NQ; k = k + 1) count_reg[k] <= {CNT_W{1'b0}};
-    end else if (sc_start) begin
-      for (k = 0; k < NP * NQ; k = k + 1) begin
-        if (voq_inc[k] && !voq_dec[k]) count_reg[k] <= count_reg[k] + 1'b1;
-        else if (voq_dec[k] && !voq_inc[k]) count_reg[k] <= count_reg[k] - 1'b1;
-      end
+    end else begin
+      for (k = 0; k < NP * NQ; k = k + 1) count_reg[k] <= count_next[k*CNT_W+:CNT_W];
     end
   end
 
@@ -324,7 +339,9 @@ module jx_matcher (
   // in that cycle.
   reg [LIMIT_W-1:0] shared_granted  [0:2*NP-1];
   reg [   2*NP-1:0] reserve_granted;
-  reg [LIMIT_W-1:0] shared_next     [0:2*NP-1];
+  (* keep *)
+  reg [2*NP*LIMIT_W-1:0] shared_next;
+  (* keep *)
   reg [   2*NP-1:0] reserve_next;
   reg [   2*NP-1:0] credit_back;
   always @* begin
@@ -333,7 +350,7 @@ module jx_matcher (
       shared_granted[k] = shared_used_reg[k] + {{(LIMIT_W - 1) {1'b0}}, sc_start && grant_shared[k]};
       reserve_granted[k] = reserve_used_reg[k] || (sc_start && grant_reserve[k]);
       reserve_next[k] = reserve_granted[k] && !credit_back[k];
-      shared_next[k] = shared_granted[k] -
+      shared_next[k*LIMIT_W+:LIMIT_W] = shared_granted[k] -
           {{(LIMIT_W - 1) {1'b0}}, credit_back[k] && !reserve_granted[k]};
     end
   end
@@ -344,7 +361,7 @@ module jx_matcher (
       for (k = 0; k < 2 * NP; k = k + 1) shared_used_reg[k] <= {LIMIT_W{1'b0}};
     end else begin
       reserve_used_reg <= reserve_next;
-      for (k = 0; k < 2 * NP; k = k + 1) shared_used_reg[k] <= shared_next[k];
+      for (k = 0; k < 2 * NP; k = k + 1) shared_used_reg[k] <= shared_next[k*LIMIT_W+:LIMIT_W];
     end
   end
 
