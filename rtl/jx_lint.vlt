@@ -7,3 +7,7 @@
 // monitor only; no unit needs them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jx_top.v" -match "*'sc_second'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jx_top.v" -match "*'mb_occupancy'*"
+
+// jx_top leaves the broken-list event of the outputs open, so the control
+// unit counts a broken list through evt_fatal alone.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/jx_top.v" -match "*'evt_list_broken'*"

@@ -64,7 +64,8 @@ module jx_output (
     output wire                         evt_late,
     output wire                         evt_ecc_corr,
     output wire                         evt_ecc_uncorr,
-    output wire                         evt_fatal
+    output wire                         evt_fatal,
+    output wire                         evt_list_broken
 );
 
   // --------------------------------------------------------------------------
@@ -236,9 +237,10 @@ module jx_output (
 
   // Corrected word out
   // The decode after the late macro clock takes most of a cycle, so the word
-  // is registered before it leaves.
+  // and its check results are registered before they leave.
   reg                  eg_valid_reg;
   reg                  eg_bad_reg;
+  reg                  eg_corr_reg;
   reg [`JX_DATA_W-1:0] eg_word_reg;
 
   always @(posedge clk) begin
@@ -253,6 +255,7 @@ module jx_output (
 
   always @(posedge clk) begin
     eg_word_reg <= rd_fixed[`JX_DATA_W-1:0];
+    eg_corr_reg <= rd_corr;
   end
 
   assign eg_word_valid = eg_valid_reg;
@@ -592,6 +595,7 @@ module jx_output (
   reg evt_corr_reg;
   reg evt_uncorr_reg;
   reg evt_fatal_reg;
+  reg evt_broken_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -615,14 +619,11 @@ module jx_output (
 
   always @(posedge clk) begin
     if (rst) begin
-      cr_valid_reg   <= 1'b0;
-      cr_class_reg   <= 1'b0;
-      evt_kill_reg   <= 1'b0;
-      evt_loss_reg   <= 1'b0;
-      evt_late_reg   <= 1'b0;
-      evt_corr_reg   <= 1'b0;
-      evt_uncorr_reg <= 1'b0;
-      evt_fatal_reg  <= 1'b0;
+      cr_valid_reg <= 1'b0;
+      cr_class_reg <= 1'b0;
+      evt_kill_reg <= 1'b0;
+      evt_loss_reg <= 1'b0;
+      evt_late_reg <= 1'b0;
     end else begin
       // Filing, reads and token releases never free in the same cycle
       cr_valid_reg <= free_valid;
@@ -630,22 +631,56 @@ module jx_output (
       else if (token_free) cr_class_reg <= s2_pair_reg[PAIR_W-1];
       else cr_class_reg <= rd_class_reg;
 
-      evt_kill_reg   <= file && copy_kill && !desc_anon_reg;
-      evt_loss_reg   <= fire_any;
-      evt_late_reg   <= file_late;
-      evt_corr_reg   <= (rd_pipe_valid_reg && rd_corr) || list_corr;
-      evt_uncorr_reg <= (rd_pipe_valid_reg && rd_uncorr) || list_uncorr;
-      evt_fatal_reg  <= (alloc && !alloc_ready) || (eg_req && !pop_en) || list_uncorr;
+      evt_kill_reg <= file && copy_kill && !desc_anon_reg;
+      evt_loss_reg <= fire_any;
+      evt_late_reg <= file_late;
     end
   end
 
-  assign cr_valid       = cr_valid_reg;
-  assign cr_class       = cr_class_reg;
-  assign evt_kill       = evt_kill_reg;
-  assign evt_loss       = evt_loss_reg;
-  assign evt_late       = evt_late_reg;
-  assign evt_ecc_corr   = evt_corr_reg;
-  assign evt_ecc_uncorr = evt_uncorr_reg;
-  assign evt_fatal      = evt_fatal_reg;
+  // ==========================================================================
+  // ECC events
+  // ==========================================================================
+  // The word check results are registered with the corrected word, which
+  // keeps the bank multiplexer and decoder off the event flops. The list
+  // checks take the same extra cycle, so the events keep their order and
+  // every check still has a cycle of its own.
+  //
+  // An entry error and a broken list can be found in the same cycle, in
+  // phase 0 or 5. The broken list is then a second error, so it has an event
+  // of its own beside the shared fatal event.
+  reg list_corr_reg;
+  reg list_uncorr_reg;
+  reg list_broken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      list_corr_reg   <= 1'b0;
+      list_uncorr_reg <= 1'b0;
+      list_broken_reg <= 1'b0;
+      evt_corr_reg    <= 1'b0;
+      evt_uncorr_reg  <= 1'b0;
+      evt_fatal_reg   <= 1'b0;
+      evt_broken_reg  <= 1'b0;
+    end else begin
+      list_corr_reg   <= list_corr;
+      list_uncorr_reg <= list_uncorr;
+      list_broken_reg <= (alloc && !alloc_ready) || (eg_req && !pop_en);
+
+      evt_corr_reg    <= (eg_valid_reg && eg_corr_reg) || list_corr_reg;
+      evt_uncorr_reg  <= eg_bad_reg || list_uncorr_reg;
+      evt_fatal_reg   <= list_broken_reg || list_uncorr_reg;
+      evt_broken_reg  <= list_broken_reg;
+    end
+  end
+
+  assign cr_valid        = cr_valid_reg;
+  assign cr_class        = cr_class_reg;
+  assign evt_kill        = evt_kill_reg;
+  assign evt_loss        = evt_loss_reg;
+  assign evt_late        = evt_late_reg;
+  assign evt_ecc_corr    = evt_corr_reg;
+  assign evt_ecc_uncorr  = evt_uncorr_reg;
+  assign evt_fatal       = evt_fatal_reg;
+  assign evt_list_broken = evt_broken_reg;
 
 endmodule

@@ -715,7 +715,8 @@ module jx_top (
           .evt_late        (out_evt_late[go]),
           .evt_ecc_corr    (ob_ecc_corr[go]),
           .evt_ecc_uncorr  (ob_ecc_uncorr[go]),
-          .evt_fatal       (ob_fatal[go])
+          .evt_fatal       (ob_fatal[go]),
+          .evt_list_broken ()
       );
 
       jx_egress u_egress (

@@ -24,7 +24,15 @@ module jx_output_sva (
     input wire                         list_uncorr,
     input wire [`JX_INJ_OB_ARRAYS-1:0] inj_arm,
     input wire                         rd_check,
+    input wire                         rd_corr,
+    input wire                         rd_uncorr,
     input wire                         list_check,
+    input wire                         list_corr,
+    input wire                         list_broken,
+    input wire                         evt_ecc_corr,
+    input wire                         evt_ecc_uncorr,
+    input wire                         evt_fatal,
+    input wire                         evt_list_broken,
     input wire                         file_free,
     input wire                         read_free,
     input wire                         file_hold,
@@ -115,6 +123,30 @@ module jx_output_sva (
   a_checks_apart :
   assert property (@(posedge clk) disable iff (rst) !(rd_check && list_check));
 
+  // Every check gives its event exactly two cycles later
+  logic [1:0] settle_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) settle_reg <= 2'd0;
+    else if (settle_reg != 2'd2) settle_reg <= settle_reg + 2'd1;
+  end
+
+  wire settled = (settle_reg == 2'd2);
+  wire found_corr = (rd_check && rd_corr) || list_corr;
+  wire found_uncorr = (rd_check && rd_uncorr) || list_uncorr;
+
+  a_corr_event :
+  assert property (@(posedge clk) disable iff (rst) settled |-> evt_ecc_corr == $past(found_corr, 2));
+
+  a_uncorr_event :
+  assert property (@(posedge clk) disable iff (rst) settled |-> evt_ecc_uncorr == $past(found_uncorr, 2));
+
+  a_fatal_event :
+  assert property (@(posedge clk) disable iff (rst) settled |-> evt_fatal == $past(list_uncorr || list_broken, 2));
+
+  a_broken_event :
+  assert property (@(posedge clk) disable iff (rst) settled |-> evt_list_broken == $past(list_broken, 2));
+
   // The output buffer has no descriptor array
   a_no_desc_arm :
   assert property (@(posedge clk) disable iff (rst) !inj_arm[`JX_INJ_DESC]);
@@ -134,35 +166,43 @@ module jx_output_sva (
 endmodule
 
 bind jx_output jx_output_sva u_sva (
-    .clk          (clk),
-    .rst          (rst),
-    .sc_phase     (sc_phase),
-    .in_valid     (in_valid),
-    .in_class     (in_class),
-    .dl_valid_sel (dl_valid_sel),
-    .dl_class_sel (mb_dl_class[in_src]),
-    .eg_req       (eg_req),
-    .eg_req_class (eg_req_class),
-    .eg_avail     (eg_avail),
-    .eg_word_valid(eg_word_valid),
-    .bank_wr      (bank_wr),
-    .bank_rd      (bank_rd),
-    .bank_wr_slot (bank_wr_slot_reg),
-    .alloc        (alloc),
-    .free_any     (alloc_ready),
-    .list_uncorr  (list_uncorr),
-    .inj_arm      (inj_arm),
-    .rd_check     (rd_pipe_valid_reg),
-    .list_check   (u_list.link_check_valid || u_list.free_check_valid),
-    .file_free    (file_free),
-    .read_free    (read_free),
-    .file_hold    (file_hold),
-    .token_free   (token_free),
-    .tag_valid    (tag_valid_reg),
-    .slot_cur     (slot_cur_reg),
-    .release_fire (release_fire),
-    .file_inorder (file_inorder),
-    .fire_any     (fire_any),
-    .count_high   (u_list.count_reg[0]),
-    .count_low    (u_list.count_reg[1])
+    .clk            (clk),
+    .rst            (rst),
+    .sc_phase       (sc_phase),
+    .in_valid       (in_valid),
+    .in_class       (in_class),
+    .dl_valid_sel   (dl_valid_sel),
+    .dl_class_sel   (mb_dl_class[in_src]),
+    .eg_req         (eg_req),
+    .eg_req_class   (eg_req_class),
+    .eg_avail       (eg_avail),
+    .eg_word_valid  (eg_word_valid),
+    .bank_wr        (bank_wr),
+    .bank_rd        (bank_rd),
+    .bank_wr_slot   (bank_wr_slot_reg),
+    .alloc          (alloc),
+    .free_any       (alloc_ready),
+    .list_uncorr    (list_uncorr),
+    .inj_arm        (inj_arm),
+    .rd_check       (rd_pipe_valid_reg),
+    .rd_corr        (rd_corr),
+    .rd_uncorr      (rd_uncorr),
+    .list_check     (u_list.link_check_valid || u_list.free_check_valid),
+    .list_corr      (list_corr),
+    .list_broken    ((alloc && !alloc_ready) || (eg_req && !pop_en)),
+    .evt_ecc_corr   (evt_ecc_corr),
+    .evt_ecc_uncorr (evt_ecc_uncorr),
+    .evt_fatal      (evt_fatal),
+    .evt_list_broken(evt_list_broken),
+    .file_free      (file_free),
+    .read_free      (read_free),
+    .file_hold      (file_hold),
+    .token_free     (token_free),
+    .tag_valid      (tag_valid_reg),
+    .slot_cur       (slot_cur_reg),
+    .release_fire   (release_fire),
+    .file_inorder   (file_inorder),
+    .fire_any       (fire_any),
+    .count_high     (u_list.count_reg[0]),
+    .count_low      (u_list.count_reg[1])
 );

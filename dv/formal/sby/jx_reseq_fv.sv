@@ -77,6 +77,7 @@ module jx_reseq_fv (
   wire                  evt_ecc_corr;
   wire                  evt_ecc_uncorr;
   wire                  evt_fatal;
+  wire                  evt_list_broken;
 
   jx_output u_dut (
       .clk             (clk),
@@ -116,7 +117,8 @@ module jx_reseq_fv (
       .evt_late        (evt_late),
       .evt_ecc_corr    (evt_ecc_corr),
       .evt_ecc_uncorr  (evt_ecc_uncorr),
-      .evt_fatal       (evt_fatal)
+      .evt_fatal       (evt_fatal),
+      .evt_list_broken (evt_list_broken)
   );
 
   // --------------------------------------------------------------------------

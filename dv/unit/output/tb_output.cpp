@@ -633,6 +633,7 @@ void Bench::observe() {
     evt_fatal_++;
     fail("evt_fatal");
   }
+  if (t->evt_list_broken) fail("evt_list_broken");
 
   // Credit returns
   if (t->cr_valid) {

@@ -42,7 +42,8 @@ module tb_output_top (
     output wire                                evt_late,
     output wire                                evt_ecc_corr,
     output wire                                evt_ecc_uncorr,
-    output wire                                evt_fatal
+    output wire                                evt_fatal,
+    output wire                                evt_list_broken
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -97,7 +98,8 @@ module tb_output_top (
       .evt_late        (evt_late),
       .evt_ecc_corr    (evt_ecc_corr),
       .evt_ecc_uncorr  (evt_ecc_uncorr),
-      .evt_fatal       (evt_fatal)
+      .evt_fatal       (evt_fatal),
+      .evt_list_broken (evt_list_broken)
   );
 
 endmodule
