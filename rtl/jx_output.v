@@ -214,9 +214,15 @@ module jx_output (
 
   localparam [ARRAYS-1:0] ARMS_KEPT = ~({{(ARRAYS - 1) {1'b0}}, 1'b1} << `JX_INJ_DESC);
 
+  // The next values of registers that clear their own bits are kept as nets
+  // of their own, so that synthesis applies the reset after them and a
+  // netlist simulation from X sees the reset.
+  (* keep *)
+  wire [ARRAYS-1:0] inj_armed_next = (inj_arm | (inj_armed_reg & ~inj_write)) & ARMS_KEPT;
+
   always @(posedge clk) begin
     if (rst) inj_armed_reg <= {ARRAYS{1'b0}};
-    else inj_armed_reg <= (inj_arm | (inj_armed_reg & ~inj_write)) & ARMS_KEPT;
+    else inj_armed_reg <= inj_armed_next;
   end
 
   // Read data
@@ -449,13 +455,20 @@ module jx_output (
 
   integer tr;
   always @(posedge clk) begin
-    for (tr = 0; tr < PAIRS; tr = tr + 1) begin
-      if (rst || !timer_run[tr] || step[tr]) begin
+    if (rst) begin
+      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
         timer_reg[tr]  <= {TIMER_W{1'b0}};
         expire_reg[tr] <= 1'b0;
-      end else begin
-        if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
-        expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
+      end
+    end else begin
+      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
+        if (!timer_run[tr] || step[tr]) begin
+          timer_reg[tr]  <= {TIMER_W{1'b0}};
+          expire_reg[tr] <= 1'b0;
+        end else begin
+          if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
+          expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
+        end
       end
     end
   end
@@ -463,6 +476,14 @@ module jx_output (
   // ==========================================================================
   // Resequencer state
   // ==========================================================================
+  (* keep *)
+  reg [CELLS-1:0] tag_valid_next;
+
+  always @(*) begin
+    tag_valid_next = tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
+    if (file_hold) tag_valid_next[slot_cur_reg] = 1'b1;
+  end
+
   integer ei;
   always @(posedge clk) begin
     if (rst) begin
@@ -483,11 +504,8 @@ module jx_output (
       if (file_inorder || file_hold) pend_reg[arr_pair] <= 1'b1;
 
       // Tags
-      tag_valid_reg <= tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
-      if (file_hold) begin
-        tag_valid_reg[slot_cur_reg] <= 1'b1;
-        held_count_reg[arr_pair]    <= held_count_reg[arr_pair] + 1'b1;
-      end
+      tag_valid_reg <= tag_valid_next;
+      if (file_hold) held_count_reg[arr_pair] <= held_count_reg[arr_pair] + 1'b1;
       if (release_fire) held_count_reg[s2_pair_reg] <= held_count_reg[s2_pair_reg] - 1'b1;
 
       // Lost-copy counts per pair, an anonymous token still names its input

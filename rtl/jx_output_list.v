@@ -90,6 +90,24 @@ module jx_output_list (
   wire link_read = link_take && !link_hit;
   wire [CW-1:0] link_head = link_bypass_reg ? link_bypass_slot_reg : link_next;
 
+  // The next values of the counters and pointers are kept as nets of their
+  // own, so that synthesis applies the reset after them. Folded into the
+  // count logic, the reset can reach a flop only through Q & ~Q, which stays
+  // X in a netlist simulation that starts from an unknown state.
+  (* keep *)
+  reg [2*NW-1:0] count_next;
+  reg app_one;
+  reg pop_one;
+  integer qn;
+
+  always @(*) begin
+    for (qn = 0; qn < 2; qn = qn + 1) begin
+      app_one = app_valid && app_class == qn[0];
+      pop_one = pop_valid && eg_req_class == qn[0];
+      count_next[qn*NW+:NW] = count_reg[qn] + {{(NW - 1) {pop_one && !app_one}}, app_one != pop_one};
+    end
+  end
+
   integer qc;
   always @(posedge clk) begin
     if (rst) begin
@@ -97,12 +115,8 @@ module jx_output_list (
       count_reg[1]  <= {NW{1'b0}};
       link_load_reg <= 1'b0;
     end else begin
-      for (qc = 0; qc < 2; qc = qc + 1) begin
-        if ((app_valid && app_class == qc[0]) && !(pop_valid && eg_req_class == qc[0]))
-          count_reg[qc] <= count_reg[qc] + 1'b1;
-        else if (!(app_valid && app_class == qc[0]) && (pop_valid && eg_req_class == qc[0]))
-          count_reg[qc] <= count_reg[qc] - 1'b1;
-      end
+      count_reg[0]  <= count_next[0+:NW];
+      count_reg[1]  <= count_next[NW+:NW];
       link_load_reg <= link_take;
     end
   end
@@ -192,6 +206,15 @@ module jx_output_list (
   assign alloc_ready = !fill_done || spare_valid_reg;
   assign alloc_slot  = fill_done ? spare_reg : fill_reg[CW-1:0];
 
+  (* keep *)
+  wire [NW-1:0] fill_next = fill_reg + {{(NW - 1) {1'b0}}, alloc && !fill_done};
+  (* keep *)
+  wire [NW-1:0] ring_wr_next = ring_wr_reg + {{(NW - 1) {1'b0}}, free_valid};
+  (* keep *)
+  wire [NW-1:0] ring_rd_next = ring_rd_reg + {{(NW - 1) {1'b0}}, ring_take};
+  (* keep *)
+  wire spare_valid_next = spare_load_reg || (spare_valid_reg && !(alloc && fill_done));
+
   always @(posedge clk) begin
     if (rst) begin
       fill_reg        <= {NW{1'b0}};
@@ -200,12 +223,11 @@ module jx_output_list (
       spare_valid_reg <= 1'b0;
       spare_load_reg  <= 1'b0;
     end else begin
-      if (alloc && !fill_done) fill_reg <= fill_reg + 1'b1;
-      if (free_valid) ring_wr_reg <= ring_wr_reg + 1'b1;
-      if (ring_take) ring_rd_reg <= ring_rd_reg + 1'b1;
-      spare_load_reg <= ring_take;
-      if (spare_load_reg) spare_valid_reg <= 1'b1;
-      else if (alloc && fill_done) spare_valid_reg <= 1'b0;
+      fill_reg        <= fill_next;
+      ring_wr_reg     <= ring_wr_next;
+      ring_rd_reg     <= ring_rd_next;
+      spare_valid_reg <= spare_valid_next;
+      spare_load_reg  <= ring_take;
     end
   end
 
