@@ -1220,12 +1220,31 @@ in SC ``k+2``, and the credit timing of section 9.2 grants it no earlier.
 
 A link entry is checked in the cycle after its read, which is phase 0 or an
 idle cycle, and a free-list entry in phase 5. Neither meets the cell word
-checks of phases 1 to 4, so every error gives its own event. A corrected
+checks of phases 1 to 4, so every check has a cycle of its own. A corrected
 entry is used as corrected and raises ``evt_ecc_corr``. An uncorrectable link
 or free-list entry raises ``evt_ecc_uncorr`` and ``evt_fatal``, and the entry
 is used as read. A sound list never reads the entry that it writes in the
 same cycle. A list broken by an uncorrectable entry may, and the write data is
 then taken in place of the read.
+
+The list is found broken when an allocation in phase 0 finds no free slot, or
+when the egress requests a cell from an empty class queue in phase 5. Both
+raise ``evt_fatal`` and ``evt_list_broken``. A broken list can be found in the
+same cycle as an uncorrectable link or free-list entry, and it is then a
+second error, so the control unit counts ``evt_ecc_uncorr`` and
+``evt_list_broken`` of an output separately. The check results of a cell word
+are registered with the corrected word, and every ECC event of the output
+leaves two cycles after the check that found it. The events are listed in the
+table below.
+
+=====================  ======================================================
+Event                  Raised for
+=====================  ======================================================
+``evt_ecc_corr``       corrected word, link entry or free-list entry
+``evt_ecc_uncorr``     uncorrectable word, link entry or free-list entry
+``evt_fatal``          uncorrectable link or free-list entry, or a broken list
+``evt_list_broken``    broken list
+=====================  ======================================================
 
 11. Egress
 ==========
@@ -1290,7 +1309,9 @@ section 9.7.
 Every RAM carries SEC-DED, and every error is counted per source. The group
 table and the input and middle buffers report the errors that they find in one
 cycle as counts (sections 3.3, 5.3 and 8.3), so two errors found together are
-counted twice. The
+counted twice. An output buffer reports a broken list on an event of its own
+(section 10.6), so a broken list found with an uncorrectable entry is counted
+twice as well. The
 cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.

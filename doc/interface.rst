@@ -695,10 +695,11 @@ Address  Register            Bits   Access  Reset  Counts
 The group table and every input or middle buffer add one for every error
 that they find, also when they find several in the same cycle. The group
 table can find up to three in a cycle, in two lookups and a software read.
-The uncorrectable and fatal errors of a buffer are separate errors. Each
-output buffer adds at most one per cycle to each ECC counter. An
+The uncorrectable and fatal errors of a buffer are separate errors. An
+output buffer adds at most one per cycle to ``CNT_ECC_CORR``. An
 uncorrectable list entry of an output buffer raises both its uncorrectable and
-its fatal event, and it adds one.
+its fatal event, and it adds one. A broken output list (section 9.2) adds one
+more, also when it is found in the same cycle as an uncorrectable entry.
 
 9.5 Per-port configuration
 --------------------------
