@@ -259,6 +259,42 @@ module jx_reseq_fv (
   end
 
   // --------------------------------------------------------------------------
+  // ECC events
+  // --------------------------------------------------------------------------
+  // Every check gives exactly one event, two cycles later
+  wire found_corr = (u_dut.rd_pipe_valid_reg && u_dut.rd_corr) || u_dut.list_corr;
+  wire found_uncorr = (u_dut.rd_pipe_valid_reg && u_dut.rd_uncorr) || u_dut.list_uncorr;
+  wire found_broken = (u_dut.alloc && !u_dut.alloc_ready) || (eg_req && !u_dut.pop_en);
+  reg [1:0] corr_pipe_reg;
+  reg [1:0] uncorr_pipe_reg;
+  reg [1:0] fatal_pipe_reg;
+  reg [1:0] broken_pipe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      corr_pipe_reg   <= 2'b00;
+      uncorr_pipe_reg <= 2'b00;
+      fatal_pipe_reg  <= 2'b00;
+      broken_pipe_reg <= 2'b00;
+    end else begin
+      corr_pipe_reg   <= {corr_pipe_reg[0], found_corr};
+      uncorr_pipe_reg <= {uncorr_pipe_reg[0], found_uncorr};
+      fatal_pipe_reg  <= {fatal_pipe_reg[0], u_dut.list_uncorr || found_broken};
+      broken_pipe_reg <= {broken_pipe_reg[0], found_broken};
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      assert (!(u_dut.rd_pipe_valid_reg && (u_dut.list_corr || u_dut.list_uncorr)));
+      assert (evt_ecc_corr == corr_pipe_reg[1]);
+      assert (evt_ecc_uncorr == uncorr_pipe_reg[1]);
+      assert (evt_fatal == fatal_pipe_reg[1]);
+      assert (evt_list_broken == broken_pipe_reg[1]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Inductive invariants
   // --------------------------------------------------------------------------
 `ifdef JX_FV_INDUCTION
