@@ -679,7 +679,10 @@ The properties of the three newer proofs are the following.
   tag is never behind its expected number, it is being searched for once its
   predecessor is in or was declared lost (its pair is pending, or the release
   engine holds its number), and it is released within 12 cycles of that
-  point.
+  point. Every ECC check of the output (a cell word, link or free-list entry,
+  or a broken list) gives exactly one event two cycles later, and no word
+  check meets a list check in one cycle. The bound checker
+  ``jx_output_sva`` asserts the same event timing in every simulation.
 
 3.3 Assumptions
 ---------------
