@@ -144,11 +144,33 @@ module jx_ctrl_apb (
   end
 
   // --------------------------------------------------------------------------
+  // APB output stage
+  // --------------------------------------------------------------------------
+  // The completion is launched again on the falling edge of pclk. The
+  // minimum APB output delay is longer than the clock-to-output of a flop, and
+  // half a pclk period still leaves the master most of its setup budget.
+  reg              out_ready_reg;
+  reg              out_slverr_reg;
+  reg [DATA_W-1:0] out_rdata_reg;
+
+  always @(negedge pclk) begin
+    if (prst) begin
+      out_ready_reg  <= 1'b0;
+      out_slverr_reg <= 1'b0;
+      out_rdata_reg  <= {DATA_W{1'b0}};
+    end else begin
+      out_ready_reg  <= ready_reg;
+      out_slverr_reg <= slverr_reg;
+      out_rdata_reg  <= rdata_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign prdata = rdata_reg;
-  assign pready = ready_reg;
-  assign pslverr = slverr_reg;
+  assign prdata = out_rdata_reg;
+  assign pready = out_ready_reg;
+  assign pslverr = out_slverr_reg;
   assign hs_req = req_reg;
   assign hs_addr = addr_reg;
   assign hs_wdata = wdata_reg;
