@@ -61,7 +61,7 @@ module jx_ctrl (
     output wire                                       inj_gt_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_IB_ARRAYS-1:0] inj_ib_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_MB_ARRAYS-1:0] inj_mb_arm,
-    output wire [`JX_NUM_PORTS*`JX_INJ_OB_ARRAYS-1:0] inj_ob_arm,
+    output wire [  `JX_NUM_PORTS*`JX_INJ_OB_ARMS-1:0] inj_ob_arm,
     output wire [              `JX_INJ_PATTERN_W-1:0] inj_pattern,
 
     // Ingress events

@@ -58,7 +58,7 @@ module jx_ctrl_regs (
     output wire                                       inj_gt_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_IB_ARRAYS-1:0] inj_ib_arm,
     output wire [`JX_NUM_PORTS*`JX_INJ_MB_ARRAYS-1:0] inj_mb_arm,
-    output wire [`JX_NUM_PORTS*`JX_INJ_OB_ARRAYS-1:0] inj_ob_arm,
+    output wire [  `JX_NUM_PORTS*`JX_INJ_OB_ARMS-1:0] inj_ob_arm,
     output wire [              `JX_INJ_PATTERN_W-1:0] inj_pattern,
 
     // Status inputs
@@ -130,13 +130,17 @@ module jx_ctrl_regs (
   localparam integer INJ_PATTERN_LSB = 16;
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
-  localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
+  localparam integer OB_ARMS = `JX_INJ_OB_ARMS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_DATA = `JX_INJ_DATA;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_IB = `JX_INJ_IB_ARRAYS;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_MB = `JX_INJ_MB_ARRAYS;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAYS_OB = `JX_INJ_OB_ARRAYS;
   localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_DESC = `JX_INJ_DESC;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_LINK = `JX_INJ_LINK;
+  localparam [`JX_INJ_ARRAY_W-1:0] ARRAY_FREE = `JX_INJ_FREE;
+  // Array of each output buffer arm, arm 0 in the low bits
+  localparam [OB_ARMS*`JX_INJ_ARRAY_W-1:0] OB_ARM_ARRAY = {ARRAY_FREE, ARRAY_LINK, ARRAY_DATA};
   localparam [PAT_W-1:0] PATTERN_SINGLE = 8'h01;
   localparam [PAT_W-1:0] PATTERN_DOUBLE = 8'h03;
 
@@ -551,11 +555,11 @@ module jx_ctrl_regs (
   reg                           inj_gt_arm_reg;
   reg     [    P*IB_ARRAYS-1:0] inj_ib_arm_reg;
   reg     [    P*MB_ARRAYS-1:0] inj_mb_arm_reg;
-  reg     [    P*OB_ARRAYS-1:0] inj_ob_arm_reg;
+  reg     [      P*OB_ARMS-1:0] inj_ob_arm_reg;
   reg     [          PAT_W-1:0] inj_pattern_reg;
   reg     [    P*IB_ARRAYS-1:0] inj_ib_sel;
   reg     [    P*MB_ARRAYS-1:0] inj_mb_sel;
-  reg     [    P*OB_ARRAYS-1:0] inj_ob_sel;
+  reg     [      P*OB_ARMS-1:0] inj_ob_sel;
   reg     [              P-1:0] inj_port;
   wire                          inject;
   wire    [`JX_INJ_ARRAY_W-1:0] inject_array;
@@ -574,9 +578,9 @@ module jx_ctrl_regs (
       inj_ib_sel[ii*IB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
       for (ia = 0; ia < MB_ARRAYS; ia = ia + 1)
       inj_mb_sel[ii*MB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
-      for (ia = 0; ia < OB_ARRAYS; ia = ia + 1)
-      inj_ob_sel[ii*OB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]) &&
-          (ia != `JX_INJ_DESC);
+      for (ia = 0; ia < OB_ARMS; ia = ia + 1)
+      inj_ob_sel[ii*OB_ARMS+ia] = inj_port[ii] &&
+          (inject_array == OB_ARM_ARRAY[ia*`JX_INJ_ARRAY_W+:`JX_INJ_ARRAY_W]);
     end
   end
 
@@ -585,7 +589,7 @@ module jx_ctrl_regs (
       inj_gt_arm_reg  <= 1'b0;
       inj_ib_arm_reg  <= {(P * IB_ARRAYS) {1'b0}};
       inj_mb_arm_reg  <= {(P * MB_ARRAYS) {1'b0}};
-      inj_ob_arm_reg  <= {(P * OB_ARRAYS) {1'b0}};
+      inj_ob_arm_reg  <= {(P * OB_ARMS) {1'b0}};
       inj_pattern_reg <= PATTERN_SINGLE;
     end else begin
       inj_gt_arm_reg <= inject && (inject_target[7:4] == TGT_GT);
@@ -594,7 +598,7 @@ module jx_ctrl_regs (
       inj_mb_arm_reg <= (inject && (inject_target[7:4] == TGT_MB)) ? inj_mb_sel :
           {(P * MB_ARRAYS) {1'b0}};
       inj_ob_arm_reg <= (inject && (inject_target[7:4] == TGT_OB)) ? inj_ob_sel :
-          {(P * OB_ARRAYS) {1'b0}};
+          {(P * OB_ARMS) {1'b0}};
       if (inject) begin
         if (inject_field != {PAT_W{1'b0}}) inj_pattern_reg <= inject_field;
         else if (wdata_reg[INJ_DOUBLE_BIT]) inj_pattern_reg <= PATTERN_DOUBLE;

@@ -117,6 +117,8 @@
 `define JX_INJ_MB_ARRAYS   5
 // The output buffer has arrays 0, 2 and 3, and arm 1 is left unused
 `define JX_INJ_OB_ARRAYS   4
+// Arms that jx_ctrl drives to an output buffer, for arrays 0, 2 and 3
+`define JX_INJ_OB_ARMS     3
 `define JX_INJ_PATTERN_W   8
 
 // ----------------------------------------------------------------------------

@@ -57,6 +57,7 @@ module jx_top (
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
   localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
+  localparam integer OB_ARMS = `JX_INJ_OB_ARMS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer IB_CORR_W = `JX_IB_CORR_W;
   localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
@@ -295,6 +296,7 @@ module jx_top (
   wire                        inj_gt_arm;
   wire [     P*IB_ARRAYS-1:0] inj_ib_arm;
   wire [     P*MB_ARRAYS-1:0] inj_mb_arm;
+  wire [       P*OB_ARMS-1:0] inj_ob_live_arm;
   wire [     P*OB_ARRAYS-1:0] inj_ob_arm;
   wire [           PAT_W-1:0] inj_pattern;
 
@@ -364,7 +366,7 @@ module jx_top (
       .inj_gt_arm         (inj_gt_arm),
       .inj_ib_arm         (inj_ib_arm),
       .inj_mb_arm         (inj_mb_arm),
-      .inj_ob_arm         (inj_ob_arm),
+      .inj_ob_arm         (inj_ob_live_arm),
       .inj_pattern        (inj_pattern),
       .ing_evt_valid      (ing_evt_valid),
       .ing_evt_class      (ing_evt_class),
@@ -676,6 +678,13 @@ module jx_top (
   genvar go;
   generate
     for (go = 0; go < P; go = go + 1) begin : g_out
+      // Arm 1 (the descriptor array) does not exist in an output buffer
+      assign inj_ob_arm[go*OB_ARRAYS+:OB_ARRAYS] = {
+        inj_ob_live_arm[go*OB_ARMS+2],
+        inj_ob_live_arm[go*OB_ARMS+1],
+        1'b0,
+        inj_ob_live_arm[go*OB_ARMS]
+      };
 
       jx_output u_output (
           .clk             (clk),
