@@ -12,6 +12,7 @@ rtl/jx_reset_sync.v
 rtl/jx_slot_timer.v
 rtl/jx_ctrl_apb.v
 rtl/jx_ctrl_regs.v
+rtl/jx_popcount.v
 rtl/jx_ctrl_evt.v
 rtl/jx_ctrl.v
 rtl/jx_group_table.v
