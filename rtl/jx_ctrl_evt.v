@@ -22,17 +22,17 @@ module jx_ctrl_evt (
     input wire [`JX_NUM_PORTS-1:0] out_evt_late,
 
     // ECC events
-    input wire [                `JX_GT_CORR_W-1:0] gt_ecc_corr,
-    input wire [              `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr,
-    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
-    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
-    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
-    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_W-1:0] mb_ecc_corr,
-    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_W-1:0] mb_ecc_uncorr,
-    input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
-    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
-    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
-    input wire [                `JX_NUM_PORTS-1:0] ob_fatal,
+    input wire [                `JX_GT_CORR_CHECKS-1:0] gt_corr_hit,
+    input wire [              `JX_GT_UNCORR_CHECKS-1:0] gt_uncorr_hit,
+    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_CHECKS-1:0] ib_corr_hit,
+    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_CHECKS-1:0] ib_uncorr_hit,
+    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_CHECKS-1:0] ib_fatal_hit,
+    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_CHECKS-1:0] mb_corr_hit,
+    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_CHECKS-1:0] mb_uncorr_hit,
+    input wire [                     `JX_NUM_PORTS-1:0] mb_fatal,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_ecc_corr,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_fatal,
 
     // Timing and scheduler events
     input wire slot_evt_misaligned,
@@ -51,23 +51,18 @@ module jx_ctrl_evt (
   localparam integer PORT_CNTS = 8;
   localparam integer DROP_W = `JX_DROP_W;
   localparam integer SOURCES = 1 + 3 * P;
-  localparam integer IB_CORR_W = `JX_IB_CORR_W;
-  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
-  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
-  localparam integer MB_CORR_W = `JX_MB_CORR_W;
-  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
-  localparam integer GT_CORR_W = `JX_GT_CORR_W;
-  localparam integer GT_UNCORR_W = `JX_GT_UNCORR_W;
-  // Errors of one source in one cycle, either kind
-  localparam integer IB_BAD_W = ((IB_UNCORR_W > IB_FATAL_W) ? IB_UNCORR_W : IB_FATAL_W) + 1;
-  localparam integer MB_BAD_W = MB_UNCORR_W + 1;
-  localparam integer IB_LEAF_W = (IB_CORR_W > IB_BAD_W) ? IB_CORR_W : IB_BAD_W;
-  localparam integer MB_LEAF_W = (MB_CORR_W > MB_BAD_W) ? MB_CORR_W : MB_BAD_W;
-  localparam integer LEAF_W = (IB_LEAF_W > MB_LEAF_W) ? IB_LEAF_W : MB_LEAF_W;
-  localparam integer TREE_LEVELS = $clog2(SOURCES);
-  localparam integer LEAVES = 1 << TREE_LEVELS;
-  localparam integer TREE_NODES = 2 * LEAVES - 1;
-  localparam integer SUM_W = TREE_LEVELS + LEAF_W;
+  localparam integer IB_CORR = `JX_IB_CORR_CHECKS;
+  localparam integer IB_UNCORR = `JX_IB_UNCORR_CHECKS;
+  localparam integer IB_FATAL = `JX_IB_FATAL_CHECKS;
+  localparam integer MB_CORR = `JX_MB_CORR_CHECKS;
+  localparam integer MB_UNCORR = `JX_MB_UNCORR_CHECKS;
+  localparam integer GT_CORR = `JX_GT_CORR_CHECKS;
+  localparam integer GT_UNCORR = `JX_GT_UNCORR_CHECKS;
+  // Flags summed per counter
+  localparam integer CORR_FLAGS = GT_CORR + P * (IB_CORR + MB_CORR + 1);
+  localparam integer BAD_FLAGS = GT_UNCORR + P * (IB_UNCORR + IB_FATAL + MB_UNCORR + 2);
+  localparam integer CORR_SUM_W = $clog2(CORR_FLAGS + 1);
+  localparam integer BAD_SUM_W = $clog2(BAD_FLAGS + 1);
   localparam integer CAUSES = 10;
 
   // Global counter index
@@ -109,29 +104,29 @@ module jx_ctrl_evt (
   // ==========================================================================
   // Input stage
   // ==========================================================================
-  reg [            P-1:0] ing_valid_reg;
-  reg [            P-1:0] ing_class_reg;
-  reg [            P-1:0] ing_drop_reg;
-  reg [     P*DROP_W-1:0] ing_reason_reg;
-  reg [            P-1:0] eg_valid_reg;
-  reg [            P-1:0] eg_class_reg;
-  reg [            P-1:0] kill_reg;
-  reg [            P-1:0] skip_reg;
-  reg [            P-1:0] late_reg;
-  reg [    GT_CORR_W-1:0] gt_corr_reg;
-  reg [  GT_UNCORR_W-1:0] gt_uncorr_reg;
-  reg [  P*IB_CORR_W-1:0] ib_corr_reg;
-  reg [P*IB_UNCORR_W-1:0] ib_uncorr_reg;
-  reg [ P*IB_FATAL_W-1:0] ib_fatal_reg;
-  reg [  P*MB_CORR_W-1:0] mb_corr_reg;
-  reg [P*MB_UNCORR_W-1:0] mb_uncorr_reg;
-  reg [            P-1:0] mb_fatal_reg;
-  reg [            P-1:0] ob_corr_reg;
-  reg [            P-1:0] ob_uncorr_reg;
-  reg [            P-1:0] ob_fatal_reg;
-  reg                     misalign_reg;
-  reg                     stretch_reg;
-  reg                     hold_reg;
+  reg [          P-1:0] ing_valid_reg;
+  reg [          P-1:0] ing_class_reg;
+  reg [          P-1:0] ing_drop_reg;
+  reg [   P*DROP_W-1:0] ing_reason_reg;
+  reg [          P-1:0] eg_valid_reg;
+  reg [          P-1:0] eg_class_reg;
+  reg [          P-1:0] kill_reg;
+  reg [          P-1:0] skip_reg;
+  reg [          P-1:0] late_reg;
+  reg [    GT_CORR-1:0] gt_corr_reg;
+  reg [  GT_UNCORR-1:0] gt_uncorr_reg;
+  reg [  P*IB_CORR-1:0] ib_corr_reg;
+  reg [P*IB_UNCORR-1:0] ib_uncorr_reg;
+  reg [ P*IB_FATAL-1:0] ib_fatal_reg;
+  reg [  P*MB_CORR-1:0] mb_corr_reg;
+  reg [P*MB_UNCORR-1:0] mb_uncorr_reg;
+  reg [          P-1:0] mb_fatal_reg;
+  reg [          P-1:0] ob_corr_reg;
+  reg [          P-1:0] ob_uncorr_reg;
+  reg [          P-1:0] ob_fatal_reg;
+  reg                   misalign_reg;
+  reg                   stretch_reg;
+  reg                   hold_reg;
 
   // Source order is the id order, so the lowest index is the lowest id
   always @(posedge clk) begin
@@ -145,13 +140,13 @@ module jx_ctrl_evt (
       kill_reg       <= {P{1'b0}};
       skip_reg       <= {P{1'b0}};
       late_reg       <= {P{1'b0}};
-      gt_corr_reg    <= {GT_CORR_W{1'b0}};
-      gt_uncorr_reg  <= {GT_UNCORR_W{1'b0}};
-      ib_corr_reg    <= {(P * IB_CORR_W) {1'b0}};
-      ib_uncorr_reg  <= {(P * IB_UNCORR_W) {1'b0}};
-      ib_fatal_reg   <= {(P * IB_FATAL_W) {1'b0}};
-      mb_corr_reg    <= {(P * MB_CORR_W) {1'b0}};
-      mb_uncorr_reg  <= {(P * MB_UNCORR_W) {1'b0}};
+      gt_corr_reg    <= {GT_CORR{1'b0}};
+      gt_uncorr_reg  <= {GT_UNCORR{1'b0}};
+      ib_corr_reg    <= {(P * IB_CORR) {1'b0}};
+      ib_uncorr_reg  <= {(P * IB_UNCORR) {1'b0}};
+      ib_fatal_reg   <= {(P * IB_FATAL) {1'b0}};
+      mb_corr_reg    <= {(P * MB_CORR) {1'b0}};
+      mb_uncorr_reg  <= {(P * MB_UNCORR) {1'b0}};
       mb_fatal_reg   <= {P{1'b0}};
       ob_corr_reg    <= {P{1'b0}};
       ob_uncorr_reg  <= {P{1'b0}};
@@ -169,13 +164,13 @@ module jx_ctrl_evt (
       kill_reg       <= out_evt_kill;
       skip_reg       <= out_evt_loss;
       late_reg       <= out_evt_late;
-      gt_corr_reg    <= gt_ecc_corr;
-      gt_uncorr_reg  <= gt_ecc_uncorr;
-      ib_corr_reg    <= ib_ecc_corr;
-      ib_uncorr_reg  <= ib_ecc_uncorr;
-      ib_fatal_reg   <= ib_fatal;
-      mb_corr_reg    <= mb_ecc_corr;
-      mb_uncorr_reg  <= mb_ecc_uncorr;
+      gt_corr_reg    <= gt_corr_hit;
+      gt_uncorr_reg  <= gt_uncorr_hit;
+      ib_corr_reg    <= ib_corr_hit;
+      ib_uncorr_reg  <= ib_uncorr_hit;
+      ib_fatal_reg   <= ib_fatal_hit;
+      mb_corr_reg    <= mb_corr_hit;
+      mb_uncorr_reg  <= mb_uncorr_hit;
       mb_fatal_reg   <= mb_fatal;
       ob_corr_reg    <= ob_ecc_corr;
       ob_uncorr_reg  <= ob_ecc_uncorr;
@@ -246,103 +241,89 @@ module jx_ctrl_evt (
   // ==========================================================================
   // ECC events per source
   // ==========================================================================
-  // The group table and the input and middle buffers report counts, and each
-  // of their uncorrectable and fatal errors is a separate error. An output buffer
-  // raises both of its pulses for one uncorrectable list entry, so its pulses
-  // count once.
-  wire [       SOURCES-1:0] ecc_corr;
-  wire [       SOURCES-1:0] ecc_uncorr;
-  wire [       SOURCES-1:0] ecc_fatal;
-  wire [SOURCES*LEAF_W-1:0] corr_count;
-  wire [SOURCES*LEAF_W-1:0] bad_count;
+  // Every flag of the group table and of the input and middle buffers is a
+  // separate error. An output buffer raises both of its pulses for one
+  // uncorrectable list entry, so its pulses count once.
+  wire [SOURCES-1:0] ecc_corr;
+  wire [SOURCES-1:0] ecc_uncorr;
+  wire [SOURCES-1:0] ecc_fatal;
 
   // Group table
-  assign ecc_corr[0] = |gt_corr_reg;
+  assign ecc_corr[0]   = |gt_corr_reg;
   assign ecc_uncorr[0] = |gt_uncorr_reg;
-  assign ecc_fatal[0] = 1'b0;
-  assign corr_count[0+:LEAF_W] = {{(LEAF_W - GT_CORR_W) {1'b0}}, gt_corr_reg};
-  assign bad_count[0+:LEAF_W] = {{(LEAF_W - GT_UNCORR_W) {1'b0}}, gt_uncorr_reg};
+  assign ecc_fatal[0]  = 1'b0;
 
   generate
     for (gp = 0; gp < P; gp = gp + 1) begin : g_source
       localparam integer IB = 1 + gp;
       localparam integer MB = 1 + P + gp;
       localparam integer OB = 1 + 2 * P + gp;
-      wire [  IB_CORR_W-1:0] ib_corr = ib_corr_reg[gp*IB_CORR_W+:IB_CORR_W];
-      wire [IB_UNCORR_W-1:0] ib_uncorr = ib_uncorr_reg[gp*IB_UNCORR_W+:IB_UNCORR_W];
-      wire [ IB_FATAL_W-1:0] ib_fatal_count = ib_fatal_reg[gp*IB_FATAL_W+:IB_FATAL_W];
-      wire [  MB_CORR_W-1:0] mb_corr = mb_corr_reg[gp*MB_CORR_W+:MB_CORR_W];
-      wire [MB_UNCORR_W-1:0] mb_uncorr = mb_uncorr_reg[gp*MB_UNCORR_W+:MB_UNCORR_W];
 
       // Input buffer
-      assign ecc_corr[IB] = |ib_corr;
-      assign ecc_uncorr[IB] = |ib_uncorr;
-      assign ecc_fatal[IB] = |ib_fatal_count;
-      assign corr_count[IB*LEAF_W+:LEAF_W] = {{(LEAF_W - IB_CORR_W) {1'b0}}, ib_corr};
-      assign bad_count[IB*LEAF_W+:LEAF_W] = {{(LEAF_W - IB_UNCORR_W) {1'b0}}, ib_uncorr} +
-          {{(LEAF_W - IB_FATAL_W) {1'b0}}, ib_fatal_count};
+      assign ecc_corr[IB]   = |ib_corr_reg[gp*IB_CORR+:IB_CORR];
+      assign ecc_uncorr[IB] = |ib_uncorr_reg[gp*IB_UNCORR+:IB_UNCORR];
+      assign ecc_fatal[IB]  = |ib_fatal_reg[gp*IB_FATAL+:IB_FATAL];
 
       // Middle buffer
-      assign ecc_corr[MB] = |mb_corr;
-      assign ecc_uncorr[MB] = |mb_uncorr;
-      assign ecc_fatal[MB] = mb_fatal_reg[gp];
-      assign corr_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - MB_CORR_W) {1'b0}}, mb_corr};
-      assign bad_count[MB*LEAF_W+:LEAF_W] = {{(LEAF_W - MB_UNCORR_W) {1'b0}}, mb_uncorr} +
-          {{(LEAF_W - 1) {1'b0}}, mb_fatal_reg[gp]};
+      assign ecc_corr[MB]   = |mb_corr_reg[gp*MB_CORR+:MB_CORR];
+      assign ecc_uncorr[MB] = |mb_uncorr_reg[gp*MB_UNCORR+:MB_UNCORR];
+      assign ecc_fatal[MB]  = mb_fatal_reg[gp];
 
       // Output buffer
-      assign ecc_corr[OB] = ob_corr_reg[gp];
+      assign ecc_corr[OB]   = ob_corr_reg[gp];
       assign ecc_uncorr[OB] = ob_uncorr_reg[gp];
-      assign ecc_fatal[OB] = ob_fatal_reg[gp];
-      assign corr_count[OB*LEAF_W+:LEAF_W] = {{(LEAF_W - 1) {1'b0}}, ob_corr_reg[gp]};
-      assign bad_count[OB*LEAF_W+:LEAF_W] = {
-        {(LEAF_W - 1) {1'b0}}, ob_uncorr_reg[gp] | ob_fatal_reg[gp]
-      };
+      assign ecc_fatal[OB]  = ob_fatal_reg[gp];
     end
   endgenerate
 
   // ==========================================================================
   // ECC totals
   // ==========================================================================
-  // Balanced adder tree in heap order, node n at slot n - 1 with children
-  // 2n and 2n + 1. The sum is registered before the 32-bit add.
-  wire [         SOURCES-1:0] ecc_bad;
-  wire [TREE_NODES*SUM_W-1:0] corr_tree;
-  wire [TREE_NODES*SUM_W-1:0] bad_tree;
-  reg  [           SUM_W-1:0] corr_pop_reg;
-  reg  [           SUM_W-1:0] bad_pop_reg;
+  // The flags are summed from their input registers and the sum is
+  // registered before the 32-bit add.
+  wire [   SOURCES-1:0] ecc_bad;
+  wire [CORR_FLAGS-1:0] corr_flags;
+  wire [ BAD_FLAGS-1:0] bad_flags;
+  wire [CORR_SUM_W-1:0] corr_sum;
+  wire [ BAD_SUM_W-1:0] bad_sum;
+  reg  [CORR_SUM_W-1:0] corr_sum_reg;
+  reg  [ BAD_SUM_W-1:0] bad_sum_reg;
 
   assign ecc_bad = ecc_uncorr | ecc_fatal;
 
-  genvar gn;
-  generate
-    for (gn = 1; gn < TREE_NODES + 1; gn = gn + 1) begin : g_tree
-      if (gn >= LEAVES + SOURCES) begin : g_pad
-        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-        assign bad_tree[(gn-1)*SUM_W+:SUM_W]  = {SUM_W{1'b0}};
-      end else if (gn >= LEAVES) begin : g_leaf
-        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = {
-          {(SUM_W - LEAF_W) {1'b0}}, corr_count[(gn-LEAVES)*LEAF_W+:LEAF_W]
-        };
-        assign bad_tree[(gn-1)*SUM_W+:SUM_W] = {
-          {(SUM_W - LEAF_W) {1'b0}}, bad_count[(gn-LEAVES)*LEAF_W+:LEAF_W]
-        };
-      end else begin : g_node
-        assign corr_tree[(gn-1)*SUM_W+:SUM_W] = corr_tree[(2*gn-1)*SUM_W+:SUM_W] +
-            corr_tree[(2*gn)*SUM_W+:SUM_W];
-        assign bad_tree[(gn-1)*SUM_W+:SUM_W] = bad_tree[(2*gn-1)*SUM_W+:SUM_W] +
-            bad_tree[(2*gn)*SUM_W+:SUM_W];
-      end
-    end
-  endgenerate
+  assign corr_flags = {ob_corr_reg, mb_corr_reg, ib_corr_reg, gt_corr_reg};
+  assign bad_flags = {
+    ob_uncorr_reg | ob_fatal_reg,
+    mb_fatal_reg,
+    mb_uncorr_reg,
+    ib_fatal_reg,
+    ib_uncorr_reg,
+    gt_uncorr_reg
+  };
+
+  jx_popcount #(
+      .WIDTH  (CORR_FLAGS),
+      .COUNT_W(CORR_SUM_W)
+  ) u_corr_popcount (
+      .bits (corr_flags),
+      .count(corr_sum)
+  );
+
+  jx_popcount #(
+      .WIDTH  (BAD_FLAGS),
+      .COUNT_W(BAD_SUM_W)
+  ) u_bad_popcount (
+      .bits (bad_flags),
+      .count(bad_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      corr_pop_reg <= {SUM_W{1'b0}};
-      bad_pop_reg  <= {SUM_W{1'b0}};
+      corr_sum_reg <= {CORR_SUM_W{1'b0}};
+      bad_sum_reg  <= {BAD_SUM_W{1'b0}};
     end else begin
-      corr_pop_reg <= corr_tree[SUM_W-1:0];
-      bad_pop_reg  <= bad_tree[SUM_W-1:0];
+      corr_sum_reg <= corr_sum;
+      bad_sum_reg  <= bad_sum;
     end
   end
 
@@ -362,9 +343,9 @@ module jx_ctrl_evt (
       if (hold_reg)
         global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] <= global_cnt_reg[CNT_HOLD*CNT_W+:CNT_W] + 1'b1;
       global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_CORR*CNT_W+:CNT_W] +
-          {{(CNT_W - SUM_W) {1'b0}}, corr_pop_reg};
+          {{(CNT_W - CORR_SUM_W) {1'b0}}, corr_sum_reg};
       global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] <= global_cnt_reg[CNT_ECC_UNCORR*CNT_W+:CNT_W] +
-          {{(CNT_W - SUM_W) {1'b0}}, bad_pop_reg};
+          {{(CNT_W - BAD_SUM_W) {1'b0}}, bad_sum_reg};
     end
   end
 

@@ -122,15 +122,15 @@
 `define JX_INJ_PATTERN_W   8
 
 // ----------------------------------------------------------------------------
-// ECC event counts
+// ECC event flags
 // ----------------------------------------------------------------------------
-// Count widths, one count per error kind of a buffer
-`define JX_IB_CORR_W       3
-`define JX_IB_UNCORR_W     2
-`define JX_IB_FATAL_W      2
-`define JX_MB_CORR_W       2
-`define JX_MB_UNCORR_W     2
-`define JX_GT_CORR_W       2
-`define JX_GT_UNCORR_W     2
+// One flag per check that can find an error in a cycle
+`define JX_IB_CORR_CHECKS   5
+`define JX_IB_UNCORR_CHECKS 2
+`define JX_IB_FATAL_CHECKS  3
+`define JX_MB_CORR_CHECKS   2
+`define JX_MB_UNCORR_CHECKS 2
+`define JX_GT_CORR_CHECKS   3
+`define JX_GT_UNCORR_CHECKS 3
 
 `endif

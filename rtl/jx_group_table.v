@@ -34,8 +34,8 @@ module jx_group_table (
     // Error injection and events
     input  wire                         inj_arm,
     input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
-    output wire [    `JX_GT_CORR_W-1:0] evt_ecc_corr,
-    output wire [  `JX_GT_UNCORR_W-1:0] evt_ecc_uncorr
+    output wire [  `JX_GT_CORR_CHECKS-1:0] evt_corr_hit,
+    output wire [`JX_GT_UNCORR_CHECKS-1:0] evt_uncorr_hit
 );
 
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
@@ -49,8 +49,8 @@ module jx_group_table (
   localparam integer EW = DW + CW;
   localparam integer ADDR_W = GW;
   localparam integer COPY_W = GW + 1;
-  localparam integer CORR_W = `JX_GT_CORR_W;
-  localparam integer UNCORR_W = `JX_GT_UNCORR_W;
+  localparam integer CORR_CHECKS = `JX_GT_CORR_CHECKS;
+  localparam integer UNCORR_CHECKS = `JX_GT_UNCORR_CHECKS;
   localparam integer HLAST = H - 1;
   localparam [HW-1:0] LAST_PICK = HLAST[HW-1:0];
 
@@ -495,12 +495,12 @@ module jx_group_table (
   // ==========================================================================
   // ECC events
   // ==========================================================================
-  // Two lookups and a software read can each find an error in one cycle, so
-  // the errors of each kind are counted and the count is registered.
-  reg [         2:0] new_corr;
-  reg [         2:0] new_uncorr;
-  reg [  CORR_W-1:0] corr_count_reg;
-  reg [UNCORR_W-1:0] uncorr_count_reg;
+  // Two lookups and a software read can each find an error in one cycle,
+  // and each has its own flag
+  reg [  CORR_CHECKS-1:0] new_corr;
+  reg [UNCORR_CHECKS-1:0] new_uncorr;
+  reg [  CORR_CHECKS-1:0] corr_hit_reg;
+  reg [UNCORR_CHECKS-1:0] uncorr_hit_reg;
 
   always @* begin : ecc_sources
     integer r;
@@ -514,17 +514,15 @@ module jx_group_table (
 
   always @(posedge clk) begin
     if (rst) begin
-      corr_count_reg   <= {CORR_W{1'b0}};
-      uncorr_count_reg <= {UNCORR_W{1'b0}};
+      corr_hit_reg   <= {CORR_CHECKS{1'b0}};
+      uncorr_hit_reg <= {UNCORR_CHECKS{1'b0}};
     end else begin
-      corr_count_reg <= {{(CORR_W - 1) {1'b0}}, new_corr[0]} + {{(CORR_W - 1) {1'b0}}, new_corr[1]} +
-          {{(CORR_W - 1) {1'b0}}, new_corr[2]};
-      uncorr_count_reg <= {{(UNCORR_W - 1) {1'b0}}, new_uncorr[0]} +
-          {{(UNCORR_W - 1) {1'b0}}, new_uncorr[1]} + {{(UNCORR_W - 1) {1'b0}}, new_uncorr[2]};
+      corr_hit_reg   <= new_corr;
+      uncorr_hit_reg <= new_uncorr;
     end
   end
 
-  assign evt_ecc_corr   = corr_count_reg;
-  assign evt_ecc_uncorr = uncorr_count_reg;
+  assign evt_corr_hit   = corr_hit_reg;
+  assign evt_uncorr_hit = uncorr_hit_reg;
 
 endmodule

@@ -57,11 +57,11 @@ module jx_ibm (
     output wire                  rd_word_poison,
 
     // Error injection and events
-    input  wire [`JX_INJ_IB_ARRAYS-1:0] inj_arm,
-    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
-    output wire [    `JX_IB_CORR_W-1:0] evt_ecc_corr,
-    output wire [  `JX_IB_UNCORR_W-1:0] evt_ecc_uncorr,
-    output wire [   `JX_IB_FATAL_W-1:0] evt_fatal
+    input  wire [   `JX_INJ_IB_ARRAYS-1:0] inj_arm,
+    input  wire [   `JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire [  `JX_IB_CORR_CHECKS-1:0] evt_corr_hit,
+    output wire [`JX_IB_UNCORR_CHECKS-1:0] evt_uncorr_hit,
+    output wire [ `JX_IB_FATAL_CHECKS-1:0] evt_fatal_hit
 );
 
   // --------------------------------------------------------------------------
@@ -715,21 +715,15 @@ module jx_ibm (
   // Events
   // --------------------------------------------------------------------------
   // Phase 1 can check a word, the descriptor or its second copy, a link and
-  // a free-list entry in the same cycle, so each event is a count of the
-  // errors of its kind found in the cycle, with one bit per check.
-  localparam integer CORR_W = `JX_IB_CORR_W;
-  localparam integer UNCORR_W = `JX_IB_UNCORR_W;
-  localparam integer FATAL_W = `JX_IB_FATAL_W;
-  localparam integer CORR_CHECKS = 5;
-  localparam integer UNCORR_CHECKS = 2;
-  localparam integer FATAL_CHECKS = 3;
+  // a free-list entry in the same cycle. Each check has its own flag, and
+  // jx_ctrl adds them up.
+  localparam integer CORR_CHECKS = `JX_IB_CORR_CHECKS;
+  localparam integer UNCORR_CHECKS = `JX_IB_UNCORR_CHECKS;
+  localparam integer FATAL_CHECKS = `JX_IB_FATAL_CHECKS;
 
-  reg [CORR_W-1:0] evt_corr_reg;
-  reg [UNCORR_W-1:0] evt_uncorr_reg;
-  reg [FATAL_W-1:0] evt_fatal_reg;
-  reg [CORR_W-1:0] corr_count;
-  reg [UNCORR_W-1:0] uncorr_count;
-  reg [FATAL_W-1:0] fatal_count;
+  reg [CORR_CHECKS-1:0] corr_hit_reg;
+  reg [UNCORR_CHECKS-1:0] uncorr_hit_reg;
+  reg [FATAL_CHECKS-1:0] fatal_hit_reg;
 
   wire link_used = |deq_link_used;
 
@@ -746,36 +740,20 @@ module jx_ibm (
     desc_lost && copy_uncorr, link_used && link_uncorr, pop && ring_uncorr
   };
 
-  always @* begin : event_counts
-    integer k;
-    corr_count   = {CORR_W{1'b0}};
-    uncorr_count = {UNCORR_W{1'b0}};
-    fatal_count  = {FATAL_W{1'b0}};
-    for (k = 0; k < CORR_CHECKS; k = k + 1) begin
-      corr_count = corr_count + {{(CORR_W - 1) {1'b0}}, corr_found[k]};
-    end
-    for (k = 0; k < UNCORR_CHECKS; k = k + 1) begin
-      uncorr_count = uncorr_count + {{(UNCORR_W - 1) {1'b0}}, uncorr_found[k]};
-    end
-    for (k = 0; k < FATAL_CHECKS; k = k + 1) begin
-      fatal_count = fatal_count + {{(FATAL_W - 1) {1'b0}}, fatal_found[k]};
-    end
-  end
-
   always @(posedge clk) begin
     if (rst) begin
-      evt_corr_reg   <= {CORR_W{1'b0}};
-      evt_uncorr_reg <= {UNCORR_W{1'b0}};
-      evt_fatal_reg  <= {FATAL_W{1'b0}};
+      corr_hit_reg   <= {CORR_CHECKS{1'b0}};
+      uncorr_hit_reg <= {UNCORR_CHECKS{1'b0}};
+      fatal_hit_reg  <= {FATAL_CHECKS{1'b0}};
     end else begin
-      evt_corr_reg   <= corr_count;
-      evt_uncorr_reg <= uncorr_count;
-      evt_fatal_reg  <= fatal_count;
+      corr_hit_reg   <= corr_found;
+      uncorr_hit_reg <= uncorr_found;
+      fatal_hit_reg  <= fatal_found;
     end
   end
 
-  assign evt_ecc_corr   = evt_corr_reg;
-  assign evt_ecc_uncorr = evt_uncorr_reg;
-  assign evt_fatal      = evt_fatal_reg;
+  assign evt_corr_hit   = corr_hit_reg;
+  assign evt_uncorr_hit = uncorr_hit_reg;
+  assign evt_fatal_hit  = fatal_hit_reg;
 
 endmodule

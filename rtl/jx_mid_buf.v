@@ -47,11 +47,11 @@ module jx_mid_buf (
     output wire [`JX_CELL_CNT_W-1:0] occupancy,
 
     // Error injection and events
-    input  wire [`JX_INJ_MB_ARRAYS-1:0] inj_arm,
-    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
-    output wire [    `JX_MB_CORR_W-1:0] evt_ecc_corr,
-    output wire [  `JX_MB_UNCORR_W-1:0] evt_ecc_uncorr,
-    output wire                         evt_fatal
+    input  wire [   `JX_INJ_MB_ARRAYS-1:0] inj_arm,
+    input  wire [   `JX_INJ_PATTERN_W-1:0] inj_pattern,
+    output wire [  `JX_MB_CORR_CHECKS-1:0] evt_corr_hit,
+    output wire [`JX_MB_UNCORR_CHECKS-1:0] evt_uncorr_hit,
+    output wire                            evt_fatal
 );
 
   // ==========================================================================
@@ -69,8 +69,8 @@ module jx_mid_buf (
   localparam integer CW = `JX_CELL_W;
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer BANKS = `JX_WORDS;
-  localparam integer CORR_W = `JX_MB_CORR_W;
-  localparam integer UNCORR_W = `JX_MB_UNCORR_W;
+  localparam integer CORR_CHECKS = `JX_MB_CORR_CHECKS;
+  localparam integer UNCORR_CHECKS = `JX_MB_UNCORR_CHECKS;
 
   // Descriptor {poisoned, input, seq}
   localparam integer DESC_W = 1 + PW + SW;
@@ -159,11 +159,6 @@ module jx_mid_buf (
   reg                     dl_anon_reg;
   reg                     dl_poison_reg;
   reg                     dl_word_valid_reg;
-
-  // Events
-  reg  [      CORR_W-1:0] evt_corr_reg;
-  reg  [    UNCORR_W-1:0] evt_uncorr_reg;
-  reg                     evt_fatal_reg;
 
   // ==========================================================================
   // Copy side
@@ -414,17 +409,19 @@ module jx_mid_buf (
   assign dl_word       = word_out_reg;
   assign dl_word_kill  = word_out_kill_reg;
 
-  // Event counts. The list entries are checked in phases 1, 2 and 4, so a
+  // Event flags. The list entries are checked in phases 1, 2 and 4, so a
   // cycle checks at most one of them and a word. The words of a cell
   // poisoned at its input buffer carry the error that buffer has already
   // logged, so they are not logged again.
+  reg [CORR_CHECKS-1:0] corr_hit_reg;
+  reg [UNCORR_CHECKS-1:0] uncorr_hit_reg;
+  reg fatal_hit_reg;
+
   wire list_corr = (alloc_check && alloc_corr) || (link_check && link_corr) ||
       (desc_check && desc_corr) || (desc_check && desc_uncorr && input_corr);
   wire list_fatal = (alloc_check && alloc_uncorr) || (link_check && link_uncorr) || input_lost;
-  wire [CORR_W-1:0] corr_count = {{(CORR_W - 1) {1'b0}}, word_own && word_corr} +
-      {{(CORR_W - 1) {1'b0}}, list_corr};
-  wire [UNCORR_W-1:0] uncorr_count = {{(UNCORR_W - 1) {1'b0}}, word_own && word_uncorr} +
-      {{(UNCORR_W - 1) {1'b0}}, desc_check && desc_uncorr};
+  wire [CORR_CHECKS-1:0] corr_found = {word_own && word_corr, list_corr};
+  wire [UNCORR_CHECKS-1:0] uncorr_found = {word_own && word_uncorr, desc_check && desc_uncorr};
 
   // ==========================================================================
   // Copy and delivery registers
@@ -453,9 +450,9 @@ module jx_mid_buf (
       dl_anon_reg          <= 1'b0;
       dl_poison_reg        <= 1'b0;
       dl_word_valid_reg    <= 1'b0;
-      evt_corr_reg         <= {CORR_W{1'b0}};
-      evt_uncorr_reg       <= {UNCORR_W{1'b0}};
-      evt_fatal_reg        <= 1'b0;
+      corr_hit_reg         <= {CORR_CHECKS{1'b0}};
+      uncorr_hit_reg       <= {UNCORR_CHECKS{1'b0}};
+      fatal_hit_reg        <= 1'b0;
     end else begin
       // Allocation in phase 0, checked in phase 1
       if (alloc_take) begin
@@ -499,17 +496,17 @@ module jx_mid_buf (
       else if (phase_5) dl_word_valid_reg <= 1'b0;
       if (phase_2) next_cell_reg <= link_fixed;
 
-      // Event counts
-      evt_corr_reg   <= corr_count;
-      evt_uncorr_reg <= uncorr_count;
-      evt_fatal_reg  <= list_fatal;
+      // Event flags
+      corr_hit_reg   <= corr_found;
+      uncorr_hit_reg <= uncorr_found;
+      fatal_hit_reg  <= list_fatal;
     end
   end
 
   assign occupancy      = occupancy_reg;
-  assign evt_ecc_corr   = evt_corr_reg;
-  assign evt_ecc_uncorr = evt_uncorr_reg;
-  assign evt_fatal      = evt_fatal_reg;
+  assign evt_corr_hit   = corr_hit_reg;
+  assign evt_uncorr_hit = uncorr_hit_reg;
+  assign evt_fatal      = fatal_hit_reg;
 
   // ==========================================================================
   // List arrays

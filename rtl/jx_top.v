@@ -59,11 +59,13 @@ module jx_top (
   localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
   localparam integer OB_ARMS = `JX_INJ_OB_ARMS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
-  localparam integer IB_CORR_W = `JX_IB_CORR_W;
-  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
-  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
-  localparam integer MB_CORR_W = `JX_MB_CORR_W;
-  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
+  localparam integer IB_CORR = `JX_IB_CORR_CHECKS;
+  localparam integer IB_UNCORR = `JX_IB_UNCORR_CHECKS;
+  localparam integer IB_FATAL = `JX_IB_FATAL_CHECKS;
+  localparam integer MB_CORR = `JX_MB_CORR_CHECKS;
+  localparam integer MB_UNCORR = `JX_MB_UNCORR_CHECKS;
+  localparam integer GT_CORR = `JX_GT_CORR_CHECKS;
+  localparam integer GT_UNCORR = `JX_GT_UNCORR_CHECKS;
 
   // ==========================================================================
   // Resets
@@ -177,8 +179,8 @@ module jx_top (
   wire                        gt_commit;
   wire                        gt_commit_busy;
   wire                        gt_init_busy;
-  wire [   `JX_GT_CORR_W-1:0] gt_ecc_corr;
-  wire [ `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr;
+  wire [         GT_CORR-1:0] gt_corr_hit;
+  wire [       GT_UNCORR-1:0] gt_uncorr_hit;
 
   // Ingress to input buffer
   wire [               P-1:0] ib_free_valid;
@@ -281,11 +283,11 @@ module jx_top (
   wire [               P-1:0] out_evt_kill;
   wire [               P-1:0] out_evt_loss;
   wire [               P-1:0] out_evt_late;
-  wire [     P*IB_CORR_W-1:0] ib_ecc_corr;
-  wire [   P*IB_UNCORR_W-1:0] ib_ecc_uncorr;
-  wire [    P*IB_FATAL_W-1:0] ib_fatal;
-  wire [     P*MB_CORR_W-1:0] mb_ecc_corr;
-  wire [   P*MB_UNCORR_W-1:0] mb_ecc_uncorr;
+  wire [       P*IB_CORR-1:0] ib_corr_hit;
+  wire [     P*IB_UNCORR-1:0] ib_uncorr_hit;
+  wire [      P*IB_FATAL-1:0] ib_fatal_hit;
+  wire [       P*MB_CORR-1:0] mb_corr_hit;
+  wire [     P*MB_UNCORR-1:0] mb_uncorr_hit;
   wire [               P-1:0] mb_fatal;
   wire [               P-1:0] ob_ecc_corr;
   wire [               P-1:0] ob_ecc_uncorr;
@@ -380,13 +382,13 @@ module jx_top (
       .out_evt_kill       (out_evt_kill),
       .out_evt_loss       (out_evt_loss),
       .out_evt_late       (out_evt_late),
-      .gt_ecc_corr        (gt_ecc_corr),
-      .gt_ecc_uncorr      (gt_ecc_uncorr),
-      .ib_ecc_corr        (ib_ecc_corr),
-      .ib_ecc_uncorr      (ib_ecc_uncorr),
-      .ib_fatal           (ib_fatal),
-      .mb_ecc_corr        (mb_ecc_corr),
-      .mb_ecc_uncorr      (mb_ecc_uncorr),
+      .gt_corr_hit        (gt_corr_hit),
+      .gt_uncorr_hit      (gt_uncorr_hit),
+      .ib_corr_hit        (ib_corr_hit),
+      .ib_uncorr_hit      (ib_uncorr_hit),
+      .ib_fatal_hit       (ib_fatal_hit),
+      .mb_corr_hit        (mb_corr_hit),
+      .mb_uncorr_hit      (mb_uncorr_hit),
       .mb_fatal           (mb_fatal),
       .ob_ecc_corr        (ob_ecc_corr),
       .ob_ecc_uncorr      (ob_ecc_uncorr),
@@ -424,8 +426,8 @@ module jx_top (
       .init_busy     (gt_init_busy),
       .inj_arm       (inj_gt_arm),
       .inj_pattern   (inj_pattern),
-      .evt_ecc_corr  (gt_ecc_corr),
-      .evt_ecc_uncorr(gt_ecc_uncorr)
+      .evt_corr_hit  (gt_corr_hit),
+      .evt_uncorr_hit(gt_uncorr_hit)
   );
 
   jx_cong u_cong (
@@ -531,9 +533,9 @@ module jx_top (
           .rd_word_poison(ib_rd_poison[gp]),
           .inj_arm       (inj_ib_arm[gp*IB_ARRAYS+:IB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (ib_ecc_corr[gp*IB_CORR_W+:IB_CORR_W]),
-          .evt_ecc_uncorr(ib_ecc_uncorr[gp*IB_UNCORR_W+:IB_UNCORR_W]),
-          .evt_fatal     (ib_fatal[gp*IB_FATAL_W+:IB_FATAL_W])
+          .evt_corr_hit  (ib_corr_hit[gp*IB_CORR+:IB_CORR]),
+          .evt_uncorr_hit(ib_uncorr_hit[gp*IB_UNCORR+:IB_UNCORR]),
+          .evt_fatal_hit (ib_fatal_hit[gp*IB_FATAL+:IB_FATAL])
       );
 
     end
@@ -648,8 +650,8 @@ module jx_top (
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
           .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (mb_ecc_corr[gm*MB_CORR_W+:MB_CORR_W]),
-          .evt_ecc_uncorr(mb_ecc_uncorr[gm*MB_UNCORR_W+:MB_UNCORR_W]),
+          .evt_corr_hit  (mb_corr_hit[gm*MB_CORR+:MB_CORR]),
+          .evt_uncorr_hit(mb_uncorr_hit[gm*MB_UNCORR+:MB_UNCORR]),
           .evt_fatal     (mb_fatal[gm])
       );
     end

@@ -54,28 +54,23 @@ module jx_ctrl_sva (
     input wire [             15:0] offset_sel,
 
     // ECC events and totals
-    input wire [                `JX_GT_CORR_W-1:0] gt_ecc_corr,
-    input wire [              `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr,
-    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_W-1:0] ib_ecc_corr,
-    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_W-1:0] ib_ecc_uncorr,
-    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_W-1:0] ib_fatal,
-    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_W-1:0] mb_ecc_corr,
-    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_W-1:0] mb_ecc_uncorr,
-    input wire [                `JX_NUM_PORTS-1:0] mb_fatal,
-    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_corr,
-    input wire [                `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
-    input wire [                `JX_NUM_PORTS-1:0] ob_fatal,
-    input wire [                             31:0] cnt_ecc_corr,
-    input wire [                             31:0] cnt_ecc_uncorr
+    input wire [                `JX_GT_CORR_CHECKS-1:0] gt_corr_hit,
+    input wire [              `JX_GT_UNCORR_CHECKS-1:0] gt_uncorr_hit,
+    input wire [  `JX_NUM_PORTS*`JX_IB_CORR_CHECKS-1:0] ib_corr_hit,
+    input wire [`JX_NUM_PORTS*`JX_IB_UNCORR_CHECKS-1:0] ib_uncorr_hit,
+    input wire [ `JX_NUM_PORTS*`JX_IB_FATAL_CHECKS-1:0] ib_fatal_hit,
+    input wire [  `JX_NUM_PORTS*`JX_MB_CORR_CHECKS-1:0] mb_corr_hit,
+    input wire [`JX_NUM_PORTS*`JX_MB_UNCORR_CHECKS-1:0] mb_uncorr_hit,
+    input wire [                     `JX_NUM_PORTS-1:0] mb_fatal,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_ecc_corr,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_ecc_uncorr,
+    input wire [                     `JX_NUM_PORTS-1:0] ob_fatal,
+    input wire [                                  31:0] cnt_ecc_corr,
+    input wire [                                  31:0] cnt_ecc_uncorr
 );
 
   localparam integer R_EG_CREDIT = 4;
   localparam integer P = `JX_NUM_PORTS;
-  localparam integer IB_CORR_W = `JX_IB_CORR_W;
-  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
-  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
-  localparam integer MB_CORR_W = `JX_MB_CORR_W;
-  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
   localparam integer ECC_LAG = 3;
 
   // ==========================================================================
@@ -209,23 +204,17 @@ module jx_ctrl_sva (
   // ECC totals
   // ==========================================================================
   // Each reported error steps its counter once, after the lag of the
-  // counters. An output buffer reports an uncorrectable list entry on both
-  // of its pulses, which is one error.
+  // counters. Every flag of the group table and the input and middle buffers
+  // is one error. An output buffer reports an uncorrectable list entry on
+  // both of its pulses, which is one error.
   int corr_errors;
   int bad_errors;
 
   always_comb begin
-    corr_errors = int'(gt_ecc_corr);
-    bad_errors  = int'(gt_ecc_uncorr);
-    for (int p = 0; p < P; p++) begin
-      corr_errors += int'(ib_ecc_corr[p*IB_CORR_W+:IB_CORR_W]);
-      corr_errors += int'(mb_ecc_corr[p*MB_CORR_W+:MB_CORR_W]);
-      corr_errors += int'(ob_ecc_corr[p]);
-      bad_errors += int'(ib_ecc_uncorr[p*IB_UNCORR_W+:IB_UNCORR_W]);
-      bad_errors += int'(ib_fatal[p*IB_FATAL_W+:IB_FATAL_W]);
-      bad_errors += int'(mb_ecc_uncorr[p*MB_UNCORR_W+:MB_UNCORR_W]) + int'(mb_fatal[p]);
-      bad_errors += int'(ob_ecc_uncorr[p] || ob_fatal[p]);
-    end
+    corr_errors = $countones(gt_corr_hit) + $countones(ib_corr_hit) + $countones(mb_corr_hit) +
+        $countones(ob_ecc_corr);
+    bad_errors = $countones(gt_uncorr_hit) + $countones(ib_uncorr_hit) + $countones(ib_fatal_hit) +
+        $countones(mb_uncorr_hit) + $countones(mb_fatal) + $countones(ob_ecc_uncorr | ob_fatal);
   end
 
   a_ecc_corr_total :
@@ -295,13 +284,13 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .do_write       (u_regs.do_write),
     .port_sel       (u_regs.port_sel_reg),
     .offset_sel     (u_regs.offset_sel_reg),
-    .gt_ecc_corr    (gt_ecc_corr),
-    .gt_ecc_uncorr  (gt_ecc_uncorr),
-    .ib_ecc_corr    (ib_ecc_corr),
-    .ib_ecc_uncorr  (ib_ecc_uncorr),
-    .ib_fatal       (ib_fatal),
-    .mb_ecc_corr    (mb_ecc_corr),
-    .mb_ecc_uncorr  (mb_ecc_uncorr),
+    .gt_corr_hit    (gt_corr_hit),
+    .gt_uncorr_hit  (gt_uncorr_hit),
+    .ib_corr_hit    (ib_corr_hit),
+    .ib_uncorr_hit  (ib_uncorr_hit),
+    .ib_fatal_hit   (ib_fatal_hit),
+    .mb_corr_hit    (mb_corr_hit),
+    .mb_uncorr_hit  (mb_uncorr_hit),
     .mb_fatal       (mb_fatal),
     .ob_ecc_corr    (ob_ecc_corr),
     .ob_ecc_uncorr  (ob_ecc_uncorr),

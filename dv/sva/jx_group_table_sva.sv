@@ -32,8 +32,8 @@ module jx_group_table_sva #(
     input wire [     3:0] src_copy_write,
     input wire [     2:0] new_corr,
     input wire [     2:0] new_uncorr,
-    input wire [`JX_GT_CORR_W-1:0] evt_ecc_corr,
-    input wire [`JX_GT_UNCORR_W-1:0] evt_ecc_uncorr
+    input wire [`JX_GT_CORR_CHECKS-1:0] evt_corr_hit,
+    input wire [`JX_GT_UNCORR_CHECKS-1:0] evt_uncorr_hit
 );
 
   // ==========================================================================
@@ -140,19 +140,23 @@ module jx_group_table_sva #(
       sw_commit && !commit_busy && !init_busy ##1 !rst |-> commit_busy);
 
   // ==========================================================================
-  // ECC event counts
+  // ECC event flags
   // ==========================================================================
-  a_evt_corr_count :
+  a_evt_corr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_corr) == $past(
+  ) |-> $countones(
+      evt_corr_hit
+  ) == $past(
       $countones(new_corr)
   ));
 
-  a_evt_uncorr_count :
+  a_evt_uncorr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_uncorr) == $past(
+  ) |-> $countones(
+      evt_uncorr_hit
+  ) == $past(
       $countones(new_uncorr)
   ));
 
@@ -183,6 +187,6 @@ bind jx_group_table jx_group_table_sva u_sva (
     .src_copy_write(src_copy_write),
     .new_corr      (new_corr),
     .new_uncorr    (new_uncorr),
-    .evt_ecc_corr  (evt_ecc_corr),
-    .evt_ecc_uncorr(evt_ecc_uncorr)
+    .evt_corr_hit  (evt_corr_hit),
+    .evt_uncorr_hit(evt_uncorr_hit)
 );

@@ -147,7 +147,7 @@ bind jx_ibm jx_ibm_own_sva u_own (
     .enq_cell       (enq_cell),
     .rel_valid      (rel_valid),
     .rel_cell       (rel_cell),
-    .evt_fatal      (evt_fatal),
+    .evt_fatal      (|evt_fatal_hit),
     .push_a         (push_a),
     .push_b         (push_b),
     .push_a_cell    (push_a_cell),

@@ -59,9 +59,9 @@ module jx_ibm_sva (
     input wire                                     link_uncorr,
     input wire                                     ring_corr,
     input wire                                     ring_uncorr,
-    input wire [                `JX_IB_CORR_W-1:0] evt_ecc_corr,
-    input wire [              `JX_IB_UNCORR_W-1:0] evt_ecc_uncorr,
-    input wire [               `JX_IB_FATAL_W-1:0] evt_fatal
+    input wire [           `JX_IB_CORR_CHECKS-1:0] evt_corr_hit,
+    input wire [         `JX_IB_UNCORR_CHECKS-1:0] evt_uncorr_hit,
+    input wire [          `JX_IB_FATAL_CHECKS-1:0] evt_fatal_hit
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -191,8 +191,8 @@ module jx_ibm_sva (
   // --------------------------------------------------------------------------
   // ECC events
   // --------------------------------------------------------------------------
-  // Every check that finds an error adds exactly one to the count of its kind
-  // in the next cycle. The second copy is used only for a lost descriptor.
+  // Every check that finds an error raises exactly one flag of its kind in
+  // the next cycle. The second copy is used only for a lost descriptor.
   wire desc_lost = deq_step && desc_uncorr;
 
   int  corr_found;
@@ -207,32 +207,32 @@ module jx_ibm_sva (
         int'(pop && ring_uncorr);
   end
 
-  a_evt_corr_count :
+  a_evt_corr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_corr) == $past(
+  ) |-> $countones(
+      evt_corr_hit
+  ) == $past(
       corr_found
   ));
 
-  a_evt_uncorr_count :
+  a_evt_uncorr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_uncorr) == $past(
+  ) |-> $countones(
+      evt_uncorr_hit
+  ) == $past(
       uncorr_found
   ));
 
-  a_evt_fatal_count :
+  a_evt_fatal_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_fatal) == $past(
+  ) |-> $countones(
+      evt_fatal_hit
+  ) == $past(
       fatal_found
   ));
-
-  // The checks of one cycle fit the counts
-  a_evt_counts_fit :
-  assert property (@(posedge clk) disable iff (rst)
-      corr_found < (1 << `JX_IB_CORR_W) && uncorr_found < (1 << `JX_IB_UNCORR_W) &&
-      fatal_found < (1 << `JX_IB_FATAL_W));
 
 endmodule
 
@@ -289,7 +289,7 @@ bind jx_ibm jx_ibm_sva u_sva (
     .link_uncorr    (link_uncorr),
     .ring_corr      (ring_corr),
     .ring_uncorr    (ring_uncorr),
-    .evt_ecc_corr   (evt_ecc_corr),
-    .evt_ecc_uncorr (evt_ecc_uncorr),
-    .evt_fatal      (evt_fatal)
+    .evt_corr_hit   (evt_corr_hit),
+    .evt_uncorr_hit (evt_uncorr_hit),
+    .evt_fatal_hit  (evt_fatal_hit)
 );

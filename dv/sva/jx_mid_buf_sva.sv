@@ -4,7 +4,10 @@
 
 `include "jx_defs.vh"
 
-module jx_mid_buf_sva (
+module jx_mid_buf_sva #(
+    parameter integer CORR_CHECKS   = `JX_MB_CORR_CHECKS,
+    parameter integer UNCORR_CHECKS = `JX_MB_UNCORR_CHECKS
+) (
     input wire                       clk,
     input wire                       rst,
     input wire                       sc_start,
@@ -58,8 +61,8 @@ module jx_mid_buf_sva (
     input wire                       desc_uncorr,
     input wire                       input_corr,
     input wire                       input_uncorr,
-    input wire [  `JX_MB_CORR_W-1:0] evt_ecc_corr,
-    input wire [`JX_MB_UNCORR_W-1:0] evt_ecc_uncorr
+    input wire [    CORR_CHECKS-1:0] evt_corr_hit,
+    input wire [  UNCORR_CHECKS-1:0] evt_uncorr_hit
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
@@ -254,8 +257,8 @@ module jx_mid_buf_sva (
   // ==========================================================================
   // ECC events
   // ==========================================================================
-  // Every check that finds an error adds exactly one to the count of its kind
-  // in the next cycle. The input copy is used only for a lost descriptor.
+  // Every check that finds an error raises exactly one flag of its kind in
+  // the next cycle. The input copy is used only for a lost descriptor.
   wire desc_lost = desc_check && desc_uncorr;
 
   int  corr_found;
@@ -271,17 +274,21 @@ module jx_mid_buf_sva (
         int'(desc_lost && input_uncorr);
   end
 
-  a_evt_corr_count :
+  a_evt_corr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_corr) == $past(
+  ) |-> $countones(
+      evt_corr_hit
+  ) == $past(
       corr_found
   ));
 
-  a_evt_uncorr_count :
+  a_evt_uncorr_flags :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
-  ) |-> int'(evt_ecc_uncorr) == $past(
+  ) |-> $countones(
+      evt_uncorr_hit
+  ) == $past(
       uncorr_found
   ));
 
@@ -351,6 +358,6 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .desc_uncorr   (desc_uncorr),
     .input_corr    (input_corr),
     .input_uncorr  (input_uncorr),
-    .evt_ecc_corr  (evt_ecc_corr),
-    .evt_ecc_uncorr(evt_ecc_uncorr)
+    .evt_corr_hit  (evt_corr_hit),
+    .evt_uncorr_hit(evt_uncorr_hit)
 );

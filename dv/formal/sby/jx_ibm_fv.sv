@@ -80,9 +80,9 @@ module jx_ibm_fv (
   wire                      rd_word_valid;
   wire [`JX_WORD_W-1:0]     rd_word;
   wire                      rd_word_poison;
-  wire [`JX_IB_CORR_W-1:0]   evt_ecc_corr;
-  wire [`JX_IB_UNCORR_W-1:0] evt_ecc_uncorr;
-  wire [`JX_IB_FATAL_W-1:0]  evt_fatal;
+  wire [`JX_IB_CORR_CHECKS-1:0]   evt_corr_hit;
+  wire [`JX_IB_UNCORR_CHECKS-1:0] evt_uncorr_hit;
+  wire [`JX_IB_FATAL_CHECKS-1:0]  evt_fatal_hit;
 
   jx_ibm u_dut (
       .clk           (clk),
@@ -118,9 +118,9 @@ module jx_ibm_fv (
       .rd_word_poison(rd_word_poison),
       .inj_arm    (inj_arm),
       .inj_pattern    (inj_pattern),
-      .evt_ecc_corr  (evt_ecc_corr),
-      .evt_ecc_uncorr(evt_ecc_uncorr),
-      .evt_fatal     (evt_fatal)
+      .evt_corr_hit  (evt_corr_hit),
+      .evt_uncorr_hit(evt_uncorr_hit),
+      .evt_fatal_hit (evt_fatal_hit)
   );
 
   // --------------------------------------------------------------------------

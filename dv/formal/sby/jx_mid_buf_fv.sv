@@ -72,8 +72,8 @@ module jx_mid_buf_fv (
   wire [        NQ-1:0] reserve_ok;
   wire [`JX_NUM_PORTS-1:0] head_ahead;
   wire [     CNT_W-1:0] occupancy;
-  wire [`JX_MB_CORR_W-1:0]   evt_ecc_corr;
-  wire [`JX_MB_UNCORR_W-1:0] evt_ecc_uncorr;
+  wire [`JX_MB_CORR_CHECKS-1:0]   evt_corr_hit;
+  wire [`JX_MB_UNCORR_CHECKS-1:0] evt_uncorr_hit;
   wire                  evt_fatal;
 
   jx_mid_buf u_dut (
@@ -109,8 +109,8 @@ module jx_mid_buf_fv (
       .occupancy     (occupancy),
       .inj_arm    (inj_arm),
       .inj_pattern    (inj_pattern),
-      .evt_ecc_corr  (evt_ecc_corr),
-      .evt_ecc_uncorr(evt_ecc_uncorr),
+      .evt_corr_hit  (evt_corr_hit),
+      .evt_uncorr_hit(evt_uncorr_hit),
       .evt_fatal     (evt_fatal)
   );
 
