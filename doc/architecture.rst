@@ -351,8 +351,8 @@ Signal                 Width        From, to          Meaning
 ``gt_commit``          1            control, table    commit pulse
 ``gt_commit_busy``     1            table, control    commit copy in progress
 ``gt_init_busy``       1            table, all ports  initialization after reset in progress
-``gt_ecc_corr``        2            table, control    corrected errors found, 0 to 3
-``gt_ecc_uncorr``      2            table, control    uncorrectable errors found, 0 to 3
+``gt_corr_hit``        3            table, control    corrected error, one flag per lookup and the software read
+``gt_uncorr_hit``      3            table, control    uncorrectable error, one flag per lookup and the software read
 =====================  ===========  ================  ===============================================================
 
 3.4 Ingress to input buffer
@@ -526,10 +526,10 @@ Signal                 Width        From, to            Meaning
 -----------------------------
 
 The units report events to the control unit as one-cycle pulses. The group
-table and the input and middle buffers report their ECC errors as counts, the
-number of errors of each kind that they found in the cycle before. The signals are listed in the
-table below. The control unit arms error injection with one-cycle pulses per
-array of each store.
+table and the input and middle buffers report their ECC errors on flags, one
+for each check that can find an error in a cycle, set one cycle after the
+check. The signals are listed in the table below. The control unit arms error
+injection with one-cycle pulses per array of each store.
 
 =================================================  ===========  ======================================================
 Signal                                             Width        Meaning
@@ -539,13 +539,14 @@ Signal                                             Width        Meaning
 ``ing_evt_pruned``                                 P            admitted with some outputs pruned
 ``eg_evt_valid``, ``_class``, ``_bad``             P each       cell sent, with class and bad mark
 ``out_evt_kill``, ``_loss``, ``_late``             P each       kill token, loss skip, late copy discarded
-``ib_ecc_corr``                                    P x 3        corrected errors per input buffer
-``ib_ecc_uncorr``, ``ib_fatal``                    P x 2 each   uncorrectable and fatal errors per input buffer
-``mb_ecc_corr``, ``mb_ecc_uncorr``                 P x 2 each   corrected and uncorrectable errors per middle buffer
+``ib_corr_hit``                                    P x 5        corrected error per check of an input buffer
+``ib_uncorr_hit``                                  P x 2        uncorrectable error per check of an input buffer
+``ib_fatal_hit``                                   P x 3        fatal error per check of an input buffer
+``mb_corr_hit``, ``mb_uncorr_hit``                 P x 2 each   corrected and uncorrectable error per check of a middle buffer
 ``mb_fatal``                                       P            fatal error per middle buffer
 ``ob_ecc_corr``, ``_uncorr``, ``ob_fatal``         P each       corrected, uncorrectable and fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
-``inj_gt_arm``, ``inj_ob_arm``                     1, P x 4     arm the group table, or one array of one output
+``inj_gt_arm``, ``inj_ob_arm``                     1, P x 3     arm the group table, or the data, link or free array of one output
 ``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
 ``inj_pattern``                                    8            code bits 7:0 to flip, held until the next arm
 ``ib_ret_valid``, ``_class``, ``_fanout``          P, P, P x P  counts of a cell lost with its descriptor
@@ -663,7 +664,7 @@ uncorrectable, the cell is dropped with an empty ``head_fanout``, and the
 second copy, read in the same cycle, drives ``ib_ret_*`` one cycle later.
 The congestion counter then takes the cell's copies off its counts, as if
 they had been delivered. When the second copy is uncorrectable as well, the
-counts stay and the buffer raises ``evt_fatal``.
+counts stay and the buffer raises ``evt_fatal_hit``.
 
 The events of the list arrays are raised when an entry is used, not when it
 is read. The events are listed in the table below, each one cycle after the
@@ -672,33 +673,31 @@ cycle given.
 ==============  ==============================================  ====================
 Array           Used                                            Uncorrectable
 ==============  ==============================================  ====================
-descriptor      unlink in phase 1                               ``evt_ecc_uncorr``
-second copy     unlink in phase 1, descriptor uncorrectable     ``evt_fatal``
-link            unlink in phase 1 of a queue of two or more     ``evt_fatal``
-free list       move from the fetch stage to the output stage   ``evt_fatal``
+descriptor      unlink in phase 1                               ``evt_uncorr_hit``
+second copy     unlink in phase 1, descriptor uncorrectable     ``evt_fatal_hit``
+link            unlink in phase 1 of a queue of two or more     ``evt_fatal_hit``
+free list       move from the fetch stage to the output stage   ``evt_fatal_hit``
 ==============  ==============================================  ====================
 
-A corrected entry raises ``evt_ecc_corr`` at the same point. Injection
+A corrected entry raises ``evt_corr_hit`` at the same point. Injection
 (array ids 1 to 4 of interface section 9.3) flips the pattern into the next
 write of the armed array. For the free list that is the first of the two
 pushes of a cycle.
 
 Phase 1 can check a cell word, the descriptor or its second copy, a link and
 a free-list entry in the same cycle, and a free-list entry can be checked in
-any cycle. Each event output is therefore a count, registered one cycle after
-the checks, of the errors of its kind found in that cycle. Every error adds
-exactly one, and no error waits for a later cycle. The counts are listed in
-the table below.
+any cycle. Each event output therefore has one flag per check, registered
+straight behind the decoders one cycle after the checks, and the buffer does
+not add them. Every error sets exactly one flag, and no error waits for a
+later cycle. The flags are listed in the table below, from the highest bit.
 
-====================  ====  ===========================================================
-Output                Bits  Checks counted
-====================  ====  ===========================================================
-``evt_ecc_corr``      3     word, descriptor, second copy, link, free-list entry
-``evt_ecc_uncorr``    2     word, descriptor
-``evt_fatal``         2     second copy with the descriptor lost, link, free-list entry
-====================  ====  ===========================================================
-
-Each count has room for all of its checks at once, so it cannot overflow.
+=====================  ====  ===========================================================
+Output                 Bits  Checks
+=====================  ====  ===========================================================
+``evt_corr_hit``       5     word, descriptor, second copy, link, free-list entry
+``evt_uncorr_hit``     2     word, descriptor
+``evt_fatal_hit``      3     second copy with the descriptor lost, link, free-list entry
+=====================  ====  ===========================================================
 
 
 6. Copy Selector
@@ -982,22 +981,21 @@ it. An uncorrectable link or free-list entry raises ``evt_fatal``.
 The free-list entry is checked in phase 1, the link in phase 2 and the entry
 in phase 4, and each cell word in the phase after its read, phases 1 to 4. A
 cycle therefore checks at most one list entry and one word, and no list entry
-meets another. ``evt_ecc_corr`` and ``evt_ecc_uncorr`` are counts, registered
-one cycle after the checks, of the errors of their kind found in that cycle,
-and ``evt_fatal`` stays a pulse. Every error adds exactly one. The event
-outputs are listed in the table below.
+meets another. ``evt_corr_hit`` and ``evt_uncorr_hit`` have one flag for the
+word and one for the list entry, registered one cycle after the checks, and
+``evt_fatal`` stays a pulse. Every error sets exactly one flag. The event
+outputs are listed in the table below, from the highest bit.
 
-====================  ====  ====================================================================
-Output                Bits  Checks counted
-====================  ====  ====================================================================
-``evt_ecc_corr``      2     word, and one of free-list entry, link, descriptor, input copy
-``evt_ecc_uncorr``    2     word, descriptor
-``evt_fatal``         1     one of free-list entry, link, input copy with the descriptor lost
-====================  ====  ====================================================================
+=====================  ====  ====================================================================
+Output                 Bits  Checks
+=====================  ====  ====================================================================
+``evt_corr_hit``       2     word, and one of free-list entry, link, descriptor, input copy
+``evt_uncorr_hit``     2     word, descriptor
+``evt_fatal``          1     one of free-list entry, link, input copy with the descriptor lost
+=====================  ====  ====================================================================
 
-A word and a list entry fit each count, so it cannot overflow. A corrected
-word is counted only where the cell is not already poisoned at its input
-buffer, which has reported that error.
+A corrected word is counted only where the cell is not already poisoned at its
+input buffer, which has reported that error.
 
 
 9. Stage-Two Matcher
@@ -1283,15 +1281,39 @@ that qualifies them, which comes two cycles of the receiving clock later. Events
 the counters, the ECC log and the interrupt logic with the lags of interface
 section 9.7.
 
+The APB side registers its completion (``prdata``, ``pready`` and
+``pslverr``) on the rising edge of ``pclk`` and drives the ports from a second
+register on the falling edge. The minimum APB output delay of
+``syn/constraints.sdc`` is longer than the clock-to-output of a flop at the
+slow corner, and the falling edge holds the outputs for half a period instead.
+They are still valid half a period before the next rising edge, where the master
+samples them, so the APB timing of interface section 8.1 is unchanged. The
+core outputs of ``jx_ctrl`` all leave from flops, and none is constant.
+
 
 14. ECC
 =======
 
 Every RAM carries SEC-DED, and every error is counted per source. The group
-table and the input and middle buffers report the errors that they find in one
-cycle as counts (sections 3.3, 5.3 and 8.3), so two errors found together are
-counted twice. The
-cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
+table and the input and middle buffers report each check that finds an error
+on a flag of its own (sections 3.3, 5.3 and 8.3), so two errors found together
+are counted twice. The units do not add their flags, because the sum of a
+cycle lay on the path from the read word through the decoder, which is the
+longest in the input buffer. The control unit registers every flag at its
+input, counts the set flags of each counter with a balanced adder tree
+(``jx_popcount``) and registers the sum, which it adds to ``CNT_ECC_CORR`` or
+``CNT_ECC_UNCORR`` in the next cycle. The lag of interface section 9.7 is
+unchanged by this. The sums cover the flags in the table below.
+
+==================  ==========================================================  =============
+Counter             Flags                                                       At 16 ports
+==================  ==========================================================  =============
+``CNT_ECC_CORR``    group table 3, input buffer 5, middle buffer 2, output 1     3 + 16 x 8
+``CNT_ECC_UNCORR``  group table 3, input buffer 2 + 3 fatal, middle buffer 2    3 + 16 x 9
+                    + 1 fatal, output 1 (uncorrectable or fatal)
+==================  ==========================================================  =============
+
+The cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.
 
