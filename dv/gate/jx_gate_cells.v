@@ -30,3 +30,13 @@ module DFFHQx4_ASAP7_75t_R (
   always @(posedge CLK) Q <= D;
 
 endmodule
+
+module DFFLQx4_ASAP7_75t_R (
+    output reg Q,
+    input wire D,
+    input wire CLK
+);
+
+  always @(negedge CLK) Q <= D;
+
+endmodule
