@@ -62,7 +62,10 @@ The top-level ports of ``jx_top`` are listed in the table below. Per-port
 buses are packed, so element ``k`` of a bus of width ``W`` is
 ``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
 core-domain ports are synchronous to the rising edge of ``clk``, and all APB
-ports to the rising edge of ``pclk``. Widths are given for 16 ports.
+ports to the rising edge of ``pclk``. ``prdata``, ``pready`` and ``pslverr``
+change half a ``pclk`` period after that edge, from registers on the falling
+edge, so ``pclk`` must have a duty cycle of 40% to 60%. Widths are given for
+16 ports.
 
 ==================  =====  =========  ======  ===============  ===================================================
 Port                Dir    Width      Domain  Timing           Description
