@@ -793,21 +793,25 @@ either the whole old table or the whole new one. The switch then copies the
 new active bank into the new shadow, so the shadow again holds the active
 contents.
 
-The swap boundary is the first SC boundary after the commit reaches the core.
-It falls after the setup cycle of the ``GT_COMMIT`` write and at most one SC
-after the cycle in which ``pready`` of that write is sampled, unless a
-stretch lies between them. Each multicast cell is looked up once, after its
-first beat is accepted and before its verdict cycle ``D`` (section 4.4), and
-the lookups of one port are made in the order of its cells. A lookup made
+The swap boundary is the first SC boundary after the commit write reaches
+the core, which happens before the core acknowledges the access. It falls
+after the ``pclk`` edge that starts the setup cycle of the ``GT_COMMIT``
+write and at most one SC after the ``pclk`` edge that samples ``pready`` of
+that write, unless a stretch lies between them. Each multicast cell is
+looked up once, after its first beat is accepted and before its verdict cycle
+``D`` (section 4.4), and the lookups of one port are made in the order of its
+cells. A lookup made
 before the swap boundary reads the old bitmap, and one made at or after it
 reads the new bitmap. So for a committed rewrite of a group:
 
 - a cell whose verdict cycle is before the setup cycle of the commit write
   has the old fanout,
-- a cell whose first beat is accepted at least one SC after ``pready`` of the
-  commit write has the new fanout,
+- a cell whose first beat is accepted at least one SC after the ``pclk`` edge
+  that samples ``pready`` of the commit write has the new fanout,
 - every cell in between has the whole old or the whole new fanout, and once
-  a cell of a port has the new fanout every later cell of that port has it. ``STATUS.commit_busy`` is 1 from the commit write until that copy
+  a cell of a port has the new fanout every later cell of that port has it.
+
+``STATUS.commit_busy`` is 1 from the commit write until that copy
 ends. The shadow cannot be written and no commit is taken while the copy or
 the initialization runs (section 8.2), because the copy would overwrite the
 write. Software waits for ``STATUS[2:1]`` to read 0 before it writes the
