@@ -55,6 +55,7 @@ void SwitchModel::reset() {
   std::fill(shadow_.begin(), shadow_.end(), 0);
   std::fill(previous_active_.begin(), previous_active_.end(), 0);
   commit_pending_ = false;
+  commit_launched_ = false;
   last_commit_sc_ = -100;
 
   cells_.clear();
@@ -113,6 +114,31 @@ void SwitchModel::group_write(int group, uint32_t bitmap) {
 
 void SwitchModel::group_commit() { commit_pending_ = true; }
 
+void SwitchModel::group_commit_launch() { commit_launched_ = true; }
+
+void SwitchModel::group_commit_refused() { commit_launched_ = false; }
+
+// The other bitmap a lookup of this cell may read across a swap
+bool SwitchModel::lookup_either(const CellIn& cell, uint32_t* other) const {
+  const uint8_t* h = cell.header.data();
+  if (!((h[0] >> 3) & 1)) return false;
+  const uint32_t port_mask = (1u << ports_) - 1;
+  int dest = h[1] | ((h[2] & 0x0F) << 8);
+  uint32_t now = active_[dest] & port_mask;
+
+  // Commit write in flight, swap not yet seen
+  if (commit_launched_ || commit_pending_) {
+    *other = shadow_[dest] & port_mask;
+    if (*other != now) return true;
+  }
+
+  // Swapped, and the lookup may have come before the swap
+  *other = previous_active_[dest] & port_mask;
+  if (*other == now) return false;
+  if (cell.first_beat_sc != kMaskScUnknown) return cell.first_beat_sc < last_commit_sc_;
+  return sc_ - last_commit_sc_ <= 3;
+}
+
 uint32_t SwitchModel::group_active(int group) const { return active_[group & (kGroups - 1)]; }
 
 uint32_t SwitchModel::group_shadow(int group) const { return shadow_[group & (kGroups - 1)]; }
@@ -142,7 +168,7 @@ int SwitchModel::stored(int port, int cls) const {
 // ----------------------------------------------------------------------------
 // Ingress
 // ----------------------------------------------------------------------------
-IngressVerdict SwitchModel::classify(const CellIn& cell) const {
+IngressVerdict SwitchModel::classify(const CellIn& cell, const uint32_t* bitmap) const {
   IngressVerdict v;
   const uint8_t* h = cell.header.data();
   const int p = cell.port;
@@ -182,8 +208,7 @@ IngressVerdict SwitchModel::classify(const CellIn& cell) const {
   // Fanout
   if (multicast) {
     if (cell.group_uncorr) return drop(kDropGroupEcc);
-    v.fanout = active_[dest] & port_mask;
-    if (sc_ - last_commit_sc_ <= 3 && (previous_active_[dest] & port_mask) != v.fanout) v.exact = false;
+    v.fanout = (bitmap ? *bitmap : active_[dest]) & port_mask;
   } else {
     v.fanout = 1u << dest;
   }
@@ -258,24 +283,39 @@ IngressVerdict SwitchModel::classify_limits(const CellIn& cell, IngressVerdict v
 
 IngressVerdict SwitchModel::ingress(const CellIn& cell, const IngressVerdict* observed) {
   IngressVerdict v = classify(cell);
+  uint32_t other = 0;
+  bool either = lookup_either(cell, &other);
 
   if (observed) {
-    bool same = observed->drop == v.drop;
-    if (same && v.drop) same = observed->reason == v.reason;
-    if (same && !v.drop) same = observed->cls == v.cls && observed->fcn == v.fcn && observed->pruned == v.pruned;
+    auto matches = [observed](const IngressVerdict& w) {
+      bool same = observed->drop == w.drop;
+      if (same && w.drop) same = observed->reason == w.reason;
+      if (same && !w.drop) same = observed->cls == w.cls && observed->fcn == w.fcn && observed->pruned == w.pruned;
+      return same;
+    };
+    bool same = matches(v);
+    bool exact = v.exact;
+
+    // Verdict of the whole other bitmap
+    if (!same && either) {
+      IngressVerdict w = classify(cell, &other);
+      same = matches(w);
+      if (same) v = w;
+      exact = exact && w.exact;
+    }
     if (!same) {
-      if (v.exact) {
+      if (exact) {
         v.mismatch = true;
         errors_.push_back("SC " + std::to_string(sc_) + " port " + std::to_string(cell.port) +
                           " ingress verdict differs from the model");
       } else {
-        bool exact = v.exact;
         v = *observed;
-        v.exact = exact;
+        v.exact = false;
         v.pruned_some = v.pruned != v.fanout && v.fanout != 0;
       }
     }
   }
+  if (either) v.exact = false;
 
   if (!v.drop) {
     Cell c;
@@ -627,6 +667,7 @@ ScResult SwitchModel::end_sc() {
     std::swap(active_, shadow_);
     shadow_ = active_;
     commit_pending_ = false;
+    commit_launched_ = false;
     last_commit_sc_ = j + 1;
   }
 

@@ -78,6 +78,8 @@ struct CellIn {
   bool group_uncorr = false;               // the group lookup returned rsp_uncorr
   int mask_sc = kMaskScUnknown;            // SC whose counts build the pruning mask of the
                                            // decision cycle, kMaskScUnknown if not known
+  int first_beat_sc = kMaskScUnknown;      // SC in which the first beat was accepted,
+                                           // kMaskScUnknown if not known
   uint64_t tag = 0;                        // harness identifier, returned on delivery
 };
 
@@ -161,6 +163,8 @@ struct ScResult {
 //                            uncorrectable, so the token names input 0)
 //     loss_timeout(o, ...)   each loss timer expiry at output o in SC j
 //     group_write / group_commit  as the group table accepts them in SC j
+//     group_commit_launch    the GT_COMMIT write enters its setup cycle
+//     group_commit_refused   that write completed with pslverr
 //   end_sc() -> ScResult for SC j:
 //     dec      D_j              compare with dec_*           held in SC j+1
 //     copies   allocation D_j-1 compare with cp_*, alloc_unused held in SC j+1
@@ -175,6 +179,13 @@ struct ScResult {
 // reason from ing_evt_*, class, fcn and pruned fanout from ib_enq_*); the
 // model adopts it where exact is false and flags a mismatch where exact is
 // true. Every inconsistency of the inputs is also listed in ScResult.errors.
+//
+// A multicast lookup near a commit may read either bank (interface section
+// 10). From the launch of the commit write to the swap, and after the swap for
+// a cell whose first beat was accepted before it, the model accepts the
+// verdict of the old or of the new bitmap, each taken whole. Any other
+// fanout is a mismatch unless the verdict is inexact for another reason.
+// Without first_beat_sc the old bitmap is accepted for 3 SCs after the swap.
 //
 // Credit returns of an output class may never run ahead of the slots freed
 // so far: the freed slots plus the released cells (each read once by the
@@ -199,6 +210,8 @@ class SwitchModel {
   // Group table
   void group_write(int group, uint32_t bitmap);   // shadow bank
   void group_commit();                            // swaps at the next sc_start
+  void group_commit_launch();                     // commit write in flight, not yet accepted
+  void group_commit_refused();                    // that write failed, no swap
   uint32_t group_active(int group) const;
   uint32_t group_shadow(int group) const;
 
@@ -271,7 +284,8 @@ class SwitchModel {
     Copy copy;
   };
 
-  IngressVerdict classify(const CellIn& cell) const;
+  IngressVerdict classify(const CellIn& cell, const uint32_t* bitmap = nullptr) const;
+  bool lookup_either(const CellIn& cell, uint32_t* other) const;
   std::vector<int> cong_snapshot(int sc) const;
   int threshold_for(int total) const;
   void classify_pruning_band(IngressVerdict& v) const;
@@ -294,6 +308,7 @@ class SwitchModel {
   // Group table
   std::vector<uint32_t> active_, shadow_, previous_active_;
   bool commit_pending_ = false;
+  bool commit_launched_ = false;
   int last_commit_sc_ = -100;
 
   // Ingress and input buffers

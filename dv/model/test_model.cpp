@@ -304,6 +304,76 @@ void test_group_rewrite() {
   check_eq(w.copies.seq[3], 0, "first copy of input 1 to output 0");
 }
 
+// Lookups across a swap: either bitmap whole, never a mix
+void test_group_swap() {
+  jx::SwitchModel m(4);
+  m.group_write(3, 0x3);
+  m.group_commit();
+  m.end_sc();
+  auto observe = [](uint32_t fanout, uint32_t pruned) {
+    jx::IngressVerdict o;
+    o.cls = 0;
+    o.fanout = fanout;
+    o.fcn = __builtin_popcount(fanout);
+    o.pruned = pruned;
+    return o;
+  };
+  auto cell = [](int port, uint64_t tag, int first_beat_sc) {
+    jx::CellIn c = make_cell(port, true, 3, 7, tag);
+    c.first_beat_sc = first_beat_sc;
+    return c;
+  };
+  auto admit = [&m](int port, const jx::IngressVerdict& v) {
+    if (!v.drop) m.enqueue_seen(port, v.cls * 4 + v.fcn - 1);
+  };
+  jx::IngressVerdict old_v = observe(0x3, 0x3);
+  jx::IngressVerdict new_v = observe(0xC, 0xC);
+  jx::IngressVerdict mix_v = observe(0x6, 0x6);
+
+  jx::IngressVerdict a = m.ingress(cell(0, 1, m.sc()), &old_v);
+  check(a.exact && !a.mismatch && a.fanout == 0x3, "lookup after the first commit exact");
+  admit(0, a);
+
+  // Commit write in flight
+  m.group_write(3, 0xC);
+  m.group_commit_launch();
+  jx::IngressVerdict b = m.ingress(cell(1, 2, m.sc()), &new_v);
+  check(!b.exact && !b.mismatch && b.fcn == 2 && b.pruned == 0xC, "new bitmap accepted before the swap");
+  admit(1, b);
+  jx::IngressVerdict c = m.ingress(cell(2, 3, m.sc()), &old_v);
+  check(!c.exact && !c.mismatch && c.pruned == 0x3, "old bitmap accepted before the swap");
+  admit(2, c);
+  jx::IngressVerdict d = m.ingress(cell(3, 4, m.sc()), &mix_v);
+  check(d.mismatch, "mixed bitmap is a mismatch");
+  admit(3, d);
+  int before = m.sc();
+  m.group_commit();
+  check_eq(static_cast<long>(m.end_sc().errors.size()), 1, "mixed lookup listed");
+
+  // After the swap, by the SC of the first beat
+  jx::IngressVerdict e = m.ingress(cell(0, 5, before), &old_v);
+  check(!e.exact && !e.mismatch && e.pruned == 0x3, "first beat before the swap may read the old bitmap");
+  admit(0, e);
+  jx::IngressVerdict f = m.ingress(cell(1, 6, m.sc()), &new_v);
+  check(f.exact && !f.mismatch, "first beat after the swap reads the new bitmap");
+  admit(1, f);
+  jx::IngressVerdict g = m.ingress(cell(2, 7, m.sc()), &old_v);
+  check(g.mismatch, "old bitmap after the swap is a mismatch");
+  admit(2, g);
+  check_eq(static_cast<long>(m.end_sc().errors.size()), 1, "late old lookup listed");
+
+  // A refused commit opens no window
+  m.end_sc();
+  m.end_sc();
+  m.end_sc();
+  m.group_write(3, 0x9);
+  m.group_commit_launch();
+  m.group_commit_refused();
+  jx::IngressVerdict h = m.ingress(cell(3, 8, jx::kMaskScUnknown), &new_v);
+  check(h.exact && !h.mismatch, "refused commit leaves lookups exact");
+  admit(3, h);
+}
+
 // XOFF hysteresis
 void test_xoff() {
   jx::SwitchModel m(4);
@@ -714,6 +784,7 @@ int main() {
   test_observed();
   test_xoff();
   test_group_rewrite();
+  test_group_swap();
   test_congestion();
   test_broadcast();
   test_errors();
