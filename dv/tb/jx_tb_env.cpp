@@ -17,6 +17,10 @@ namespace tb {
 
 static Env* g_env = nullptr;
 
+#ifdef JX_HAVE_SWITCH_MODEL
+static_assert(kScUnknown == jx::kMaskScUnknown, "unknown SC differs from the switch model");
+#endif
+
 // ----------------------------------------------------------------------------
 // Construction
 // ----------------------------------------------------------------------------
@@ -220,6 +224,9 @@ void Env::pclk_rise() {
   } else if (apb_state_ == 2) {
     if (pready) {
       last_pready_ps_ = time_ps_;
+#ifdef JX_HAVE_SWITCH_MODEL
+      if (pslverr && apb_req_write_ && apb_req_addr_ == kRegGtCommit) sw_model_->group_commit_refused();
+#endif
       apb_err_ = pslverr;
       apb_rdata_ = prdata;
       apb_done_ = true;
@@ -240,6 +247,12 @@ void Env::pclk_rise() {
     top_->paddr = apb_req_addr_;
     top_->pwdata = apb_req_data_;
     apb_state_ = 1;
+#ifdef JX_HAVE_SWITCH_MODEL
+    // From the setup cycle on, lookups may see the new bank
+    if (apb_req_write_ && apb_req_addr_ == kRegGtCommit && (apb_req_data_ & 1u)) {
+      sw_model_->group_commit_launch();
+    }
+#endif
   }
   top_->eval();
 }
@@ -647,6 +660,12 @@ void Env::ingress_post() {
     Driver& d = drivers_[p];
     if ((s_fire_ >> p) & 1u) {
       ++d.beat;
+      if (d.beat == 1) {
+        d.current->accept_cycle = cycle_;
+#ifdef JX_HAVE_SWITCH_MODEL
+        if (sw_started_) d.current->accept_sc = sw_model_->sc();
+#endif
+      }
       if (d.beat == d.nbeats) {
         d.current->state = CellState::kSent;
         d.sent.push_back(d.current);
@@ -964,6 +983,14 @@ void Env::pair_enq(int port) {
     d.admitted.pop_front();
     d.enq.pop_front();
     std::string id = "cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) + ": ";
+
+    // A lookup across a group-table swap may have read the other bitmap
+    auto fits = [&rep](uint32_t fanout) {
+      return rep.fcn == popcount(fanout) && (rep.fanout & ~fanout) == 0;
+    };
+    if (cell->alt_fanout != 0 && !fits(cell->fanout) && fits(cell->alt_fanout)) {
+      std::swap(cell->fanout, cell->alt_fanout);
+    }
     expect(rep.cls == cell->cls, id + "enqueued in the wrong class");
     expect(rep.fcn == popcount(cell->fanout), id + "enqueued with the wrong FCN");
     expect((rep.fanout & ~cell->fanout) == 0, id + "enqueued fanout outside the group");
@@ -986,6 +1013,7 @@ void Env::pair_enq(int port) {
       in.tuser_last = cell->fault == Fault::kTuser;
       in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
       in.mask_sc = rep.mask_sc;
+      in.first_beat_sc = cell->accept_sc;
       // Drops take their mask from the cycle of the ingress event, which is
       // the cycle of the enqueue report for an admitted cell
       if (rep.cycle != cell->ing_cycle) {
@@ -1089,6 +1117,7 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
         in.no_slot_seen = e.reason == kDropNoSlot;
         in.group_uncorr = e.reason == kDropGroupEcc;
         in.mask_sc = mask_sc(phase);
+        in.first_beat_sc = cell->accept_sc;
         in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
         jx::IngressVerdict seen;
         seen.drop = true;

@@ -56,6 +56,7 @@ constexpr int kBeatWords = 8;  // 32-bit words per 256-bit beat
 constexpr int kSlot      = 12;
 constexpr int kSc        = 6;
 constexpr uint32_t kAllPorts = (kPorts == 32) ? 0xFFFFFFFFu : ((1u << kPorts) - 1u);
+constexpr int kScUnknown     = -1000000;  // SC not known, as kMaskScUnknown of the switch model
 
 constexpr int kDropHeader   = 0;
 constexpr int kDropLength   = 1;
@@ -204,6 +205,7 @@ struct Cell {
   bool mcast = false;
   int dest = 0;
   uint32_t fanout = 0;  // unpruned fanout the testbench expects
+  uint32_t alt_fanout = 0;  // the other fanout a lookup across a group-table swap may give
   Fault fault = Fault::kNone;
   int expect_drop = -1;   // reason that must be reported, -1 if none
   bool may_drop = false;  // admission and no-slot drops allowed
@@ -218,6 +220,8 @@ struct Cell {
   std::array<uint64_t, 32> first_beat{};
   int beats = kBeats;
   uint64_t ing_cycle = 0;  // cycle of the ingress event
+  uint64_t accept_cycle = 0;  // clk edge that accepted the first beat
+  int accept_sc = kScUnknown;  // model SC of that edge
 };
 
 using Beat = std::array<uint32_t, kBeatWords>;
@@ -339,6 +343,11 @@ class Env {
   void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t cycle() const { return cycle_; }
   uint64_t pcycle() const { return pcycle_; }
+  uint64_t time_ps() const { return time_ps_; }
+
+  // Time of rising clk edge n
+  static constexpr uint64_t clk_edge_ps(uint64_t cycle) { return (2 * cycle - 1) * kClkHalf; }
+  static constexpr uint64_t clk_period_ps() { return 2 * kClkHalf; }
 
   // Resets
   void core_reset_assert();
