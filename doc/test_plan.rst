@@ -233,6 +233,16 @@ stress_backpressure   Every input kept two cells deep in unicast and multicast c
                       4 SCs, and one of four groups at a time rewritten and
                       committed while the others are looked up, for at least 36,000
                       cycles and 10 commits, then a full drain
+group_swap            One multicast cell per input per slot to one group while the
+                      group is rewritten and committed, a second commit at once,
+                      refused with ``pslverr`` during the copy and swapping nothing,
+                      then another rewrite committed once the copy is done. Every
+                      cell has the whole old or the whole new fanout with no copy
+                      pruned, the old one when its verdict comes before the setup
+                      cycle of the commit write and the new one when its first beat
+                      is accepted one SC after ``pready``. No input goes back to the
+                      old fanout, and no cell with its first beat after the enqueue
+                      of a cell with the new fanout has the old one
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -413,6 +423,10 @@ Requirement                       Top-level test            What it checks
 Pointer wrap inside a cell        ptr_wrap                  at least one decision wraps past the last buffer
 Group rewritten, cells queued     group_commit,             cells admitted before the rewrite keep their fanout,
                                   commit_lookups            later cells take the new one
+Lookup across a bank swap         group_swap                the whole old or the whole new bitmap for every cell
+                                                            at the line rate, the bounds of interface section 10,
+                                                            one swap boundary for all ports, and a commit during
+                                                            the copy refused without a swap
 Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot
 Timeout after an ECC loss         anon_timeout              the lost copy skipped once by the loss timer, no good
                                                             copy lost in a later pause longer than the timeout

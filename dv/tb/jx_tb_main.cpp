@@ -76,6 +76,11 @@ namespace tb {
 void test_stress_backpressure(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_swap.cpp
+namespace tb {
+void test_group_swap(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -984,6 +989,7 @@ const TestEntry kTests[] = {
     {"ecc_copy_corr", tb::test_ecc_copy_corr, 146},
     {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
     {"stress_backpressure", tb::test_stress_backpressure, 146},
+    {"group_swap", tb::test_group_swap, 148},
 };
 
 }  // namespace
