@@ -231,8 +231,17 @@ void test_group_swap(Env& env) {
   std::vector<Cell*> first_cells = pump.cells;
 
   // The refused commit swapped nothing
-  env.expect((env.apb_read(kRegStatus) & kStatusBusy) != 0,
-             "commit copy ended before the refused commit was checked");
+  bool busy = (env.apb_read(kRegStatus) & kStatusBusy) != 0;
+  env.expect(busy, "commit copy ended before the refused commit was checked");
+  int after_refused = 0;
+  for (const Cell* cell : first_cells) {
+    if (cell->accept_cycle == 0) continue;
+    after_refused += Env::clk_edge_ps(cell->accept_cycle) >= refused.pready_ps + kSc * Env::clk_period_ps();
+  }
+  std::printf("  commit during the copy: pslverr %d, commit_busy %d after it, %d cells started one SC after "
+              "its pready\n",
+              refused.err ? 1 : 0, busy ? 1 : 0, after_refused);
+  env.expect(after_refused >= kPorts, "too few cells after the refused commit");
   for (int g : {kGroup, kProbeLow, kProbeHigh}) {
     uint32_t active = env.apb_read(kGroupActive + 4u * static_cast<uint32_t>(g));
     env.expect(active == b.second, "active entry of group " + std::to_string(g) + " after the refused commit is " +
