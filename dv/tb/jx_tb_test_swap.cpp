@@ -213,6 +213,11 @@ void test_group_swap(Env& env) {
   env.power_on_reset();
   env.configure();
 
+  // Every input sends to the group at once, which overloads its outputs. The
+  // largest congestion factor keeps the threshold at its cap of 128 copies
+  // through each window, so no copy is pruned and every fanout stays whole.
+  env.apb_write(kRegCtrl, 5u << 4);
+
   Pump pump(env);
   env.edge_hook = [&pump] { pump.tick(); };
 
