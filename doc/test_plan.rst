@@ -233,16 +233,17 @@ stress_backpressure   Every input kept two cells deep in unicast and multicast c
                       4 SCs, and one of four groups at a time rewritten and
                       committed while the others are looked up, for at least 36,000
                       cycles and 10 commits, then a full drain
-group_swap            One multicast cell per input per slot to one group while the
-                      group is rewritten and committed, a second commit at once,
-                      refused with ``pslverr`` during the copy and swapping nothing,
-                      then another rewrite committed once the copy is done. Every
-                      cell has the whole old or the whole new fanout with no copy
-                      pruned, the old one when its verdict comes before the setup
-                      cycle of the commit write and the new one when its first beat
-                      is accepted one SC after ``pready``. No input goes back to the
-                      old fanout, and no cell with its first beat after the enqueue
-                      of a cell with the new fanout has the old one
+group_swap            One multicast cell per input per slot to one group, at the
+                      largest congestion factor, while the group is rewritten and
+                      committed, a second commit at once, refused with ``pslverr``
+                      during the copy and swapping nothing, and then another rewrite
+                      committed once the copy is done. Every cell has the whole old
+                      or the whole new fanout with no copy pruned, the old one when
+                      its verdict comes before the setup cycle of the commit write
+                      and the new one when its first beat is accepted one SC after
+                      ``pready``. No input goes back to the old fanout, and no cell
+                      with its first beat after the enqueue of a cell with the new
+                      fanout has the old one
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
