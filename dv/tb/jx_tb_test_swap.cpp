@@ -2,7 +2,6 @@
 // jx_tb_test_swap.cpp : group lookups across a bank swap
 // ============================================================================
 
-#include <algorithm>
 #include <cinttypes>
 #include <cstdint>
 #include <string>
@@ -14,12 +13,12 @@ namespace tb {
 
 namespace {
 
-constexpr int kGroup          = 2000;
-constexpr int kProbeLow       = 1;
-constexpr int kProbeHigh      = 4094;
+constexpr int kGroup           = 2000;
+constexpr int kProbeLow        = 1;
+constexpr int kProbeHigh       = 4094;
 constexpr uint32_t kStatusBusy = 1u << 1;
-constexpr int kPreSlots       = 4;
-constexpr int kPostSlots      = 3;
+constexpr int kPreSlots        = 4;
+constexpr int kPostSlots       = 3;
 
 // Old and new bitmaps that overlap in some outputs and differ in several,
 // with different FCNs
