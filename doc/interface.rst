@@ -620,7 +620,10 @@ Id               Source or target
 
 Every error is reported once, by the source whose RAM holds it. The words of
 a cell poisoned by an uncorrectable word at its input buffer are therefore
-not reported again by the middle buffer that holds its copy.
+not reported again by the middle buffer that holds its copy. The poison mark
+travels in the copy's descriptor, so if that descriptor is also
+uncorrectable, the middle buffer cannot tell the poisoned words from its own
+errors and reports them again.
 
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
 cycle, or one source reports several errors, the log keeps a fatal event over
