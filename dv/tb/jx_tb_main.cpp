@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <cstdlib>
 #include <cstring>
 #include <map>
@@ -756,63 +757,118 @@ void test_sync_lock_queued(Env& env) { lock_in_traffic(env, true); }
 // ----------------------------------------------------------------------------
 enum class Pattern { kUniform, kTwoPorts };
 
-void throughput_run(Env& env, Pattern pattern, uint64_t cycles, bool report_rate) {
-  const double load = 0.95;
+// Offered output load of interface section 6.1, as a fraction
+constexpr int kLoadNum = 19;
+constexpr int kLoadDen = 20;
+constexpr double kLoad = static_cast<double>(kLoadNum) / kLoadDen;
+constexpr double kLoadSwitchTol = 0.005;
+constexpr double kLoadOutputTol = 0.02;
+
+// Cards dealt in a shuffled order, the deck shuffled again once it is spent
+class Deck {
+ public:
+  explicit Deck(std::vector<int> cards) : cards_(std::move(cards)), next_(cards_.size()) {}
+
+  int draw(Env& env) {
+    if (next_ == cards_.size()) {
+      std::shuffle(cards_.begin(), cards_.end(), env.rng);
+      next_ = 0;
+    }
+    return cards_[next_++];
+  }
+
+ private:
+  std::vector<int> cards_;
+  size_t next_;
+};
+
+// Arrivals of one input at rate num/den: num cells in every den slots
+Deck arrival_deck(int num, int den) {
+  int common = std::gcd(num, den);
+  std::vector<int> cards(static_cast<size_t>(den / common), 0);
+  std::fill_n(cards.begin(), num / common, 1);
+  return Deck(std::move(cards));
+}
+
+Deck range_deck(int first, int last) {
+  std::vector<int> cards(static_cast<size_t>(last - first + 1));
+  std::iota(cards.begin(), cards.end(), first);
+  return Deck(std::move(cards));
+}
+
+// Both patterns of "Achieving 100% Throughput in a Two-Stage Multicast
+// Switch", section IV.A, at exactly the offered load over the window. Arrivals,
+// FCNs and fanouts come from shuffled decks, so every few hundred slots offer
+// their share of cells and of copies per output.
+void throughput_run(Env& env, Pattern pattern, uint64_t cycles) {
   auto groups = balanced_groups(env);
   env.opt.tready_prob = 1.0;
   env.opt.credit_load = 255;
   env.opt.watchdog = 5000;
   setup(env);
 
-  // Uniform: FCN uniform on 1..NUM_PORTS-1 (mean NUM_PORTS/2) at every input.
-  // Two Ports: input 0 unicast, input 1 broadcast, each with rate load*N/(N+1).
-  const double p_uniform = load / (kPorts / 2.0);
-  const double p_two = load * kPorts / (kPorts + 1.0);
+  // Uniform: FCN uniform on 1..NUM_PORTS-1 (mean NUM_PORTS/2), so each input
+  // offers load/(N/2) cells per slot. Two Ports: input 0 unicast, input 1
+  // broadcast, each at load*N/(N+1).
+  std::vector<Deck> arrivals;
+  if (pattern == Pattern::kUniform) {
+    for (int i = 0; i < kPorts; ++i) arrivals.push_back(arrival_deck(2 * kLoadNum, kLoadDen * kPorts));
+  } else {
+    for (int i = 0; i < 2; ++i) arrivals.push_back(arrival_deck(kLoadNum * kPorts, kLoadDen * (kPorts + 1)));
+  }
+  Deck fcns = range_deck(1, kPorts - 1);
+  std::vector<Deck> fanouts(static_cast<size_t>(kPorts), range_deck(0, kPorts - 1));
+
+  // Measurement window
   env.measure_window = true;
   uint64_t offered = 0;
   uint64_t slots = 0;
+  std::array<uint64_t, 32> offered_at{};
+  auto offer = [&](Cell* c) {
+    for (int o = 0; o < kPorts; ++o) offered_at[o] += (c->fanout >> o) & 1u;
+    offered += static_cast<uint64_t>(popcount(c->fanout));
+    env.send(c);
+  };
   for (uint64_t t = 0; t < cycles; t += kSlot) {
     ++slots;
     if (pattern == Pattern::kUniform) {
       for (int i = 0; i < kPorts; ++i) {
-        if (env.uniform() >= p_uniform) continue;
-        int f = env.randint(1, kPorts - 1);
-        Cell* c;
-        if (f == 1) {
-          c = unicast(env, i, env.randint(0, kPorts - 1));
-        } else {
-          c = multicast(env, i, groups[f][static_cast<size_t>(env.randint(0, kPorts - 1))]);
-        }
-        offered += static_cast<uint64_t>(popcount(c->fanout));
-        env.send(c);
+        if (!arrivals[i].draw(env)) continue;
+        int f = fcns.draw(env);
+        int card = fanouts[f].draw(env);
+        offer(f == 1 ? unicast(env, i, card) : multicast(env, i, groups[f][static_cast<size_t>(card)]));
       }
     } else {
-      if (env.uniform() < p_two) {
-        Cell* c = unicast(env, 0, env.randint(0, kPorts - 1));
-        offered += 1;
-        env.send(c);
-      }
-      if (env.uniform() < p_two) {
-        Cell* c = multicast(env, 1, kGroupAll);
-        offered += kPorts;
-        env.send(c);
-      }
+      if (arrivals[0].draw(env)) offer(unicast(env, 0, fanouts[1].draw(env)));
+      if (arrivals[1].draw(env)) offer(multicast(env, 1, kGroupAll));
     }
     env.run(kSlot);
   }
   env.measure_window = false;
   uint64_t delivered = env.window_copies_delivered;
-  double offered_load = static_cast<double>(offered) / (static_cast<double>(slots) * kPorts);
-  double ratio = offered ? static_cast<double>(delivered) / static_cast<double>(offered) : 0.0;
   finish_traffic(env, 100000);
 
-  if (report_rate) {
-    std::printf("  %s: offered output load %.4f, copies offered %" PRIu64 ", delivered in window %" PRIu64
-                ", delivered/offered %.4f, ingress drops %" PRIu64 "\n",
-                pattern == Pattern::kUniform ? "Uniform" : "Two Ports", offered_load, offered,
-                delivered, ratio, env.drops_seen);
-    env.expect(ratio >= 0.99, "delivered rate more than 1% below the offered rate");
+  // Offered load, whole switch and per output
+  const double slot_count = static_cast<double>(slots);
+  double offered_load = static_cast<double>(offered) / (slot_count * kPorts);
+  double load_min = 1.0;
+  double load_max = 0.0;
+  for (int o = 0; o < kPorts; ++o) {
+    double load = static_cast<double>(offered_at[o]) / slot_count;
+    load_min = std::min(load_min, load);
+    load_max = std::max(load_max, load);
   }
+  double ratio = offered ? static_cast<double>(delivered) / static_cast<double>(offered) : 0.0;
+  std::printf("  %s: offered output load %.4f (outputs %.4f to %.4f), copies offered %" PRIu64
+              ", delivered in window %" PRIu64 ", delivered/offered %.4f, ingress drops %" PRIu64 "\n",
+              pattern == Pattern::kUniform ? "Uniform" : "Two Ports", offered_load, load_min, load_max,
+              offered, delivered, ratio, env.drops_seen);
+  env.expect(std::fabs(offered_load - kLoad) <= kLoadSwitchTol,
+             "offered output load of the switch off 0.95 by more than 0.005");
+  env.expect(std::fabs(load_min - kLoad) <= kLoadOutputTol && std::fabs(load_max - kLoad) <= kLoadOutputTol,
+             "offered load of an output off 0.95 by more than 0.02");
+  env.expect(ratio >= 0.99, "delivered rate more than 1% below the offered rate");
+
   uint32_t pruned = 0;
   for (int p = 0; p < kPorts; ++p) pruned += env.cong_pruned[p];
   env.expect(env.drops_seen == 0, "cells dropped at 0.95 load");
@@ -842,12 +898,12 @@ uint64_t long_cycles() {
 }
 
 void test_tput_uniform(Env& env) {
-  throughput_run(env, Pattern::kUniform, long_cycles(), true);
+  throughput_run(env, Pattern::kUniform, long_cycles());
   check_decision_timing(env);
 }
 
 void test_tput_two_ports(Env& env) {
-  throughput_run(env, Pattern::kTwoPorts, long_cycles(), true);
+  throughput_run(env, Pattern::kTwoPorts, long_cycles());
   check_decision_timing(env);
 }
 
