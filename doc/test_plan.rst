@@ -72,8 +72,11 @@ core_reset            Core reset in mid-traffic, APB access during and right aft
 apb_reset             APB reset alone in mid-traffic, core registers kept
 slot_sync             Lock to a slot-sync pulse in mid-slot with one stretched SC,
                       misaligned pulses, automatic realignment
-tput_uniform          Uniform pattern at output load 0.95 for 200,000 cycles
-tput_two_ports        Two Ports pattern at output load 0.95 for 200,000 cycles
+tput_uniform          Uniform pattern for 200,000 cycles at an offered output load of
+                      0.95, within 0.005 for the switch and 0.02 for each output.
+                      Arrivals, FCNs and fanouts are dealt from shuffled decks, so
+                      the offered load cannot drift over the run
+tput_two_ports        Two Ports pattern, offered and checked as in tput_uniform
 latency               Fixed latency of uncontended unicast cells (limit 48 cycles)
 bcast_skew            Start skew of the 16 copies of a broadcast cell (limit 12 cycles)
 reserve_return        Four inputs overload one output, so grants take the reserved
@@ -394,8 +397,9 @@ One copy per middle buffer        every test                one copy per buffer 
 Exactly once, in input order      every test                every admitted cell at every output of its pruned
                                                             fanout once, in order per input and class
 Maximal match                     every test                no requesting buffer and free output left unmatched
-Throughput at 0.95 load           tput_uniform,             no drop and no pruning, delivered within 1% of offered
-                                  tput_two_ports            over 200,000 cycles
+Throughput at 0.95 load           tput_uniform,             offered load of the switch and of each output, no drop
+                                  tput_two_ports            and no pruning, delivered within 1% of offered over
+                                                            200,000 cycles
 Decision timing                   tput_uniform,             every SC 6 cycles long, one decision compared and one
                                   tput_two_ports            match checked per SC
 Fixed latency                     latency                   the same latency for all 200 cells, at most 48 cycles
