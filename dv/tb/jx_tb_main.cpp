@@ -757,12 +757,12 @@ void test_sync_lock_queued(Env& env) { lock_in_traffic(env, true); }
 // ----------------------------------------------------------------------------
 enum class Pattern { kUniform, kTwoPorts };
 
-// Offered output load of interface section 6.1, as a fraction
-constexpr int kLoadNum = 19;
-constexpr int kLoadDen = 20;
-constexpr double kLoad = static_cast<double>(kLoadNum) / kLoadDen;
-constexpr double kLoadSwitchTol = 0.005;
-constexpr double kLoadOutputTol = 0.02;
+// Offered output load of interface section 6.1: 19 copies every 20 slots
+constexpr int    kLoadCopies       = 19;
+constexpr int    kLoadSlots        = 20;
+constexpr double kLoad             = static_cast<double>(kLoadCopies) / kLoadSlots;
+constexpr double kSwitchLoadMargin = 0.005;
+constexpr double kOutputLoadMargin = 0.02;
 
 // Cards dealt in a shuffled order, the deck shuffled again once it is spent
 class Deck {
@@ -782,11 +782,11 @@ class Deck {
   size_t next_;
 };
 
-// Arrivals of one input at rate num/den: num cells in every den slots
-Deck arrival_deck(int num, int den) {
-  int common = std::gcd(num, den);
-  std::vector<int> cards(static_cast<size_t>(den / common), 0);
-  std::fill_n(cards.begin(), num / common, 1);
+// Arrivals of one input, so many cells in so many slots
+Deck arrival_deck(int cells, int slots) {
+  int common = std::gcd(cells, slots);
+  std::vector<int> cards(static_cast<size_t>(slots / common), 0);
+  std::fill_n(cards.begin(), cells / common, 1);
   return Deck(std::move(cards));
 }
 
@@ -798,8 +798,7 @@ Deck range_deck(int first, int last) {
 
 // Both patterns of "Achieving 100% Throughput in a Two-Stage Multicast
 // Switch", section IV.A, at exactly the offered load over the window. Arrivals,
-// FCNs and fanouts come from shuffled decks, so every few hundred slots offer
-// their share of cells and of copies per output.
+// FCNs and fanouts come from shuffled decks, so the load cannot drift.
 void throughput_run(Env& env, Pattern pattern, uint64_t cycles) {
   auto groups = balanced_groups(env);
   env.opt.tready_prob = 1.0;
@@ -810,12 +809,10 @@ void throughput_run(Env& env, Pattern pattern, uint64_t cycles) {
   // Uniform: FCN uniform on 1..NUM_PORTS-1 (mean NUM_PORTS/2), so each input
   // offers load/(N/2) cells per slot. Two Ports: input 0 unicast, input 1
   // broadcast, each at load*N/(N+1).
-  std::vector<Deck> arrivals;
-  if (pattern == Pattern::kUniform) {
-    for (int i = 0; i < kPorts; ++i) arrivals.push_back(arrival_deck(2 * kLoadNum, kLoadDen * kPorts));
-  } else {
-    for (int i = 0; i < 2; ++i) arrivals.push_back(arrival_deck(kLoadNum * kPorts, kLoadDen * (kPorts + 1)));
-  }
+  const bool uniform = pattern == Pattern::kUniform;
+  const Deck arrival = uniform ? arrival_deck(2 * kLoadCopies, kLoadSlots * kPorts)
+                               : arrival_deck(kLoadCopies * kPorts, kLoadSlots * (kPorts + 1));
+  std::vector<Deck> arrivals(uniform ? kPorts : 2, arrival);
   Deck fcns = range_deck(1, kPorts - 1);
   std::vector<Deck> fanouts(static_cast<size_t>(kPorts), range_deck(0, kPorts - 1));
 
@@ -831,7 +828,7 @@ void throughput_run(Env& env, Pattern pattern, uint64_t cycles) {
   };
   for (uint64_t t = 0; t < cycles; t += kSlot) {
     ++slots;
-    if (pattern == Pattern::kUniform) {
+    if (uniform) {
       for (int i = 0; i < kPorts; ++i) {
         if (!arrivals[i].draw(env)) continue;
         int f = fcns.draw(env);
@@ -861,11 +858,12 @@ void throughput_run(Env& env, Pattern pattern, uint64_t cycles) {
   double ratio = offered ? static_cast<double>(delivered) / static_cast<double>(offered) : 0.0;
   std::printf("  %s: offered output load %.4f (outputs %.4f to %.4f), copies offered %" PRIu64
               ", delivered in window %" PRIu64 ", delivered/offered %.4f, ingress drops %" PRIu64 "\n",
-              pattern == Pattern::kUniform ? "Uniform" : "Two Ports", offered_load, load_min, load_max,
+              uniform ? "Uniform" : "Two Ports", offered_load, load_min, load_max,
               offered, delivered, ratio, env.drops_seen);
-  env.expect(std::fabs(offered_load - kLoad) <= kLoadSwitchTol,
+  env.expect(std::fabs(offered_load - kLoad) <= kSwitchLoadMargin,
              "offered output load of the switch off 0.95 by more than 0.005");
-  env.expect(std::fabs(load_min - kLoad) <= kLoadOutputTol && std::fabs(load_max - kLoad) <= kLoadOutputTol,
+  env.expect(std::fabs(load_min - kLoad) <= kOutputLoadMargin &&
+                 std::fabs(load_max - kLoad) <= kOutputLoadMargin,
              "offered load of an output off 0.95 by more than 0.02");
   env.expect(ratio >= 0.99, "delivered rate more than 1% below the offered rate");
 
