@@ -360,9 +360,10 @@ Interrupts                        irq_pin, errors,          ``irq`` against ``IN
 SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the input, middle and output buffers,
                                   anon_timeout,             each of the four words by backdoor flips,
                                   ecc_arrays,               middle-buffer descriptors, group table entries, the
-                                  ob_link_ecc, ob_free_ecc, link, free-list and second-copy arrays of the input
-                                  word_ecc_single,          and middle buffers, and the link array and free list
-                                  word_ecc_double,          of the output buffers
+                                  ob_link_ecc,              link, free-list and second-copy arrays of the input
+                                  ob_free_ecc,              and middle buffers, and the link array and free list
+                                  word_ecc_single,          of the output buffers
+                                  word_ecc_double,
                                   ecc_copy_corr
 Second copy of a descriptor       ecc_copy_corr,            an uncorrectable descriptor handled from a corrected
                                   ecc_arrays                second copy in an input and a middle buffer, and no
