@@ -23,6 +23,10 @@ module jx_slot_timer (
     output wire                      slot_start,
     output wire [`JX_SC_COUNT_W-1:0] sc_count,
 
+    // Grid of the next cycle, for the unit phase registers
+    output wire [`JX_PHASE_W-1:0] sc_phase_next,
+    output wire                   sc_second_next,
+
     // Status and events
     output wire locked,
     output wire evt_misaligned,
@@ -35,6 +39,7 @@ module jx_slot_timer (
   localparam integer REALIGN_W = 4;
 
   localparam [PHASE_W-1:0] PHASE_FIRST = {PHASE_W{1'b0}};
+  localparam [PHASE_W-1:0] PHASE_SECOND = 3'd1;
   localparam [PHASE_W-1:0] PHASE_LAST = 3'd5;
   // Phase of the extra cycles of a stretched SC
   localparam [PHASE_W-1:0] PHASE_IDLE = 3'd6;
@@ -69,6 +74,8 @@ module jx_slot_timer (
   // --------------------------------------------------------------------------
   // Grid state
   // --------------------------------------------------------------------------
+  // The state runs one cycle ahead of the grid at the outputs, so every unit
+  // can load its own phase register from it.
   reg  [  PHASE_W-1:0] phase_reg;
   reg  [  PHASE_W-1:0] phase_next;
   reg                  second_reg;
@@ -203,13 +210,14 @@ module jx_slot_timer (
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  // The grid leaves reset at the start of SC 0, the first SC of a slot.
+  // The state leaves reset in the second cycle of SC 0, because the output
+  // stage holds the first.
   always @(posedge clk) begin
     if (rst) begin
-      phase_reg       <= PHASE_FIRST;
+      phase_reg       <= PHASE_SECOND;
       second_reg      <= 1'b0;
       count_reg       <= {COUNT_W{1'b0}};
-      start_reg       <= 1'b1;
+      start_reg       <= 1'b0;
       idle_left_reg   <= {POS_W{1'b0}};
       pending_reg     <= 1'b0;
       pending_len_reg <= {POS_W{1'b0}};
@@ -237,15 +245,52 @@ module jx_slot_timer (
   end
 
   // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+  // The grid leaves reset at the start of SC 0, the first SC of a slot.
+  reg [PHASE_W-1:0] out_phase_reg;
+  reg               out_second_reg;
+  reg [COUNT_W-1:0] out_count_reg;
+  reg               out_start_reg;
+  reg               out_slot_start_reg;
+  reg               out_locked_reg;
+  reg               out_misaligned_reg;
+  reg               out_stretch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_phase_reg      <= PHASE_FIRST;
+      out_second_reg     <= 1'b0;
+      out_count_reg      <= {COUNT_W{1'b0}};
+      out_start_reg      <= 1'b1;
+      out_slot_start_reg <= 1'b1;
+      out_locked_reg     <= 1'b0;
+      out_misaligned_reg <= 1'b0;
+      out_stretch_reg    <= 1'b0;
+    end else begin
+      out_phase_reg      <= phase_reg;
+      out_second_reg     <= second_reg;
+      out_count_reg      <= count_reg;
+      out_start_reg      <= start_reg;
+      out_slot_start_reg <= start_reg & ~second_reg;
+      out_locked_reg     <= locked_reg;
+      out_misaligned_reg <= misaligned_reg;
+      out_stretch_reg    <= stretch_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign sc_start       = start_reg;
-  assign sc_phase       = phase_reg;
-  assign sc_second      = second_reg;
-  assign slot_start     = start_reg & ~second_reg;
-  assign sc_count       = count_reg;
-  assign locked         = locked_reg;
-  assign evt_misaligned = misaligned_reg;
-  assign evt_stretch    = stretch_reg;
+  assign sc_start       = out_start_reg;
+  assign sc_phase       = out_phase_reg;
+  assign sc_second      = out_second_reg;
+  assign slot_start     = out_slot_start_reg;
+  assign sc_count       = out_count_reg;
+  assign sc_phase_next  = phase_reg;
+  assign sc_second_next = second_reg;
+  assign locked         = out_locked_reg;
+  assign evt_misaligned = out_misaligned_reg;
+  assign evt_stretch    = out_stretch_reg;
 
 endmodule

@@ -19,6 +19,8 @@ module jx_slot_timer_sva (
     input wire                      sc_second,
     input wire                      slot_start,
     input wire [`JX_SC_COUNT_W-1:0] sc_count,
+    input wire [   `JX_PHASE_W-1:0] sc_phase_next,
+    input wire                      sc_second_next,
     input wire                      locked,
     input wire                      evt_misaligned,
     input wire                      evt_stretch,
@@ -90,13 +92,26 @@ module jx_slot_timer_sva (
   assert property (@(posedge clk) rst_past && !rst |-> slot_start && sc_count == '0);
 
   // ==========================================================================
+  // Grid one cycle ahead
+  // ==========================================================================
+  a_phase_ahead :
+  assert property (@(posedge clk) disable iff (rst || rst_past) sc_phase == $past(sc_phase_next));
+
+  a_second_ahead :
+  assert property (@(posedge clk) disable iff (rst || rst_past) sc_second == $past(sc_second_next));
+
+  a_second_cycle_after_reset :
+  assert property (@(posedge clk) rst_past && !rst |-> sc_phase_next == 3'd1 && !sc_second_next);
+
+  // ==========================================================================
   // Events
   // ==========================================================================
   a_misaligned_pulse :
   assert property (@(posedge clk) disable iff (rst) evt_misaligned |=> !evt_misaligned);
 
+  // The status passes the output stage, so it clears in the second cycle
   a_lock_clear :
-  assert property (@(posedge clk) disable iff (rst) cfg_lock_req |=> !locked);
+  assert property (@(posedge clk) disable iff (rst) cfg_lock_req |=> ##1 !locked);
 
 endmodule
 
@@ -112,6 +127,8 @@ bind jx_slot_timer jx_slot_timer_sva u_sva (
     .sc_second        (sc_second),
     .slot_start       (slot_start),
     .sc_count         (sc_count),
+    .sc_phase_next    (sc_phase_next),
+    .sc_second_next   (sc_second_next),
     .locked           (locked),
     .evt_misaligned   (evt_misaligned),
     .evt_stretch      (evt_stretch),
