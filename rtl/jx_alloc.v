@@ -7,8 +7,8 @@
 module jx_alloc (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Decision from the copy selector
     input wire [            `JX_NUM_PORTS-1:0] dec_valid,
@@ -62,8 +62,24 @@ module jx_alloc (
   localparam [`JX_PHASE_W-1:0] PHASE_ROUTE = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_ISSUE = 3'd5;
 
-  // The pipeline keys on sc_phase alone
-  wire sc_start_unused = sc_start;
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start_unused;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start_unused),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   integer i;
   integer j;

@@ -5,9 +5,10 @@
 `include "jx_defs.vh"
 
 module jx_cong (
-    input wire clk,
-    input wire rst,
-    input wire sc_start,
+    input wire                   clk,
+    input wire                   rst,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Configuration, threshold factor 2^(cfg_shift - 3)
     input wire [2:0] cfg_shift,
@@ -46,6 +47,25 @@ module jx_cong (
   localparam integer THR_W = CNT_W;
   localparam [2:0] SHIFT_UNITY = 3'd3;
   localparam [2:0] SHIFT_MAX = 3'd5;
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase_unused;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase_unused),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   // ==========================================================================
   // Admission and delivery inputs

@@ -7,8 +7,8 @@
 module jx_copy_sel (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Configuration
     input wire        cfg_age_enable,
@@ -64,6 +64,25 @@ module jx_copy_sel (
   localparam integer LFSR_W = 16;
   localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
   localparam [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   // Capacity bound of each segment. A segment that stops at FCN b leaves less
   // than b, and less than half of what it started with.
@@ -141,7 +160,7 @@ module jx_copy_sel (
   // Enqueues are counted every cycle. The snapshot for the decision is taken
   // in phase 0 without that cycle's enqueue, which belongs to the next one.
   // Logic that is registered only in phase 0 looks at the pending dequeue
-  // without sc_start, which arrives late from the slot timer.
+  // without sc_start.
   reg     [      NP*NQ-1:0] deq_due;
   reg     [      NP*NQ-1:0] deq_hit;
   reg     [      NP*NQ-1:0] enq_hit;

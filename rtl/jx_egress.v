@@ -7,8 +7,8 @@
 module jx_egress (
     input wire                   clk,
     input wire                   rst,
-    input wire                   slot_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Configuration
     input wire [ 7:0] cfg_weight,
@@ -61,6 +61,25 @@ module jx_egress (
   localparam [CREDIT_W-1:0] CREDIT_MAX = 8'hff;
   localparam [CELLS_W-1:0] CELLS_FULL = ENTRIES[CELLS_W-1:0];
   localparam [WORD_W-1:0] WORD_LAST = WORD_LAST_INT[WORD_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start_unused;
+  wire                   sc_second_unused;
+  wire                   slot_start;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start_unused),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start)
+  );
 
   // --------------------------------------------------------------------------
   // State

@@ -5,10 +5,10 @@
 `include "jx_defs.vh"
 
 module jx_group_table (
-    input wire clk,
-    input wire rst,
-    input wire sc_start,
-    input wire slot_start,
+    input wire                   clk,
+    input wire                   rst,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Lookups, one port each
     input  wire [              `JX_NUM_PORTS-1:0] lk_valid,
@@ -59,6 +59,25 @@ module jx_group_table (
   localparam [1:0] SW_READ = 2'd1;
   localparam [1:0] SW_ACK = 2'd2;
   localparam [1:0] SW_GAP = 2'd3;
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase_unused;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase_unused),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start)
+  );
 
   // ==========================================================================
   // Bank state, init and commit

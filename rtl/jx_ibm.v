@@ -7,8 +7,8 @@
 module jx_ibm (
     input wire                      clk,
     input wire                      rst,
-    input wire                      sc_start,
-    input wire [   `JX_PHASE_W-1:0] sc_phase,
+    input wire [   `JX_PHASE_W-1:0] sc_phase_next,
+    input wire                      sc_second_next,
     input wire [`JX_SC_COUNT_W-1:0] sc_count,
 
     // Configuration
@@ -99,6 +99,25 @@ module jx_ibm (
   localparam [CW-1:0] INIT_LAST = LAST_PAIR[CW-1:0];
   localparam [CW-1:0] INIT_STEP = 2;
   localparam [CNT_W-1:0] COUNT_ONE = 1;
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   integer             q;
   integer             c;

@@ -7,8 +7,8 @@
 module jx_matcher (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Configuration, shared-pool limit per class
     input wire [13:0] cfg_class_limit,
@@ -55,6 +55,25 @@ module jx_matcher (
   localparam [LIMIT_W-1:0] SHARED_SLOTS = 7'd126;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
   localparam [CNT_W-1:0] COUNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   // ==========================================================================
   // Copy sample and VOQ counts

@@ -7,8 +7,8 @@
 module jx_mid_buf (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Copy in
     input wire                  cp_valid,
@@ -94,6 +94,25 @@ module jx_mid_buf (
 
   localparam [CNT_W-1:0] CELLS_ALL = CELLS[CNT_W-1:0];
   localparam [SW-1:0] SEQ_HALF = {1'b1, {(SW - 1) {1'b0}}};
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   // ==========================================================================
   // Phase decode

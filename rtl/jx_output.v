@@ -7,8 +7,8 @@
 module jx_output (
     input wire                   clk,
     input wire                   rst,
-    input wire                   sc_start,
-    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire [`JX_PHASE_W-1:0] sc_phase_next,
+    input wire                   sc_second_next,
 
     // Configuration
     input wire [15:0] cfg_loss_timeout,
@@ -86,6 +86,25 @@ module jx_output (
   localparam [`JX_PHASE_W-1:0] PHASE_SORT = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_FILE = 3'd5;
   localparam [`JX_PHASE_W-1:0] PHASE_READ_LAST = 3'd3;
+
+  // --------------------------------------------------------------------------
+  // Phase register
+  // --------------------------------------------------------------------------
+  wire [`JX_PHASE_W-1:0] sc_phase;
+  wire                   sc_start;
+  wire                   sc_second_unused;
+  wire                   slot_start_unused;
+
+  jx_sc_grid u_grid (
+      .clk           (clk),
+      .rst           (rst),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .sc_phase      (sc_phase),
+      .sc_start      (sc_start),
+      .sc_second     (sc_second_unused),
+      .slot_start    (slot_start_unused)
+  );
 
   // ==========================================================================
   // Delivery leg

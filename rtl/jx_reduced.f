@@ -10,6 +10,7 @@ rtl/jx_fifo.v
 rtl/jx_sync_bit.v
 rtl/jx_reset_sync.v
 rtl/jx_slot_timer.v
+rtl/jx_sc_grid.v
 rtl/jx_ctrl_apb.v
 rtl/jx_ctrl_regs.v
 rtl/jx_ctrl_evt.v

@@ -128,12 +128,14 @@ module jx_top (
   // Interconnect
   // ==========================================================================
 
-  // Timing grid
+  // Timing grid, and the grid of the next cycle for the unit phase registers
   wire                        sc_start;
   wire [     `JX_PHASE_W-1:0] sc_phase;
   wire                        sc_second;
   wire                        slot_start;
   wire [  `JX_SC_COUNT_W-1:0] sc_count;
+  wire [     `JX_PHASE_W-1:0] sc_phase_next;
+  wire                        sc_second_next;
   wire                        slot_locked;
   wire                        slot_evt_misaligned;
   wire                        slot_evt_stretch;
@@ -313,6 +315,8 @@ module jx_top (
       .sc_second        (sc_second),
       .slot_start       (slot_start),
       .sc_count         (sc_count),
+      .sc_phase_next    (sc_phase_next),
+      .sc_second_next   (sc_second_next),
       .locked           (slot_locked),
       .evt_misaligned   (slot_evt_misaligned),
       .evt_stretch      (slot_evt_stretch)
@@ -401,8 +405,8 @@ module jx_top (
   jx_group_table u_group_table (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_GROUP_TABLE]),
-      .sc_start      (sc_start),
-      .slot_start    (slot_start),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
       .lk_group      (lk_group),
@@ -427,19 +431,20 @@ module jx_top (
   );
 
   jx_cong u_cong (
-      .clk       (clk),
-      .rst       (unit_rst_reg[RST_CONG]),
-      .sc_start  (sc_start),
-      .cfg_shift (cfg_cong_shift),
-      .adm_valid (ib_enq_valid),
-      .adm_class (ib_enq_class),
-      .adm_fanout(ib_enq_fanout),
-      .ret_valid (ib_ret_valid),
-      .ret_class (ib_ret_class),
-      .ret_fanout(ib_ret_fanout),
-      .dlv_valid (out_valid),
-      .dlv_class (out_class),
-      .cong_mask (cong_mask)
+      .clk           (clk),
+      .rst           (unit_rst_reg[RST_CONG]),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .cfg_shift     (cfg_cong_shift),
+      .adm_valid     (ib_enq_valid),
+      .adm_class     (ib_enq_class),
+      .adm_fanout    (ib_enq_fanout),
+      .ret_valid     (ib_ret_valid),
+      .ret_class     (ib_ret_class),
+      .ret_fanout    (ib_ret_fanout),
+      .dlv_valid     (out_valid),
+      .dlv_class     (out_class),
+      .cong_mask     (cong_mask)
   );
 
   genvar gp;
@@ -495,8 +500,8 @@ module jx_top (
       jx_ibm u_ibm (
           .clk           (clk),
           .rst           (unit_rst_reg[RST_IBM+gp]),
-          .sc_start      (sc_start),
-          .sc_phase      (sc_phase),
+          .sc_phase_next (sc_phase_next),
+          .sc_second_next(sc_second_next),
           .sc_count      (sc_count),
           .cfg_age_limit (cfg_age_limit),
           .free_valid    (ib_free_valid[gp]),
@@ -543,8 +548,8 @@ module jx_top (
   jx_copy_sel u_copy_sel (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_COPY_SEL]),
-      .sc_start      (sc_start),
-      .sc_phase      (sc_phase),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .cfg_age_enable(cfg_age_enable),
       .cfg_hold_limit(cfg_hold_limit),
       .enq_valid     (sel_enq_valid),
@@ -564,8 +569,8 @@ module jx_top (
   jx_alloc u_alloc (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_ALLOC]),
-      .sc_start      (sc_start),
-      .sc_phase      (sc_phase),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .dec_valid     (dec_valid),
       .dec_queue     (dec_queue),
       .dec_offset    (dec_offset),
@@ -593,8 +598,8 @@ module jx_top (
   jx_matcher u_matcher (
       .clk            (clk),
       .rst            (unit_rst_reg[RST_MATCHER]),
-      .sc_start       (sc_start),
-      .sc_phase       (sc_phase),
+      .sc_phase_next  (sc_phase_next),
+      .sc_second_next (sc_second_next),
       .cfg_class_limit(cfg_out_class_limit),
       .cp_valid       (cp_valid),
       .cp_output      (cp_output),
@@ -616,8 +621,8 @@ module jx_top (
       jx_mid_buf u_mid_buf (
           .clk           (clk),
           .rst           (unit_rst_reg[RST_MID_BUF+gm]),
-          .sc_start      (sc_start),
-          .sc_phase      (sc_phase),
+          .sc_phase_next (sc_phase_next),
+          .sc_second_next(sc_second_next),
           .cp_valid      (cp_valid[gm]),
           .cp_output     (cp_output[gm*PW+:PW]),
           .cp_class      (cp_class[gm]),
@@ -680,8 +685,8 @@ module jx_top (
       jx_output u_output (
           .clk             (clk),
           .rst             (unit_rst_reg[RST_OUTPUT+go]),
-          .sc_start        (sc_start),
-          .sc_phase        (sc_phase),
+          .sc_phase_next   (sc_phase_next),
+          .sc_second_next  (sc_second_next),
           .cfg_loss_timeout(cfg_loss_timeout),
           .in_valid        (out_valid[go]),
           .in_src          (out_src[go*PW+:PW]),
@@ -721,8 +726,8 @@ module jx_top (
       jx_egress u_egress (
           .clk             (clk),
           .rst             (unit_rst_reg[RST_EGRESS+go]),
-          .slot_start      (slot_start),
-          .sc_phase        (sc_phase),
+          .sc_phase_next   (sc_phase_next),
+          .sc_second_next  (sc_second_next),
           .cfg_weight      (cfg_eg_weight[go*8+:8]),
           .cfg_credit_load (cfg_credit_load[go]),
           .cfg_credit_value(cfg_credit_value[go*16+:16]),
