@@ -120,9 +120,17 @@ module jx_top (
   // are still in reset in the cycle in which the gates open.
   wire [P-1:0] ingress_tready;
   wire [P-1:0] egress_tvalid;
+  wire [P-1:0] ingress_tvalid;
+  wire [P-1:0] egress_tready;
 
-  assign s_axis_tready = ingress_tready & ~{P{rst}};
-  assign m_axis_tvalid = egress_tvalid & ~{P{rst}};
+  assign s_axis_tready  = ingress_tready & ~{P{rst}};
+  assign m_axis_tvalid  = egress_tvalid & ~{P{rst}};
+
+  // The units run for one more edge after the pin gates close, so valid and
+  // ready into them are gated too, to keep them from taking a beat that the
+  // pins did not complete.
+  assign ingress_tvalid = s_axis_tvalid & ~{P{rst}};
+  assign egress_tready  = m_axis_tready & ~{P{rst}};
 
   // ==========================================================================
   // Interconnect
@@ -455,7 +463,7 @@ module jx_top (
           .clk                (clk),
           .rst                (unit_rst_reg[RST_INGRESS+gp]),
           .s_axis_tdata       (s_axis_tdata[gp*`JX_AXI_W+:`JX_AXI_W]),
-          .s_axis_tvalid      (s_axis_tvalid[gp]),
+          .s_axis_tvalid      (ingress_tvalid[gp]),
           .s_axis_tready      (ingress_tready[gp]),
           .s_axis_tlast       (s_axis_tlast[gp]),
           .s_axis_tuser       (s_axis_tuser[gp]),
@@ -739,7 +747,7 @@ module jx_top (
           .ob_word_bad     (ob_word_bad[go]),
           .m_axis_tdata    (m_axis_tdata[go*`JX_AXI_W+:`JX_AXI_W]),
           .m_axis_tvalid   (egress_tvalid[go]),
-          .m_axis_tready   (m_axis_tready[go]),
+          .m_axis_tready   (egress_tready[go]),
           .m_axis_tlast    (m_axis_tlast[go]),
           .m_axis_tuser    (m_axis_tuser[go]),
           .credit_return   (credit_return[go*2+:2]),
