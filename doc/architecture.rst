@@ -80,9 +80,10 @@ control                1      ``jx_ctrl``         APB slave, clock crossing, reg
 The leaf modules are the RAM wrappers (``jx_sp_ram``, ``jx_tp_ram``), the
 SEC-DED encoder and decoder (``jx_secded_enc``, ``jx_secded_dec``), the
 576-bit word encoder and decoder (``jx_word_enc``, ``jx_word_dec``), the flop
-FIFO (``jx_fifo``), the bit synchronizer (``jx_sync_bit``) and the reset
-synchronizer (``jx_reset_sync``). A RAM read returns its data in the cycle
-after the read and holds it until the next read.
+FIFO (``jx_fifo``), the bit synchronizer (``jx_sync_bit``), the reset
+synchronizer (``jx_reset_sync``) and the unit phase register
+(``jx_sc_grid``). A RAM read returns its data in the cycle after the read and
+holds it until the next read.
 
 ``jx_tp_ram`` has one read port and one write port with their own addresses
 on the core clock. It holds the list arrays of the input, middle and output
@@ -202,6 +203,17 @@ Port group             Driver  Output delay  Wire margin  Input delay  Receiver 
 core                   400     1,267         100          500          1,167
 =====================  ======  ============  ===========  ===========  ==============
 
+No unit input may drive a RAM address, a bank select, a decoder enable or a
+counter through logic. Such an input must be registered in the unit before it
+selects anything. In the first layout of the input buffer manager, the path
+from the ``sc_phase`` input through the bank select of the read word and the
+SEC-DED decoder into a counter missed setup by 327.6 ps after clock tree
+synthesis. Every unit therefore decodes its phase selects from a phase
+register of its own (``jx_sc_grid``), loaded from ``sc_phase_next`` and
+``sc_second_next``, the grid of the next cycle (section 13). The register
+gives ``sc_phase``, ``sc_start``, ``sc_second`` and ``slot_start`` from flops,
+equal in every cycle to the grid at the slot timer outputs.
+
 Every unit output is driven by a flop, the corrected cell words of the input,
 middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
 included. Each buffer reads a word from a RAM macro, corrects it in the next
@@ -216,10 +228,13 @@ The AXI valid and ready outputs of the ports (``m_axis_tvalid`` and
 ``s_axis_tready``) are gated with the unit reset in the ingress and egress
 ports, and again in ``jx_top`` with the output of the core reset synchronizer
 (section 2.5), because the core reset asserts asynchronously and interface
-section 12 requires both to be 0 while it is asserted. The flops behind the
-gates are cleared before the reset is released, so the path from the reset to
-these outputs is not timed. Every other path from an input or to an output is
-timed with the budgets above.
+section 12 requires both to be 0 while it is asserted. ``s_axis_tvalid`` into
+every ingress port and ``m_axis_tready`` into every egress port are gated with
+the same term, because the units still take the first ``clk`` edge after
+``rst_n`` falls, and a port must not take or count a beat at that edge. The
+flops behind the gates are cleared before the reset is released, so the path
+from the reset to these outputs is not timed. Every other path from an input
+or to an output is timed with the budgets above.
 
 ``make synth`` checks the rule at the slow corner. It writes every output
 that misses its output delay, and every output that an input reaches through
@@ -280,15 +295,23 @@ of element width ``W`` is written ``P x W``. A queue index is
 3.1 Timing grid
 ---------------
 
-The slot timer drives the signals in the table below.
+The slot timer drives the signals in the table below. The group table,
+congestion monitor, input buffers, copy selector, allocator, matcher, middle
+buffers, outputs and egress ports take ``sc_phase_next`` and
+``sc_second_next`` and rebuild ``sc_start``, ``sc_phase``, ``sc_second`` and
+``slot_start`` in their own phase registers (section 2.4), so those names keep
+their meaning inside the units. The visible grid is kept at the top level for
+the testbench monitor.
 
 =======================  =====  ===============  ========================================================
 Signal                   Width  To               Meaning
 =======================  =====  ===============  ========================================================
-``sc_start``             1      all units        first cycle of an SC
-``sc_phase``             3      path units       0 to 5, 6 in the idle cycles of a stretch
-``sc_second``            1      unused           second SC of a slot
-``slot_start``           1      group table      ``sc_start`` of the first SC of a slot
+``sc_phase_next``        3      grid units       ``sc_phase`` of the next cycle
+``sc_second_next``       1      grid units       ``sc_second`` of the next cycle
+``sc_start``             1      monitor only     first cycle of an SC
+``sc_phase``             3      monitor only     0 to 5, 6 in the idle cycles of a stretch
+``sc_second``            1      monitor only     second SC of a slot
+``slot_start``           1      monitor only     ``sc_start`` of the first SC of a slot
 ``sc_count``             16     input buffers    SC count, wraps
 ``slot_locked``          1      control          slot grid locked
 ``slot_evt_misaligned``  1      control          one-cycle pulse per misaligned edge
@@ -1263,9 +1286,19 @@ window, so numbers always compare without ambiguity.
 13. Slot Timer and Control
 ==========================
 
-The slot timer holds phase 0 with ``sc_start`` = 1 during reset, and the first
-cycle after reset starts SC 0, the first SC of a slot, with ``sc_count`` 0. Its
-lock and realignment rules are those of interface section 7.
+The grid state of the slot timer runs one cycle ahead of the grid at its
+outputs. The state drives ``sc_phase_next`` and ``sc_second_next`` to the
+phase registers of the units (section 2.4). Every grid output (``sc_start``,
+``sc_phase``, ``sc_second``, ``slot_start`` and ``sc_count``) and every status
+and event output passes one more register stage, so the outputs keep their
+relation to each other and match the phase register of every unit.
+
+During reset the output stage holds phase 0 with ``sc_start`` = 1, and the
+state holds phase 1 of the same SC. The first cycle after reset therefore
+starts SC 0, the first SC of a slot, with ``sc_count`` 0, at the outputs and in
+every unit. Lock and realignment are decided on the state, so the output
+stage adds one cycle between the slot-sync input and the detection cycle. The
+rules are those of interface section 7.
 
 The control unit has an APB side in the ``pclk`` domain (``jx_ctrl_apb``), a
 register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the

@@ -408,12 +408,14 @@ The slot grid runs free from reset. The first cycle after a core reset starts
 SC 0, which is the first SC of a slot. ``slot_sync`` aligns the grid of this
 switch with the other fabric planes.
 
-``slot_sync`` passes a two-flop synchronizer and a rising-edge detector, so an
-edge is seen 2 to 3 cycles after the input rises. The input must stay high for
-more than one ``clk`` cycle and low for more than one ``clk`` cycle. The
-position of a detected edge is ``p = 6 * second + phase`` in the detection
-cycle, where ``second`` is 1 in the second SC of a slot and ``phase`` is the
-cycle within the SC (0 to 5). An edge is aligned when ``p`` is 11, 0 or 1.
+``slot_sync`` passes a two-flop synchronizer, a rising-edge detector and the
+output stage of the slot timer. The detection cycle of an edge is the cycle in
+which the grid seen by the units shows it, 3 to 4 cycles after the input
+rises. The input must stay high for more than one ``clk`` cycle and low for
+more than one ``clk`` cycle. The position of a detected edge is
+``p = 6 * second + phase`` in the detection cycle, where ``second`` is 1 in
+the second SC of a slot and ``phase`` is the cycle within the SC (0 to 5). An
+edge is aligned when ``p`` is 11, 0 or 1.
 
 7.1 Lock
 --------
@@ -834,7 +836,10 @@ No port accepts a transfer while the logic behind it is in reset. When
 from the second ``clk`` edge at which ``rst_n`` is 0 to the fourth ``clk``
 edge at which it is 1 again, and the cycle after that edge is the first cycle
 of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
-the moment ``rst_n`` falls until the core domain has left reset. While the
+the moment ``rst_n`` falls until the core domain has left reset.
+``s_axis_tvalid`` and ``m_axis_tready`` are ignored over the same interval, so
+no beat is taken, sent or counted at a ``clk`` edge at which the port shows
+``s_axis_tready`` or ``m_axis_tvalid`` as 0. While the
 core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
 ``slot_sync`` are ignored, and APB accesses fail. ``xoff`` and ``irq`` fall
 at edge ``A`` of section 12.1, so they keep their level while ``clk`` is
