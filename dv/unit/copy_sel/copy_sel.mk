@@ -6,7 +6,7 @@
 
 COPY_SEL_DIR    := dv/unit/copy_sel
 COPY_SEL_BUILD  := build/copy_sel
-COPY_SEL_RTL    := rtl/jx_copy_sel.v rtl/jx_copy_sel_seg.v rtl/jx_copy_sel_tail.v dv/sva/jx_copy_sel_sva.sv
+COPY_SEL_RTL    := rtl/jx_sc_grid.v rtl/jx_copy_sel.v rtl/jx_copy_sel_seg.v rtl/jx_copy_sel_tail.v dv/sva/jx_copy_sel_sva.sv
 COPY_SEL_MODEL  := $(abspath dv/model/jx_sel_model.cpp)
 COPY_SEL_TB     := $(abspath $(COPY_SEL_DIR)/tb_copy_sel.cpp)
 COPY_SEL_SEED   ?= 7

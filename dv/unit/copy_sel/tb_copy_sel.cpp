@@ -94,8 +94,8 @@ class Bench {
     aged_.assign(kPorts * kQueues, false);
     dut_->clk = 0;
     dut_->rst = 1;
-    dut_->sc_start = 0;
-    dut_->sc_phase = kPhaseIdle;
+    dut_->sc_phase_next = kPhaseIdle;
+    dut_->sc_second_next = 0;
     dut_->cfg_age_enable = 0;
     dut_->cfg_hold_limit = 0;
     dut_->enq_valid = 0;
@@ -105,7 +105,16 @@ class Bench {
     dut_->alloc_unused = 0;
     for (int c = 0; c < 4; c++) tick();
     dut_->rst = 0;
-    tick();
+
+    // The unit grid leaves reset at the start of an SC, so the bench runs
+    // that SC empty and keeps the model in step with its decision.
+    shown_phase_ = 0;
+    for (int t = 0; t < 6; t++) {
+      begin_cycle(t);
+      if (t < 5) end_cycle(t + 1);
+    }
+    pending_ = true;
+    model_.decide(false, 0);
   }
   ~Bench() {
     std::printf("[%s] %d SCs, %d cells, %d copies, %d age picks, %d holds, %d short of capacity, %d with four cells or more\n",
@@ -144,12 +153,10 @@ class Bench {
           more = more || n + 1 < per_input[i].size();
         }
       }
+      begin_cycle(kPhaseIdle);
       drive_enq(now);
-      dut_->sc_phase = kPhaseIdle;
-      dut_->sc_start = 0;
-      tick();
+      pending_ = true;
     }
-    drive_enq({});
   }
 
   // Aged flags to be sampled in phase 0 of the next scheduling cycle
@@ -187,15 +194,15 @@ class Bench {
       grant |= rel.grant[m] ? 1u << m : 0u;
       unused |= rel.unused[m] ? 1u << m : 0u;
     }
-    dut_->mb_release = grant;
-    dut_->alloc_unused = unused;
-
     int cycles = 6 + stretch;
     bool hold_seen = false;
     for (int t = 0; t < cycles; t++) {
       int phase = t < 6 ? t : kPhaseIdle;
-      dut_->sc_phase = phase;
-      dut_->sc_start = phase == 0;
+      begin_cycle(phase);
+      if (t == 0) {
+        dut_->mb_release = grant;
+        dut_->alloc_unused = unused;
+      }
       for (int b = 0; b < kPorts * kQueues; b++) {
         // Outside phase 0 the flags are scrambled so that a late sample shows
         bool v = phase == 0 ? aged_[b] : (rng_() & 1u) != 0;
@@ -204,7 +211,8 @@ class Bench {
       std::vector<Enq> now = enq_gen ? enq_gen(t) : std::vector<Enq>{};
       for (const Enq& e : now) model_.enqueue(e.input, e.cls, e.fcn);
       drive_enq(now);
-      tick();
+      // The cycle after the last one starts the next SC
+      end_cycle(t + 1 < cycles ? (t + 1 < 6 ? t + 1 : kPhaseIdle) : 0);
       if (t == 5 && dut_->evt_hold) hold_seen = true;
       if (t > 5 && dut_->evt_hold) hold_seen = true;
     }
@@ -240,6 +248,27 @@ class Bench {
     dut_->eval();
     dut_->clk = 1;
     dut_->eval();
+  }
+
+  // The unit loads its phase from sc_phase_next at the edge that ends a
+  // cycle, so a cycle is ended only once the phase of the next one is known.
+  // A cycle left open is ended by the next begin_cycle.
+  void end_cycle(int next_phase) {
+    dut_->sc_phase_next = next_phase;
+    if (next_phase == 0) second_next_ = !second_next_;
+    dut_->sc_second_next = second_next_;
+    tick();
+    shown_phase_ = next_phase;
+    pending_ = false;
+  }
+
+  void begin_cycle(int phase) {
+    if (pending_) end_cycle(phase);
+    if (shown_phase_ != phase) {
+      fail("phase " + std::to_string(shown_phase_) + " shown where " + std::to_string(phase) +
+           " was meant");
+      std::exit(1);
+    }
   }
 
   void drive_enq(const std::vector<Enq>& now) {
@@ -354,6 +383,9 @@ class Bench {
   int hold_limit_ = 0;
   int errors_ = 0;
   int sc_ = 0;
+  int shown_phase_ = 0;
+  bool second_next_ = false;
+  bool pending_ = false;
   int stat_holds_ = 0;
   int stat_age_ = 0;
   int stat_cells_ = 0;
