@@ -71,11 +71,11 @@ $(COVER_OUT_BIN): $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv 
 	  $(CURDIR)/dv/model/jx_alloc_model.cpp $(COVER_DPI) > $(@D)/build.log 2>&1 || \
 	  (tail -40 $(@D)/build.log; exit 1)
 
-$(COVER_EG_BIN): rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp $(COVER_POINTS) $(COVER_DUMP) \
+$(COVER_EG_BIN): rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp $(COVER_POINTS) $(COVER_DUMP) \
                  $(COVER_DPI)
 	@mkdir -p $(@D)
 	verilator $(COVER_EG_FLAGS) $(COVER_FLAGS) +define+JX_COVER_BIND_EGRESS \
-	  -Mdir $(@D) rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(COVER_POINTS) $(COVER_DUMP) \
+	  -Mdir $(@D) rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(COVER_POINTS) $(COVER_DUMP) \
 	  $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp $(COVER_DPI) > $(@D)/build.log 2>&1 || \
 	  (tail -40 $(@D)/build.log; exit 1)
 

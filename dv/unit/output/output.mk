@@ -7,7 +7,7 @@ OUTPUT_BUILD    := build/output
 OUTPUT_SEED     ?= 7
 OUTPUT_TB_SEED  ?= 1
 OUTPUT_RTL      := rtl/jx_secded_enc.v rtl/jx_secded_dec.v rtl/jx_word_enc.v rtl/jx_word_dec.v \
-                   rtl/jx_sp_ram.v rtl/jx_tp_ram.v rtl/jx_output_list.v rtl/jx_output.v
+                   rtl/jx_sp_ram.v rtl/jx_tp_ram.v rtl/jx_sc_grid.v rtl/jx_output_list.v rtl/jx_output.v
 OUTPUT_SVA      := dv/sva/jx_output_sva.sv dv/sva/jx_output_list_sva.sv dv/sva/jx_reseq_fair_sva.sv \
                    dv/sva/jx_tp_ram_sva.sv
 OUTPUT_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique \
@@ -52,9 +52,10 @@ EGRESS_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-a
 
 egress-tb: $(EGRESS_BUILD)/Vjx_egress
 
-$(EGRESS_BUILD)/Vjx_egress: rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp
+$(EGRESS_BUILD)/Vjx_egress: rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTPUT_TB_DIR)/tb_egress.cpp
 	@mkdir -p $(EGRESS_BUILD)
-	verilator $(EGRESS_VFLAGS) rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp
+	verilator $(EGRESS_VFLAGS) rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv \
+	    $(CURDIR)/$(OUTPUT_TB_DIR)/tb_egress.cpp
 
 egress-test: egress-tb
 	$(EGRESS_BUILD)/Vjx_egress +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)

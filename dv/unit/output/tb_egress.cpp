@@ -70,6 +70,8 @@ class Bench {
   int errors_ = 0;
 
   int phase_ = 5;
+  int phase_next_ = 0;
+  bool second_next_ = false;
   int idle_left_ = 0;
   int weight_ = 64;
   int ready_pct_ = 100;
@@ -118,32 +120,36 @@ void Bench::reset(int cycles) {
   beat_ = 0;
   read_armed_ = false;
   read_active_ = false;
-  phase_ = 5;
+  // The unit grid leaves reset at the start of the first SC of a slot
+  phase_next_ = 0;
+  second_next_ = false;
   idle_left_ = 0;
 }
 
 void Bench::cycle() {
   auto* t = top_.get();
 
-  // Phase walk with an occasional stretched SC
+  // Phase walk with an occasional stretched SC, one cycle ahead of the
+  // phase that the unit shows
   // A stretch can move the slot start to the other SC, as a lock does
-  bool sc_start = false;
+  phase_ = phase_next_;
+  bool sc_start = phase_ == 0;
   if (idle_left_ > 0) {
     idle_left_--;
-    phase_ = 6;
-  } else if (phase_ == 5 && pct() < 4) {
+    phase_next_ = 6;
+  } else if (phase_next_ == 5 && pct() < 4) {
     idle_left_ = static_cast<int>(rng_() % 3);
-    phase_ = 6;
+    phase_next_ = 6;
     if (pct() < 50) ref_.first_sc = !ref_.first_sc;
-  } else if (phase_ >= 5) {
-    phase_ = 0;
-    sc_start = true;
+  } else if (phase_next_ >= 5) {
+    phase_next_ = 0;
+    second_next_ = !ref_.first_sc;
   } else {
-    phase_++;
+    phase_next_++;
   }
   bool slot_start = sc_start && ref_.first_sc;
-  t->slot_start = slot_start;
-  t->sc_phase = phase_;
+  t->sc_phase_next = phase_next_;
+  t->sc_second_next = second_next_;
   t->cfg_weight = weight_;
 
   // Cells arriving in the class queues
@@ -187,6 +193,10 @@ void Bench::cycle() {
 
   if (in_reset_) {
     if (t->m_axis_tvalid) fail("tvalid during reset");
+    // The event of a cell whose last beat left just before the reset
+    // shows in the first reset cycle
+    if (t->evt_valid) evt_cells_[t->evt_class]++;
+    if (t->evt_bad) evt_bad_++;
     t->clk = 1;
     t->eval();
     cycle_count_++;
@@ -360,6 +370,10 @@ int Bench::run() {
   bool backlog = queue_[0].size() + queue_[1].size() >= 250;
   for (int k = 0; k < 3000; k++) cycle();
   if (backlog && cells_done_[0] + cells_done_[1] - done_before < 200) fail("egress slow to drain after the reloads");
+
+  // One cycle without beats, for the event of the last cell sent
+  ready_pct_ = 0;
+  cycle();
 
   std::printf("starts high %d low %d, cells out high %d low %d, bad %d, events %d/%d bad %d\n", starts_[0],
               starts_[1], cells_done_[0], cells_done_[1], bad_cells_, evt_cells_[0], evt_cells_[1], evt_bad_);

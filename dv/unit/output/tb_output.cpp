@@ -151,6 +151,8 @@ class Bench {
   // Timing grid
   uint64_t cycle_count_ = 0;
   int phase_ = 0;
+  int phase_next_ = 0;
+  bool second_next_ = false;
   int idle_left_ = 0;
 
   // Delivery in flight
@@ -448,25 +450,27 @@ void Bench::cycle() {
   auto* t = top_.get();
   std::uniform_int_distribution<int> pct(0, 99);
 
-  // Phase walk with an occasional stretched SC
-  bool sc_start = false;
+  // Phase walk with an occasional stretched SC, one cycle ahead of the
+  // phase that the unit shows
+  phase_ = phase_next_;
+  bool sc_start = phase_ == 0;
   if (idle_left_ > 0) {
     idle_left_--;
-    phase_ = 6;
-  } else if (phase_ == 5 || phase_ == 6) {
-    if (phase_ == 5 && pct(rng_) < 4) {
+    phase_next_ = 6;
+  } else if (phase_next_ == 5 || phase_next_ == 6) {
+    if (phase_next_ == 5 && pct(rng_) < 4) {
       idle_left_ = 1 + pct(rng_) % 3;
       idle_left_--;
-      phase_ = 6;
+      phase_next_ = 6;
     } else {
-      phase_ = 0;
-      sc_start = true;
+      phase_next_ = 0;
+      second_next_ = !second_next_;
     }
   } else {
-    phase_++;
+    phase_next_++;
   }
-  t->sc_start = sc_start;
-  t->sc_phase = phase_;
+  t->sc_phase_next = phase_next_;
+  t->sc_second_next = second_next_;
 
   // Credit returns move on one SC at every SC start
   if (sc_start) {
@@ -822,6 +826,10 @@ void Bench::reset_all(int cycles) {
   t->rst = 0;
   in_reset_ = false;
   hold_ = false;
+  // The unit grid leaves reset at the start of an SC
+  phase_next_ = 0;
+  second_next_ = false;
+  idle_left_ = 0;
   resets_++;
   model_.reset();
   next_issue_.assign(kPorts * 2, 0);

@@ -7,8 +7,8 @@
 module tb_output_top (
     input  wire                                clk,
     input  wire                                rst,
-    input  wire                                sc_start,
-    input  wire [             `JX_PHASE_W-1:0] sc_phase,
+    input  wire [             `JX_PHASE_W-1:0] sc_phase_next,
+    input  wire                                sc_second_next,
     input  wire [                        15:0] cfg_loss_timeout,
     input  wire                                in_valid,
     input  wire [              `JX_PORT_W-1:0] in_src,
@@ -62,8 +62,8 @@ module tb_output_top (
   jx_output u_dut (
       .clk             (clk),
       .rst             (rst),
-      .sc_start        (sc_start),
-      .sc_phase        (sc_phase),
+      .sc_phase_next   (sc_phase_next),
+      .sc_second_next  (sc_second_next),
       .cfg_loss_timeout(cfg_loss_timeout),
       .in_valid        (in_valid),
       .in_src          (in_src),
