@@ -30,16 +30,20 @@ module jx_copy_sel_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(1)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   // Configuration held
@@ -58,8 +62,8 @@ module jx_copy_sel_fv (
   jx_copy_sel u_dut (
       .clk           (clk),
       .rst           (rst),
-      .sc_start      (sc_start),
-      .sc_phase      (phase),
+      .sc_phase_next (phase_next),
+      .sc_second_next(second_next),
       .cfg_age_enable(cfg_age_enable),
       .cfg_hold_limit(cfg_hold_limit),
       .enq_valid     (enq_valid),

@@ -57,16 +57,20 @@ module jx_ibm_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(0)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   wire                      free_valid;
@@ -87,8 +91,8 @@ module jx_ibm_fv (
   jx_ibm u_dut (
       .clk           (clk),
       .rst           (rst),
-      .sc_start      (sc_start),
-      .sc_phase      (phase),
+      .sc_phase_next (phase_next),
+      .sc_second_next(second_next),
       .sc_count      (sc_count),
       .cfg_age_limit (cfg_age_limit),
       .free_valid    (free_valid),
@@ -214,6 +218,8 @@ module jx_ibm_fv (
       assume (u_dut.ring_count_reg == CELLS);
       assume (!u_dut.fetch_valid_reg && !u_dut.free_valid_reg && !u_dut.enq_valid_reg);
       assume (!u_dut.alloc_valid_reg && !u_dut.copy_valid_reg);
+      assume (u_dut.u_grid.phase_reg == phase && u_dut.u_grid.start_reg);
+      assume (!u_dut.u_grid.second_reg && u_dut.u_grid.slot_start_reg);
       assume (u_dut.qcount_reg == {(NQ * CNT_W) {1'b0}});
     end
   end

@@ -33,16 +33,20 @@ module jx_matcher_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(1)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   // Stretched SCs only where the proof asks for them
@@ -60,8 +64,8 @@ module jx_matcher_fv (
   jx_matcher u_dut (
       .clk            (clk),
       .rst            (rst),
-      .sc_start       (sc_start),
-      .sc_phase       (phase),
+      .sc_phase_next  (phase_next),
+      .sc_second_next (second_next),
       .cfg_class_limit(cfg_class_limit),
       .cp_valid       (cp_valid),
       .cp_output      (cp_output),

@@ -49,16 +49,20 @@ module jx_mid_buf_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(1)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   wire                  dl_valid;
@@ -79,8 +83,8 @@ module jx_mid_buf_fv (
   jx_mid_buf u_dut (
       .clk           (clk),
       .rst           (rst),
-      .sc_start      (sc_start),
-      .sc_phase      (phase),
+      .sc_phase_next (phase_next),
+      .sc_second_next(second_next),
       .cp_valid      (cp_valid),
       .cp_output     (cp_output),
       .cp_class      (cp_class),

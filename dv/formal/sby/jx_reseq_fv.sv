@@ -49,16 +49,20 @@ module jx_reseq_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(1)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   wire                  bc_valid;
@@ -81,8 +85,8 @@ module jx_reseq_fv (
   jx_output u_dut (
       .clk             (clk),
       .rst             (rst),
-      .sc_start        (sc_start),
-      .sc_phase        (phase),
+      .sc_phase_next   (phase_next),
+      .sc_second_next  (second_next),
       .cfg_loss_timeout(cfg_loss_timeout),
       .in_valid        (in_valid),
       .in_src          (in_src),

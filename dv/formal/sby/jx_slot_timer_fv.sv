@@ -23,6 +23,8 @@ module jx_slot_timer_fv (
   wire                      sc_second;
   wire                      slot_start;
   wire [`JX_SC_COUNT_W-1:0] sc_count;
+  wire [   `JX_PHASE_W-1:0] sc_phase_next;
+  wire                      sc_second_next;
   wire                      locked;
   wire                      evt_misaligned;
   wire                      evt_stretch;
@@ -39,6 +41,8 @@ module jx_slot_timer_fv (
       .sc_second        (sc_second),
       .slot_start       (slot_start),
       .sc_count         (sc_count),
+      .sc_phase_next    (sc_phase_next),
+      .sc_second_next   (sc_second_next),
       .locked           (locked),
       .evt_misaligned   (evt_misaligned),
       .evt_stretch      (evt_stretch)
@@ -74,6 +78,19 @@ module jx_slot_timer_fv (
   end
 
   // --------------------------------------------------------------------------
+  // Grid of the next cycle, as the units load it
+  // --------------------------------------------------------------------------
+  reg                   rst_past_reg;
+  reg [`JX_PHASE_W-1:0] phase_next_past_reg;
+  reg                   second_next_past_reg;
+
+  always @(posedge clk) begin
+    rst_past_reg         <= rst;
+    phase_next_past_reg  <= sc_phase_next;
+    second_next_past_reg <= sc_second_next;
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(*) begin
@@ -85,6 +102,12 @@ module jx_slot_timer_fv (
       // progress: the next start within 17 cycles
       assert (gap_reg <= SC_MAX);
       if (gap_reg == SC_MAX) assert (sc_start);
+    end
+    // a unit phase register loaded from the next grid matches the outputs
+    if (!init_reg && !rst && !rst_past_reg) begin
+      assert (sc_phase == phase_next_past_reg);
+      assert (sc_second == second_next_past_reg);
+      assert (sc_start == (phase_next_past_reg == 3'd0));
     end
   end
 
