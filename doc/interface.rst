@@ -868,7 +868,10 @@ the moment ``rst_n`` falls until the core domain has left reset.
 no beat is taken, sent or counted at a ``clk`` edge at which the port shows
 ``s_axis_tready`` or ``m_axis_tvalid`` as 0. While the
 core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
-``slot_sync`` are ignored, and APB accesses fail. ``xoff`` and ``irq`` fall
+``slot_sync`` are ignored, and APB accesses fail. An edge of ``slot_sync`` is
+detected only after the input has been sampled low after the reset, so an
+input that is high when the reset ends gives no edge until it falls and
+rises again. ``xoff`` and ``irq`` fall
 at edge ``A`` of section 12.1, so they keep their level while ``clk`` is
 stopped. While the APB domain is in reset ``pready``, ``pslverr`` and
 ``prdata`` stay 0.

@@ -54,9 +54,11 @@ module jx_slot_timer (
   reg  sync_prev_reg;
   wire sync_pulse;
 
+  // The chain and the previous level reset high, so an input that is already
+  // high when the reset ends gives no edge until it falls and rises again.
   jx_sync_bit #(
       .STAGES   (2),
-      .RESET_VAL(1'b0)
+      .RESET_VAL(1'b1)
   ) u_sync (
       .clk     (clk),
       .rst     (rst),
@@ -65,7 +67,7 @@ module jx_slot_timer (
   );
 
   always @(posedge clk) begin
-    if (rst) sync_prev_reg <= 1'b0;
+    if (rst) sync_prev_reg <= 1'b1;
     else sync_prev_reg <= sync_level;
   end
 
