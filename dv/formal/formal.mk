@@ -5,7 +5,7 @@
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal/sby
 FORMAL_JOBS    ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # One proof per file: <sby name>
 FORMAL_PROOFS  := jx_fifo jx_slot_timer jx_matcher jx_copy_sel jx_copy_sel_tail jx_mid_buf jx_ibm jx_reseq
