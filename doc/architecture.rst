@@ -80,9 +80,10 @@ control                1      ``jx_ctrl``         APB slave, clock crossing, reg
 The leaf modules are the RAM wrappers (``jx_sp_ram``, ``jx_tp_ram``), the
 SEC-DED encoder and decoder (``jx_secded_enc``, ``jx_secded_dec``), the
 576-bit word encoder and decoder (``jx_word_enc``, ``jx_word_dec``), the flop
-FIFO (``jx_fifo``), the bit synchronizer (``jx_sync_bit``) and the reset
-synchronizer (``jx_reset_sync``). A RAM read returns its data in the cycle
-after the read and holds it until the next read.
+FIFO (``jx_fifo``), the bit synchronizer (``jx_sync_bit``), the reset
+synchronizer (``jx_reset_sync``) and the unit phase register
+(``jx_sc_grid``). A RAM read returns its data in the cycle after the read and
+holds it until the next read.
 
 ``jx_tp_ram`` has one read port and one write port with their own addresses
 on the core clock. It holds the list arrays of the input, middle and output
@@ -202,6 +203,17 @@ Port group             Driver  Output delay  Wire margin  Input delay  Receiver 
 core                   400     1,267         100          500          1,167
 =====================  ======  ============  ===========  ===========  ==============
 
+No unit input may drive a RAM address, a bank select, a decoder enable or a
+counter through logic. Such an input must be registered in the unit before it
+selects anything. In the first layout of the input buffer manager, the path
+from the ``sc_phase`` input through the bank select of the read word and the
+SEC-DED decoder into a counter missed setup by 327.6 ps after clock tree
+synthesis. Every unit therefore decodes its phase selects from a phase
+register of its own (``jx_sc_grid``), loaded from ``sc_phase_next`` and
+``sc_second_next``, the grid of the next cycle (section 13). The register
+gives ``sc_phase``, ``sc_start``, ``sc_second`` and ``slot_start`` from flops,
+equal in every cycle to the grid at the slot timer outputs.
+
 Every unit output is driven by a flop, the corrected cell words of the input,
 middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
 included. Each buffer reads a word from a RAM macro, corrects it in the next
@@ -216,10 +228,13 @@ The AXI valid and ready outputs of the ports (``m_axis_tvalid`` and
 ``s_axis_tready``) are gated with the unit reset in the ingress and egress
 ports, and again in ``jx_top`` with the output of the core reset synchronizer
 (section 2.5), because the core reset asserts asynchronously and interface
-section 12 requires both to be 0 while it is asserted. The flops behind the
-gates are cleared before the reset is released, so the path from the reset to
-these outputs is not timed. Every other path from an input or to an output is
-timed with the budgets above.
+section 12 requires both to be 0 while it is asserted. ``s_axis_tvalid`` into
+every ingress port and ``m_axis_tready`` into every egress port are gated with
+the same term, because the units still take the first ``clk`` edge after
+``rst_n`` falls, and a port must not take or count a beat at that edge. The
+flops behind the gates are cleared before the reset is released, so the path
+from the reset to these outputs is not timed. Every other path from an input
+or to an output is timed with the budgets above.
 
 The minimum delays protect the hold side of each connection. A receiving
 unit assumes that its inputs hold for the hold budget after its own clock
@@ -309,15 +324,23 @@ of element width ``W`` is written ``P x W``. A queue index is
 3.1 Timing grid
 ---------------
 
-The slot timer drives the signals in the table below.
+The slot timer drives the signals in the table below. The group table,
+congestion monitor, input buffers, copy selector, allocator, matcher, middle
+buffers, outputs and egress ports take ``sc_phase_next`` and
+``sc_second_next`` and rebuild ``sc_start``, ``sc_phase``, ``sc_second`` and
+``slot_start`` in their own phase registers (section 2.4), so those names keep
+their meaning inside the units. The visible grid is kept at the top level for
+the testbench monitor.
 
 =======================  =====  ===============  ========================================================
 Signal                   Width  To               Meaning
 =======================  =====  ===============  ========================================================
-``sc_start``             1      all units        first cycle of an SC
-``sc_phase``             3      path units       0 to 5, 6 in the idle cycles of a stretch
-``sc_second``            1      unused           second SC of a slot
-``slot_start``           1      group table      ``sc_start`` of the first SC of a slot
+``sc_phase_next``        3      grid units       ``sc_phase`` of the next cycle
+``sc_second_next``       1      grid units       ``sc_second`` of the next cycle
+``sc_start``             1      monitor only     first cycle of an SC
+``sc_phase``             3      monitor only     0 to 5, 6 in the idle cycles of a stretch
+``sc_second``            1      monitor only     second SC of a slot
+``slot_start``           1      monitor only     ``sc_start`` of the first SC of a slot
 ``sc_count``             16     input buffers    SC count, wraps
 ``slot_locked``          1      control          slot grid locked
 ``slot_evt_misaligned``  1      control          one-cycle pulse per misaligned edge
@@ -380,8 +403,8 @@ Signal                 Width        From, to          Meaning
 ``gt_commit``          1            control, table    commit pulse
 ``gt_commit_busy``     1            table, control    commit copy in progress
 ``gt_init_busy``       1            table, all ports  initialization after reset in progress
-``gt_ecc_corr``        2            table, control    corrected errors found, 0 to 3
-``gt_ecc_uncorr``      2            table, control    uncorrectable errors found, 0 to 3
+``gt_corr_hit``        3            table, control    corrected error, one flag per lookup and the software read
+``gt_uncorr_hit``      3            table, control    uncorrectable error, one flag per lookup and the software read
 =====================  ===========  ================  ===============================================================
 
 3.4 Ingress to input buffer
@@ -555,10 +578,10 @@ Signal                 Width        From, to            Meaning
 -----------------------------
 
 The units report events to the control unit as one-cycle pulses. The group
-table and the input and middle buffers report their ECC errors as counts, the
-number of errors of each kind that they found in the cycle before. The signals are listed in the
-table below. The control unit arms error injection with one-cycle pulses per
-array of each store.
+table and the input and middle buffers report their ECC errors on flags, one
+for each check that can find an error in a cycle, set one cycle after the
+check. The signals are listed in the table below. The control unit arms error
+injection with one-cycle pulses per array of each store.
 
 =================================================  ===========  ======================================================
 Signal                                             Width        Meaning
@@ -568,13 +591,14 @@ Signal                                             Width        Meaning
 ``ing_evt_pruned``                                 P            admitted with some outputs pruned
 ``eg_evt_valid``, ``_class``, ``_bad``             P each       cell sent, with class and bad mark
 ``out_evt_kill``, ``_loss``, ``_late``             P each       kill token, loss skip, late copy discarded
-``ib_ecc_corr``                                    P x 3        corrected errors per input buffer
-``ib_ecc_uncorr``, ``ib_fatal``                    P x 2 each   uncorrectable and fatal errors per input buffer
-``mb_ecc_corr``, ``mb_ecc_uncorr``                 P x 2 each   corrected and uncorrectable errors per middle buffer
+``ib_corr_hit``                                    P x 5        corrected error per check of an input buffer
+``ib_uncorr_hit``                                  P x 2        uncorrectable error per check of an input buffer
+``ib_fatal_hit``                                   P x 3        fatal error per check of an input buffer
+``mb_corr_hit``, ``mb_uncorr_hit``                 P x 2 each   corrected and uncorrectable error per check of a middle buffer
 ``mb_fatal``                                       P            fatal error per middle buffer
 ``ob_ecc_corr``, ``_uncorr``, ``ob_fatal``         P each       corrected, uncorrectable and fatal error per store
 ``mb_occupancy``                                   P x 8        cells held per middle buffer, for observation
-``inj_gt_arm``, ``inj_ob_arm``                     1, P x 4     arm the group table, or one array of one output
+``inj_gt_arm``, ``inj_ob_arm``                     1, P x 3     arm the group table, or the data, link or free array of one output
 ``inj_ib_arm``, ``inj_mb_arm``                     P x 5 each   arm one array of one store
 ``inj_pattern``                                    8            code bits 7:0 to flip, held until the next arm
 ``ib_ret_valid``, ``_class``, ``_fanout``          P, P, P x P  counts of a cell lost with its descriptor
@@ -692,7 +716,7 @@ uncorrectable, the cell is dropped with an empty ``head_fanout``, and the
 second copy, read in the same cycle, drives ``ib_ret_*`` one cycle later.
 The congestion counter then takes the cell's copies off its counts, as if
 they had been delivered. When the second copy is uncorrectable as well, the
-counts stay and the buffer raises ``evt_fatal``.
+counts stay and the buffer raises ``evt_fatal_hit``.
 
 The events of the list arrays are raised when an entry is used, not when it
 is read. The events are listed in the table below, each one cycle after the
@@ -701,33 +725,31 @@ cycle given.
 ==============  ==============================================  ====================
 Array           Used                                            Uncorrectable
 ==============  ==============================================  ====================
-descriptor      unlink in phase 1                               ``evt_ecc_uncorr``
-second copy     unlink in phase 1, descriptor uncorrectable     ``evt_fatal``
-link            unlink in phase 1 of a queue of two or more     ``evt_fatal``
-free list       move from the fetch stage to the output stage   ``evt_fatal``
+descriptor      unlink in phase 1                               ``evt_uncorr_hit``
+second copy     unlink in phase 1, descriptor uncorrectable     ``evt_fatal_hit``
+link            unlink in phase 1 of a queue of two or more     ``evt_fatal_hit``
+free list       move from the fetch stage to the output stage   ``evt_fatal_hit``
 ==============  ==============================================  ====================
 
-A corrected entry raises ``evt_ecc_corr`` at the same point. Injection
+A corrected entry raises ``evt_corr_hit`` at the same point. Injection
 (array ids 1 to 4 of interface section 9.3) flips the pattern into the next
 write of the armed array. For the free list that is the first of the two
 pushes of a cycle.
 
 Phase 1 can check a cell word, the descriptor or its second copy, a link and
 a free-list entry in the same cycle, and a free-list entry can be checked in
-any cycle. Each event output is therefore a count, registered one cycle after
-the checks, of the errors of its kind found in that cycle. Every error adds
-exactly one, and no error waits for a later cycle. The counts are listed in
-the table below.
+any cycle. Each event output therefore has one flag per check, registered
+straight behind the decoders one cycle after the checks, and the buffer does
+not add them. Every error sets exactly one flag, and no error waits for a
+later cycle. The flags are listed in the table below, from the highest bit.
 
-====================  ====  ===========================================================
-Output                Bits  Checks counted
-====================  ====  ===========================================================
-``evt_ecc_corr``      3     word, descriptor, second copy, link, free-list entry
-``evt_ecc_uncorr``    2     word, descriptor
-``evt_fatal``         2     second copy with the descriptor lost, link, free-list entry
-====================  ====  ===========================================================
-
-Each count has room for all of its checks at once, so it cannot overflow.
+=====================  ====  ===========================================================
+Output                 Bits  Checks
+=====================  ====  ===========================================================
+``evt_corr_hit``       5     word, descriptor, second copy, link, free-list entry
+``evt_uncorr_hit``     2     word, descriptor
+``evt_fatal_hit``      3     second copy with the descriptor lost, link, free-list entry
+=====================  ====  ===========================================================
 
 
 6. Copy Selector
@@ -1011,22 +1033,21 @@ it. An uncorrectable link or free-list entry raises ``evt_fatal``.
 The free-list entry is checked in phase 1, the link in phase 2 and the entry
 in phase 4, and each cell word in the phase after its read, phases 1 to 4. A
 cycle therefore checks at most one list entry and one word, and no list entry
-meets another. ``evt_ecc_corr`` and ``evt_ecc_uncorr`` are counts, registered
-one cycle after the checks, of the errors of their kind found in that cycle,
-and ``evt_fatal`` stays a pulse. Every error adds exactly one. The event
-outputs are listed in the table below.
+meets another. ``evt_corr_hit`` and ``evt_uncorr_hit`` have one flag for the
+word and one for the list entry, registered one cycle after the checks, and
+``evt_fatal`` stays a pulse. Every error sets exactly one flag. The event
+outputs are listed in the table below, from the highest bit.
 
-====================  ====  ====================================================================
-Output                Bits  Checks counted
-====================  ====  ====================================================================
-``evt_ecc_corr``      2     word, and one of free-list entry, link, descriptor, input copy
-``evt_ecc_uncorr``    2     word, descriptor
-``evt_fatal``         1     one of free-list entry, link, input copy with the descriptor lost
-====================  ====  ====================================================================
+=====================  ====  ====================================================================
+Output                 Bits  Checks
+=====================  ====  ====================================================================
+``evt_corr_hit``       2     word, and one of free-list entry, link, descriptor, input copy
+``evt_uncorr_hit``     2     word, descriptor
+``evt_fatal``          1     one of free-list entry, link, input copy with the descriptor lost
+=====================  ====  ====================================================================
 
-A word and a list entry fit each count, so it cannot overflow. A corrected
-word is counted only where the cell is not already poisoned at its input
-buffer, which has reported that error.
+A corrected word is counted only where the cell is not already poisoned at its
+input buffer, which has reported that error.
 
 
 9. Stage-Two Matcher
@@ -1249,12 +1270,31 @@ in SC ``k+2``, and the credit timing of section 9.2 grants it no earlier.
 
 A link entry is checked in the cycle after its read, which is phase 0 or an
 idle cycle, and a free-list entry in phase 5. Neither meets the cell word
-checks of phases 1 to 4, so every error gives its own event. A corrected
+checks of phases 1 to 4, so every check has a cycle of its own. A corrected
 entry is used as corrected and raises ``evt_ecc_corr``. An uncorrectable link
 or free-list entry raises ``evt_ecc_uncorr`` and ``evt_fatal``, and the entry
 is used as read. A sound list never reads the entry that it writes in the
 same cycle. A list broken by an uncorrectable entry may, and the write data is
 then taken in place of the read.
+
+The list is found broken when an allocation in phase 0 finds no free slot, or
+when the egress requests a cell from an empty class queue in phase 5. Both
+raise ``evt_fatal`` and ``evt_list_broken``. A broken list can be found in the
+same cycle as an uncorrectable link or free-list entry, and it is then a
+second error, so the control unit counts ``evt_ecc_uncorr`` and
+``evt_list_broken`` of an output separately. The check results of a cell word
+are registered with the corrected word, and every ECC event of the output
+leaves two cycles after the check that found it. The events are listed in the
+table below.
+
+=====================  ======================================================
+Event                  Raised for
+=====================  ======================================================
+``evt_ecc_corr``       corrected word, link entry or free-list entry
+``evt_ecc_uncorr``     uncorrectable word, link entry or free-list entry
+``evt_fatal``          uncorrectable link or free-list entry, or a broken list
+``evt_list_broken``    broken list
+=====================  ======================================================
 
 11. Egress
 ==========
@@ -1292,9 +1332,19 @@ window, so numbers always compare without ambiguity.
 13. Slot Timer and Control
 ==========================
 
-The slot timer holds phase 0 with ``sc_start`` = 1 during reset, and the first
-cycle after reset starts SC 0, the first SC of a slot, with ``sc_count`` 0. Its
-lock and realignment rules are those of interface section 7.
+The grid state of the slot timer runs one cycle ahead of the grid at its
+outputs. The state drives ``sc_phase_next`` and ``sc_second_next`` to the
+phase registers of the units (section 2.4). Every grid output (``sc_start``,
+``sc_phase``, ``sc_second``, ``slot_start`` and ``sc_count``) and every status
+and event output passes one more register stage, so the outputs keep their
+relation to each other and match the phase register of every unit.
+
+During reset the output stage holds phase 0 with ``sc_start`` = 1, and the
+state holds phase 1 of the same SC. The first cycle after reset therefore
+starts SC 0, the first SC of a slot, with ``sc_count`` 0, at the outputs and in
+every unit. Lock and realignment are decided on the state, so the output
+stage adds one cycle between the slot-sync input and the detection cycle. The
+rules are those of interface section 7.
 
 The control unit has an APB side in the ``pclk`` domain (``jx_ctrl_apb``), a
 register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the
@@ -1312,15 +1362,42 @@ that qualifies them, which comes two cycles of the receiving clock later. Events
 the counters, the ECC log and the interrupt logic with the lags of interface
 section 9.7.
 
+The APB side registers its completion (``prdata``, ``pready`` and
+``pslverr``) on the rising edge of ``pclk`` and drives the ports from a second
+register on the falling edge. The minimum APB output delay of
+``syn/constraints.sdc`` is longer than the clock-to-output of a flop at the
+slow corner, and the falling edge holds the outputs for half a period instead.
+They are still valid half a period before the next rising edge, where the master
+samples them, so the APB timing of interface section 8.1 is unchanged. The
+core outputs of ``jx_ctrl`` all leave from flops, and none is constant.
+
 
 14. ECC
 =======
 
 Every RAM carries SEC-DED, and every error is counted per source. The group
-table and the input and middle buffers report the errors that they find in one
-cycle as counts (sections 3.3, 5.3 and 8.3), so two errors found together are
-counted twice. The
-cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
+table and the input and middle buffers report each check that finds an error
+on a flag of its own (sections 3.3, 5.3 and 8.3), so two errors found together
+are counted twice. An output buffer reports a broken list on an event of its
+own (section 10.6), so a broken list found with an uncorrectable entry is
+counted twice as well. The units do not add their flags, because the sum of a
+cycle lay on the path from the read word through the decoder, which is the
+longest in the input buffer. The control unit registers every flag at its
+input, counts the set flags of each counter with a balanced adder tree
+(``jx_popcount``) and registers the sum, which it adds to ``CNT_ECC_CORR`` or
+``CNT_ECC_UNCORR`` in the next cycle. The lag of interface section 9.7 is
+unchanged by this. The sums cover the flags in the table below.
+
+==================  ==========================================================  =============
+Counter             Flags                                                       At 16 ports
+==================  ==========================================================  =============
+``CNT_ECC_CORR``    group table 3, input buffer 5, middle buffer 2, output 1     3 + 16 x 8
+``CNT_ECC_UNCORR``  group table 3, input buffer 2 + 3 fatal, middle buffer 2    3 + 16 x 10
+                    + 1 fatal, output 1 (uncorrectable or fatal) + 1 broken
+                    list
+==================  ==========================================================  =============
+
+The cell words of all stores use eight (72,64) lanes per 576-bit word, where lane
 ``l`` covers data bits ``64l+63:64l`` and check bits ``8l+7:8l``. The table
 below lists what an error does in each array.
 

@@ -62,7 +62,10 @@ The top-level ports of ``jx_top`` are listed in the table below. Per-port
 buses are packed, so element ``k`` of a bus of width ``W`` is
 ``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
 core-domain ports are synchronous to the rising edge of ``clk``, and all APB
-ports to the rising edge of ``pclk``. Widths are given for 16 ports.
+ports to the rising edge of ``pclk``. ``prdata``, ``pready`` and ``pslverr``
+change half a ``pclk`` period after that edge, from registers on the falling
+edge, so ``pclk`` must have a duty cycle of 40% to 60%. Widths are given for
+16 ports.
 
 ==================  =====  =========  ======  ===============  ===================================================
 Port                Dir    Width      Domain  Timing           Description
@@ -408,12 +411,14 @@ The slot grid runs free from reset. The first cycle after a core reset starts
 SC 0, which is the first SC of a slot. ``slot_sync`` aligns the grid of this
 switch with the other fabric planes.
 
-``slot_sync`` passes a two-flop synchronizer and a rising-edge detector, so an
-edge is seen 2 to 3 cycles after the input rises. The input must stay high for
-more than one ``clk`` cycle and low for more than one ``clk`` cycle. The
-position of a detected edge is ``p = 6 * second + phase`` in the detection
-cycle, where ``second`` is 1 in the second SC of a slot and ``phase`` is the
-cycle within the SC (0 to 5). An edge is aligned when ``p`` is 11, 0 or 1.
+``slot_sync`` passes a two-flop synchronizer, a rising-edge detector and the
+output stage of the slot timer. The detection cycle of an edge is the cycle in
+which the grid seen by the units shows it, 3 to 4 cycles after the input
+rises. The input must stay high for more than one ``clk`` cycle and low for
+more than one ``clk`` cycle. The position of a detected edge is
+``p = 6 * second + phase`` in the detection cycle, where ``second`` is 1 in
+the second SC of a slot and ``phase`` is the cycle within the SC (0 to 5). An
+edge is aligned when ``p`` is 11, 0 or 1.
 
 7.1 Lock
 --------
@@ -617,7 +622,10 @@ Id               Source or target
 
 Every error is reported once, by the source whose RAM holds it. The words of
 a cell poisoned by an uncorrectable word at its input buffer are therefore
-not reported again by the middle buffer that holds its copy.
+not reported again by the middle buffer that holds its copy. The poison mark
+travels in the copy's descriptor, so if that descriptor is also
+uncorrectable, the middle buffer cannot tell the poisoned words from its own
+errors and reports them again.
 
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
 cycle, or one source reports several errors, the log keeps a fatal event over
@@ -695,10 +703,11 @@ Address  Register            Bits   Access  Reset  Counts
 The group table and every input or middle buffer add one for every error
 that they find, also when they find several in the same cycle. The group
 table can find up to three in a cycle, in two lookups and a software read.
-The uncorrectable and fatal errors of a buffer are separate errors. Each
-output buffer adds at most one per cycle to each ECC counter. An
+The uncorrectable and fatal errors of a buffer are separate errors. An
+output buffer adds at most one per cycle to ``CNT_ECC_CORR``. An
 uncorrectable list entry of an output buffer raises both its uncorrectable and
-its fatal event, and it adds one.
+its fatal event, and it adds one. A broken output list (section 9.2) adds one
+more, also when it is found in the same cycle as an uncorrectable entry.
 
 9.5 Per-port configuration
 --------------------------
@@ -787,7 +796,27 @@ window and then writes 1 to ``GT_COMMIT``.
 The commit swaps the banks at the next SC boundary, and every lookup sees
 either the whole old table or the whole new one. The switch then copies the
 new active bank into the new shadow, so the shadow again holds the active
-contents. ``STATUS.commit_busy`` is 1 from the commit write until that copy
+contents.
+
+The swap boundary is the first SC boundary after the commit write reaches
+the core, which happens before the core acknowledges the access. It falls
+after the ``pclk`` edge that starts the setup cycle of the ``GT_COMMIT``
+write and at most one SC after the ``pclk`` edge that samples ``pready`` of
+that write, unless a stretch lies between them. Each multicast cell is
+looked up once, after its first beat is accepted and before its verdict cycle
+``D`` (section 4.4), and the lookups of one port are made in the order of its
+cells. A lookup made
+before the swap boundary reads the old bitmap, and one made at or after it
+reads the new bitmap. So for a committed rewrite of a group:
+
+- a cell whose verdict cycle is before the setup cycle of the commit write
+  has the old fanout,
+- a cell whose first beat is accepted at least one SC after the ``pclk`` edge
+  that samples ``pready`` of the commit write has the new fanout,
+- every cell in between has the whole old or the whole new fanout, and once
+  a cell of a port has the new fanout every later cell of that port has it.
+
+``STATUS.commit_busy`` is 1 from the commit write until that copy
 ends. The shadow cannot be written and no commit is taken while the copy or
 the initialization runs (section 8.2), because the copy would overwrite the
 write. Software waits for ``STATUS[2:1]`` to read 0 before it writes the
@@ -818,8 +847,8 @@ credit load and a first beat in one cycle                   the first beat is pr
 credit load while returns are owed                          every later pulse adds one to the loaded count
                                                             (section 5.3)
 W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
-ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
-                                                            event chosen by the rule of section 9.3
+ECC events of several sources in one cycle                  each counter adds one per error as section 9.4 states,
+                                                            ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
                                                             the order within one (input, class) is kept
@@ -834,9 +863,15 @@ No port accepts a transfer while the logic behind it is in reset. When
 from the second ``clk`` edge at which ``rst_n`` is 0 to the fourth ``clk``
 edge at which it is 1 again, and the cycle after that edge is the first cycle
 of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
-the moment ``rst_n`` falls until the core domain has left reset. While the
+the moment ``rst_n`` falls until the core domain has left reset.
+``s_axis_tvalid`` and ``m_axis_tready`` are ignored over the same interval, so
+no beat is taken, sent or counted at a ``clk`` edge at which the port shows
+``s_axis_tready`` or ``m_axis_tvalid`` as 0. While the
 core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
-``slot_sync`` are ignored, and APB accesses fail. ``xoff`` and ``irq`` fall
+``slot_sync`` are ignored, and APB accesses fail. An edge of ``slot_sync`` is
+detected only after the input has been sampled low after the reset, so an
+input that is high when the reset ends gives no edge until it falls and
+rises again. ``xoff`` and ``irq`` fall
 at edge ``A`` of section 12.1, so they keep their level while ``clk`` is
 stopped. While the APB domain is in reset ``pready``, ``pslverr`` and
 ``prdata`` stay 0.

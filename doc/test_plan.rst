@@ -72,8 +72,11 @@ core_reset            Core reset in mid-traffic, APB access during and right aft
 apb_reset             APB reset alone in mid-traffic, core registers kept
 slot_sync             Lock to a slot-sync pulse in mid-slot with one stretched SC,
                       misaligned pulses, automatic realignment
-tput_uniform          Uniform pattern at output load 0.95 for 200,000 cycles
-tput_two_ports        Two Ports pattern at output load 0.95 for 200,000 cycles
+tput_uniform          Uniform pattern for 200,000 cycles at an offered output load of
+                      0.95, within 0.005 for the switch and 0.02 for each output.
+                      Arrivals, FCNs and fanouts are dealt from shuffled decks, so
+                      the offered load cannot drift over the run
+tput_two_ports        Two Ports pattern, offered and checked as in tput_uniform
 latency               Fixed latency of uncontended unicast cells (limit 48 cycles)
 bcast_skew            Start skew of the 16 copies of a broadcast cell (limit 12 cycles)
 reserve_return        Four inputs overload one output, so grants take the reserved
@@ -233,6 +236,17 @@ stress_backpressure   Every input kept two cells deep in unicast and multicast c
                       4 SCs, and one of four groups at a time rewritten and
                       committed while the others are looked up, for at least 36,000
                       cycles and 10 commits, then a full drain
+group_swap            One multicast cell per input per slot to one group, at the
+                      largest congestion factor, while the group is rewritten and
+                      committed, a second commit at once, refused with ``pslverr``
+                      during the copy and swapping nothing, and then another rewrite
+                      committed once the copy is done. Every cell has the whole old
+                      or the whole new fanout with no copy pruned, the old one when
+                      its verdict comes before the setup cycle of the commit write
+                      and the new one when its first beat is accepted one SC after
+                      ``pready``. No input goes back to the old fanout, and no cell
+                      with its first beat after the enqueue of a cell with the new
+                      fanout has the old one
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -346,9 +360,10 @@ Interrupts                        irq_pin, errors,          ``irq`` against ``IN
 SEC-DED on every RAM              ecc_kill, group_ecc,      cell words of the input, middle and output buffers,
                                   anon_timeout,             each of the four words by backdoor flips,
                                   ecc_arrays,               middle-buffer descriptors, group table entries, the
-                                  ob_link_ecc, ob_free_ecc, link, free-list and second-copy arrays of the input
-                                  word_ecc_single,          and middle buffers, and the link array and free list
-                                  word_ecc_double,          of the output buffers
+                                  ob_link_ecc,              link, free-list and second-copy arrays of the input
+                                  ob_free_ecc,              and middle buffers, and the link array and free list
+                                  word_ecc_single,          of the output buffers
+                                  word_ecc_double,
                                   ecc_copy_corr
 Second copy of a descriptor       ecc_copy_corr,            an uncorrectable descriptor handled from a corrected
                                   ecc_arrays                second copy in an input and a middle buffer, and no
@@ -394,8 +409,9 @@ One copy per middle buffer        every test                one copy per buffer 
 Exactly once, in input order      every test                every admitted cell at every output of its pruned
                                                             fanout once, in order per input and class
 Maximal match                     every test                no requesting buffer and free output left unmatched
-Throughput at 0.95 load           tput_uniform,             no drop and no pruning, delivered within 1% of offered
-                                  tput_two_ports            over 200,000 cycles
+Throughput at 0.95 load           tput_uniform,             offered load of the switch and of each output, no drop
+                                  tput_two_ports            and no pruning, delivered within 1% of offered over
+                                                            200,000 cycles
 Decision timing                   tput_uniform,             every SC 6 cycles long, one decision compared and one
                                   tput_two_ports            match checked per SC
 Fixed latency                     latency                   the same latency for all 200 cells, at most 48 cycles
@@ -413,6 +429,10 @@ Requirement                       Top-level test            What it checks
 Pointer wrap inside a cell        ptr_wrap                  at least one decision wraps past the last buffer
 Group rewritten, cells queued     group_commit,             cells admitted before the rewrite keep their fanout,
                                   commit_lookups            later cells take the new one
+Lookup across a bank swap         group_swap                the whole old or the whole new bitmap for every cell
+                                                            at the line rate, the bounds of interface section 10,
+                                                            one swap boundary for all ports, and a commit during
+                                                            the copy refused without a swap
 Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot
 Timeout after an ECC loss         anon_timeout              the lost copy skipped once by the loss timer, no good
                                                             copy lost in a later pause longer than the timeout
@@ -679,7 +699,10 @@ The properties of the three newer proofs are the following.
   tag is never behind its expected number, it is being searched for once its
   predecessor is in or was declared lost (its pair is pending, or the release
   engine holds its number), and it is released within 12 cycles of that
-  point.
+  point. Every ECC check of the output (a cell word, link or free-list entry,
+  or a broken list) gives exactly one event two cycles later, and no word
+  check meets a list check in one cycle. The bound checker
+  ``jx_output_sva`` asserts the same event timing in every simulation.
 
 3.3 Assumptions
 ---------------

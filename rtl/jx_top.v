@@ -57,12 +57,15 @@ module jx_top (
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
   localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
+  localparam integer OB_ARMS = `JX_INJ_OB_ARMS;
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
-  localparam integer IB_CORR_W = `JX_IB_CORR_W;
-  localparam integer IB_UNCORR_W = `JX_IB_UNCORR_W;
-  localparam integer IB_FATAL_W = `JX_IB_FATAL_W;
-  localparam integer MB_CORR_W = `JX_MB_CORR_W;
-  localparam integer MB_UNCORR_W = `JX_MB_UNCORR_W;
+  localparam integer IB_CORR = `JX_IB_CORR_CHECKS;
+  localparam integer IB_UNCORR = `JX_IB_UNCORR_CHECKS;
+  localparam integer IB_FATAL = `JX_IB_FATAL_CHECKS;
+  localparam integer MB_CORR = `JX_MB_CORR_CHECKS;
+  localparam integer MB_UNCORR = `JX_MB_UNCORR_CHECKS;
+  localparam integer GT_CORR = `JX_GT_CORR_CHECKS;
+  localparam integer GT_UNCORR = `JX_GT_UNCORR_CHECKS;
 
   // ==========================================================================
   // Resets
@@ -120,20 +123,30 @@ module jx_top (
   // are still in reset in the cycle in which the gates open.
   wire [P-1:0] ingress_tready;
   wire [P-1:0] egress_tvalid;
+  wire [P-1:0] ingress_tvalid;
+  wire [P-1:0] egress_tready;
 
-  assign s_axis_tready = ingress_tready & ~{P{rst}};
-  assign m_axis_tvalid = egress_tvalid & ~{P{rst}};
+  assign s_axis_tready  = ingress_tready & ~{P{rst}};
+  assign m_axis_tvalid  = egress_tvalid & ~{P{rst}};
+
+  // The units run for one more edge after the pin gates close, so valid and
+  // ready into them are gated too, to keep them from taking a beat that the
+  // pins did not complete.
+  assign ingress_tvalid = s_axis_tvalid & ~{P{rst}};
+  assign egress_tready  = m_axis_tready & ~{P{rst}};
 
   // ==========================================================================
   // Interconnect
   // ==========================================================================
 
-  // Timing grid
+  // Timing grid, and the grid of the next cycle for the unit phase registers
   wire                        sc_start;
   wire [     `JX_PHASE_W-1:0] sc_phase;
   wire                        sc_second;
   wire                        slot_start;
   wire [  `JX_SC_COUNT_W-1:0] sc_count;
+  wire [     `JX_PHASE_W-1:0] sc_phase_next;
+  wire                        sc_second_next;
   wire                        slot_locked;
   wire                        slot_evt_misaligned;
   wire                        slot_evt_stretch;
@@ -176,8 +189,8 @@ module jx_top (
   wire                        gt_commit;
   wire                        gt_commit_busy;
   wire                        gt_init_busy;
-  wire [   `JX_GT_CORR_W-1:0] gt_ecc_corr;
-  wire [ `JX_GT_UNCORR_W-1:0] gt_ecc_uncorr;
+  wire [         GT_CORR-1:0] gt_corr_hit;
+  wire [       GT_UNCORR-1:0] gt_uncorr_hit;
 
   // Ingress to input buffer
   wire [               P-1:0] ib_free_valid;
@@ -280,21 +293,23 @@ module jx_top (
   wire [               P-1:0] out_evt_kill;
   wire [               P-1:0] out_evt_loss;
   wire [               P-1:0] out_evt_late;
-  wire [     P*IB_CORR_W-1:0] ib_ecc_corr;
-  wire [   P*IB_UNCORR_W-1:0] ib_ecc_uncorr;
-  wire [    P*IB_FATAL_W-1:0] ib_fatal;
-  wire [     P*MB_CORR_W-1:0] mb_ecc_corr;
-  wire [   P*MB_UNCORR_W-1:0] mb_ecc_uncorr;
+  wire [       P*IB_CORR-1:0] ib_corr_hit;
+  wire [     P*IB_UNCORR-1:0] ib_uncorr_hit;
+  wire [      P*IB_FATAL-1:0] ib_fatal_hit;
+  wire [       P*MB_CORR-1:0] mb_corr_hit;
+  wire [     P*MB_UNCORR-1:0] mb_uncorr_hit;
   wire [               P-1:0] mb_fatal;
   wire [               P-1:0] ob_ecc_corr;
   wire [               P-1:0] ob_ecc_uncorr;
   wire [               P-1:0] ob_fatal;
+  wire [               P-1:0] ob_list_broken;
   wire [P*`JX_CELL_CNT_W-1:0] mb_occupancy;
 
   // ECC injection
   wire                        inj_gt_arm;
   wire [     P*IB_ARRAYS-1:0] inj_ib_arm;
   wire [     P*MB_ARRAYS-1:0] inj_mb_arm;
+  wire [       P*OB_ARMS-1:0] inj_ob_live_arm;
   wire [     P*OB_ARRAYS-1:0] inj_ob_arm;
   wire [           PAT_W-1:0] inj_pattern;
 
@@ -313,6 +328,8 @@ module jx_top (
       .sc_second        (sc_second),
       .slot_start       (slot_start),
       .sc_count         (sc_count),
+      .sc_phase_next    (sc_phase_next),
+      .sc_second_next   (sc_second_next),
       .locked           (slot_locked),
       .evt_misaligned   (slot_evt_misaligned),
       .evt_stretch      (slot_evt_stretch)
@@ -364,7 +381,7 @@ module jx_top (
       .inj_gt_arm         (inj_gt_arm),
       .inj_ib_arm         (inj_ib_arm),
       .inj_mb_arm         (inj_mb_arm),
-      .inj_ob_arm         (inj_ob_arm),
+      .inj_ob_arm         (inj_ob_live_arm),
       .inj_pattern        (inj_pattern),
       .ing_evt_valid      (ing_evt_valid),
       .ing_evt_class      (ing_evt_class),
@@ -378,17 +395,18 @@ module jx_top (
       .out_evt_kill       (out_evt_kill),
       .out_evt_loss       (out_evt_loss),
       .out_evt_late       (out_evt_late),
-      .gt_ecc_corr        (gt_ecc_corr),
-      .gt_ecc_uncorr      (gt_ecc_uncorr),
-      .ib_ecc_corr        (ib_ecc_corr),
-      .ib_ecc_uncorr      (ib_ecc_uncorr),
-      .ib_fatal           (ib_fatal),
-      .mb_ecc_corr        (mb_ecc_corr),
-      .mb_ecc_uncorr      (mb_ecc_uncorr),
+      .gt_corr_hit        (gt_corr_hit),
+      .gt_uncorr_hit      (gt_uncorr_hit),
+      .ib_corr_hit        (ib_corr_hit),
+      .ib_uncorr_hit      (ib_uncorr_hit),
+      .ib_fatal_hit       (ib_fatal_hit),
+      .mb_corr_hit        (mb_corr_hit),
+      .mb_uncorr_hit      (mb_uncorr_hit),
       .mb_fatal           (mb_fatal),
       .ob_ecc_corr        (ob_ecc_corr),
       .ob_ecc_uncorr      (ob_ecc_uncorr),
       .ob_fatal           (ob_fatal),
+      .ob_list_broken     (ob_list_broken),
       .slot_locked        (slot_locked),
       .slot_evt_misaligned(slot_evt_misaligned),
       .slot_evt_stretch   (slot_evt_stretch),
@@ -401,8 +419,8 @@ module jx_top (
   jx_group_table u_group_table (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_GROUP_TABLE]),
-      .sc_start      (sc_start),
-      .slot_start    (slot_start),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
       .lk_group      (lk_group),
@@ -422,24 +440,25 @@ module jx_top (
       .init_busy     (gt_init_busy),
       .inj_arm       (inj_gt_arm),
       .inj_pattern   (inj_pattern),
-      .evt_ecc_corr  (gt_ecc_corr),
-      .evt_ecc_uncorr(gt_ecc_uncorr)
+      .evt_corr_hit  (gt_corr_hit),
+      .evt_uncorr_hit(gt_uncorr_hit)
   );
 
   jx_cong u_cong (
-      .clk       (clk),
-      .rst       (unit_rst_reg[RST_CONG]),
-      .sc_start  (sc_start),
-      .cfg_shift (cfg_cong_shift),
-      .adm_valid (ib_enq_valid),
-      .adm_class (ib_enq_class),
-      .adm_fanout(ib_enq_fanout),
-      .ret_valid (ib_ret_valid),
-      .ret_class (ib_ret_class),
-      .ret_fanout(ib_ret_fanout),
-      .dlv_valid (out_valid),
-      .dlv_class (out_class),
-      .cong_mask (cong_mask)
+      .clk           (clk),
+      .rst           (unit_rst_reg[RST_CONG]),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
+      .cfg_shift     (cfg_cong_shift),
+      .adm_valid     (ib_enq_valid),
+      .adm_class     (ib_enq_class),
+      .adm_fanout    (ib_enq_fanout),
+      .ret_valid     (ib_ret_valid),
+      .ret_class     (ib_ret_class),
+      .ret_fanout    (ib_ret_fanout),
+      .dlv_valid     (out_valid),
+      .dlv_class     (out_class),
+      .cong_mask     (cong_mask)
   );
 
   genvar gp;
@@ -450,7 +469,7 @@ module jx_top (
           .clk                (clk),
           .rst                (unit_rst_reg[RST_INGRESS+gp]),
           .s_axis_tdata       (s_axis_tdata[gp*`JX_AXI_W+:`JX_AXI_W]),
-          .s_axis_tvalid      (s_axis_tvalid[gp]),
+          .s_axis_tvalid      (ingress_tvalid[gp]),
           .s_axis_tready      (ingress_tready[gp]),
           .s_axis_tlast       (s_axis_tlast[gp]),
           .s_axis_tuser       (s_axis_tuser[gp]),
@@ -495,8 +514,8 @@ module jx_top (
       jx_ibm u_ibm (
           .clk           (clk),
           .rst           (unit_rst_reg[RST_IBM+gp]),
-          .sc_start      (sc_start),
-          .sc_phase      (sc_phase),
+          .sc_phase_next (sc_phase_next),
+          .sc_second_next(sc_second_next),
           .sc_count      (sc_count),
           .cfg_age_limit (cfg_age_limit),
           .free_valid    (ib_free_valid[gp]),
@@ -529,9 +548,9 @@ module jx_top (
           .rd_word_poison(ib_rd_poison[gp]),
           .inj_arm       (inj_ib_arm[gp*IB_ARRAYS+:IB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (ib_ecc_corr[gp*IB_CORR_W+:IB_CORR_W]),
-          .evt_ecc_uncorr(ib_ecc_uncorr[gp*IB_UNCORR_W+:IB_UNCORR_W]),
-          .evt_fatal     (ib_fatal[gp*IB_FATAL_W+:IB_FATAL_W])
+          .evt_corr_hit  (ib_corr_hit[gp*IB_CORR+:IB_CORR]),
+          .evt_uncorr_hit(ib_uncorr_hit[gp*IB_UNCORR+:IB_UNCORR]),
+          .evt_fatal_hit (ib_fatal_hit[gp*IB_FATAL+:IB_FATAL])
       );
 
     end
@@ -543,8 +562,8 @@ module jx_top (
   jx_copy_sel u_copy_sel (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_COPY_SEL]),
-      .sc_start      (sc_start),
-      .sc_phase      (sc_phase),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .cfg_age_enable(cfg_age_enable),
       .cfg_hold_limit(cfg_hold_limit),
       .enq_valid     (sel_enq_valid),
@@ -564,8 +583,8 @@ module jx_top (
   jx_alloc u_alloc (
       .clk           (clk),
       .rst           (unit_rst_reg[RST_ALLOC]),
-      .sc_start      (sc_start),
-      .sc_phase      (sc_phase),
+      .sc_phase_next (sc_phase_next),
+      .sc_second_next(sc_second_next),
       .dec_valid     (dec_valid),
       .dec_queue     (dec_queue),
       .dec_offset    (dec_offset),
@@ -593,8 +612,8 @@ module jx_top (
   jx_matcher u_matcher (
       .clk            (clk),
       .rst            (unit_rst_reg[RST_MATCHER]),
-      .sc_start       (sc_start),
-      .sc_phase       (sc_phase),
+      .sc_phase_next  (sc_phase_next),
+      .sc_second_next (sc_second_next),
       .cfg_class_limit(cfg_out_class_limit),
       .cp_valid       (cp_valid),
       .cp_output      (cp_output),
@@ -616,8 +635,8 @@ module jx_top (
       jx_mid_buf u_mid_buf (
           .clk           (clk),
           .rst           (unit_rst_reg[RST_MID_BUF+gm]),
-          .sc_start      (sc_start),
-          .sc_phase      (sc_phase),
+          .sc_phase_next (sc_phase_next),
+          .sc_second_next(sc_second_next),
           .cp_valid      (cp_valid[gm]),
           .cp_output     (cp_output[gm*PW+:PW]),
           .cp_class      (cp_class[gm]),
@@ -646,8 +665,8 @@ module jx_top (
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
           .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
           .inj_pattern   (inj_pattern),
-          .evt_ecc_corr  (mb_ecc_corr[gm*MB_CORR_W+:MB_CORR_W]),
-          .evt_ecc_uncorr(mb_ecc_uncorr[gm*MB_UNCORR_W+:MB_UNCORR_W]),
+          .evt_corr_hit  (mb_corr_hit[gm*MB_CORR+:MB_CORR]),
+          .evt_uncorr_hit(mb_uncorr_hit[gm*MB_UNCORR+:MB_UNCORR]),
           .evt_fatal     (mb_fatal[gm])
       );
     end
@@ -676,12 +695,19 @@ module jx_top (
   genvar go;
   generate
     for (go = 0; go < P; go = go + 1) begin : g_out
+      // Arm 1 (the descriptor array) does not exist in an output buffer
+      assign inj_ob_arm[go*OB_ARRAYS+:OB_ARRAYS] = {
+        inj_ob_live_arm[go*OB_ARMS+2],
+        inj_ob_live_arm[go*OB_ARMS+1],
+        1'b0,
+        inj_ob_live_arm[go*OB_ARMS]
+      };
 
       jx_output u_output (
           .clk             (clk),
           .rst             (unit_rst_reg[RST_OUTPUT+go]),
-          .sc_start        (sc_start),
-          .sc_phase        (sc_phase),
+          .sc_phase_next   (sc_phase_next),
+          .sc_second_next  (sc_second_next),
           .cfg_loss_timeout(cfg_loss_timeout),
           .in_valid        (out_valid[go]),
           .in_src          (out_src[go*PW+:PW]),
@@ -715,14 +741,15 @@ module jx_top (
           .evt_late        (out_evt_late[go]),
           .evt_ecc_corr    (ob_ecc_corr[go]),
           .evt_ecc_uncorr  (ob_ecc_uncorr[go]),
-          .evt_fatal       (ob_fatal[go])
+          .evt_fatal       (ob_fatal[go]),
+          .evt_list_broken (ob_list_broken[go])
       );
 
       jx_egress u_egress (
           .clk             (clk),
           .rst             (unit_rst_reg[RST_EGRESS+go]),
-          .slot_start      (slot_start),
-          .sc_phase        (sc_phase),
+          .sc_phase_next   (sc_phase_next),
+          .sc_second_next  (sc_second_next),
           .cfg_weight      (cfg_eg_weight[go*8+:8]),
           .cfg_credit_load (cfg_credit_load[go]),
           .cfg_credit_value(cfg_credit_value[go*16+:16]),
@@ -734,7 +761,7 @@ module jx_top (
           .ob_word_bad     (ob_word_bad[go]),
           .m_axis_tdata    (m_axis_tdata[go*`JX_AXI_W+:`JX_AXI_W]),
           .m_axis_tvalid   (egress_tvalid[go]),
-          .m_axis_tready   (m_axis_tready[go]),
+          .m_axis_tready   (egress_tready[go]),
           .m_axis_tlast    (m_axis_tlast[go]),
           .m_axis_tuser    (m_axis_tuser[go]),
           .credit_return   (credit_return[go*2+:2]),

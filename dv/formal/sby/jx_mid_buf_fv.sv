@@ -49,16 +49,20 @@ module jx_mid_buf_fv (
   wire                   first;
   wire [`JX_PHASE_W-1:0] phase;
   wire                   sc_start;
+  wire [`JX_PHASE_W-1:0] phase_next;
+  wire                   second_next;
 
   jx_fv_phase #(
       .START_IN_RESET(1)
   ) u_phase (
-      .clk     (clk),
-      .rst     (rst),
-      .stretch (stretch),
-      .first   (first),
-      .phase   (phase),
-      .sc_start(sc_start)
+      .clk        (clk),
+      .rst        (rst),
+      .stretch    (stretch),
+      .first      (first),
+      .phase      (phase),
+      .sc_start   (sc_start),
+      .phase_next (phase_next),
+      .second_next(second_next)
   );
 
   wire                  dl_valid;
@@ -72,15 +76,15 @@ module jx_mid_buf_fv (
   wire [        NQ-1:0] reserve_ok;
   wire [`JX_NUM_PORTS-1:0] head_ahead;
   wire [     CNT_W-1:0] occupancy;
-  wire [`JX_MB_CORR_W-1:0]   evt_ecc_corr;
-  wire [`JX_MB_UNCORR_W-1:0] evt_ecc_uncorr;
+  wire [`JX_MB_CORR_CHECKS-1:0]   evt_corr_hit;
+  wire [`JX_MB_UNCORR_CHECKS-1:0] evt_uncorr_hit;
   wire                  evt_fatal;
 
   jx_mid_buf u_dut (
       .clk           (clk),
       .rst           (rst),
-      .sc_start      (sc_start),
-      .sc_phase      (phase),
+      .sc_phase_next (phase_next),
+      .sc_second_next(second_next),
       .cp_valid      (cp_valid),
       .cp_output     (cp_output),
       .cp_class      (cp_class),
@@ -109,8 +113,8 @@ module jx_mid_buf_fv (
       .occupancy     (occupancy),
       .inj_arm    (inj_arm),
       .inj_pattern    (inj_pattern),
-      .evt_ecc_corr  (evt_ecc_corr),
-      .evt_ecc_uncorr(evt_ecc_uncorr),
+      .evt_corr_hit  (evt_corr_hit),
+      .evt_uncorr_hit(evt_uncorr_hit),
       .evt_fatal     (evt_fatal)
   );
 

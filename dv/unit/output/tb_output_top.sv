@@ -7,8 +7,8 @@
 module tb_output_top (
     input  wire                                clk,
     input  wire                                rst,
-    input  wire                                sc_start,
-    input  wire [             `JX_PHASE_W-1:0] sc_phase,
+    input  wire [             `JX_PHASE_W-1:0] sc_phase_next,
+    input  wire                                sc_second_next,
     input  wire [                        15:0] cfg_loss_timeout,
     input  wire                                in_valid,
     input  wire [              `JX_PORT_W-1:0] in_src,
@@ -42,7 +42,8 @@ module tb_output_top (
     output wire                                evt_late,
     output wire                                evt_ecc_corr,
     output wire                                evt_ecc_uncorr,
-    output wire                                evt_fatal
+    output wire                                evt_fatal,
+    output wire                                evt_list_broken
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -62,8 +63,8 @@ module tb_output_top (
   jx_output u_dut (
       .clk             (clk),
       .rst             (rst),
-      .sc_start        (sc_start),
-      .sc_phase        (sc_phase),
+      .sc_phase_next   (sc_phase_next),
+      .sc_second_next  (sc_second_next),
       .cfg_loss_timeout(cfg_loss_timeout),
       .in_valid        (in_valid),
       .in_src          (in_src),
@@ -97,7 +98,8 @@ module tb_output_top (
       .evt_late        (evt_late),
       .evt_ecc_corr    (evt_ecc_corr),
       .evt_ecc_uncorr  (evt_ecc_uncorr),
-      .evt_fatal       (evt_fatal)
+      .evt_fatal       (evt_fatal),
+      .evt_list_broken (evt_list_broken)
   );
 
 endmodule
