@@ -203,16 +203,40 @@ Port group             Driver  Output delay  Wire margin  Input delay  Receiver 
 core                   400     1,267         100          500          1,167
 =====================  ======  ============  ===========  ===========  ==============
 
-No unit input may drive a RAM address, a bank select, a decoder enable or a
-counter through logic. Such an input must be registered in the unit before it
-selects anything. In the first layout of the input buffer manager, the path
-from the ``sc_phase`` input through the bank select of the read word and the
-SEC-DED decoder into a counter missed setup by 327.6 ps after clock tree
-synthesis. Every unit therefore decodes its phase selects from a phase
-register of its own (``jx_sc_grid``), loaded from ``sc_phase_next`` and
-``sc_second_next``, the grid of the next cycle (section 13). The register
-gives ``sc_phase``, ``sc_start``, ``sc_second`` and ``slot_start`` from flops,
-equal in every cycle to the grid at the slot timer outputs.
+The timing grid never reaches a select through logic from a unit input. In
+the first layout of the input buffer manager, the path from the ``sc_phase``
+input through the bank select of the read word and the SEC-DED decoder into a
+counter missed setup by 327.6 ps after clock tree synthesis. Every unit
+therefore decodes its phase selects, the bank selects of its cell stores and
+the enables of its word checks from a phase register of its own
+(``jx_sc_grid``), loaded from ``sc_phase_next`` and ``sc_second_next``, the
+grid of the next cycle (section 13). The register gives ``sc_phase``,
+``sc_start``, ``sc_second`` and ``slot_start`` from flops, equal in every
+cycle to the grid at the slot timer outputs. The ECC check results leave
+each unit as one flag per check and are added in ``jx_ctrl`` (section 14), so
+no count sits behind a decoder.
+
+Other inputs still drive an address, an enable or a counter through a little
+logic, where a register would add a cycle that the interface or the pipeline
+does not have. These paths are timed against the receiver budget by ``make
+synth`` and are listed in the table below.
+
+===============  ====================================  ======================================  ==================================================
+Unit             Input                                 Drives                                  Reason
+===============  ====================================  ======================================  ==================================================
+jx_ibm           ``dec_valid``, ``dec_queue``          descriptor and link read in phase 0     the head is unlinked in the SC after its decision
+jx_ibm           free take, release, ``ibw`` words     free ring, skid FIFO counts             one-cycle handshakes with the ingress and output
+jx_mid_buf       ``gnt_*`` of the match                cell-store address in phase 0           one read per SC, in the SC of the grant
+jx_mid_buf       ``cp_valid``, ``cp_voq``              link write in phase 5, free list,       one write per SC, in the SC of the copy
+                                                       occupancy
+jx_output        ``in_valid``, ``in_class``            slot allocation, held and lost counts   a delivery is filed in the SC it arrives
+jx_copy_sel      ``enq_*``, ``mb_release``,            queue and buffer counts                 decision k+1 sees the state that decision k left
+                 ``alloc_unused``
+jx_matcher       ``cr_valid``, ``cr_class``            credit counts                           a return refills its slot in the next match
+jx_alloc         ``dec_queue``                         sequence counter enables                the copies are stamped in the SC of the decision
+jx_group_table   ``lk_group``, ``sw_group``            RAM address of the picked request       the lookup grant is registered, the group is not
+jx_egress        ``m_axis_tready``, ``credit_return``  beat and credit counts                  AXI handshake, and interface section 5.3
+===============  ====================================  ======================================  ==================================================
 
 Every unit output is driven by a flop, the corrected cell words of the input,
 middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
