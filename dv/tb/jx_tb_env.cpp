@@ -367,6 +367,7 @@ void Env::core_reset_assert() {
 
 // The line card abandons the cell on the wire and its queued cells
 void Env::drivers_abort() {
+  uint32_t held = 0;
   for (int p = 0; p < kPorts; ++p) {
     Driver& d = drivers_[p];
     for (Cell* cell : d.queue) {
@@ -374,6 +375,11 @@ void Env::drivers_abort() {
       --outstanding_;
     }
     d.queue.clear();
+    if (opt.hold_on_reset && d.current && d.valid) {
+      hold_cut(p);
+      held |= 1u << p;
+      continue;
+    }
     if (d.current) {
       d.current->state = CellState::kLost;
       --outstanding_;
@@ -381,9 +387,44 @@ void Env::drivers_abort() {
     d.current = nullptr;
     d.valid = false;
   }
-  s_valid_ = 0;
-  top_->s_axis_tvalid = 0;
+  s_valid_ &= held;
+  top_->s_axis_tvalid = s_valid_;
 }
+
+// The source keeps its beat valid through the reset. The switch has lost the
+// beats it took before, so the rest of the cell reaches the ingress as a
+// cell of its own, which ends early at the tlast of beat 7 (interface 4.3).
+void Env::hold_cut(int port) {
+  Driver& d = drivers_[port];
+  if (d.beat == 0) return;
+  Cell* cut = d.current;
+  cut->state = CellState::kLost;
+
+  std::unique_ptr<Cell> rest(new Cell);
+  rest->input = port;
+  rest->serial = ++serial_[port];
+  rest->prio = cut->prio;
+  rest->cls = cut->cls;
+  rest->fault = cut->fault == Fault::kTuser ? Fault::kTuser : Fault::kNone;
+  rest->beats = d.nbeats - d.beat;
+  rest->expect_drop = rest->beats == kBeats ? -1 : kDropLength;
+  rest->state = CellState::kSending;
+  const Beat& first = d.image[static_cast<size_t>(std::min<int>(d.beat, static_cast<int>(d.image.size()) - 1))];
+  for (int k = 0; k < 16; ++k) rest->header[k] = static_cast<uint8_t>(first[k / 4] >> (8 * (k % 4)));
+
+  d.image.erase(d.image.begin(), d.image.begin() + std::min<int>(d.beat, static_cast<int>(d.image.size()) - 1));
+  d.nbeats = rest->beats;
+  d.beat = 0;
+  d.current = rest.get();
+  cells_[(static_cast<uint64_t>(port) << 32) | rest->serial] = std::move(rest);
+}
+
+int Env::wire_beat(int port) const {
+  const Driver& d = drivers_[port];
+  return d.current && d.valid ? d.beat : -1;
+}
+
+Cell* Env::wire_cell(int port) const { return drivers_[port].current; }
 
 void Env::core_reset_release() {
   rst_n_ = true;
@@ -654,7 +695,9 @@ void Env::ingress_post() {
         last_progress_ = cycle_;
       }
     }
-    if (!rst_n_) continue;
+    // A source that holds its beat keeps it through a core reset
+    bool hold = opt.hold_on_reset && d.current && d.valid;
+    if (!rst_n_ && !hold) continue;
 
     // Hold a beat that was not taken
     if (d.current && d.valid && !((s_fire_ >> p) & 1u)) {
@@ -679,7 +722,7 @@ void Env::ingress_post() {
       }
     }
     if ((valid >> p) & 1u) {
-      const Beat& beat = d.image[static_cast<size_t>(std::min(d.beat, kBeats - 1))];
+      const Beat& beat = d.image[static_cast<size_t>(std::min(d.beat, static_cast<int>(d.image.size()) - 1))];
       for (int w = 0; w < kBeatWords; ++w) top_->s_axis_tdata[p * kBeatWords + w] = beat[w];
       if (d.beat == d.nbeats - 1) {
         last |= 1u << p;

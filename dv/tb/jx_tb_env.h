@@ -323,6 +323,7 @@ struct Options {
   bool check_decisions = true;   // compare decisions with the selector model
   bool check_model = true;       // compare copies and match with the switch model
   bool check_idle_credits = true;  // credits and VOQs back to empty at the end of the test
+  bool hold_on_reset = false;    // a source keeps its beat valid across a core reset
 };
 
 // ----------------------------------------------------------------------------
@@ -380,6 +381,9 @@ class Env {
   uint64_t outstanding() const { return outstanding_; }
   void drain(uint64_t limit);
   void pulse_slot_sync(int width);
+  // Beat on the ingress wire of a port and its cell, -1 and null when idle
+  int wire_beat(int port) const;
+  Cell* wire_cell(int port) const;
   // An admitted cell whose missing copies the test has matched with CNT_LOSS
   void write_off(Cell* cell);
   // One more cell at the port must leave with tuser, after an uncorrectable
@@ -517,6 +521,7 @@ class Env {
   void core_state_lost();
   void port_observe();
   void drivers_abort();
+  void hold_cut(int port);
   void check_xoff();
   int mask_sc(int phase) const;
   Cell* bad_frame_cell(int port, const std::vector<Beat>& beats);
