@@ -76,6 +76,13 @@ namespace tb {
 void test_stress_backpressure(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_sync.cpp
+namespace tb {
+void test_sync_pin_delay(Env& env);
+void test_sync_reset_high(Env& env);
+void test_core_reset_hold(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -984,6 +991,9 @@ const TestEntry kTests[] = {
     {"ecc_copy_corr", tb::test_ecc_copy_corr, 146},
     {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
     {"stress_backpressure", tb::test_stress_backpressure, 146},
+    {"sync_pin_delay", tb::test_sync_pin_delay, 148},
+    {"sync_reset_high", tb::test_sync_reset_high, 149},
+    {"core_reset_hold", tb::test_core_reset_hold, 150},
 };
 
 }  // namespace

@@ -25,6 +25,7 @@ TB_SRCS      += dv/tb/jx_tb_test_apb.cpp
 TB_SRCS      += dv/tb/jx_tb_test_ring.cpp
 TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
+TB_SRCS      += dv/tb/jx_tb_test_sync.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -51,6 +52,7 @@ TB_TESTS     += word_ecc_single word_ecc_double
 TB_TESTS     += core_reset_response group_ecc_rate ib_ring_laps
 TB_TESTS     += ecc_copy_corr ecc_same_cycle
 TB_TESTS     += stress_backpressure
+TB_TESTS     += sync_pin_delay sync_reset_high core_reset_hold
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
