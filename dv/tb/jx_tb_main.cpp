@@ -79,6 +79,7 @@ void test_stress_backpressure(Env& env);
 // Tests of jx_tb_test_sync.cpp
 namespace tb {
 void test_sync_pin_delay(Env& env);
+void test_sync_lock_first(Env& env);
 void test_sync_reset_high(Env& env);
 void test_core_reset_hold(Env& env);
 }  // namespace tb
@@ -992,6 +993,7 @@ const TestEntry kTests[] = {
     {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
     {"stress_backpressure", tb::test_stress_backpressure, 146},
     {"sync_pin_delay", tb::test_sync_pin_delay, 148},
+    {"sync_lock_first", tb::test_sync_lock_first, 151},
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
 };

@@ -27,6 +27,10 @@ constexpr uint64_t kEventLag    = 1;   // misaligned event after detection
 constexpr uint64_t kResetCycles = 100;
 constexpr uint64_t kReleaseEdge = 4;   // fourth edge with rst_n 1 (interface 12)
 
+constexpr uint64_t kExecuteEdges = 4;  // launch edge to the end of the execute cycle (interface 8.1)
+constexpr int      kFirstOffsetMin = -4;
+constexpr int      kFirstOffsetMax = 4;
+
 constexpr uint32_t kSlotLockReq = 1u << 0;
 constexpr uint32_t kStatusLocked = 1u << 0;
 
@@ -45,6 +49,12 @@ void run_to(Env& env, uint64_t edge) {
 
 void run_past(Env& env, uint64_t edge) {
   while (env.cycle() < edge) clk_step(env);
+}
+
+// Runs to just after the next rising pclk edge
+void align_pclk(Env& env) {
+  uint64_t edge = env.pcycle() + 1;
+  while (env.pcycle() < edge) env.step_edge();
 }
 
 // Slot position p of the cycle that starts at clk edge E, for a grid whose
@@ -263,6 +273,84 @@ void test_sync_pin_delay(Env& env) {
   origin = detect2 + kSlot;
   const int moved2 = grid.off_grid(origin, origin, env.cycle());
   env.expect(moved2 == 0, std::to_string(moved2) + " SC starts off the grid of the second lock");
+  env.sc_hook = nullptr;
+  env.final_checks();
+}
+
+// ----------------------------------------------------------------------------
+// First slot-sync edge that a lock request takes
+// ----------------------------------------------------------------------------
+// A write of lock_req takes effect at the clk edge W that ends its execute
+// cycle, the fourth clk edge after the pclk edge that launches it (interface
+// 8.1), and then waits for the next edge (interface 7.1). An edge detected in
+// the execute cycle or before it is an ordinary edge, and one detected after
+// the cycle that edge W starts is the lock edge. An edge detected in that
+// cycle, the cycle of the lock_req pulse, may be either, because the
+// specification does not say. Each trial launches the write on an idle
+// handshake with the grid locked, places one edge at offset o from W and
+// reads STATUS.locked once any stretch has ended. A request left waiting is
+// used up by a later edge before the next trial.
+void test_sync_lock_first(Env& env) {
+  GridLog grid;
+  grid.attach(env);
+  env.power_on_reset();
+  env.run(40);
+
+  auto lock_now = [&env](const std::string& what) {
+    env.pulse_slot_sync(kSyncWidth);
+    env.run(3 * kSlot);
+    uint32_t status = env.apb_read(kRegStatus);
+    env.expect((status & kStatusLocked) != 0, what + ": STATUS.locked not set by a later edge");
+  };
+  env.apb_write(kRegSlotCtrl, kSlotLockReq);
+  env.run(kSyncLead);
+  lock_now("first lock");
+
+  int wrong = 0;
+  for (int offset = kFirstOffsetMin; offset <= kFirstOffsetMax; ++offset) {
+    env.run(200);
+    align_pclk(env);
+    const uint64_t launch_pclk = env.pcycle() + 2;
+    env.apb_start(true, kRegSlotCtrl, kSlotLockReq);
+    while (env.pcycle() < launch_pclk - 1) env.step_edge();
+
+    // One pclk period holds six clk periods and a little more
+    const uint64_t predicted = env.cycle() + 6 + kExecuteEdges;
+    const uint64_t rise =
+        static_cast<uint64_t>(static_cast<int64_t>(predicted) + offset - static_cast<int64_t>(kDetectEdges));
+    uint64_t launch_clk = 0;
+    bool raised = false;
+    while (!raised || launch_clk == 0) {
+      if (env.cycle() > rise && !raised) throw TestFail("slot-sync rise passed before it was driven");
+      if (!raised && env.cycle() == rise) {
+        env.pulse_slot_sync(kSyncWidth);
+        raised = true;
+      }
+      if (launch_clk == 0 && env.pcycle() == launch_pclk) launch_clk = env.cycle();
+      if (!raised || launch_clk == 0) env.step_edge();
+    }
+    const uint64_t effect = launch_clk + kExecuteEdges;
+    const int64_t seen = static_cast<int64_t>(rise + kDetectEdges) - static_cast<int64_t>(effect);
+    env.apb_wait(400, "lock request");
+    env.run(3 * kSlot);
+    const bool taken = (env.apb_read(kRegStatus) & kStatusLocked) != 0;
+    const bool expected = seen > 0;
+    const bool checked = seen != 0;
+    std::printf("  write effect at edge %" PRIu64 ", detection at edge %" PRIu64
+                " (offset %+" PRId64 "): %s, expected %s\n",
+                effect, rise + kDetectEdges, seen, taken ? "taken as the lock edge" : "not taken",
+                checked ? (expected ? "taken" : "not taken") : "either");
+    if (checked && taken != expected) ++wrong;
+    env.expect(!checked || taken == expected, "edge detected " + std::to_string(seen) +
+                                                  " cycles after the write effect of lock_req was " +
+                                                  (taken ? "" : "not ") +
+                                                  "taken as the lock edge (interface 7.1, 8.1)");
+    if (!taken) {
+      env.run(kSyncLead);
+      lock_now("request left waiting");
+    }
+  }
+  std::printf("  trials with the wrong outcome: %d of %d checked\n", wrong, kFirstOffsetMax - kFirstOffsetMin);
   env.sc_hook = nullptr;
   env.final_checks();
 }

@@ -52,7 +52,7 @@ TB_TESTS     += word_ecc_single word_ecc_double
 TB_TESTS     += core_reset_response group_ecc_rate ib_ring_laps
 TB_TESTS     += ecc_copy_corr ecc_same_cycle
 TB_TESTS     += stress_backpressure
-TB_TESTS     += sync_pin_delay sync_reset_high core_reset_hold
+TB_TESTS     += sync_pin_delay sync_lock_first sync_reset_high core_reset_hold
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
