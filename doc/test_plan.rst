@@ -233,6 +233,24 @@ stress_backpressure   Every input kept two cells deep in unicast and multicast c
                       4 SCs, and one of four groups at a time rewritten and
                       committed while the others are looked up, for at least 36,000
                       cycles and 10 commits, then a full drain
+sync_pin_delay        Slot-sync edges on the free-running grid after a core reset,
+                      placed so that the detection delay of 3 cycles decides each
+                      outcome: p = 1 and 11 aligned, p = 2 and 10 counted in
+                      ``CNT_MISALIGN`` with interrupt bit 6 and ``irq`` 5 cycles
+                      after detection, then two locks whose next slot starts 12
+                      cycles after detection, after a stretch of ``p`` cycles
+sync_lock_first       A ``lock_req`` write and one slot-sync edge detected from 4
+                      cycles before to 4 cycles after the end of its execute cycle:
+                      edges detected up to the execute cycle are ordinary edges,
+                      and edges detected after the cycle that follows it lock
+sync_reset_high       ``slot_sync`` rising during a core reset, or high before it,
+                      and still high at the release: no misaligned event after the
+                      release, then a misaligned edge counted once the pin has fallen
+core_reset_hold       Every port cut in mid-cell by a core reset while its source
+                      holds the next beat valid: the rest of the cell dropped as
+                      LENGTH in ``CNT_DROP_ERR`` with interrupt bit 9, a whole cell
+                      admitted after a held beat 0, and no cell admitted before the
+                      reset delivered after it
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -333,6 +351,10 @@ AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` lo
                                                             gaps
 Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, misaligned edges counted,
                                   sync_lock_queued          automatic realignment, ``STATUS`` and counters
+Slot-sync pin timing              sync_pin_delay,           detection 3 cycles after the input rises, aligned and
+                                  sync_lock_first           misaligned edges decided by that delay, the next slot
+                                                            12 cycles after a lock edge, the first edge that a
+                                                            lock request takes
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
@@ -428,6 +450,11 @@ No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``
                                                             group-table initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
+Slot sync high at a core reset    sync_reset_high           no misaligned event after the release for a pin that
+                                                            rose during or before the reset
+Beat held across a core reset     core_reset_hold           the held beat starts a new cell after the reset, the
+                                                            rest of the cut cell dropped as LENGTH, no cell from
+                                                            before the reset delivered
 Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
 ================================  ========================  ======================================================
 
