@@ -27,11 +27,11 @@ constexpr uint64_t kEventLag    = 1;   // misaligned event after detection
 constexpr uint64_t kResetCycles = 100;
 constexpr uint64_t kReleaseEdge = 4;   // fourth edge with rst_n 1 (interface 12)
 
-constexpr uint64_t kExecuteEdges = 4;  // launch edge to the end of the execute cycle (interface 8.1)
+constexpr uint64_t kExecuteEdges   = 4;  // launch edge to the end of the execute cycle (interface 8.1)
 constexpr int      kFirstOffsetMin = -4;
 constexpr int      kFirstOffsetMax = 4;
 
-constexpr uint32_t kSlotLockReq = 1u << 0;
+constexpr uint32_t kSlotLockReq  = 1u << 0;
 constexpr uint32_t kStatusLocked = 1u << 0;
 
 constexpr int kPrioHigh = 7;
@@ -120,7 +120,7 @@ uint64_t core_reset(Env& env, const char* what) {
 
 // The first slot after the release starts at the expected edge
 void expect_sc0(Env& env, const GridLog& grid, uint64_t origin, const char* what) {
-  run_to(env, origin + 2);
+  run_past(env, origin + 2);
   uint64_t seen = grid.slot_at_or_after(origin - kReleaseEdge);
   std::printf("  %s: SC 0 expected at edge %" PRIu64 ", first slot start seen at edge %" PRIu64 "\n", what,
               origin, seen);
@@ -291,8 +291,6 @@ void test_sync_pin_delay(Env& env) {
 // reads STATUS.locked once any stretch has ended. A request left waiting is
 // used up by a later edge before the next trial.
 void test_sync_lock_first(Env& env) {
-  GridLog grid;
-  grid.attach(env);
   env.power_on_reset();
   env.run(40);
 
@@ -351,7 +349,6 @@ void test_sync_lock_first(Env& env) {
     }
   }
   std::printf("  trials with the wrong outcome: %d of %d checked\n", wrong, kFirstOffsetMax - kFirstOffsetMin);
-  env.sc_hook = nullptr;
   env.final_checks();
 }
 
