@@ -242,7 +242,8 @@ sync_pin_delay        Slot-sync edges on the free-running grid after a core rese
 sync_lock_first       A ``lock_req`` write and one slot-sync edge detected from 4
                       cycles before to 4 cycles after the end of its execute cycle:
                       edges detected up to the execute cycle are ordinary edges,
-                      and edges detected after the cycle that follows it lock
+                      counted when misaligned, and edges detected after the cycle
+                      that follows it lock without being counted
 sync_reset_high       ``slot_sync`` rising during a core reset, or high before it,
                       and still high at the release: no misaligned event after the
                       release, then a misaligned edge counted once the pin has fallen

@@ -95,6 +95,14 @@ struct GridLog {
     }
     return false;
   }
+  // Last slot start at or before the given edge, 0 if none
+  uint64_t slot_at_or_before(uint64_t edge) const {
+    uint64_t found = 0;
+    for (size_t k = 0; k < sc_edge.size(); ++k) {
+      if (sc_edge[k] <= edge && !second[k]) found = sc_edge[k];
+    }
+    return found;
+  }
   // SC starts that break the 6-cycle grid of a slot started at origin
   int off_grid(uint64_t origin, uint64_t from, uint64_t to) const {
     int bad = 0;
@@ -283,14 +291,17 @@ void test_sync_pin_delay(Env& env) {
 // A write of lock_req takes effect at the clk edge W that ends its execute
 // cycle, the fourth clk edge after the pclk edge that launches it (interface
 // 8.1), and then waits for the next edge (interface 7.1). An edge detected in
-// the execute cycle or before it is an ordinary edge, and one detected after
-// the cycle that edge W starts is the lock edge. An edge detected in that
-// cycle, the cycle of the lock_req pulse, may be either, because the
-// specification does not say. Each trial launches the write on an idle
-// handshake with the grid locked, places one edge at offset o from W and
-// reads STATUS.locked once any stretch has ended. A request left waiting is
-// used up by a later edge before the next trial.
+// the execute cycle or before it is an ordinary edge, counted when it is
+// misaligned, and one detected after the cycle that edge W starts is the lock
+// edge, never counted. An edge detected in that cycle, the cycle of the
+// lock_req pulse, may be either, because the specification does not say.
+// Each trial launches the write on an idle handshake with the grid locked,
+// places one edge at offset o from W and reads STATUS.locked once any stretch
+// has ended. A request left waiting is used up by a later edge before the
+// next trial.
 void test_sync_lock_first(Env& env) {
+  GridLog grid;
+  grid.attach(env);
   env.power_on_reset();
   env.run(40);
 
@@ -306,6 +317,8 @@ void test_sync_lock_first(Env& env) {
 
   int wrong = 0;
   for (int offset = kFirstOffsetMin; offset <= kFirstOffsetMax; ++offset) {
+    env.run(200);
+    const uint32_t count_before = env.apb_read(kRegCntMisalign);
     env.run(200);
     align_pclk(env);
     const uint64_t launch_pclk = env.pcycle() + 2;
@@ -332,13 +345,21 @@ void test_sync_lock_first(Env& env) {
     env.apb_wait(400, "lock request");
     env.run(3 * kSlot);
     const bool taken = (env.apb_read(kRegStatus) & kStatusLocked) != 0;
+    const uint32_t counted = env.apb_read(kRegCntMisalign) - count_before;
+    const uint64_t detect = rise + kDetectEdges;
+    const int p = static_cast<int>(detect - grid.slot_at_or_before(detect));
     const bool expected = seen > 0;
     const bool checked = seen != 0;
+    const uint32_t count_expected = taken || aligned(p) ? 0u : 1u;
     std::printf("  write effect at edge %" PRIu64 ", detection at edge %" PRIu64
-                " (offset %+" PRId64 "): %s, expected %s\n",
-                effect, rise + kDetectEdges, seen, taken ? "taken as the lock edge" : "not taken",
-                checked ? (expected ? "taken" : "not taken") : "either");
-    if (checked && taken != expected) ++wrong;
+                " (offset %+" PRId64 ", p = %d): %s, expected %s, CNT_MISALIGN rose by %u (expected %u)\n",
+                effect, detect, seen, p, taken ? "taken as the lock edge" : "not taken",
+                checked ? (expected ? "taken" : "not taken") : "either", counted, count_expected);
+    if ((checked && taken != expected) || counted != count_expected) ++wrong;
+    env.expect(counted == count_expected, "edge at p = " + std::to_string(p) + ", offset " + std::to_string(seen) +
+                                              " from the write effect of lock_req: CNT_MISALIGN rose by " +
+                                              std::to_string(counted) + ", expected " +
+                                              std::to_string(count_expected) + " (interface 7.1, 7.2)");
     env.expect(!checked || taken == expected, "edge detected " + std::to_string(seen) +
                                                   " cycles after the write effect of lock_req was " +
                                                   (taken ? "" : "not ") +
@@ -348,7 +369,8 @@ void test_sync_lock_first(Env& env) {
       lock_now("request left waiting");
     }
   }
-  std::printf("  trials with the wrong outcome: %d of %d checked\n", wrong, kFirstOffsetMax - kFirstOffsetMin);
+  std::printf("  trials with a wrong outcome: %d of %d\n", wrong, kFirstOffsetMax - kFirstOffsetMin + 1);
+  env.sc_hook = nullptr;
   env.final_checks();
 }
 
