@@ -62,7 +62,10 @@ The top-level ports of ``jx_top`` are listed in the table below. Per-port
 buses are packed, so element ``k`` of a bus of width ``W`` is
 ``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
 core-domain ports are synchronous to the rising edge of ``clk``, and all APB
-ports to the rising edge of ``pclk``. Widths are given for 16 ports.
+ports to the rising edge of ``pclk``. ``prdata``, ``pready`` and ``pslverr``
+change half a ``pclk`` period after that edge, from registers on the falling
+edge, so ``pclk`` must have a duty cycle of 40% to 60%. Widths are given for
+16 ports.
 
 ==================  =====  =========  ======  ===============  ===================================================
 Port                Dir    Width      Domain  Timing           Description
@@ -695,10 +698,11 @@ Address  Register            Bits   Access  Reset  Counts
 The group table and every input or middle buffer add one for every error
 that they find, also when they find several in the same cycle. The group
 table can find up to three in a cycle, in two lookups and a software read.
-The uncorrectable and fatal errors of a buffer are separate errors. Each
-output buffer adds at most one per cycle to each ECC counter. An
+The uncorrectable and fatal errors of a buffer are separate errors. An
+output buffer adds at most one per cycle to ``CNT_ECC_CORR``. An
 uncorrectable list entry of an output buffer raises both its uncorrectable and
-its fatal event, and it adds one.
+its fatal event, and it adds one. A broken output list (section 9.2) adds one
+more, also when it is found in the same cycle as an uncorrectable entry.
 
 9.5 Per-port configuration
 --------------------------
@@ -834,8 +838,8 @@ credit load and a first beat in one cycle                   the first beat is pr
 credit load while returns are owed                          every later pulse adds one to the loaded count
                                                             (section 5.3)
 W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
-ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
-                                                            event chosen by the rule of section 9.3
+ECC events of several sources in one cycle                  each counter adds one per error as section 9.4 states,
+                                                            ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
                                                             the order within one (input, class) is kept

@@ -64,7 +64,8 @@ module jx_output (
     output wire                         evt_late,
     output wire                         evt_ecc_corr,
     output wire                         evt_ecc_uncorr,
-    output wire                         evt_fatal
+    output wire                         evt_fatal,
+    output wire                         evt_list_broken
 );
 
   // --------------------------------------------------------------------------
@@ -213,9 +214,15 @@ module jx_output (
 
   localparam [ARRAYS-1:0] ARMS_KEPT = ~({{(ARRAYS - 1) {1'b0}}, 1'b1} << `JX_INJ_DESC);
 
+  // The next values of registers that clear their own bits are kept as nets
+  // of their own, so that synthesis applies the reset after them and a
+  // netlist simulation from X sees the reset.
+  (* keep *)
+  wire [ARRAYS-1:0] inj_armed_next = (inj_arm | (inj_armed_reg & ~inj_write)) & ARMS_KEPT;
+
   always @(posedge clk) begin
     if (rst) inj_armed_reg <= {ARRAYS{1'b0}};
-    else inj_armed_reg <= (inj_arm | (inj_armed_reg & ~inj_write)) & ARMS_KEPT;
+    else inj_armed_reg <= inj_armed_next;
   end
 
   // Read data
@@ -236,9 +243,10 @@ module jx_output (
 
   // Corrected word out
   // The decode after the late macro clock takes most of a cycle, so the word
-  // is registered before it leaves.
+  // and its check results are registered before they leave.
   reg                  eg_valid_reg;
   reg                  eg_bad_reg;
+  reg                  eg_corr_reg;
   reg [`JX_DATA_W-1:0] eg_word_reg;
 
   always @(posedge clk) begin
@@ -253,6 +261,7 @@ module jx_output (
 
   always @(posedge clk) begin
     eg_word_reg <= rd_fixed[`JX_DATA_W-1:0];
+    eg_corr_reg <= rd_corr;
   end
 
   assign eg_word_valid = eg_valid_reg;
@@ -446,13 +455,20 @@ module jx_output (
 
   integer tr;
   always @(posedge clk) begin
-    for (tr = 0; tr < PAIRS; tr = tr + 1) begin
-      if (rst || !timer_run[tr] || step[tr]) begin
+    if (rst) begin
+      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
         timer_reg[tr]  <= {TIMER_W{1'b0}};
         expire_reg[tr] <= 1'b0;
-      end else begin
-        if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
-        expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
+      end
+    end else begin
+      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
+        if (!timer_run[tr] || step[tr]) begin
+          timer_reg[tr]  <= {TIMER_W{1'b0}};
+          expire_reg[tr] <= 1'b0;
+        end else begin
+          if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
+          expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
+        end
       end
     end
   end
@@ -460,6 +476,14 @@ module jx_output (
   // ==========================================================================
   // Resequencer state
   // ==========================================================================
+  (* keep *)
+  reg [CELLS-1:0] tag_valid_next;
+
+  always @(*) begin
+    tag_valid_next = tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
+    if (file_hold) tag_valid_next[slot_cur_reg] = 1'b1;
+  end
+
   integer ei;
   always @(posedge clk) begin
     if (rst) begin
@@ -480,11 +504,8 @@ module jx_output (
       if (file_inorder || file_hold) pend_reg[arr_pair] <= 1'b1;
 
       // Tags
-      tag_valid_reg <= tag_valid_reg & ~(release_fire ? s2_hit_reg : {CELLS{1'b0}});
-      if (file_hold) begin
-        tag_valid_reg[slot_cur_reg] <= 1'b1;
-        held_count_reg[arr_pair]    <= held_count_reg[arr_pair] + 1'b1;
-      end
+      tag_valid_reg <= tag_valid_next;
+      if (file_hold) held_count_reg[arr_pair] <= held_count_reg[arr_pair] + 1'b1;
       if (release_fire) held_count_reg[s2_pair_reg] <= held_count_reg[s2_pair_reg] - 1'b1;
 
       // Lost-copy counts per pair, an anonymous token still names its input
@@ -592,6 +613,7 @@ module jx_output (
   reg evt_corr_reg;
   reg evt_uncorr_reg;
   reg evt_fatal_reg;
+  reg evt_broken_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -615,14 +637,11 @@ module jx_output (
 
   always @(posedge clk) begin
     if (rst) begin
-      cr_valid_reg   <= 1'b0;
-      cr_class_reg   <= 1'b0;
-      evt_kill_reg   <= 1'b0;
-      evt_loss_reg   <= 1'b0;
-      evt_late_reg   <= 1'b0;
-      evt_corr_reg   <= 1'b0;
-      evt_uncorr_reg <= 1'b0;
-      evt_fatal_reg  <= 1'b0;
+      cr_valid_reg <= 1'b0;
+      cr_class_reg <= 1'b0;
+      evt_kill_reg <= 1'b0;
+      evt_loss_reg <= 1'b0;
+      evt_late_reg <= 1'b0;
     end else begin
       // Filing, reads and token releases never free in the same cycle
       cr_valid_reg <= free_valid;
@@ -630,22 +649,56 @@ module jx_output (
       else if (token_free) cr_class_reg <= s2_pair_reg[PAIR_W-1];
       else cr_class_reg <= rd_class_reg;
 
-      evt_kill_reg   <= file && copy_kill && !desc_anon_reg;
-      evt_loss_reg   <= fire_any;
-      evt_late_reg   <= file_late;
-      evt_corr_reg   <= (rd_pipe_valid_reg && rd_corr) || list_corr;
-      evt_uncorr_reg <= (rd_pipe_valid_reg && rd_uncorr) || list_uncorr;
-      evt_fatal_reg  <= (alloc && !alloc_ready) || (eg_req && !pop_en) || list_uncorr;
+      evt_kill_reg <= file && copy_kill && !desc_anon_reg;
+      evt_loss_reg <= fire_any;
+      evt_late_reg <= file_late;
     end
   end
 
-  assign cr_valid       = cr_valid_reg;
-  assign cr_class       = cr_class_reg;
-  assign evt_kill       = evt_kill_reg;
-  assign evt_loss       = evt_loss_reg;
-  assign evt_late       = evt_late_reg;
-  assign evt_ecc_corr   = evt_corr_reg;
-  assign evt_ecc_uncorr = evt_uncorr_reg;
-  assign evt_fatal      = evt_fatal_reg;
+  // ==========================================================================
+  // ECC events
+  // ==========================================================================
+  // The word check results are registered with the corrected word, which
+  // keeps the bank multiplexer and decoder off the event flops. The list
+  // checks take the same extra cycle, so the events keep their order and
+  // every check still has a cycle of its own.
+  //
+  // An entry error and a broken list can be found in the same cycle, in
+  // phase 0 or 5. The broken list is then a second error, so it has an event
+  // of its own beside the shared fatal event.
+  reg list_corr_reg;
+  reg list_uncorr_reg;
+  reg list_broken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      list_corr_reg   <= 1'b0;
+      list_uncorr_reg <= 1'b0;
+      list_broken_reg <= 1'b0;
+      evt_corr_reg    <= 1'b0;
+      evt_uncorr_reg  <= 1'b0;
+      evt_fatal_reg   <= 1'b0;
+      evt_broken_reg  <= 1'b0;
+    end else begin
+      list_corr_reg   <= list_corr;
+      list_uncorr_reg <= list_uncorr;
+      list_broken_reg <= (alloc && !alloc_ready) || (eg_req && !pop_en);
+
+      evt_corr_reg    <= (eg_valid_reg && eg_corr_reg) || list_corr_reg;
+      evt_uncorr_reg  <= eg_bad_reg || list_uncorr_reg;
+      evt_fatal_reg   <= list_broken_reg || list_uncorr_reg;
+      evt_broken_reg  <= list_broken_reg;
+    end
+  end
+
+  assign cr_valid        = cr_valid_reg;
+  assign cr_class        = cr_class_reg;
+  assign evt_kill        = evt_kill_reg;
+  assign evt_loss        = evt_loss_reg;
+  assign evt_late        = evt_late_reg;
+  assign evt_ecc_corr    = evt_corr_reg;
+  assign evt_ecc_uncorr  = evt_uncorr_reg;
+  assign evt_fatal       = evt_fatal_reg;
+  assign evt_list_broken = evt_broken_reg;
 
 endmodule
