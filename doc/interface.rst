@@ -411,12 +411,14 @@ The slot grid runs free from reset. The first cycle after a core reset starts
 SC 0, which is the first SC of a slot. ``slot_sync`` aligns the grid of this
 switch with the other fabric planes.
 
-``slot_sync`` passes a two-flop synchronizer and a rising-edge detector, so an
-edge is seen 2 to 3 cycles after the input rises. The input must stay high for
-more than one ``clk`` cycle and low for more than one ``clk`` cycle. The
-position of a detected edge is ``p = 6 * second + phase`` in the detection
-cycle, where ``second`` is 1 in the second SC of a slot and ``phase`` is the
-cycle within the SC (0 to 5). An edge is aligned when ``p`` is 11, 0 or 1.
+``slot_sync`` passes a two-flop synchronizer, a rising-edge detector and the
+output stage of the slot timer. The detection cycle of an edge is the cycle in
+which the grid seen by the units shows it, 3 to 4 cycles after the input
+rises. The input must stay high for more than one ``clk`` cycle and low for
+more than one ``clk`` cycle. The position of a detected edge is
+``p = 6 * second + phase`` in the detection cycle, where ``second`` is 1 in
+the second SC of a slot and ``phase`` is the cycle within the SC (0 to 5). An
+edge is aligned when ``p`` is 11, 0 or 1.
 
 7.1 Lock
 --------
@@ -620,7 +622,10 @@ Id               Source or target
 
 Every error is reported once, by the source whose RAM holds it. The words of
 a cell poisoned by an uncorrectable word at its input buffer are therefore
-not reported again by the middle buffer that holds its copy.
+not reported again by the middle buffer that holds its copy. The poison mark
+travels in the copy's descriptor, so if that descriptor is also
+uncorrectable, the middle buffer cannot tell the poisoned words from its own
+errors and reports them again.
 
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
 cycle, or one source reports several errors, the log keeps a fatal event over
@@ -793,21 +798,25 @@ either the whole old table or the whole new one. The switch then copies the
 new active bank into the new shadow, so the shadow again holds the active
 contents.
 
-The swap boundary is the first SC boundary after the commit reaches the core.
-It falls after the setup cycle of the ``GT_COMMIT`` write and at most one SC
-after the cycle in which ``pready`` of that write is sampled, unless a
-stretch lies between them. Each multicast cell is looked up once, after its
-first beat is accepted and before its verdict cycle ``D`` (section 4.4), and
-the lookups of one port are made in the order of its cells. A lookup made
+The swap boundary is the first SC boundary after the commit write reaches
+the core, which happens before the core acknowledges the access. It falls
+after the ``pclk`` edge that starts the setup cycle of the ``GT_COMMIT``
+write and at most one SC after the ``pclk`` edge that samples ``pready`` of
+that write, unless a stretch lies between them. Each multicast cell is
+looked up once, after its first beat is accepted and before its verdict cycle
+``D`` (section 4.4), and the lookups of one port are made in the order of its
+cells. A lookup made
 before the swap boundary reads the old bitmap, and one made at or after it
 reads the new bitmap. So for a committed rewrite of a group:
 
 - a cell whose verdict cycle is before the setup cycle of the commit write
   has the old fanout,
-- a cell whose first beat is accepted at least one SC after ``pready`` of the
-  commit write has the new fanout,
+- a cell whose first beat is accepted at least one SC after the ``pclk`` edge
+  that samples ``pready`` of the commit write has the new fanout,
 - every cell in between has the whole old or the whole new fanout, and once
-  a cell of a port has the new fanout every later cell of that port has it. ``STATUS.commit_busy`` is 1 from the commit write until that copy
+  a cell of a port has the new fanout every later cell of that port has it.
+
+``STATUS.commit_busy`` is 1 from the commit write until that copy
 ends. The shadow cannot be written and no commit is taken while the copy or
 the initialization runs (section 8.2), because the copy would overwrite the
 write. Software waits for ``STATUS[2:1]`` to read 0 before it writes the
@@ -854,9 +863,15 @@ No port accepts a transfer while the logic behind it is in reset. When
 from the second ``clk`` edge at which ``rst_n`` is 0 to the fourth ``clk``
 edge at which it is 1 again, and the cycle after that edge is the first cycle
 of SC 0. ``s_axis_tready`` and ``m_axis_tvalid`` are 0 from
-the moment ``rst_n`` falls until the core domain has left reset. While the
+the moment ``rst_n`` falls until the core domain has left reset.
+``s_axis_tvalid`` and ``m_axis_tready`` are ignored over the same interval, so
+no beat is taken, sent or counted at a ``clk`` edge at which the port shows
+``s_axis_tready`` or ``m_axis_tvalid`` as 0. While the
 core domain is in reset ``xoff`` and ``irq`` are 0, ``credit_return`` and
-``slot_sync`` are ignored, and APB accesses fail. ``xoff`` and ``irq`` fall
+``slot_sync`` are ignored, and APB accesses fail. An edge of ``slot_sync`` is
+detected only after the input has been sampled low after the reset, so an
+input that is high when the reset ends gives no edge until it falls and
+rises again. ``xoff`` and ``irq`` fall
 at edge ``A`` of section 12.1, so they keep their level while ``clk`` is
 stopped. While the APB domain is in reset ``pready``, ``pslverr`` and
 ``prdata`` stay 0.
