@@ -377,12 +377,13 @@ void test_sync_lock_first(Env& env) {
 // ----------------------------------------------------------------------------
 // Slot sync high across the end of a core reset
 // ----------------------------------------------------------------------------
-// slot_sync is ignored while the core is in reset (interface 12), so a pin
-// that rose during the reset, or before it, and is still high at the
-// release has no edge after it. Three cases: the pin rises just after rst_n
-// falls, 10 cycles before rst_n rises, and before the reset. None may give a
-// misaligned event. A rise after the pin has fallen is then counted, so the
-// detector still works.
+// slot_sync is ignored while the core is in reset, and an input that is high
+// when the reset ends gives no edge until it falls and rises again (interface
+// 12). The core leaves reset at the fourth clk edge with rst_n 1. Four cases:
+// the pin rises just after rst_n falls, 10 cycles before rst_n rises, before
+// the reset, and just after the second edge with rst_n 1, so that it is high
+// at the third and fourth. None may give a misaligned event. A rise after
+// the pin has fallen is then counted, so the detector still works.
 void test_sync_reset_high(Env& env) {
   GridLog grid;
   grid.attach(env);
@@ -391,33 +392,33 @@ void test_sync_reset_high(Env& env) {
 
   struct Case {
     const char* what;
-    int rise_from_assert;  // clk cycles from rst_n falling, negative before it
+    int64_t rise;  // clk edge of the rise, counted from the release of rst_n
   };
+  const int64_t reset = static_cast<int64_t>(kResetCycles);
   const Case cases[] = {
-      {"rise just after rst_n falls", 0},
-      {"rise 10 cycles before rst_n rises", static_cast<int>(kResetCycles) - 10},
-      {"high before the reset", -30},
+      {"rise just after rst_n falls", -reset},
+      {"rise 10 cycles before rst_n rises", -10},
+      {"high before the reset", -reset - 30},
+      {"rise 2 cycles before the reset ends", static_cast<int64_t>(kReleaseEdge) - 2},
   };
-  const uint64_t high_after = 60;
+  const int case_count = static_cast<int>(sizeof(cases) / sizeof(cases[0]));
+  const int64_t high_after = 60;
   int failures = 0;
   for (const Case& c : cases) {
     const uint64_t stretched = env.sc_stretched;
-    const int width = static_cast<int>(kResetCycles) - c.rise_from_assert + static_cast<int>(high_after);
-    if (c.rise_from_assert < 0) {
-      env.pulse_slot_sync(width);
-      env.run(static_cast<uint64_t>(-c.rise_from_assert));
+    const int64_t now = static_cast<int64_t>(env.cycle());
+    const int64_t release = now + 40 + reset;
+    const int64_t fall = release - reset;
+    const int64_t rise = release + c.rise;
+    for (int64_t edge = now; edge < release + high_after; ++edge) {
+      if (edge == fall) env.core_reset_assert();
+      if (edge == rise) env.pulse_slot_sync(static_cast<int>(release + high_after - rise));
+      if (edge == release) env.core_reset_release();
+      clk_step(env);
     }
-    env.core_reset_assert();
-    if (c.rise_from_assert >= 0) {
-      env.run(static_cast<uint64_t>(c.rise_from_assert));
-      env.pulse_slot_sync(width);
-    }
-    env.run(kResetCycles - static_cast<uint64_t>(c.rise_from_assert > 0 ? c.rise_from_assert : 0));
-    const uint64_t release = env.cycle();
-    env.core_reset_release();
-    const uint64_t origin = release + kReleaseEdge;
+    const uint64_t origin = static_cast<uint64_t>(release) + kReleaseEdge;
     expect_sc0(env, grid, origin, c.what);
-    env.run(high_after + 40);
+    env.run(40);
 
     const uint32_t count = env.apb_read(kRegCntMisalign);
     const uint32_t status = env.apb_read(kRegIntStatus);
@@ -433,14 +434,14 @@ void test_sync_reset_high(Env& env) {
     env.expect(moved == 0, id + std::to_string(moved) + " SC starts off the grid of the core reset");
 
     // A real edge afterwards, at p = 6, is counted
-    const uint64_t rise = rise_at(env, origin, kSc);
+    const uint64_t edge = rise_at(env, origin, kSc);
     env.run(40);
     const uint32_t after = env.apb_read(kRegCntMisalign);
-    std::printf("    misaligned edge after the pin fell: rise after edge %" PRIu64 ", CNT_MISALIGN %u\n", rise,
+    std::printf("    misaligned edge after the pin fell: rise after edge %" PRIu64 ", CNT_MISALIGN %u\n", edge,
                 after);
     env.expect(after == count + 1, id + "a misaligned edge after the release is not counted");
   }
-  std::printf("  cases with a misaligned event after the release: %d of 3\n", failures);
+  std::printf("  cases with a misaligned event after the release: %d of %d\n", failures, case_count);
   env.sc_hook = nullptr;
   env.final_checks();
 }
