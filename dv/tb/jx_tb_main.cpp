@@ -77,6 +77,14 @@ namespace tb {
 void test_stress_backpressure(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_sync.cpp
+namespace tb {
+void test_sync_pin_delay(Env& env);
+void test_sync_lock_first(Env& env);
+void test_sync_reset_high(Env& env);
+void test_core_reset_hold(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_swap.cpp
 namespace tb {
 void test_group_swap(Env& env);
@@ -1043,6 +1051,10 @@ const TestEntry kTests[] = {
     {"ecc_copy_corr", tb::test_ecc_copy_corr, 146},
     {"ecc_same_cycle", tb::test_ecc_same_cycle, 147},
     {"stress_backpressure", tb::test_stress_backpressure, 146},
+    {"sync_pin_delay", tb::test_sync_pin_delay, 148},
+    {"sync_lock_first", tb::test_sync_lock_first, 151},
+    {"sync_reset_high", tb::test_sync_reset_high, 149},
+    {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
 };
 
