@@ -127,8 +127,10 @@ module jx_slot_timer (
   assign in_idle       = (phase_reg == PHASE_IDLE);
   assign pulse_seen    = sync_pulse & ~in_idle & ~pending_reg;
   assign pos_aligned   = (pos == {POS_W{1'b0}}) | (pos == POS_LATE) | (pos == POS_EARLY);
-  assign lock_pulse    = pulse_seen & armed_reg;
-  assign checked_pulse = pulse_seen & ~armed_reg;
+  // The grid state runs a cycle ahead, so an edge seen with the request is
+  // already the first edge after it at the outputs.
+  assign lock_pulse    = pulse_seen & (armed_reg | cfg_lock_req);
+  assign checked_pulse = pulse_seen & ~(armed_reg | cfg_lock_req);
   assign miss_pulse    = checked_pulse & ~pos_aligned;
   assign miss_run_inc  = {1'b0, miss_run_reg} + 1'b1;
   assign realign_due   = cfg_auto_realign & (miss_run_inc >= {1'b0, cfg_realign_count});
@@ -157,6 +159,14 @@ module jx_slot_timer (
     stretch_next     = 1'b0;
     lock_on_end_next = lock_on_end_reg;
 
+    // Lock request restarts the lock
+    if (cfg_lock_req) begin
+      armed_next       = 1'b1;
+      locked_next      = 1'b0;
+      lock_on_end_next = 1'b0;
+      miss_run_next    = {REALIGN_W{1'b0}};
+    end
+
     // Pulse classification
     if (lock_pulse) begin
       armed_next    = 1'b0;
@@ -167,14 +177,6 @@ module jx_slot_timer (
       else if (miss_run_reg != {REALIGN_W{1'b1}}) miss_run_next = miss_run_inc[REALIGN_W-1:0];
     end
     if (realign_now) lock_on_end_next = 1'b1;
-
-    // Lock request restarts the lock
-    if (cfg_lock_req) begin
-      armed_next       = 1'b1;
-      locked_next      = 1'b0;
-      lock_on_end_next = 1'b0;
-      miss_run_next    = {REALIGN_W{1'b0}};
-    end
 
     // Phase walk
     if (phase_reg == PHASE_LAST) begin

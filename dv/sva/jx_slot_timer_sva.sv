@@ -24,7 +24,9 @@ module jx_slot_timer_sva (
     input wire                      locked,
     input wire                      evt_misaligned,
     input wire                      evt_stretch,
-    input wire [               3:0] idle_left_reg
+    input wire [               3:0] idle_left_reg,
+    input wire                      lock_pulse,
+    input wire                      lock_now
 );
 
   localparam logic [`JX_PHASE_W-1:0] PHASE_IDLE = 3'd6;
@@ -109,9 +111,15 @@ module jx_slot_timer_sva (
   a_misaligned_pulse :
   assert property (@(posedge clk) disable iff (rst) evt_misaligned |=> !evt_misaligned);
 
-  // The status passes the output stage, so it clears in the second cycle
+  // The status passes the output stage, so it clears in the second cycle,
+  // unless an edge at position 0 locks at once with the request
   a_lock_clear :
-  assert property (@(posedge clk) disable iff (rst) cfg_lock_req |=> ##1 !locked);
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_lock_req && !(lock_pulse && !lock_now) |=> ##1 !locked);
+
+  a_lock_with_request :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_lock_req && lock_pulse && !lock_now |=> ##1 locked);
 
 endmodule
 
@@ -132,5 +140,7 @@ bind jx_slot_timer jx_slot_timer_sva u_sva (
     .locked           (locked),
     .evt_misaligned   (evt_misaligned),
     .evt_stretch      (evt_stretch),
-    .idle_left_reg    (idle_left_reg)
+    .idle_left_reg    (idle_left_reg),
+    .lock_pulse       (lock_pulse),
+    .lock_now         (lock_now)
 );
