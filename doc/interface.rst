@@ -888,6 +888,10 @@ to their reset values. After the reset the following holds.
 - Every egress credit count is 0 until software loads ``EG_CREDIT``.
 - A cell in flight at an egress port is cut off. The port then sends the
   closing beat of section 5.4 before its first cell.
+- A cell in flight at an ingress port is cut off as well. The first beat that
+  the port accepts after the reset starts a new cell, so the rest of a cut
+  cell whose source holds its next beat is dropped as LENGTH (section 4.3),
+  and a source that holds beat 0 of a whole cell has that cell admitted.
 - The slot grid restarts at SC 0 and is not locked.
 - Sequence numbers restart at 0 on every (input, output, class).
 
