@@ -102,9 +102,10 @@ it from its own write data.
 2.1 Grid
 --------
 
-One slot is 12 cycles and holds two SCs of 6 cycles. The slot timer drives
-``sc_start`` in the first cycle of every SC and ``sc_phase`` (0 to 5) in every
-cycle. ``sc_second`` is 1 in the second SC of a slot, ``slot_start`` is
+One slot is 12 cycles and holds two SCs of 6 cycles. The grid seen by every
+unit has ``sc_start`` in the first cycle of every SC and ``sc_phase`` (0 to 5)
+in every cycle. The slot timer computes it a cycle ahead and every unit loads
+it into a phase register of its own (section 2.4). ``sc_second`` is 1 in the second SC of a slot, ``slot_start`` is
 ``sc_start`` of the first SC, and ``sc_count`` counts SCs and wraps. A stretched
 SC (interface section 7.3) adds idle cycles after phase 5 with ``sc_phase`` =
 6, in which no unit does phase work. No unit assumes that the next
