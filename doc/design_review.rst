@@ -800,3 +800,187 @@ The cases below were worked through the same RTL and held.
   request register of the matcher, and ``lk_group`` to the macro address of
   the group table) look well inside the 1,167 ps receiver budget, but no
   synthesis was run to confirm it.
+
+
+6. Findings on the Unit Phase Registers, ECC Flags and Test Stimuli
+===================================================================
+
+Two architecture changes were reviewed from their plans before their RTL
+landed: the slot timer computing the grid a cycle ahead with a phase
+register in every unit, and the ECC check results leaving the units as one
+flag per check to be added in ``jx_ctrl``. The review read the plans, the
+interface and architecture specifications and the RTL of commit d913912, and
+ran the new tests of the branches at 4 ports and standalone Icarus benches of
+both slot timers. The first rows come from the layouts and test runs that
+led to the changes. The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - In the first layout of the reduced ``jx_ibm`` the path from the
+       ``sc_phase`` input (500 ps after the clock) through the bank select of
+       the read word and the SEC-DED decoder into the corrected-event count
+       missed setup by 327.6 ps after clock tree synthesis, on 597 of 604
+       endpoints.
+     - major
+     - every unit loads the grid of the next cycle into a phase register of
+       its own (``jx_sc_grid``, architecture section 2.4), and the input
+       buffer, middle buffer and group table report one flag per check,
+       added in ``jx_ctrl`` (section 14)
+     - ``make synth SYN_TOP=jx_ibm``, the suites at both sizes and the
+       ``jx_ibm`` and ``jx_mid_buf`` proofs
+   * - R5-2
+     - In the second layout of the reduced ``jx_output`` the path from
+       ``rd_pipe_bank_reg`` through the bank read multiplexer and the
+       decoder into ``evt_ecc_corr`` failed by 16.1 ps after global routing.
+     - minor
+     - the decoder's corrected flag is registered beside the corrected word,
+       so every ECC event of the output leaves two cycles after its check
+     - the event checks of the ``jx_reseq`` proof and ``make
+       output-test``. The fix has not been laid out
+   * - R5-3
+     - ``make synth SYN_TOP=jx_ctrl SYN_SIZE=full`` failed its budget list.
+       ``prdata``, ``pready`` and ``pslverr`` had -12.2 ps hold against the
+       100 ps minimum APB output delay, and 16 constant ``inj_ob_arm``
+       outputs could not be timed.
+     - minor
+     - the APB completion outputs come from flops on the falling ``pclk``
+       edge (interface section 2), and the unused descriptor arm of the
+       output buffers left the port
+     - ``make synth SYN_TOP=jx_ctrl SYN_SIZE=full``: +264.4 ps setup,
+       +4,992.4 ps hold at the APB outputs, an empty budget list
+   * - R5-4
+     - In the reduced netlist, three flops of the ``jx_matcher`` VOQ counts
+       took their synchronous reset through logic of the form Q & ~Q, which
+       stays X in Icarus, and ``make gate-reset`` reported unknown macro
+       enables behind them.
+     - minor
+     - the next values of the matcher counts and of the counters of the
+       output buffer and its lists are kept nets, so the reset is applied
+       after them
+     - an Icarus run of the reduced ``jx_matcher`` netlist from X with the
+       ASAP7 models (0 of 480 flops unknown after reset, 3 before) and
+       ``make gate-reset``
+   * - R5-5
+     - The throughput tests drew each arrival with a probability, so the
+       offered load only averaged 0.95. At 16 ports seed 1001 offered
+       0.9374, and at 4 ports 20 seeds offered 0.9435 to 0.9586.
+     - major
+     - arrivals, fanout sizes and fanouts are dealt from shuffled decks, and
+       the tests fail outside 0.95 +- 0.005 for the switch and 0.95 +- 0.02
+       for any output
+     - ``tput_uniform`` and ``tput_two_ports`` at both sizes
+   * - R5-6
+     - No test looked a group up while its banks swapped, and the interface
+       did not say which cells see the old table.
+     - minor
+     - interface section 10 gives the swap boundary by the ``pclk`` edges of
+       the commit write and the cells that must see each side
+     - ``group_swap`` at both sizes
+   * - R5-7
+     - Every unit ran for one ``clk`` edge after ``rst_n`` fell while the pins
+       already showed ``s_axis_tready`` and ``m_axis_tvalid`` low, so an
+       ingress could take a beat that its source never saw accepted.
+     - minor
+     - ``jx_top`` gates the valid into every ingress and the ready into every
+       egress with the same reset term as the pins (interface section 12)
+     - ``reset_ports`` and ``core_reset_hold`` at both sizes
+   * - R5-8
+     - No test checked ``m_axis_tdata`` while ``m_axis_tvalid`` is 0 (R4-6).
+     - minor
+     - none needed in the RTL
+     - the egress monitor of every top-level test
+   * - R5-9
+     - ``ecc_same_cycle`` planted only corrected pairs, so an uncorrectable
+       pair found in one cycle was not counted by any test.
+     - minor
+     - none needed in the RTL
+     - ``ecc_same_cycle`` at both sizes
+   * - R5-10
+     - No test checked the delay from the ``slot_sync`` pin to detection. The
+       slot-sync tests placed their edges relative to their own lock pulse,
+       so a timer one flop deeper or shallower passed the whole suite.
+     - major
+     - none needed in the RTL
+     - ``sync_pin_delay`` at both sizes, which fails by one cycle on the RTL
+       before the grid change
+   * - R5-11
+     - The rule first written for architecture section 2.4, that no unit
+       input drives a RAM address, a bank select, a decoder enable or a
+       counter through logic, is broken by inputs that must act in the cycle
+       they arrive (``credit_return`` into the egress credit count, the copy
+       into the middle-buffer free list and occupancy, and others).
+     - major
+     - section 2.4 states the rule for the grid, which is what failed, and
+       lists the other inputs that drive an address or a counter with their
+       reasons
+     - ``make synth`` budget lists
+   * - R5-12
+     - With the grid a cycle ahead, a lock request no longer took an edge
+       detected in the cycle after its execute cycle. Such an edge was
+       counted as misaligned and the lock waited for the next edge.
+     - minor
+     - an edge seen in the cycle of the request is the lock edge, which
+       restores the relation before the change
+     - ``sync_lock_first`` and ``a_lock_with_request`` in the slot timer
+       checker
+   * - R5-13
+     - No check compares the phase register of each unit with the grid of
+       the slot timer. An egress fed an inverted ``sc_second_next`` would
+       gain its weight in the wrong SC and pass every test.
+     - minor
+     - open, listed in the README known issues
+     - none
+   * - R5-14
+     - The new gates put the core reset synchronizer on the valid and ready
+       inputs of every ingress and egress, and ``make synth-top`` times that
+       path in one cycle across the die, which the stage flops of section 2.5
+       exist to avoid.
+     - minor
+     - open. The units are still in reset in the cycle in which the gates
+       open, so a multicycle exception with that reason is the proposed fix
+     - ``make synth-top``
+   * - R5-15
+     - A ``slot_sync`` input that rises during a core reset and is still high
+       at its end gave a misaligned event and interrupt 6 after the reset,
+       because the synchronizer and the edge detector reset low.
+     - minor
+     - both reset high, and interface section 12 states that an edge is
+       detected only after the input was sampled low
+     - ``sync_reset_high`` at both sizes
+   * - R5-16
+     - A source that holds its next beat across a core reset has it taken as
+       a first beat, and the interface did not say what follows.
+     - minor
+     - interface section 12.1 states the LENGTH drop of the rest of the cell
+     - ``core_reset_hold`` at both sizes
+   * - R5-17
+     - The concurrent-requests table of interface section 11 said that each
+       ECC counter adds one per source, against section 9.4, which adds one
+       per error.
+     - style
+     - the row now adds one per error
+     - ``ecc_same_cycle``
+   * - R5-18
+     - An uncorrectable word of an input buffer poisons its cell, and the
+       middle buffer does not report the word again. If the copy's
+       middle-buffer descriptor is also uncorrectable, the copy is anonymous
+       and its word is counted again.
+     - minor
+     - interface section 9.3 states the exception. Keeping the poison mark
+       in the middle buffer's second descriptor copy would remove it
+     - none
+   * - R5-19
+     - Three population counts remain: ``jx_popcount`` in ``jx_ctrl`` and the
+       functions of ``jx_cong`` and ``jx_ingress``.
+     - style
+     - open, both units are to be laid out again and take ``jx_popcount``
+       then
+     - none
