@@ -456,8 +456,12 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        any skew between the two units comes out of the receiver's hold with
        no margin (``syn/constraints.sdc``). The budget list checks setup only.
      - minor
-     - open, listed in the README known issues
-     - none
+     - a driver holds its outputs for the 40 ps budget plus a clock skew
+       margin of 50 ps, the flop clock spread of the routed ``jx_mid_buf``
+       rounded up (architecture section 2.4). The skew between two units
+       is shown only by a layout of the whole design
+     - the hold lines of the ``make synth`` budget lists. No layout has
+       been made under the margin
    * - R3-8
      - A single-bit error in a middle-buffer link entry and one in word 1 of
        the cell being delivered are both checked in phase 2 and give one
@@ -713,7 +717,8 @@ the logic and the SDC. The findings are listed in the table below.
        declare every other path between the two clocks false again (the
        synchronizer inputs, the ports and every hold check). The lines
        before them are unchanged, and the response is now held until the far
-       side has sampled it (R4-1)
+       side has sampled it (R4-1). The group is created and lifted by the name
+       ``core_apb_async`` that ``syn/constraints.sdc`` gives it
      - ``make synth SYN_TOP=jx_ctrl SYN_SIZE=full``, whose worst setup slack
        of +264.4 ps includes these paths. A report of the paths between the
        two clocks on the netlist of that run found 96 request endpoints with
