@@ -941,8 +941,12 @@ led to the changes. The findings are listed in the table below.
        the slot timer. An egress fed an inverted ``sc_second_next`` would
        gain its weight in the wrong SC and pass every test.
      - minor
-     - open, listed in the README known issues
-     - none
+     - a checker bound to ``jx_top`` (``dv/sva/jx_grid_sva.sv``) compares the
+       phase register of every unit with the slot timer outputs in every
+       cycle
+     - every top-level test. With the egress of port 3 fed an inverted
+       ``sc_second_next`` in a copy of the RTL, ``unicast`` failed at
+       ``a_egress_grid`` in cycle 245
    * - R5-14
      - The new gates put the core reset synchronizer on the valid and ready
        inputs of every ingress and egress, and ``make synth-top`` times that

@@ -1,0 +1,89 @@
+// ============================================================================
+// jx_grid_sva.sv : unit phase registers against the slot timer
+// ============================================================================
+
+`include "jx_defs.vh"
+
+module jx_grid_sva #(
+    parameter integer P = `JX_NUM_PORTS
+) (
+    input wire                   clk,
+    input wire                   rst,
+    input wire [`JX_PHASE_W-1:0] sc_phase,
+    input wire                   sc_start,
+    input wire                   sc_second,
+    input wire                   slot_start
+);
+
+  // One grid word per unit register, compared with the slot timer outputs
+  wire [5:0] timer_grid = {sc_phase, sc_start, sc_second, slot_start};
+
+  // ==========================================================================
+  // Single units
+  // ==========================================================================
+  a_copy_sel_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      {u_copy_sel.u_grid.sc_phase, u_copy_sel.u_grid.sc_start,
+       u_copy_sel.u_grid.sc_second, u_copy_sel.u_grid.slot_start} == timer_grid);
+
+  a_alloc_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      {u_alloc.u_grid.sc_phase, u_alloc.u_grid.sc_start,
+       u_alloc.u_grid.sc_second, u_alloc.u_grid.slot_start} == timer_grid);
+
+  a_matcher_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      {u_matcher.u_grid.sc_phase, u_matcher.u_grid.sc_start,
+       u_matcher.u_grid.sc_second, u_matcher.u_grid.slot_start} == timer_grid);
+
+  a_group_table_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      {u_group_table.u_grid.sc_phase, u_group_table.u_grid.sc_start,
+       u_group_table.u_grid.sc_second, u_group_table.u_grid.slot_start} == timer_grid);
+
+  a_cong_grid :
+  assert property (@(posedge clk) disable iff (rst)
+      {u_cong.u_grid.sc_phase, u_cong.u_grid.sc_start,
+       u_cong.u_grid.sc_second, u_cong.u_grid.slot_start} == timer_grid);
+
+  // ==========================================================================
+  // Per-port units
+  // ==========================================================================
+  genvar gk;
+  generate
+    for (gk = 0; gk < P; gk = gk + 1) begin : g_unit
+      a_ibm_grid :
+      assert property (@(posedge clk) disable iff (rst)
+          {g_port[gk].u_ibm.u_grid.sc_phase, g_port[gk].u_ibm.u_grid.sc_start,
+           g_port[gk].u_ibm.u_grid.sc_second, g_port[gk].u_ibm.u_grid.slot_start} == timer_grid);
+
+      a_mid_buf_grid :
+      assert property (@(posedge clk) disable iff (rst)
+          {g_mid[gk].u_mid_buf.u_grid.sc_phase, g_mid[gk].u_mid_buf.u_grid.sc_start,
+           g_mid[gk].u_mid_buf.u_grid.sc_second, g_mid[gk].u_mid_buf.u_grid.slot_start}
+          == timer_grid);
+
+      a_output_grid :
+      assert property (@(posedge clk) disable iff (rst)
+          {g_out[gk].u_output.u_grid.sc_phase, g_out[gk].u_output.u_grid.sc_start,
+           g_out[gk].u_output.u_grid.sc_second, g_out[gk].u_output.u_grid.slot_start}
+          == timer_grid);
+
+      a_egress_grid :
+      assert property (@(posedge clk) disable iff (rst)
+          {g_out[gk].u_egress.u_grid.sc_phase, g_out[gk].u_egress.u_grid.sc_start,
+           g_out[gk].u_egress.u_grid.sc_second, g_out[gk].u_egress.u_grid.slot_start}
+          == timer_grid);
+    end
+  endgenerate
+
+endmodule
+
+bind jx_top jx_grid_sva u_grid_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .sc_phase  (sc_phase),
+    .sc_start  (sc_start),
+    .sc_second (sc_second),
+    .slot_start(slot_start)
+);
