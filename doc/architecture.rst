@@ -286,7 +286,10 @@ a flop. Every unit output is launched from a flop, but the copy words of
 to 318 ps after the clock input (a spread of 74 ps), and the margin does not
 cover them. It does not cover a skew between two units larger than the spread
 inside one unit either, because only a layout of the whole design can show
-that skew. The ports of ``jx_top`` follow the same rule in ``make synth-top``,
+that skew. The margin applies where the clocks are propagated, in every
+stage of ``make pnr``. The unit runs of ``make synth`` time ideal clocks, with
+no skew between units, so they check the minimum output delay of the hold
+budget alone. The ports of ``jx_top`` follow the same rule in ``make synth-top``,
 which assumes the hold budget at its core inputs and the hold budget plus the
 margin at its core outputs.
 

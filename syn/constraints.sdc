@@ -103,7 +103,15 @@ set clock_skew_margin 50
 set core_out_max      [expr {$clk_period - $core_out_budget}]
 set core_in_max       [expr {$core_out_budget + $wire_margin}]
 set core_in_min       40
-set core_out_min      [expr {-($core_in_min + $clock_skew_margin)}]
+
+# Skew exists only between propagated clock trees. The unit runs of make
+# synth time ideal clocks and set jx_ideal_clocks, so they hold the outputs
+# to the hold budget alone, and every layout stage adds the margin.
+if {[info exists ::jx_ideal_clocks] && $::jx_ideal_clocks} {
+  set core_out_min [expr {-$core_in_min}]
+} else {
+  set core_out_min [expr {-($core_in_min + $clock_skew_margin)}]
+}
 
 set apb_in_max    3000
 set apb_in_min    100

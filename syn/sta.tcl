@@ -3,6 +3,9 @@
 # ============================================================================
 
 source [file join [file dirname [info script]] sta_load.tcl]
+
+# The clocks are ideal, so constraints.sdc leaves out the clock skew margin
+set ::jx_ideal_clocks 1
 lassign [jx_load_design] cells macros
 
 # Paths launched by a reset synchronizer inside a unit (the APB side of
