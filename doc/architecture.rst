@@ -289,9 +289,9 @@ inside one unit either, because only a layout of the whole design can show
 that skew. The margin applies where the clocks are propagated, in every
 stage of ``make pnr``. The unit runs of ``make synth`` time ideal clocks, with
 no skew between units, so they check the minimum output delay of the hold
-budget alone. The ports of ``jx_top`` follow the same rule in ``make synth-top``,
-which assumes the hold budget at its core inputs and the hold budget plus the
-margin at its core outputs.
+budget alone. The core ports of ``jx_top`` face other chips or blocks, and
+``make synth-top`` assumes the hold budget at its core inputs and the hold
+budget plus the margin at its core outputs.
 
 ``make synth`` checks the rule at the slow corner. It writes every output
 that misses its output delay, and every output that an input reaches through
