@@ -109,34 +109,30 @@ jx_copy_sel     4944d87   +241.2       76,735        0             0
 jx_matcher      4944d87   +291.4       58,246        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
 jx_mid_buf      9c0f119   +41.1        not recorded  not recorded  not recorded
-jx_output       fcefb63   +73.8        56,001        38            0
-jx_ibm          9c0f119   +20.6        41,929        not recorded  not recorded
+jx_output       9dd3f8e   +115.4       55,858        38            0
+jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
 jx_ingress      4944d87   +202.3       13,631        0             0
-jx_ctrl         f95e8f7   +264.4       32,833        0             34
+jx_ctrl         9dd3f8e   +264.4       33,570        0             0
 jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_ibm and jx_mid_buf are on the RTL of the ECC event counts
-(architecture section 14, merged in 070ffa6), and the files of both units are
-unchanged since. The run recorded in fcefb63, before those counts, gave
-jx_mid_buf +26.1 ps with 18,675 cells, and the run recorded in 4944d87 gave
-jx_ibm +37.0 ps with 41,665 cells. The worst path of jx_ibm runs from
-``sc_phase`` to the macro address of bank 2, which the counts did not touch,
-and the same path gave +53.0 ps on 03de685 in the same run conditions. In
-jx_ibm the flop behind the corrected-event count has +50.6 ps (+120.0 ps before
-the count), below the +128.5 ps of ``rd_word``. The worst path of jx_mid_buf on
-fcefb63 was ``reserve_ok``, and that of jx_output is ``eg_avail``, both core
-outputs that the registered words did not change.
-
-jx_ctrl fails its budget list on f95e8f7, after the fixes of review section 5,
-and on the RTL before them. ``prdata``, ``pready`` and ``pslverr`` have
--12.2 ps hold slack against the minimum APB output delay, and the feed-through
-check cannot time the 16 constant ``inj_ob_arm`` outputs. The hold and
-feed-through checks had not been run on jx_ctrl before. The hold slack of
-jx_group_table on f95e8f7 is +43.7 ps.
+The rows of jx_ibm, jx_output and jx_ctrl are on the RTL of the unit phase
+registers and the ECC check flags (architecture sections 2.4 and 14). Their
+netlists were made by ``make synth`` on commit 9dd3f8e and timed again by
+``syn/sta.tcl`` with the constraints of commit 721dc64, which leave the clock
+skew margin out of the ideal-clock runs (architecture section 2.4). The
+worst hold slack is +22.6 ps for jx_ibm, +31.7 ps for jx_output and +47.8 ps
+for jx_ctrl, whose APB outputs now have +4,992.4 ps. Under the first
+constraints with the margin, every unit output of the three missed its
+minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers
+the worst path of jx_ibm ran from the ``sc_phase`` input to the macro address
+of bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf
+is on the RTL of the ECC event counts (070ffa6), before its phase register
+and flags, and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
+``reserve_ok``. The hold slack of jx_group_table on f95e8f7 is +43.7 ps.
 
 Three units were also timed for hold with the setup slack and cell counts
 above. Their results, recorded in 9c0f119, are listed in the table below. The
