@@ -284,8 +284,9 @@ copy decision (queues, offsets, pointer, available buffers and total) with
 the selector model and of each copy and match with the switch model in every
 SC, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
-downstream credit count in every cycle, the XOFF edges, the counters read at
-the end of the test and an idle switch after the drain. The bound SVA
+downstream credit count and the held ``m_axis_tdata`` in every cycle, the
+XOFF edges, the counters read at the end of the test and an idle switch
+after the drain. The bound SVA
 checkers run in every test as well.
 
 The features are listed in the following table.
@@ -428,6 +429,11 @@ No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``
                                                             group-table initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
+Egress data held while idle       every test                ``m_axis_tdata`` at every port in every cycle with
+                                                            ``m_axis_tvalid`` 0: the last beat sent, and 0 from
+                                                            the end of a core reset to the first cell. It is not
+                                                            checked from the fall of ``rst_n`` to the end of the
+                                                            core reset, for which the interface gives no value
 Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
 ================================  ========================  ======================================================
 

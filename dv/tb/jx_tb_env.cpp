@@ -722,6 +722,52 @@ void Env::egress_pre() {
       for (int w = 0; w < kBeatWords; ++w) m_data_[p][w] = top_->m_axis_tdata[p * kBeatWords + w];
     }
   }
+  egress_hold(valid);
+}
+
+// While m_axis_tvalid is 0, m_axis_tdata holds the last beat sent, or 0 after
+// a core reset until the first beat (interface section 5.1). No rule covers
+// the span from the fall of rst_n until the core has left reset, and after a
+// pulse too short to reset the core the port is checked again from its next
+// beat.
+void Env::egress_hold(uint32_t valid) {
+  if (!rst_n_ || mon_in_reset_) {
+    hold_window_ = true;
+    hold_window_reset_ = hold_window_reset_ || mon_in_reset_;
+  } else if (hold_window_) {
+    hold_window_ = false;
+    for (int p = 0; p < kPorts; ++p) {
+      Sink& s = sinks_[p];
+      s.held.fill(0);
+      s.held_known = hold_window_reset_;
+      s.held_reset = hold_window_reset_;
+      s.held_reported = false;
+    }
+    hold_window_reset_ = false;
+  }
+
+  for (int p = 0; p < kPorts; ++p) {
+    Sink& s = sinks_[p];
+    if ((m_fire_ >> p) & 1u) {
+      s.held = m_data_[p];
+      s.held_known = true;
+      s.held_reset = s.held_reset && std::all_of(s.held.begin(), s.held.end(), [](uint32_t w) { return w == 0; });
+      s.held_reported = false;
+      continue;
+    }
+    if (hold_window_ || ((valid >> p) & 1u) || !s.held_known) continue;
+    ++hold_checks;
+    if (s.held_reset) ++hold_zero_checks;
+    int differs = -1;
+    for (int w = 0; w < kBeatWords && differs < 0; ++w) {
+      if (top_->m_axis_tdata[p * kBeatWords + w] != s.held[static_cast<size_t>(w)]) differs = w;
+    }
+    if (differs < 0 || s.held_reported) continue;
+    s.held_reported = true;
+    error("egress port " + std::to_string(p) + " changed m_axis_tdata word " + std::to_string(differs) +
+          " to " + hex(top_->m_axis_tdata[p * kBeatWords + differs]) + " with m_axis_tvalid 0, expected " +
+          hex(s.held[static_cast<size_t>(differs)]) + (s.held_reset ? " before the first cell after a core reset" : ""));
+  }
 }
 
 void Env::egress_post() {
@@ -1901,6 +1947,8 @@ void Env::final_checks() {
   if (opt.check_idle_credits) idle_check();
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
               credit_loads_timed);
+  std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
+              name_.c_str(), hold_checks, hold_zero_checks);
 #ifdef JX_HAVE_SWITCH_MODEL
   if (opt.check_model) {
     std::printf("[%s] switch model: %" PRIu64 " SCs compared, %" PRIu64

@@ -432,6 +432,8 @@ class Env {
   uint64_t cells_cut_by_reset = 0;
   uint64_t bad_frames = 0;        // frames with tuser after an output-buffer injection
   uint64_t credit_loads_timed = 0;  // EG_CREDIT loads whose edge was checked
+  uint64_t hold_checks = 0;         // idle port cycles whose held tdata was checked
+  uint64_t hold_zero_checks = 0;    // the same, before the first beat after a core reset
   std::vector<uint64_t> latencies;
   std::vector<uint64_t> sel_latencies;
   std::vector<uint64_t> enq_latencies;  // from the SC boundary after the input buffer's report
@@ -498,6 +500,7 @@ class Env {
   void ingress_pre();
   void ingress_post();
   void egress_pre();
+  void egress_hold(uint32_t valid);
   void egress_post();
   void downstream_post();
   void credit_post();
@@ -576,8 +579,14 @@ class Env {
     int credit[2] = {0, 0};          // downstream credit count as the egress holds it
     bool presented = false;          // first beat of the next cell presented, credit taken
     int bad_armed = 0;               // double-bit output-buffer injections not yet seen
+    Beat held{};                     // tdata while tvalid is 0
+    bool held_known = false;         // false while no rule gives the held tdata
+    bool held_reset = false;         // held tdata is the 0 of a core reset
+    bool held_reported = false;      // mismatch of this idle run already reported
   };
   std::array<Sink, 32> sinks_;
+  bool hold_window_ = true;        // from the fall of rst_n until the core has left reset
+  bool hold_window_reset_ = false;  // the core was seen in reset within that window
   uint32_t m_ready_ = 0;
   uint32_t m_fire_ = 0;
   std::array<Beat, 32> m_data_{};
