@@ -224,8 +224,19 @@ ecc_same_cycle        Two single-bit errors that one buffer checks in one cycle,
                       output stage, and a middle-buffer link and word 1 of the copy
                       being delivered, both read in phase 1 (R3-8). Each pair counts
                       two in ``CNT_ECC_CORR`` with ``ECC_LOG`` of that source and
-                      interrupt bit 0 alone. The test fails when the descriptor read,
-                      the move, the link write or the two reads miss their cycles
+                      interrupt bit 0 alone. Then two double-bit errors per buffer
+                      in one cycle: word 3 of the copy being delivered and the
+                      descriptor of the copy behind it in a middle buffer, both read
+                      in phase 3, and word 1 of one cell and the descriptor of the
+                      cell of the next SC in an input buffer, both read in phase 0.
+                      Each of these pairs counts two in ``CNT_ECC_UNCORR`` with
+                      ``ECC_LOG`` of an uncorrectable event of that source, no fatal
+                      event, interrupt bits 1 and 3 (and 4 for the number that the
+                      middle buffer's output skips), and one ``CNT_LOSS`` per killed
+                      or skipped copy. The input-buffer pair loses both cells and
+                      turns the switch model off. The test fails when the
+                      descriptor read, the move, the link write or the reads of a
+                      pair miss their cycles
 stress_backpressure   Every input kept two cells deep in unicast and multicast cells of
                       both classes, with ``m_axis_tready`` low half the time at every
                       egress, three downstream credits per class, XOFF at 3 and 1
@@ -337,9 +348,9 @@ Slot-sync lock                    slot_sync, sync_lock,     lock with one stretc
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
-                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two errors of one source
-                                  ecc_copy_corr,            checked in one cycle counted as two
-                                  ecc_same_cycle
+                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two corrected and two
+                                  ecc_copy_corr,            uncorrectable errors of one source checked in one
+                                  ecc_same_cycle            cycle counted as two
 Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
                                   ecc_log, slot_sync,       causes of ingress drops, ECC and slot sync, ``irq``
                                   ib_free_fatal,            on a fatal event until its causes are cleared

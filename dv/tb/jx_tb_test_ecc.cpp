@@ -30,6 +30,10 @@ constexpr uint32_t kIntLosses    = kIntKill | kIntLossTimeout | kIntLate;
 constexpr int kFanoutCodeW = kPorts + (kPorts <= 4 ? 4 : 6);
 constexpr int kInputCodeW  = kPorts <= 4 ? 6 : 8;
 
+// Banks read in the cycle of a list entry (architecture sections 2.2 and 8.3)
+constexpr int kInputPairBank = 1;  // phase 0 of the copy SC, beside the next unlink
+constexpr int kMidPairBank   = 3;  // phase 3 of the delivery, beside the next entry
+
 // ----------------------------------------------------------------------------
 // Helpers
 // ----------------------------------------------------------------------------
@@ -227,6 +231,26 @@ const ListAccess* entry_write(const Backdoor& backdoor, const MidCopy& copy) {
 int lowest_bit(uint64_t v) { return __builtin_ctzll(v); }
 
 int popcount64(uint64_t v) { return __builtin_popcountll(v); }
+
+// Two bits of one aligned byte fall into one (72,64) lane of a cell word, so
+// the pair is uncorrectable
+std::vector<int> lane_pair(Env& env) {
+  const int byte = env.randint(0, kWordBits / 8 - 1);
+  const int first = env.randint(0, 7);
+  const int second = (first + env.randint(1, 7)) % 8;
+  return {8 * byte + first, 8 * byte + second};
+}
+
+// Cycles from a send at an idle port to the enqueue report of its cell
+bool report_lag(Env& env, int input, int output, uint64_t* lag) {
+  const uint64_t sent_at = env.cycle();
+  Cell* probe = env.new_cell(input, kPrioHigh, false, output);
+  env.send(probe);
+  if (!wait_for(env, [&] { return probe->sel_cycle != 0; }, 400)) return false;
+  *lag = probe->sel_cycle - sent_at;
+  env.drain(20000);
+  return true;
+}
 
 // Sends cells from every input to the outputs in turn, all at once
 void burst(Env& env, const std::vector<int>& outputs, int rounds, int prio) {
@@ -654,6 +678,240 @@ void mid_same_cycle(Env& env, Backdoor& backdoor) {
   check_view(env, what + " link and word 1", base, view(env), want);
 }
 
+// ----------------------------------------------------------------------------
+// Middle buffer: uncorrectable word 3 and descriptor in one cycle
+// ----------------------------------------------------------------------------
+// The burst of mid_same_cycle queues a second copy behind the first in every
+// middle buffer. ECC_INJECT destroys the descriptor of the copy queued behind
+// the head, and the backdoor word 3 of the head. Phase 3 of the head's
+// delivery reads bank 3 and the entry of the next cell, and phase 4 checks
+// both. The head leaves as a kill token, and the next copy as an anonymous
+// token whose number is skipped after the loss timeout, which runs only while
+// a later copy of its pair waits.
+void mid_pair_uncorr(Env& env, Backdoor& backdoor) {
+  Hooks hooks{env, backdoor};
+  const int mid = env.randint(0, kPorts - 1);
+  const int output = env.randint(0, kPorts - 1);
+  const uint32_t source = kEccTargetMid + static_cast<uint32_t>(mid);
+  const std::vector<int> word_bits = lane_pair(env);
+  std::string what = "middle buffer " + std::to_string(mid);
+
+  uint64_t lag = 0;
+  bool timed = report_lag(env, env.randint(0, kPorts - 1), output, &lag);
+  env.expect(timed, what + ": no enqueue report of the timing cell");
+  if (!timed) return;
+
+  clear_causes(env);
+  View base = view(env);
+  MidCopies copies;
+  env.sc_hook = [&](const ScRecord& rec) { copies.on_sc(rec); };
+  backdoor.trace(List::kMidEntry, mid, true);
+  env.apb_write(kRegEccInject, ecc_inject(source, kArrayDesc, kPatternDouble));
+  copies.arm(mid);
+  WordFlip* word = backdoor.arm(Store::kMiddle, mid, kMidPairBank, word_bits);
+  if (!word) return;
+  wait_for(env, [&] { return phase_of(env, env.cycle() + lag) <= 1; }, 2 * kSc);
+  std::vector<Cell*> sent;
+  for (int r = 0; r < 2; ++r) {
+    for (int i = 0; i < kPorts; ++i) {
+      Cell* c = env.new_cell(i, kPrioHigh, false, output);
+      env.send(c);
+      sent.push_back(c);
+    }
+  }
+  wait_for(env, [&] { return word->reads > 0; }, 4000);
+
+  // Two copies stay short, and a later cell of the anonymous copy's input
+  // lets the loss timer run
+  uint64_t end = env.cycle() + 20000;
+  while (env.cycle() < end && env.outstanding() > 2) env.run(64);
+  if (copies.hit >= 0) {
+    Cell* next = env.new_cell(copies.copies[copies.hit].input, kPrioHigh, false, output);
+    env.send(next);
+    sent.push_back(next);
+    end = env.cycle() + 20000;
+    while (env.cycle() < end && env.outstanding() > 2) env.run(64);
+  }
+  env.run(400);
+  env.sc_hook = nullptr;
+
+  // The head is the copy before the hit in the same VOQ of the buffer
+  const MidCopy* hit = copies.hit >= 0 ? &copies.copies[copies.hit] : nullptr;
+  const MidCopy* head = nullptr;
+  for (int k = 0; hit && k < copies.hit; ++k) {
+    const MidCopy& c = copies.copies[static_cast<size_t>(k)];
+    if (c.mid == mid && c.output == hit->output && c.cls == hit->cls) head = &c;
+  }
+  const ListAccess* written = hit ? entry_write(backdoor, *hit) : nullptr;
+  uint64_t entry_read = 0;
+  int entry_reads = 0;
+  for (const ListAccess& a : backdoor.accesses(List::kMidEntry, mid)) {
+    if (written && !a.write && a.addr == written->addr && a.cycle > written->cycle) {
+      if (!entry_reads++) entry_read = a.cycle;
+    }
+  }
+  backdoor.trace(List::kMidEntry, mid, false);
+  std::printf("  %s: word %d bits %d,%d of cell %d read in cycle %" PRIu64 ", descriptor of %s at entry %d "
+              "read in cycle %" PRIu64 "\n",
+              what.c_str(), kMidPairBank, word_bits[0], word_bits[1], word->entry, word->first_read_cycle,
+              hit ? ("input " + std::to_string(hit->input) + " seq " + std::to_string(hit->seq)).c_str() : "none",
+              written ? written->addr : -1, entry_read);
+  env.expect(hit && head, what + ": no copy was queued behind a head");
+  env.expect(word->flipped && word->reads == 1,
+             what + ": word " + std::to_string(kMidPairBank) + " of the head was read " +
+                 std::to_string(word->reads) + " times, expected once");
+  env.expect(written != nullptr, what + ": no entry written for the copy behind the head");
+  env.expect(entry_reads == 1 && entry_read == word->first_read_cycle,
+             what + ": the entry of the next copy was read in cycle " + std::to_string(entry_read) + ", bank " +
+                 std::to_string(kMidPairBank) + " of the head in cycle " + std::to_string(word->first_read_cycle));
+
+  // The killed head and the anonymous copy are the only copies missing
+  std::vector<int> short_inputs;
+  std::vector<Cell*> short_cells;
+  for (Cell* c : sent) {
+    if (c->state == CellState::kAdmitted && (c->pruned & ~c->delivered) != 0) {
+      short_inputs.push_back(c->input);
+      short_cells.push_back(c);
+    }
+  }
+  std::vector<int> want_inputs;
+  if (head && hit) want_inputs = {head->input, hit->input};
+  std::sort(short_inputs.begin(), short_inputs.end());
+  std::sort(want_inputs.begin(), want_inputs.end());
+  env.expect(!want_inputs.empty() && short_inputs == want_inputs,
+             what + ": " + std::to_string(short_inputs.size()) +
+                 " cells short of a copy, expected those of the head and of the copy behind it");
+  Expect want;
+  want.uncorr = 2;
+  want.log = kEccLogValid | kEccLogUncorr | source;
+  want.causes = kIntEccUncorr | kIntKill | kIntLossTimeout;
+  want.loss[output] = 2;
+  check_view(env, what + " word " + std::to_string(kMidPairBank) + " and descriptor", base, view(env), want);
+  if (short_inputs == want_inputs) {
+    for (Cell* c : short_cells) env.write_off(c);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Input buffer: uncorrectable word 1 and descriptor in one cycle
+// ----------------------------------------------------------------------------
+// Two cells of one input are decided in consecutive SCs. Word 1 of the first
+// is read in phase 0 of its copy SC, the cycle in which the descriptor of the
+// second is read for its unlink, and phase 1 checks both. The backdoor breaks
+// the word as the first cell is stored, and the descriptor of the second as
+// it is written, because an ECC_INJECT write cannot land between two
+// descriptor writes 8 cycles apart. The RAM bits of two descriptor code bits
+// are found first, each from a corrected ECC_INJECT flip that alone tells two
+// cells of one fanout apart. The switch model does not follow a cell lost
+// with its descriptor, so its comparison is off from here on.
+void input_pair_uncorr(Env& env, Backdoor& backdoor) {
+  Hooks hooks{env, backdoor};
+  const int port = env.randint(0, kPorts - 1);
+  const uint32_t source = kEccTargetInput + static_cast<uint32_t>(port);
+  const int code_bits = std::min(8, kFanoutCodeW);
+  const int code_first = env.randint(0, code_bits - 1);
+  const int code_second = (code_first + env.randint(1, code_bits - 1)) % code_bits;
+  const int prio = env.randint(0, 7);
+  const int dest = env.randint(0, kPorts - 1);
+  const std::vector<int> word_bits = lane_pair(env);
+  std::string what = "input buffer " + std::to_string(port);
+  env.opt.check_model = false;
+
+  // Descriptor code bits in the RAM word
+  clear_causes(env);
+  View base = view(env);
+  std::vector<int> desc_bits;
+  for (int code_bit : {code_first, code_second}) {
+    backdoor.trace(List::kInputDesc, port, true);
+    env.apb_write(kRegEccInject, ecc_inject(source, kArrayDesc, 1u << code_bit));
+    for (int k = 0; k < 2; ++k) env.send(env.new_cell(port, prio, false, dest));
+    env.drain(20000);
+    std::vector<ListAccess> writes;
+    for (const ListAccess& a : backdoor.accesses(List::kInputDesc, port)) {
+      if (a.write) writes.push_back(a);
+    }
+    uint64_t diff = writes.size() == 2 ? writes[0].data ^ writes[1].data : 0;
+    env.expect(popcount64(diff) == 1, what + ": calibration of code bit " + std::to_string(code_bit) + " wrote " +
+                                          std::to_string(writes.size()) + " descriptors differing in " +
+                                          std::to_string(popcount64(diff)) + " bits, expected 2 differing in one");
+    if (popcount64(diff) != 1) return;
+    desc_bits.push_back(lowest_bit(diff));
+  }
+  backdoor.trace(List::kInputDesc, port, false);
+  Expect calibration;
+  calibration.corr = 2;
+  calibration.log = kEccLogValid | source;
+  calibration.causes = kIntEccCorr;
+  check_view(env, what + " descriptor code bits " + std::to_string(code_first) + " and " +
+                      std::to_string(code_second),
+             base, view(env), calibration);
+
+  uint64_t lag = 0;
+  bool timed = report_lag(env, port, dest, &lag);
+  env.expect(timed, what + ": no enqueue report of the timing cell");
+  if (!timed) return;
+
+  // The case
+  clear_causes(env);
+  base = view(env);
+  std::vector<uint64_t> starts;
+  env.sc_hook = [&](const ScRecord& rec) { starts.push_back(rec.cycle); };
+  WordFlip* word = backdoor.arm(Store::kInput, port, kInputPairBank, word_bits);
+  if (!word) return;
+  backdoor.trace(List::kInputDesc, port, true);
+  ListFlip* desc = nullptr;
+  backdoor.cycle_hook = [&](uint64_t) {
+    if (desc) return;
+    for (const ListAccess& a : backdoor.accesses(List::kInputDesc, port)) {
+      if (a.write) {
+        desc = backdoor.arm_list(List::kInputDesc, port, desc_bits);
+        break;
+      }
+    }
+  };
+  wait_for(env, [&] { return phase_of(env, env.cycle() + lag) <= 1; }, 2 * kSc);
+  Cell* first = env.new_cell(port, prio, false, dest);
+  Cell* second = env.new_cell(port, env.randint(0, 7), false, env.randint(0, kPorts - 1));
+  env.send(first);
+  env.send(second);
+  wait_for(env, [&] { return word->reads > 0 && desc && desc->reads > 0; }, 4000);
+  env.run(1000);
+  backdoor.cycle_hook = nullptr;
+  env.sc_hook = nullptr;
+  backdoor.trace(List::kInputDesc, port, false);
+
+  std::printf("  %s: word %d bits %d,%d of cell %d read in cycle %" PRIu64 ", descriptor bits %d,%d of entry %d "
+              "read in cycle %" PRIu64 " (phase %s), cells %d/%u and %d/%u sent %s and %s\n",
+              what.c_str(), kInputPairBank, word_bits[0], word_bits[1], word->entry, word->first_read_cycle,
+              desc_bits[0], desc_bits[1], desc ? desc->entry : -1, desc ? desc->first_read_cycle : 0,
+              desc && is_sc_start(starts, desc->first_read_cycle) ? "0" : "not 0", first->input, first->serial,
+              second->input, second->serial, hex(first->delivered).c_str(), hex(second->delivered).c_str());
+  env.expect(word->flipped && word->reads == 1, what + ": word " + std::to_string(kInputPairBank) +
+                                                    " of the first cell was read " + std::to_string(word->reads) +
+                                                    " times, expected once");
+  env.expect(desc && desc->flipped && desc->reads == 1,
+             what + ": the descriptor of the second cell was read " + std::to_string(desc ? desc->reads : 0) +
+                 " times, expected once");
+  env.expect(desc && is_sc_start(starts, desc->first_read_cycle),
+             what + ": the descriptor of the second cell was not read in phase 0");
+  env.expect(desc && desc->first_read_cycle == word->first_read_cycle,
+             what + ": the descriptor of the second cell was read in cycle " +
+                 std::to_string(desc ? desc->first_read_cycle : 0) + ", word " + std::to_string(kInputPairBank) +
+                 " of the first in cycle " + std::to_string(word->first_read_cycle));
+  env.expect(first->state == CellState::kAdmitted && first->delivered == 0,
+             what + ": the cell with the broken word sent copies " + hex(first->delivered));
+  env.expect(second->state == CellState::kAdmitted && second->delivered == 0,
+             what + ": the cell with the destroyed descriptor sent copies " + hex(second->delivered));
+  Expect want;
+  want.uncorr = 2;
+  want.log = kEccLogValid | kEccLogUncorr | source;
+  want.causes = kIntEccUncorr | kIntKill;
+  want.loss[dest] = 1;
+  check_view(env, what + " word " + std::to_string(kInputPairBank) + " and descriptor", base, view(env), want);
+  env.write_off(first);
+  env.write_off(second);
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -680,8 +938,10 @@ void test_ecc_copy_corr(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// Two corrected errors checked by one buffer in one cycle
+// Two errors checked by one buffer in one cycle
 // ----------------------------------------------------------------------------
+// Two corrected errors per buffer twice, then one uncorrectable pair in a
+// middle and in an input buffer
 void test_ecc_same_cycle(Env& env) {
   // The backdoor comes first, so that it sees the first ring fetches
   Backdoor backdoor(env);
@@ -694,6 +954,8 @@ void test_ecc_same_cycle(Env& env) {
     input_same_cycle(env, backdoor);
     mid_same_cycle(env, backdoor);
   }
+  mid_pair_uncorr(env, backdoor);
+  input_pair_uncorr(env, backdoor);
   clear_causes(env);
   View base = view(env);
   later_traffic(env, 200);
