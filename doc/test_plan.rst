@@ -62,7 +62,8 @@ commit_lookups        Group table commit while multicast lookups run and cells w
                       the input buffers, then cells of the rewritten group
 group_ecc             No ECC event in clean traffic, then a corrected and an
                       uncorrectable group table entry, counters, ``ECC_LOG`` and drops
-sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic
+sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic,
+                      with the next slot 12 cycles after the detection cycle
 sync_lock_queued      As sync_lock, with broadcast cells waiting in every input at the
                       stretch. At 16 ports the burst fills the congestion budget, so
                       cells decided while it drains may be dropped as ADMIT, each as
@@ -71,7 +72,9 @@ core_reset            Core reset in mid-traffic, APB access during and right aft
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept
 slot_sync             Lock to a slot-sync pulse in mid-slot with one stretched SC,
-                      misaligned pulses, automatic realignment
+                      misaligned pulses, automatic realignment. After the lock and
+                      the realigning edge the next slot starts 12 cycles after the
+                      detection cycle, timed from the rise of ``slot_sync``
 tput_uniform          Uniform pattern at output load 0.95 for 200,000 cycles
 tput_two_ports        Two Ports pattern at output load 0.95 for 200,000 cycles
 latency               Fixed latency of uncontended unicast cells (limit 48 cycles)
@@ -343,8 +346,9 @@ Downstream credits                credit_exhaust, every     egress stops exactly
                                   test                      interface section 5.3 in every cycle
 AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` low in 30% of the cycles, ingress
                                                             gaps
-Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, misaligned edges counted,
-                                  sync_lock_queued          automatic realignment, ``STATUS`` and counters
+Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, the next slot 12 cycles
+                                  sync_lock_queued          after the detection cycle, misaligned edges counted,
+                                                            automatic realignment, ``STATUS`` and counters
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a

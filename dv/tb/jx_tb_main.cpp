@@ -637,8 +637,35 @@ void test_apb_reset(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// Slot sync arriving mid-slot
+// Slot sync
 // ----------------------------------------------------------------------------
+// A slot-sync edge is detected this many cycles after the cycle in which the
+// input rises (interface section 7)
+constexpr uint64_t kSyncSeenMin = 2;
+constexpr uint64_t kSyncSeenMax = 3;
+
+// Raises slot_sync for the pulse of the tests and returns the cycle in which
+// the input is first high
+uint64_t sync_pulse(Env& env) {
+  env.pulse_slot_sync(2);
+  return env.cycle() + 1;
+}
+
+// A lock or a realignment starts the next slot exactly 12 cycles after the
+// detection cycle (interface sections 7.1 and 7.2). A slot start up to the
+// latest detection cycle belongs to the grid before the edge.
+void expect_slot_after_edge(Env& env, uint64_t rise, const std::string& what) {
+  env.run_until([&] { return env.last_slot_cycle() > rise + kSyncSeenMax; }, 4 * kSlot,
+                "the first slot start after a slot-sync edge");
+  const uint64_t after = env.last_slot_cycle() - rise;
+  std::printf("  %s: slot starts %" PRIu64 " cycles after the rise of slot_sync\n", what.c_str(), after);
+  env.expect(after >= kSyncSeenMin + kSlot && after <= kSyncSeenMax + kSlot,
+             what + ": the next slot starts " + std::to_string(after) +
+                 " cycles after the rise of slot_sync, expected 12 after a detection " +
+                 std::to_string(kSyncSeenMin) + " to " + std::to_string(kSyncSeenMax) + " cycles after it");
+}
+
+// Slot sync arriving mid-slot
 void test_slot_sync(Env& env) {
   auto groups = balanced_groups(env);
   setup(env);
@@ -650,21 +677,23 @@ void test_slot_sync(Env& env) {
   uint64_t before = env.sc_stretched;
   env.run_until([&] { return env.cycle() == env.last_slot_cycle() + kSlot / 2; }, 100,
                 "mid-slot position");
-  env.pulse_slot_sync(2);
   uint64_t lock_cycle = env.cycle();
+  expect_slot_after_edge(env, sync_pulse(env), "lock edge in mid-slot");
   traffic(240);
   env.expect(env.sc_stretched == before + 1, "lock did not stretch exactly one SC");
   env.expect((env.apb_read(kRegStatus) & 1u) != 0, "STATUS does not show lock");
 
   // Aligned pulses: same position in the slot
-  auto pulse_at = [&](uint64_t offset) {
+  auto pulse_at = [&](uint64_t offset, const char* realign = nullptr) {
     uint64_t now = env.cycle();
     uint64_t phase = (now - lock_cycle) % kSlot;
     uint64_t wait = (offset + kSlot - phase) % kSlot;
     traffic(0);
     env.run(wait);
-    env.pulse_slot_sync(2);
-    env.run(kSlot * 6);
+    uint64_t rise = sync_pulse(env);
+    if (realign) expect_slot_after_edge(env, rise, realign);
+    uint64_t end = rise - 1 + kSlot * 6;
+    if (env.cycle() < end) env.run(end - env.cycle());
   };
   for (int k = 0; k < 3; ++k) pulse_at(0);
   uint32_t mis0 = env.apb_read(kRegCntMisalign);
@@ -686,7 +715,7 @@ void test_slot_sync(Env& env) {
   env.apb_write(kRegSlotCtrl, (1u << 1) | (2u << 4));
   pulse_at(5);
   env.expect(env.sc_stretched == before, "realigned after one pulse with a count of two");
-  pulse_at(5);
+  pulse_at(5, "second misaligned edge");
   traffic(240);
   env.expect(env.sc_stretched == before + 1, "two misaligned pulses did not realign once");
   env.expect(env.apb_read(kRegCntStretch) == str0 + 1, "CNT_STRETCH did not step");
@@ -725,7 +754,7 @@ void lock_in_traffic(Env& env, bool queued) {
   uint64_t stretched = env.sc_stretched;
   env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + 3; }, 2 * kSlot,
                 "slot position of the pulse");
-  env.pulse_slot_sync(2);
+  expect_slot_after_edge(env, sync_pulse(env), "lock edge");
   random_traffic(env, groups, 0.3, burst_drain);
   env.opt.allow_admission_drops = false;
   random_traffic(env, groups, 0.3, 1200 - burst_drain);
