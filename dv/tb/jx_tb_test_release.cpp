@@ -398,12 +398,13 @@ void test_irq_pin(Env& env) {
   env.expect(!fell, "irq fell during an APB reset");
   expect_irq("after an APB reset");
 
-  // A misaligned slot-sync edge with only bit 6 enabled
+  // A misaligned slot-sync edge with only bit 6 enabled. The input rises 4
+  // cycles into a slot, so the edge is detected mid-slot whether it is seen
+  // 2, 3 or 4 cycles later.
   env.apb_write(kRegIntEnable, kIntMisalign);
   env.apb_write(kRegIntStatus, kIntDrop);
   expect_irq("bit 9 cleared, bit 6 enabled");
-  env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + kSlot / 2; }, 2 * kSlot,
-                "mid-slot position");
+  env.run_until([&env] { return env.cycle() == env.last_slot_cycle() + 3; }, 2 * kSlot, "slot position of the pulse");
   env.pulse_slot_sync(2);
   env.run_until([&env] { return env.irq(); }, 200, "irq after a misaligned slot-sync edge");
   status = expect_irq("misaligned slot-sync edge");
