@@ -62,7 +62,10 @@ The top-level ports of ``jx_top`` are listed in the table below. Per-port
 buses are packed, so element ``k`` of a bus of width ``W`` is
 ``bus[k*W +: W]``. Flow-control buses carry bit ``port*2 + class``. All
 core-domain ports are synchronous to the rising edge of ``clk``, and all APB
-ports to the rising edge of ``pclk``. Widths are given for 16 ports.
+ports to the rising edge of ``pclk``. ``prdata``, ``pready`` and ``pslverr``
+change half a ``pclk`` period after that edge, from registers on the falling
+edge, so ``pclk`` must have a duty cycle of 40% to 60%. Widths are given for
+16 ports.
 
 ==================  =====  =========  ======  ===============  ===================================================
 Port                Dir    Width      Domain  Timing           Description
@@ -617,7 +620,10 @@ Id               Source or target
 
 Every error is reported once, by the source whose RAM holds it. The words of
 a cell poisoned by an uncorrectable word at its input buffer are therefore
-not reported again by the middle buffer that holds its copy.
+not reported again by the middle buffer that holds its copy. The poison mark
+travels in the copy's descriptor, so if that descriptor is also
+uncorrectable, the middle buffer cannot tell the poisoned words from its own
+errors and reports them again.
 
 ``ECC_LOG`` holds the last ECC event. When several sources report in one
 cycle, or one source reports several errors, the log keeps a fatal event over
@@ -695,10 +701,11 @@ Address  Register            Bits   Access  Reset  Counts
 The group table and every input or middle buffer add one for every error
 that they find, also when they find several in the same cycle. The group
 table can find up to three in a cycle, in two lookups and a software read.
-The uncorrectable and fatal errors of a buffer are separate errors. Each
-output buffer adds at most one per cycle to each ECC counter. An
+The uncorrectable and fatal errors of a buffer are separate errors. An
+output buffer adds at most one per cycle to ``CNT_ECC_CORR``. An
 uncorrectable list entry of an output buffer raises both its uncorrectable and
-its fatal event, and it adds one.
+its fatal event, and it adds one. A broken output list (section 9.2) adds one
+more, also when it is found in the same cycle as an uncorrectable entry.
 
 9.5 Per-port configuration
 --------------------------
@@ -787,7 +794,27 @@ window and then writes 1 to ``GT_COMMIT``.
 The commit swaps the banks at the next SC boundary, and every lookup sees
 either the whole old table or the whole new one. The switch then copies the
 new active bank into the new shadow, so the shadow again holds the active
-contents. ``STATUS.commit_busy`` is 1 from the commit write until that copy
+contents.
+
+The swap boundary is the first SC boundary after the commit write reaches
+the core, which happens before the core acknowledges the access. It falls
+after the ``pclk`` edge that starts the setup cycle of the ``GT_COMMIT``
+write and at most one SC after the ``pclk`` edge that samples ``pready`` of
+that write, unless a stretch lies between them. Each multicast cell is
+looked up once, after its first beat is accepted and before its verdict cycle
+``D`` (section 4.4), and the lookups of one port are made in the order of its
+cells. A lookup made
+before the swap boundary reads the old bitmap, and one made at or after it
+reads the new bitmap. So for a committed rewrite of a group:
+
+- a cell whose verdict cycle is before the setup cycle of the commit write
+  has the old fanout,
+- a cell whose first beat is accepted at least one SC after the ``pclk`` edge
+  that samples ``pready`` of the commit write has the new fanout,
+- every cell in between has the whole old or the whole new fanout, and once
+  a cell of a port has the new fanout every later cell of that port has it.
+
+``STATUS.commit_busy`` is 1 from the commit write until that copy
 ends. The shadow cannot be written and no commit is taken while the copy or
 the initialization runs (section 8.2), because the copy would overwrite the
 write. Software waits for ``STATUS[2:1]`` to read 0 before it writes the
@@ -818,8 +845,8 @@ credit load and a first beat in one cycle                   the first beat is pr
 credit load while returns are owed                          every later pulse adds one to the loaded count
                                                             (section 5.3)
 W1C clear and a new event of that bit in one cycle          the event wins, the bit stays 1
-ECC events of several sources in one cycle                  each counter adds one per source, ``ECC_LOG`` keeps the
-                                                            event chosen by the rule of section 9.3
+ECC events of several sources in one cycle                  each counter adds one per error as section 9.4 states,
+                                                            ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
                                                             the order within one (input, class) is kept

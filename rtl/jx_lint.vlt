@@ -7,3 +7,4 @@
 // monitor only; no unit needs them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jx_top.v" -match "*'sc_second'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jx_top.v" -match "*'mb_occupancy'*"
+
