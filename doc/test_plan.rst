@@ -137,7 +137,15 @@ irq_pin               ``irq`` against ``INT_STATUS`` and ``INT_ENABLE`` through
                       APB outputs) and a core reset
 reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
                       ``m_axis_tvalid``, ``xoff`` or ``irq`` in any cycle of the
-                      reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1
+                      reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1.
+                      ``rst_n`` falls while every ingress port is in mid-cell and
+                      an egress unit offers a beat, and every ingress port keeps a
+                      valid beat and every egress port stays ready until the
+                      synchronized core reset falls. The monitor's probes of the
+                      unit handshakes show no beat taken by an ingress unit or sent
+                      by an egress unit in any cycle of that reset, the ``clk``
+                      edge after the fall of ``rst_n`` included. A netlist has no
+                      such probes, so the test fails there
 low_share             One output overloaded in both classes: no low-class start with
                       ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
 ecc_arrays            Single-bit errors injected again and again into the link and
@@ -460,8 +468,11 @@ Core reset alone                  core_reset, reset_ports   in mid-traffic, APB 
 APB reset alone                   apb_reset, irq_pin        in mid-traffic, core registers and traffic kept,
                                                             ``irq`` held, APB outputs 0 during the reset
 No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``, ``m_axis_tvalid``, ``xoff`` or
-                                                            ``irq`` in core reset, no ``s_axis_tready`` during the
-                                                            group-table initialization, no ``pready`` in APB reset
+                                                            ``irq`` in core reset, no beat taken or sent by a unit
+                                                            in a cycle of the synchronized core reset, the edge
+                                                            after the fall of ``rst_n`` included, no
+                                                            ``s_axis_tready`` during the group-table
+                                                            initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
 Egress data held while idle       every test                ``m_axis_tdata`` at every port in every cycle with

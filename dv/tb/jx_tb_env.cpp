@@ -395,7 +395,7 @@ void Env::drivers_abort() {
     d.valid = false;
   }
   s_valid_ = 0;
-  top_->s_axis_tvalid = 0;
+  top_->s_axis_tvalid = ingress_held_;
 }
 
 void Env::core_reset_release() {
@@ -633,6 +633,12 @@ void Env::send(Cell* cell) {
   ++outstanding_;
 }
 
+void Env::hold_ingress(uint32_t ports) {
+  ingress_held_ = ports & kAllPorts;
+  top_->s_axis_tvalid = s_valid_ | ingress_held_;
+  top_->eval();
+}
+
 void Env::write_off(Cell* cell) {
   if (cell->state != CellState::kAdmitted) return;
   cell->state = CellState::kLost;
@@ -707,7 +713,7 @@ void Env::ingress_post() {
     }
   }
   s_valid_ = valid;
-  top_->s_axis_tvalid = valid;
+  top_->s_axis_tvalid = valid | ingress_held_;
   top_->s_axis_tlast = last;
   top_->s_axis_tuser = user;
 }

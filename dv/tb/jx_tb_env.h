@@ -361,6 +361,7 @@ class Env {
   // Port levels as sampled between edges
   bool irq() const { return top_->irq != 0; }
   uint32_t ingress_ready() const { return static_cast<uint32_t>(top_->s_axis_tready); }
+  uint32_t ingress_valid() const { return static_cast<uint32_t>(top_->s_axis_tvalid); }
   uint32_t egress_valid() const { return static_cast<uint32_t>(top_->m_axis_tvalid); }
   uint64_t xoff_level() const { return static_cast<uint64_t>(top_->xoff); }
   bool apb_outputs_zero() const { return !top_->pready && !top_->pslverr && top_->prdata == 0; }
@@ -383,6 +384,10 @@ class Env {
   void load_credits(int port, int high, int low);
 
   // Traffic
+  // Holds s_axis_tvalid high on the given ingress ports over the drivers,
+  // with the data on the wire. The switch must not take such a beat, so a
+  // test holds one only while the core is in reset.
+  void hold_ingress(uint32_t ports);
   Cell* new_cell(int input, int prio, bool mcast, int dest, Fault fault = Fault::kNone);
   void send(Cell* cell);
   size_t queued(int port) const { return drivers_[port].queue.size(); }
@@ -575,6 +580,7 @@ class Env {
   std::array<Driver, 32> drivers_;
   uint32_t s_valid_ = 0;
   uint32_t s_fire_ = 0;
+  uint32_t ingress_held_ = 0;
 
   // Egress monitors and downstream
   struct Sink {

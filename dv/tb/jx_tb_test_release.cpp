@@ -13,6 +13,11 @@
 
 #include "jx_tb_env.h"
 
+#ifndef JX_TB_PORT_ONLY
+#include "Vjx_top__Dpi.h"
+#include "svdpi.h"
+#endif
+
 namespace tb {
 
 namespace {
@@ -59,6 +64,64 @@ std::vector<int> spread_groups(Env& env, int count, uint32_t outside) {
   }
   return ids;
 }
+
+// ----------------------------------------------------------------------------
+// Core reset and unit handshakes from the monitor
+// ----------------------------------------------------------------------------
+// Levels of the cycle that one clk edge ends
+struct PortEdge {
+  bool in_reset = false;
+  uint32_t in_valid = 0;
+  uint32_t in_ready = 0;
+  uint32_t eg_valid = 0;
+  uint32_t eg_ready = 0;
+};
+
+std::function<void(const PortEdge&)> g_port_edge;
+
+// Edges from the fall of rst_n until the synchronized core reset has fallen
+// again
+struct ResetEdges {
+  bool have_first = false;
+  uint64_t first_cycle = 0;
+  PortEdge first;
+  uint64_t reset_cycles = 0;
+  uint64_t ingress_ready_cycles = 0;  // an ingress unit ready behind the gate
+  uint64_t egress_valid_cycles = 0;   // an egress unit offering a beat
+  uint64_t ingress_taken = 0;
+  uint64_t egress_sent = 0;
+  uint64_t first_taken = 0;
+  uint64_t first_sent = 0;
+  uint32_t taken_ports = 0;
+  uint32_t sent_ports = 0;
+  bool released = false;
+
+  void add(uint64_t cycle, const PortEdge& e) {
+    if (!have_first) {
+      have_first = true;
+      first_cycle = cycle;
+      first = e;
+    }
+    if (!e.in_reset) {
+      released = released || reset_cycles > 0;
+      return;
+    }
+    ++reset_cycles;
+    ingress_ready_cycles += e.in_ready != 0;
+    egress_valid_cycles += e.eg_valid != 0;
+    uint32_t taken = e.in_valid & e.in_ready;
+    uint32_t sent = e.eg_valid & e.eg_ready;
+    if (taken && !ingress_taken++) first_taken = cycle;
+    if (sent && !egress_sent++) first_sent = cycle;
+    taken_ports |= taken;
+    sent_ports |= sent;
+  }
+};
+
+// Drops the report hook on every way out of a test
+struct PortEdgeHook {
+  ~PortEdgeHook() { g_port_edge = nullptr; }
+};
 
 // One clk cycle, APB edges included
 void clk_cycle(Env& env) {
@@ -435,11 +498,34 @@ void test_reset_ports(Env& env) {
   auto traffic = [&](uint64_t cycles) { mixed_load(env, groups, 0.5, cycles); };
   traffic(2400);
 
+  // rst_n falls in a cycle in which every ingress port is in mid-cell and an
+  // egress port offers a beat. Every ingress port then holds its beat and
+  // every egress port is ready until the synchronized core reset has fallen
+  // again, and no unit may take or send a beat in a cycle of that reset, the
+  // edge of the fall included.
+  PortEdgeHook hook;
+  ResetEdges edges;
+  const uint64_t fall_limit = env.cycle() + 4000;
+  while (env.ingress_valid() != kAllPorts || env.egress_valid() == 0) {
+    if (env.cycle() > fall_limit) throw TestFail("no cycle with every ingress port in mid-cell and an egress beat");
+    for (int p = 0; p < kPorts; ++p) {
+      if (env.queued(p) == 0) env.send(env.new_cell(p, env.randint(0, 7), false, env.randint(0, kPorts - 1)));
+    }
+    clk_cycle(env);
+  }
+  const uint32_t valid_at_fall = env.ingress_valid();
+  const uint32_t ready_at_fall = env.ingress_ready();
+  const uint32_t offered_at_fall = env.egress_valid();
+  g_port_edge = [&](const PortEdge& e) { edges.add(env.cycle(), e); };
+  env.hold_ingress(kAllPorts);
+
   // In reset: no ingress ready, no egress valid, no XOFF and no irq. The
   // monitor reports the reset of the cycle before each edge, so it is
   // compared with the levels sampled after the edge before. The cycle in
-  // which rst_n falls is not checked.
+  // which rst_n falls is not checked here.
   env.core_reset_assert();
+  const uint64_t fall_edge = env.cycle() + 1;
+  bool held = true;
   uint64_t in_reset = 0;
   uint64_t ready_in_reset = 0;
   uint64_t valid_in_reset = 0;
@@ -450,6 +536,10 @@ void test_reset_ports(Env& env) {
   for (int k = 0; k < 64 || env.core_in_reset(); ++k) {
     if (k == 64) env.core_reset_release();
     clk_cycle(env);
+    if (held && edges.released) {
+      env.hold_ingress(0);
+      held = false;
+    }
     if (k > 0 && env.core_in_reset()) {
       ++in_reset;
       ready_in_reset += ready_before;
@@ -461,6 +551,32 @@ void test_reset_ports(Env& env) {
     quiet_before = env.xoff_level() == 0 && !env.irq();
     if (k > 4000) throw TestFail("core stays in reset");
   }
+  env.hold_ingress(0);
+  g_port_edge = nullptr;
+  std::printf("  fall of rst_n before clk edge %" PRIu64 ": ingress valid %s and ready %s on the pins, egress "
+              "valid %s; synchronized reset %s at that edge\n",
+              fall_edge, hex(valid_at_fall).c_str(), hex(ready_at_fall).c_str(), hex(offered_at_fall).c_str(),
+              edges.have_first ? (edges.first.in_reset ? "1" : "0") : "not reported");
+  std::printf("  cycles of synchronized reset %" PRIu64 ": ingress units ready in %" PRIu64
+              ", egress units offering a beat in %" PRIu64 ", beats taken %" PRIu64 ", beats sent %" PRIu64 "\n",
+              edges.reset_cycles, edges.ingress_ready_cycles, edges.egress_valid_cycles, edges.ingress_taken,
+              edges.egress_sent);
+  env.expect(edges.reset_cycles > 0 && edges.released,
+             "the monitor did not report the synchronized core reset rising and falling");
+  env.expect(edges.have_first && edges.first_cycle == fall_edge && edges.first.in_reset,
+             "the synchronized core reset was not 1 at the clk edge after the fall of rst_n");
+  env.expect(edges.have_first && edges.first.in_ready != 0 && edges.first.eg_valid != 0,
+             "at the clk edge after the fall of rst_n no ingress unit was ready or no egress unit offered a beat, "
+             "so the gates were not exercised");
+  env.expect(edges.ingress_taken == 0,
+             "ingress units took beats in " + std::to_string(edges.ingress_taken) +
+                 " cycles of core reset, first in cycle " + std::to_string(edges.first_taken) + ", ports " +
+                 hex(edges.taken_ports));
+  env.expect(edges.egress_sent == 0,
+             "egress units sent beats in " + std::to_string(edges.egress_sent) +
+                 " cycles of core reset, first in cycle " + std::to_string(edges.first_sent) + ", ports " +
+                 hex(edges.sent_ports));
+  env.expect(env.opt.tready_prob >= 1.0, "egress ports not ready in every cycle of the reset");
 
   // After reset: no ingress ready while STATUS.init_busy reads 1. A read
   // that returns 1 shows the bit was 1 up to its own start, because the bit
@@ -834,3 +950,21 @@ void test_link_fatal(Env& env) {
 }
 
 }  // namespace tb
+
+// ----------------------------------------------------------------------------
+// DPI entry point
+// ----------------------------------------------------------------------------
+#ifndef JX_TB_PORT_ONLY
+extern "C" void jx_mon_port_reset(svBit in_reset, const svBitVecVal* in_valid, const svBitVecVal* in_ready,
+                                  const svBitVecVal* eg_valid, const svBitVecVal* eg_ready) {
+  using namespace tb;
+  if (!g_port_edge) return;
+  PortEdge e;
+  e.in_reset = in_reset != 0;
+  e.in_valid = in_valid[0] & kAllPorts;
+  e.in_ready = in_ready[0] & kAllPorts;
+  e.eg_valid = eg_valid[0] & kAllPorts;
+  e.eg_ready = eg_ready[0] & kAllPorts;
+  g_port_edge(e);
+}
+#endif

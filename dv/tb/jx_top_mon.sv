@@ -78,7 +78,14 @@ module jx_top_mon #(
 
     // Downstream credit loads
     input wire [   P-1:0] cfg_credit_load,
-    input wire [P*16-1:0] cfg_credit_value
+    input wire [P*16-1:0] cfg_credit_value,
+
+    // Core reset and the port handshakes as the units see them
+    input wire         core_rst,
+    input wire [P-1:0] ingress_tvalid,
+    input wire [P-1:0] ingress_tready,
+    input wire [P-1:0] egress_tvalid,
+    input wire [P-1:0] egress_tready
 );
 
   // --------------------------------------------------------------------------
@@ -143,6 +150,14 @@ module jx_top_mon #(
     input bit [P*16-1:0] value
   );
 
+  import "DPI-C" function void jx_mon_port_reset(
+    input bit in_reset,
+    input bit [P-1:0] in_valid,
+    input bit [P-1:0] in_ready,
+    input bit [P-1:0] eg_valid,
+    input bit [P-1:0] eg_ready
+  );
+
   // The scheduling-cycle report goes first, so that events of the first
   // cycle of an SC are filed under that SC.
   always @(posedge clk) begin
@@ -158,6 +173,7 @@ module jx_top_mon #(
       jx_mon_flags(dl_valid & dl_anon, dl_word_valid & dl_word_kill, mb_fatal, out_evt_loss);
     end
     if (!rst && |cfg_credit_load) jx_mon_credit(cfg_credit_load, cfg_credit_value);
+    jx_mon_port_reset(core_rst, ingress_tvalid, ingress_tready, egress_tvalid, egress_tready);
   end
 
   // --------------------------------------------------------------------------
@@ -201,6 +217,15 @@ module jx_top_mon #(
 
   mon_copies_within_total :
   assert property (@(posedge clk) disable iff (rst) sc_start |-> (popcount(cp_valid) <= P));
+
+  // --------------------------------------------------------------------------
+  // No unit handshake in core reset
+  // --------------------------------------------------------------------------
+  mon_no_ingress_beat_in_reset :
+  assert property (@(posedge clk) core_rst |-> !(|(ingress_tvalid & ingress_tready)));
+
+  mon_no_egress_beat_in_reset :
+  assert property (@(posedge clk) core_rst |-> !(|(egress_tvalid & egress_tready)));
 
 endmodule
 
@@ -255,5 +280,10 @@ bind jx_top jx_top_mon u_top_mon (
     .mb_fatal        (mb_fatal),
     .out_evt_loss    (out_evt_loss),
     .cfg_credit_load (cfg_credit_load),
-    .cfg_credit_value(cfg_credit_value)
+    .cfg_credit_value(cfg_credit_value),
+    .core_rst        (rst),
+    .ingress_tvalid  (ingress_tvalid),
+    .ingress_tready  (ingress_tready),
+    .egress_tvalid   (egress_tvalid),
+    .egress_tready   (egress_tready)
 );
