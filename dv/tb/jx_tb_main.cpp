@@ -647,8 +647,8 @@ void test_apb_reset(Env& env) {
 // ----------------------------------------------------------------------------
 // A slot-sync edge is detected this many cycles after the cycle in which the
 // input rises (interface section 7)
-constexpr uint64_t kSyncSeenMin = 2;
-constexpr uint64_t kSyncSeenMax = 3;
+constexpr uint64_t kSyncSeenMin = 3;
+constexpr uint64_t kSyncSeenMax = 4;
 
 // Raises slot_sync for the pulse of the tests and returns the cycle in which
 // the input is first high

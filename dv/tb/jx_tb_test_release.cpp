@@ -463,7 +463,7 @@ void test_irq_pin(Env& env) {
 
   // A misaligned slot-sync edge with only bit 6 enabled. The input rises 4
   // cycles into a slot, so the edge is detected mid-slot whether it is seen
-  // 2, 3 or 4 cycles later.
+  // 3 or 4 cycles later.
   env.apb_write(kRegIntEnable, kIntMisalign);
   env.apb_write(kRegIntStatus, kIntDrop);
   expect_irq("bit 9 cleared, bit 6 enabled");
