@@ -62,7 +62,8 @@ commit_lookups        Group table commit while multicast lookups run and cells w
                       the input buffers, then cells of the rewritten group
 group_ecc             No ECC event in clean traffic, then a corrected and an
                       uncorrectable group table entry, counters, ``ECC_LOG`` and drops
-sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic
+sync_lock             Lock to a slot-sync pulse three cycles into a slot in traffic,
+                      with the next slot 12 cycles after the detection cycle
 sync_lock_queued      As sync_lock, with broadcast cells waiting in every input at the
                       stretch. At 16 ports the burst fills the congestion budget, so
                       cells decided while it drains may be dropped as ADMIT, each as
@@ -71,7 +72,9 @@ core_reset            Core reset in mid-traffic, APB access during and right aft
                       the closing beat of every egress port
 apb_reset             APB reset alone in mid-traffic, core registers kept
 slot_sync             Lock to a slot-sync pulse in mid-slot with one stretched SC,
-                      misaligned pulses, automatic realignment
+                      misaligned pulses, automatic realignment. After the lock and
+                      the realigning edge the next slot starts 12 cycles after the
+                      detection cycle, timed from the rise of ``slot_sync``
 tput_uniform          Uniform pattern for 200,000 cycles at an offered output load of
                       0.95, within 0.005 for the switch and 0.02 for each output.
                       Arrivals, FCNs and fanouts are dealt from shuffled decks, so
@@ -134,7 +137,15 @@ irq_pin               ``irq`` against ``INT_STATUS`` and ``INT_ENABLE`` through
                       APB outputs) and a core reset
 reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
                       ``m_axis_tvalid``, ``xoff`` or ``irq`` in any cycle of the
-                      reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1
+                      reset, and no ``s_axis_tready`` while ``STATUS.init_busy`` reads 1.
+                      ``rst_n`` falls while every ingress port is in mid-cell and
+                      an egress unit offers a beat, and every ingress port keeps a
+                      valid beat and every egress port stays ready until the
+                      synchronized core reset falls. The monitor's probes of the
+                      unit handshakes show no beat taken by an ingress unit or sent
+                      by an egress unit in any cycle of that reset, the ``clk``
+                      edge after the fall of ``rst_n`` included. A netlist has no
+                      such probes, so the test fails there
 low_share             One output overloaded in both classes: no low-class start with
                       ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
 ecc_arrays            Single-bit errors injected again and again into the link and
@@ -227,8 +238,19 @@ ecc_same_cycle        Two single-bit errors that one buffer checks in one cycle,
                       output stage, and a middle-buffer link and word 1 of the copy
                       being delivered, both read in phase 1 (R3-8). Each pair counts
                       two in ``CNT_ECC_CORR`` with ``ECC_LOG`` of that source and
-                      interrupt bit 0 alone. The test fails when the descriptor read,
-                      the move, the link write or the two reads miss their cycles
+                      interrupt bit 0 alone. Then two double-bit errors per buffer
+                      in one cycle: word 3 of the copy being delivered and the
+                      descriptor of the copy behind it in a middle buffer, both read
+                      in phase 3, and word 1 of one cell and the descriptor of the
+                      cell of the next SC in an input buffer, both read in phase 0.
+                      Each of these pairs counts two in ``CNT_ECC_UNCORR`` with
+                      ``ECC_LOG`` of an uncorrectable event of that source, no fatal
+                      event, interrupt bits 1 and 3 (and 4 for the number that the
+                      middle buffer's output skips), and one ``CNT_LOSS`` per killed
+                      or skipped copy. The input-buffer pair loses both cells and
+                      turns the switch model off. The test fails when the
+                      descriptor read, the move, the link write or the reads of a
+                      pair miss their cycles
 stress_backpressure   Every input kept two cells deep in unicast and multicast cells of
                       both classes, with ``m_axis_tready`` low half the time at every
                       egress, three downstream credits per class, XOFF at 3 and 1
@@ -318,8 +340,9 @@ copy decision (queues, offsets, pointer, available buffers and total) with
 the selector model and of each copy and match with the switch model in every
 SC, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
-downstream credit count in every cycle, the XOFF edges, the counters read at
-the end of the test and an idle switch after the drain. The bound SVA
+downstream credit count and the held ``m_axis_tdata`` in every cycle, the
+XOFF edges, the counters read at the end of the test and an idle switch
+after the drain. The bound SVA
 checkers run in every test as well.
 
 The features are listed in the following table.
@@ -365,8 +388,9 @@ Downstream credits                credit_exhaust, every     egress stops exactly
                                   test                      interface section 5.3 in every cycle
 AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` low in 30% of the cycles, ingress
                                                             gaps
-Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, misaligned edges counted,
-                                  sync_lock_queued          automatic realignment, ``STATUS`` and counters
+Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, the next slot 12 cycles
+                                  sync_lock_queued          after the detection cycle, misaligned edges counted,
+                                                            automatic realignment, ``STATUS`` and counters
 Slot-sync pin timing              sync_pin_delay,           detection 3 cycles after the input rises, aligned and
                                   sync_lock_first           misaligned edges decided by that delay, the next slot
                                                             12 cycles after a lock edge, the first edge that a
@@ -374,9 +398,9 @@ Slot-sync pin timing              sync_pin_delay,           detection 3 cycles a
 Counters                          every test                every per-port counter against the scoreboard
 ECC log and counters              ecc_log, ecc_kill,        ``ECC_LOG`` source and kind, corrected and
                                   group_ecc, ecc_arrays,    uncorrectable counters, a later event replacing a
-                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two errors of one source
-                                  ecc_copy_corr,            checked in one cycle counted as two
-                                  ecc_same_cycle
+                                  ib_free_fatal,            fatal one in ``ECC_LOG``, two corrected and two
+                                  ecc_copy_corr,            uncorrectable errors of one source checked in one
+                                  ecc_same_cycle            cycle counted as two
 Interrupts                        irq_pin, errors,          ``irq`` against ``INT_STATUS`` and ``INT_ENABLE``, the
                                   ecc_log, slot_sync,       causes of ingress drops, ECC and slot sync, ``irq``
                                   ib_free_fatal,            on a fatal event until its causes are cleared
@@ -468,8 +492,11 @@ Core reset alone                  core_reset, reset_ports   in mid-traffic, APB 
 APB reset alone                   apb_reset, irq_pin        in mid-traffic, core registers and traffic kept,
                                                             ``irq`` held, APB outputs 0 during the reset
 No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``, ``m_axis_tvalid``, ``xoff`` or
-                                                            ``irq`` in core reset, no ``s_axis_tready`` during the
-                                                            group-table initialization, no ``pready`` in APB reset
+                                                            ``irq`` in core reset, no beat taken or sent by a unit
+                                                            in a cycle of the synchronized core reset, the edge
+                                                            after the fall of ``rst_n`` included, no
+                                                            ``s_axis_tready`` during the group-table
+                                                            initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
 Slot sync high at a core reset    sync_reset_high           no misaligned event after the reset for a pin that
@@ -477,6 +504,11 @@ Slot sync high at a core reset    sync_reset_high           no misaligned event 
 Beat held across a core reset     core_reset_hold           the held beat starts a new cell after the reset, the
                                                             rest of the cut cell dropped as LENGTH, no cell from
                                                             before the reset delivered
+Egress data held while idle       every test                ``m_axis_tdata`` at every port in every cycle with
+                                                            ``m_axis_tvalid`` 0: the last beat sent, and 0 from
+                                                            the end of a core reset to the first cell. It is not
+                                                            checked from the fall of ``rst_n`` to the end of the
+                                                            core reset, for which the interface gives no value
 Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
 ================================  ========================  ======================================================
 
