@@ -81,14 +81,14 @@ unless a row says otherwise. The targets are the customer's.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9994, no drop | `make tb-run-tput_uniform` |
-| delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997, no drop | `make tb-run-tput_two_ports` |
-| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,682 | the same two targets |
+| delivered / offered, Uniform pattern (mean FCN 8), load 0.95, 200,000 cycles | no drop, within 1% | 0.9993 at an offered load of 0.9502 (outputs 0.9501 to 0.9503), no drop | `make tb-run-tput_uniform` |
+| delivered / offered, Two Ports pattern, load 0.95, 200,000 cycles | no drop, within 1% | 0.9997 at an offered load of 0.9500 (every output 0.9500), no drop | `make tb-run-tput_two_ports` |
+| scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 54 of 54 pass | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 54 of 54 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +26.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4 | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| top-level tests, 16 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=4` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,335 of 2,361) | `make coverage` |
@@ -113,9 +113,45 @@ doc/implementation.rst and the register header in sw/jx_regs.h.
 Each item is a test that fails, a target that is missed or a part that is not
 built yet, with its reason. Failing top-level tests are listed per size in
 `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. The block is not ready for release, because
-its layout is not complete.
+`make test` without failing it. Both lists are empty. The block is not ready
+for release, because no unit is laid out on the present RTL and constraints.
 
+- `make pnr` has no row on the present RTL and constraints. The clock skew
+  margin of the minimum output delays (architecture section 2.4) changes the
+  constraints of every unit, and every unit except jx_ingress has changed RTL
+  since its last layout (unit phase registers, ECC check flags, next-value
+  nets of the counters). The earlier rows, and the misses of jx_egress,
+  jx_alloc and jx_output after two attempts each, are given in
+  doc/implementation.rst section 3. jx_output, jx_ibm, jx_mid_buf, jx_egress
+  and jx_alloc need the machine to themselves, with as many router threads as
+  the cores allow, so none was started beside the RTL and test work of the
+  present commit.
+- The clock skew margin covers a port launched from a flop and captured by a
+  flop. The copy words written straight into the middle-buffer macros and the
+  delivered words written into the output-buffer macros see a macro clock
+  spread of 74 ps in the jx_mid_buf layout, and the skew between the clock
+  trees of two units is shown only by a layout of the whole design.
+- The full-size jx_top is timed whole only with ideal clocks and no wires
+  (`make synth-top`), and that run is older than the unit phase registers,
+  the ECC flags and the timed core reset release. The release through one
+  stage flop per unit (R3-9) is timed at 4 ports only. At 16 ports the
+  synchronizer drives 87 stage flops. The reset gates on the valid and ready
+  inputs of the AXI units put the synchronizer on a one-cycle path into every
+  ingress and egress in that run, where a multicycle exception is proposed
+  (doc/design_review.rst, R5-14). The gate of jx_top adds 25.8 ps to
+  `s_axis_tready` and `m_axis_tvalid`, which the unit runs of `make synth` do
+  not see.
+- The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38 in
+  ABC's mapping of about 460,000 generic gates, and `SYN_HIER=1` did not finish
+  either. It is synthesized unit by unit (about 490,000 cells) and timed whole
+  with ideal clocks and no wires.
+- The netlist tests compare with the model at the ports only, without the
+  scheduling monitor, the decision and match comparison or the bound checkers.
+  The fakeram7 rules are checked only in `make gate-reset`, which sends no
+  traffic, because Verilator has two states. The register-file rule misses an
+  unknown write enable while the read enable is low, and the harness places the
+  `EG_CREDIT` load edge itself, so a netlist that loads at another edge is
+  caught only when credits are in flight.
 - No bound on one middle buffer's share of the copies held for outputs stalled
   downstream is proved (doc/architecture.rst section 16). The budget of 96 x
   NUM_PORTS cells and the cap of 128 copies per (output, class) keep the held
@@ -135,79 +171,28 @@ its layout is not complete.
   is checked by simulation and the bound checkers only. The inductive forms
   (`JX_FV_INDUCTION`) did not finish within ten minutes, also with the cell
   sums left out or with 32 cells (doc/test_plan.rst section 3.1), so cell
-  ownership and resequencer order are not proved beyond those depths.
-- The full-size jx_top is timed whole only with ideal clocks and no wires
-  (`make synth-top`). No unit of the full build has been timed after placement,
-  and the run was not repeated after the change of the input buffer's link
-  injection arm and the ECC event counts. The tightest unit paths are given in
-  doc/implementation.rst section 1.4.
-- The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38 in
-  ABC's mapping of about 460,000 generic gates, and `SYN_HIER=1` did not finish
-  either. It is synthesized unit by unit (about 490,000 cells) and timed whole
-  with ideal clocks and no wires.
-- `make pnr` has not laid out every unit of the reduced build on its present
-  RTL, so no release is tagged. jx_ingress and jx_slot_timer meet every figure
-  on their present RTL. jx_mid_buf meets them before its ECC event count, and
-  jx_ctrl before the `STATUS` fatal flag, the output-list injection arms, the
-  ECC event counts and the fixes of review section 5. jx_matcher,
-  jx_group_table, jx_copy_sel and jx_cong meet them under the earlier 500 ps
-  port delays and 2 um halo, and the first two have changed since. jx_egress
-  (out of memory, then out of time), jx_alloc and jx_output are misses after
-  two attempts in detailed routing, and jx_output needs the machine to itself
-  for about three hours. The first layout of jx_ibm missed setup by 327.6 ps
-  after clock tree synthesis, and a redesign of its bank select is proposed
-  (doc/implementation.rst section 3).
-- One finding of the review of the list register files, port budgets and
-  registered outputs is open (doc/design_review.rst section 4): the minimum
-  port delays leave no margin for clock skew between two units (R3-7). The
-  release of the core reset through one stage flop per unit (R3-9, fixed) is
-  timed at 4 ports only, before placement. At 16 ports the synchronizer drives
-  87 stage flops. The units run for one `clk` edge after `rst_n` falls, while
-  ready and valid are already 0 at the pins, so at that edge an ingress can
-  take a beat that the source never saw accepted and an egress can count a beat
-  that the sink never saw. Both are cleared at the next edge. The reset gate of
-  jx_top adds 25.8 ps to `s_axis_tready` and `m_axis_tvalid`, which the unit
-  runs of `make synth` do not see.
-- An ECC error of an input or middle buffer is reported as a count of the
-  errors found in the cycle (R3-8, fixed), but the output buffer raises both
-  its uncorrectable and its fatal pulse for one broken list entry, so a word
-  error and a broken-list entry of one output in the same cycle still count
-  once. The flop behind the corrected-event count of jx_ibm has less slack than
-  `rd_word`, so a late macro clock in layout would reach it first.
-  `ecc_same_cycle` tests only corrected pairs, and after the input-buffer case
-  of `ecc_copy_corr` the switch model cannot follow the lost cell, so later
-  traffic there is checked by the scoreboard, the counters and the selector
-  model only, as in `ib_desc_loss`.
-- `make synth SYN_TOP=jx_ctrl SYN_SIZE=full` fails its port budget list, before
-  and after the fixes of review section 5. `prdata`, `pready` and `pslverr`
-  have -12.2 ps hold slack against the minimum APB output delay, and the
-  feed-through check cannot time the 16 constant `inj_ob_arm` outputs.
-- The register-handshake constraint of syn/constraints.sdc (R4-5) lifts the
-  clock group between clk and pclk by the name `group1` that OpenSTA gives it.
-  That group must stay the first unnamed one, or the handshake words go untimed
-  again. The constraint has not been run in `make synth-top` or a layout. No
-  test checks `m_axis_tdata` while `m_axis_tvalid` is 0 (R4-6).
-- `tput_uniform` does not check the load it offered. Its random stimulus
-  averages 0.95, but at 16 ports seed 1001 offered 0.9374, and at 4 ports 20
-  seeds offered 0.9435 to 0.9586, so on some seeds the test passes without
-  running at the load point of interface section 6.1.
-- No test looks up a group while its banks swap, so the promise of interface
-  section 10 that each lookup sees the whole old or the whole new table is not
-  checked. `commit_lookups` and `stress_backpressure` keep the rewritten group
-  out of use during its commit.
-- The netlist tests were last run on commit 03de685, before the ECC event
-  counts, and `make gate-reset` fails on that netlist. Three VOQ counter bits
-  of the jx_matcher netlist take their synchronous reset through Q & ~Q, which
-  is 0 in hardware but X in Icarus, and the X reaches the cell-store enables
-  and output lists (doc/implementation.rst section 4.4). The control outputs
-  are known in every check.
-- The netlist tests compare with the model at the ports only, without the
-  scheduling monitor, the decision and match comparison or the bound checkers.
-  The fakeram7 rules are checked only in `make gate-reset`, which sends no
-  traffic, because Verilator has two states. The register-file rule misses an
-  unknown write enable while the read enable is low, and the harness places the
-  `EG_CREDIT` load edge itself, so a netlist that loads at another edge is
-  caught only when credits are in flight.
+  ownership and resequencer order are not proved beyond those depths. The
+  input and middle buffer proofs took close to 10 minutes beside other jobs,
+  so each proof now has 20 minutes.
+- An uncorrectable word of an input buffer poisons its cell, and its copies'
+  words are not reported again, unless the copy's middle-buffer descriptor is
+  also uncorrectable. The word is then counted a second time (interface
+  section 9.3). After the input-buffer case of `ecc_copy_corr` the switch model
+  cannot follow the lost cell, so later traffic there is checked by the
+  scoreboard, the counters and the selector model only, as in `ib_desc_loss`.
+- Three population counts remain: `jx_popcount` in jx_ctrl and the functions of
+  jx_cong and jx_ingress, which take `jx_popcount` when they are laid out again.
+- The throughput tests deal their arrivals and fanouts from shuffled decks, so
+  the offered load is exact over the run, but it still varies over windows of a
+  few hundred slots (about 0.88 to 1.035 over 300 slots for Uniform at 16
+  ports, from a copy of the deck scheme outside the testbench).
+- `group_swap` checks the bounds of interface section 10 on each side of the
+  swap and that each port switches once, not the exact SC of the swap, which
+  the pins do not show. `sync_pin_delay` relies on the detection 3 cycles after
+  the rise of `slot_sync`, which is what an ideal simulation gives, and cannot
+  show the fourth cycle of a late synchronizer.
+- `m_axis_tdata` is not checked from the fall of `rst_n` until the core has
+  left reset, because the interface does not say what it holds there.
 - An input buffer stays near full only for a while. A unicast cell is held back
   only in an SC whose copy capacity other inputs take up, which puts one copy
   on every output, twice the egress line rate. The output buffers and the
