@@ -587,18 +587,19 @@ that its line changes. The mutant run takes its baseline (the unmutated design
 passing each named test) from the coverage runs, which are the same tests on
 the same seeds, and waits for them at its end.
 
-The clean-clone run of f95e8f7 (empty HOME) passed all six targets in 1,466 s
-on the 8-core machine with nothing else running. The run of 8a6a9e5, with six
-tests fewer, took 1,738 s while a layout of jx_output ran beside it for its
-first 21 minutes. The time of each target is listed in the table below.
+The clean-clone run of 3effc1a (empty HOME) passed all six targets in
+1,841 s on the 8-core machine, while the netlist builds and runs of ``make
+gate-tb`` and ``make gate-fault`` ran beside it. The clean-clone run of
+f95e8f7, with eleven tests fewer, took 1,466 s with nothing else running. The
+time of each target is listed in the table below.
 
-==================  ====================  ================================
-Target              f95e8f7, idle (s)     8a6a9e5, beside a layout (s)
-==================  ====================  ================================
-``make lint``       123                   102
-``make elab``       309                   331
-``make test``       1,409                 1,590
-``make formal``     513                   599
-``make coverage``   1,118                 1,431
-``make mutants``    1,157                 1,407
-==================  ====================  ================================
+==================  =========================  ====================
+Target              3effc1a, beside gate (s)   f95e8f7, idle (s)
+==================  =========================  ====================
+``make lint``       132                        123
+``make elab``       341                        309
+``make test``       1,764                      1,409
+``make formal``     615                        513
+``make coverage``   1,510                      1,118
+``make mutants``    1,500                      1,157
+==================  =========================  ====================
