@@ -871,8 +871,9 @@ led to the changes. The findings are listed in the table below.
        output buffer and its lists are kept nets, so the reset is applied
        after them
      - an Icarus run of the reduced ``jx_matcher`` netlist from X with the
-       ASAP7 models (0 of 480 flops unknown after reset, 3 before) and
-       ``make gate-reset``
+       ASAP7 models (0 of 480 flops unknown after reset, 3 before), and
+       ``make gate-reset`` on the netlist of 9dd3f8e with no macro access
+       report
    * - R5-5
      - The throughput tests drew each arrival with a probability, so the
        offered load only averaged 0.95. At 16 ports seed 1001 offered

@@ -522,9 +522,10 @@ exited.
 4.4 Results
 -----------
 
-The results on the netlist synthesized from the rtl/ of 03de685 are listed in
-the table below. This netlist predates the ECC event counts of the input and
-middle buffers and the later changes.
+The results on the netlist synthesized by ``make gate-netlist`` from the rtl/
+of 9dd3f8e are listed in the table below. The netlist has 484,872 standard
+cells and 476 macros (432 fakeram7_128x64, 8 fakeram7_2048x39 and 36
+fakeregfile_128x64) and took 14 minutes to synthesize with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -533,40 +534,35 @@ middle buffers and the later changes.
    * - Target
      - Result
      - Detail
-   * - ``make gate-tb``
-     - pass
-     - the 23 tests of ``GATE_TESTS``, ``unicast`` in 6,297 cycles (3 s) and
-       ``multicast`` in 11,835 cycles (6 s), ``tput_uniform`` 0.9997 and
-       ``tput_two_ports`` 0.9993 with no drop, ``bcast_skew`` 0 cycles over
-       40 cells, after a build of 21 minutes beside other work
    * - ``make gate-reset``
+     - pass
+     - each violation of the checker self-test reported once, 27 control
+       outputs known in all 2,004 checks after 64 reset cycles, and no macro
+       access report (16 minutes with the Icarus compile)
+   * - ``make gate-tb``
      - fail
-     - 27 control outputs known in all 2,004 checks after 64 reset cycles,
-       and each of the 4 self-test violations reported once, but 72,976
-       macro access reports on the netlist (28 minutes with the Icarus
-       compile)
+     - 22 of the 23 tests of ``GATE_TESTS`` pass, ``unicast`` in 6,303
+       cycles and ``multicast`` in 11,835, ``tput_uniform`` 0.9996 at an
+       offered load of 0.9499 and ``tput_two_ports`` 0.9998 at 0.9499 with
+       no drop, and ``bcast_skew`` (24 minutes with the build). ``ecc_arrays``
+       fails with 201 errors, cells of port 3 taken as dropped for lack of a
+       slot and then delivered. ``make gate-rtl GATE_TESTS=ecc_arrays`` on
+       the RTL of 3effc1a fails in the same way, so the fault lies in the
+       port-only harness and not in the netlist
    * - ``make gate-fault``
      - pass
-     - ``unicast`` fails on the faulty netlist with 40 errors, the first
-       "data differs in beat 0" at egress port 0 in cycle 4,914, after a
-       build of 9 minutes
+     - ``unicast`` fails on the faulty netlist, the first error "data differs
+       in beat 0" at egress port 0 in cycle 4,915 (10 minutes with the build)
 
-Of the macro access reports of ``make gate-reset``, 71,676 are an unknown
-enable at the cell-store macros of two middle buffers and all four outputs,
-and 1,300 a register-file read during a write in the output lists. Three bits
-of the VOQ counters in the jx_matcher netlist (``count_reg[1][13]``,
-``count_reg[1][23]`` and ``count_reg[4][13]``) take their synchronous reset
-through logic of the form Q & ~Q, which is 0 in hardware but stays X in
-Icarus. The X reaches the grants of middle buffers 0 and 2 and from there the
-cell-store enables of the middle and output buffers and the output lists. The
-reduced RTL with the same models and checkers gives no report, and holding
-those three flop inputs at 0 in reset removed every report in a diagnostic
-run. The netlist of fcefb63 passed ``make gate-reset`` in 13 minutes, before
-the fakeram7 checkers and their self-test were added.
-
-On e39a133, df9b241 and fcefb63, ``unicast`` and ``multicast`` of ``make
-gate-tb`` also pass with ``TB_SEED`` set to 1 to 5, which start the flip-flops
-and RAMs of the netlist from other random values.
+The ``reset_ports`` of this run predates its reset-edge probes, which need
+the monitor and are left out of the port-only build since 3effc1a. On the
+netlist of 03de685 ``make gate-reset`` had reported 72,976 macro access
+reports, because three bits of the jx_matcher VOQ counts took their
+synchronous reset through logic of the form Q & ~Q, which stays X in Icarus
+(doc/design_review.rst, R5-4). On e39a133, df9b241 and fcefb63, ``unicast``
+and ``multicast`` of ``make gate-tb`` also passed with ``TB_SEED`` set to 1 to
+5, which start the flip-flops and RAMs of the netlist from other random
+values.
 
 
 5. Continuous Integration
