@@ -126,6 +126,13 @@ for release, because no unit is laid out on the present RTL and constraints.
   and jx_alloc need the machine to themselves, with as many router threads as
   the cores allow, so none was started beside the RTL and test work of the
   present commit.
+- The clock skew margin makes every unit output hold for 90 ps after its clock,
+  where a flop gives about 88 ps at the slow corner and about 50 ps at the
+  fast one. The layout's hold repair must therefore buffer every unit output
+  at the fast corner, which is 9,616 outputs in jx_alloc, whose detailed
+  routing already missed twice. The ideal-clock runs of `make synth` check
+  the 40 ps hold budget alone (architecture section 2.4), and with the margin
+  every unit failed its budget list by at most 2.2 ps before placement.
 - The clock skew margin covers a port launched from a flop and captured by a
   flop. The copy words written straight into the middle-buffer macros and the
   delivered words written into the output-buffer macros see a macro clock
