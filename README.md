@@ -129,7 +129,7 @@ for release, because no unit is laid out on the present RTL and constraints.
 - The clock skew margin makes every unit output hold for 90 ps after its clock,
   where a flop gives about 88 ps at the slow corner and about 50 ps at the
   fast one. The layout's hold repair must therefore buffer every unit output
-  at the fast corner, which is 9,616 outputs in jx_alloc, whose detailed
+  at the fast corner, 9,616 output bits in the full-size jx_alloc, whose detailed
   routing already missed twice. The ideal-clock runs of `make synth` check
   the 40 ps hold budget alone (architecture section 2.4), and with the margin
   every unit failed its budget list by at most 2.2 ps before placement.
