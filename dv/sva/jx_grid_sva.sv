@@ -18,33 +18,30 @@ module jx_grid_sva #(
   // One grid word per unit register, compared with the slot timer outputs
   wire [5:0] timer_grid = {sc_phase, sc_start, sc_second, slot_start};
 
+`define JX_UNIT_GRID(unit) {unit.u_grid.sc_phase, unit.u_grid.sc_start, unit.u_grid.sc_second, unit.u_grid.slot_start}
+
   // ==========================================================================
   // Single units
   // ==========================================================================
   a_copy_sel_grid :
   assert property (@(posedge clk) disable iff (rst)
-      {u_copy_sel.u_grid.sc_phase, u_copy_sel.u_grid.sc_start,
-       u_copy_sel.u_grid.sc_second, u_copy_sel.u_grid.slot_start} == timer_grid);
+      `JX_UNIT_GRID(u_copy_sel) == timer_grid);
 
   a_alloc_grid :
   assert property (@(posedge clk) disable iff (rst)
-      {u_alloc.u_grid.sc_phase, u_alloc.u_grid.sc_start,
-       u_alloc.u_grid.sc_second, u_alloc.u_grid.slot_start} == timer_grid);
+      `JX_UNIT_GRID(u_alloc) == timer_grid);
 
   a_matcher_grid :
   assert property (@(posedge clk) disable iff (rst)
-      {u_matcher.u_grid.sc_phase, u_matcher.u_grid.sc_start,
-       u_matcher.u_grid.sc_second, u_matcher.u_grid.slot_start} == timer_grid);
+      `JX_UNIT_GRID(u_matcher) == timer_grid);
 
   a_group_table_grid :
   assert property (@(posedge clk) disable iff (rst)
-      {u_group_table.u_grid.sc_phase, u_group_table.u_grid.sc_start,
-       u_group_table.u_grid.sc_second, u_group_table.u_grid.slot_start} == timer_grid);
+      `JX_UNIT_GRID(u_group_table) == timer_grid);
 
   a_cong_grid :
   assert property (@(posedge clk) disable iff (rst)
-      {u_cong.u_grid.sc_phase, u_cong.u_grid.sc_start,
-       u_cong.u_grid.sc_second, u_cong.u_grid.slot_start} == timer_grid);
+      `JX_UNIT_GRID(u_cong) == timer_grid);
 
   // ==========================================================================
   // Per-port units
@@ -54,28 +51,23 @@ module jx_grid_sva #(
     for (gk = 0; gk < P; gk = gk + 1) begin : g_unit
       a_ibm_grid :
       assert property (@(posedge clk) disable iff (rst)
-          {g_port[gk].u_ibm.u_grid.sc_phase, g_port[gk].u_ibm.u_grid.sc_start,
-           g_port[gk].u_ibm.u_grid.sc_second, g_port[gk].u_ibm.u_grid.slot_start} == timer_grid);
+          `JX_UNIT_GRID(g_port[gk].u_ibm) == timer_grid);
 
       a_mid_buf_grid :
       assert property (@(posedge clk) disable iff (rst)
-          {g_mid[gk].u_mid_buf.u_grid.sc_phase, g_mid[gk].u_mid_buf.u_grid.sc_start,
-           g_mid[gk].u_mid_buf.u_grid.sc_second, g_mid[gk].u_mid_buf.u_grid.slot_start}
-          == timer_grid);
+          `JX_UNIT_GRID(g_mid[gk].u_mid_buf) == timer_grid);
 
       a_output_grid :
       assert property (@(posedge clk) disable iff (rst)
-          {g_out[gk].u_output.u_grid.sc_phase, g_out[gk].u_output.u_grid.sc_start,
-           g_out[gk].u_output.u_grid.sc_second, g_out[gk].u_output.u_grid.slot_start}
-          == timer_grid);
+          `JX_UNIT_GRID(g_out[gk].u_output) == timer_grid);
 
       a_egress_grid :
       assert property (@(posedge clk) disable iff (rst)
-          {g_out[gk].u_egress.u_grid.sc_phase, g_out[gk].u_egress.u_grid.sc_start,
-           g_out[gk].u_egress.u_grid.sc_second, g_out[gk].u_egress.u_grid.slot_start}
-          == timer_grid);
+          `JX_UNIT_GRID(g_out[gk].u_egress) == timer_grid);
     end
   endgenerate
+
+`undef JX_UNIT_GRID
 
 endmodule
 
