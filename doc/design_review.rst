@@ -991,6 +991,6 @@ led to the changes. The findings are listed in the table below.
      - Three population counts remain: ``jx_popcount`` in ``jx_ctrl`` and the
        functions of ``jx_cong`` and ``jx_ingress``.
      - style
-     - open, both units are to be laid out again and take ``jx_popcount``
-       then
-     - none
+     - fixed, ``jx_cong`` and ``jx_ingress`` instantiate ``jx_popcount``
+       before their layout
+     - ``make test`` at 4 ports, 59 of 59

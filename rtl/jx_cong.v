@@ -107,49 +107,43 @@ module jx_cong (
   // --------------------------------------------------------------------------
   // Increments per (output, class)
   // --------------------------------------------------------------------------
-  // Popcount as sums of four-bit groups, so the adder depth stays logarithmic
-  function [INC_W-1:0] popcount;
-    input [P-1:0] bits;
-    integer g;
-    integer b;
-    reg [2:0] group_sum;
-    begin
-      popcount = {INC_W{1'b0}};
-      for (g = 0; g < P; g = g + 4) begin
-        group_sum = 3'd0;
-        for (b = g; (b < g + 4) && (b < P); b = b + 1) group_sum = group_sum + {2'b00, bits[b]};
-        popcount = popcount + {{(INC_W - 3) {1'b0}}, group_sum};
-      end
-    end
-  endfunction
+  // Each increment is the jx_popcount of the inputs whose copy of that class
+  // goes to that output in this cycle
+  wire [NQ*INC_W-1:0] inc_next;
+  wire [NQ*INC_W-1:0] ret_next;
+  reg  [NQ*INC_W-1:0] inc_reg;
+  reg  [NQ*INC_W-1:0] ret_reg;
+  reg  [      NQ-1:0] dec_apply_reg;
 
-  reg [NQ*INC_W-1:0] inc_next;
-  reg [NQ*INC_W-1:0] inc_reg;
-  reg [NQ*INC_W-1:0] ret_next;
-  reg [NQ*INC_W-1:0] ret_reg;
-  reg [      NQ-1:0] dec_apply_reg;
-  reg [       P-1:0] hit;
-  reg [       P-1:0] ret_hit;
-
-  always @* begin : increments
-    integer o;
-    integer c;
-    integer i;
-    inc_next = {(NQ * INC_W) {1'b0}};
-    ret_next = {(NQ * INC_W) {1'b0}};
-    hit      = {P{1'b0}};
-    ret_hit  = {P{1'b0}};
-    for (o = 0; o < P; o = o + 1) begin
-      for (c = 0; c < 2; c = c + 1) begin
-        for (i = 0; i < P; i = i + 1) begin
-          hit[i] = adm_valid_reg[i] && (adm_class_reg[i] == c[0]) && adm_fanout_reg[i*P+o];
-          ret_hit[i] = ret_valid_reg[i] && (ret_class_reg[i] == c[0]) && ret_fanout_reg[i*P+o];
+  genvar gc, go, gi;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_class
+      for (go = 0; go < P; go = go + 1) begin : g_out
+        wire [P-1:0] hit;
+        wire [P-1:0] ret_hit;
+        for (gi = 0; gi < P; gi = gi + 1) begin : g_in
+          assign hit[gi] = adm_valid_reg[gi] && (adm_class_reg[gi] == (gc != 0)) &&
+              adm_fanout_reg[gi*P+go];
+          assign ret_hit[gi] = ret_valid_reg[gi] && (ret_class_reg[gi] == (gc != 0)) &&
+              ret_fanout_reg[gi*P+go];
         end
-        inc_next[(c*P+o)*INC_W+:INC_W] = popcount(hit);
-        ret_next[(c*P+o)*INC_W+:INC_W] = popcount(ret_hit);
+        jx_popcount #(
+            .WIDTH  (P),
+            .COUNT_W(INC_W)
+        ) u_inc (
+            .bits (hit),
+            .count(inc_next[(gc*P+go)*INC_W+:INC_W])
+        );
+        jx_popcount #(
+            .WIDTH  (P),
+            .COUNT_W(INC_W)
+        ) u_ret (
+            .bits (ret_hit),
+            .count(ret_next[(gc*P+go)*INC_W+:INC_W])
+        );
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin

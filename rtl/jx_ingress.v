@@ -516,22 +516,6 @@ module jx_ingress (
   // ==========================================================================
   // Admission
   // ==========================================================================
-  // Popcount as sums of four-bit groups, so the adder depth stays logarithmic
-  function [FW-1:0] popcount;
-    input [P-1:0] bits;
-    integer g;
-    integer n;
-    reg [2:0] group_sum;
-    begin
-      popcount = {FW{1'b0}};
-      for (g = 0; g < P; g = g + 4) begin
-        group_sum = 3'd0;
-        for (n = g; (n < g + 4) && (n < P); n = n + 1) group_sum = group_sum + {2'b00, bits[n]};
-        popcount = popcount + {{(FW - 3) {1'b0}}, group_sum};
-      end
-    end
-  endfunction
-
   wire [           7:0] class_count = d1_class_reg ? ib_count[15:8] : ib_count[7:0];
   wire [           7:0] class_limit = d1_class_reg ? cfg_class_limit[15:8] : cfg_class_limit[7:0];
   wire [           8:0] port_count = {1'b0, ib_count[7:0]} + {1'b0, ib_count[15:8]};
@@ -539,9 +523,17 @@ module jx_ingress (
   wire                  class_ok = class_count < class_limit;
   wire [         P-1:0] class_mask = cong_mask[d1_class_reg*P+:P];
   wire [         P-1:0] pruned = d1_fanout_reg & ~class_mask;
-  wire [        FW-1:0] fcn = popcount(d1_fanout_reg);
+  wire [        FW-1:0] fcn;
   reg                   drop;
   reg  [`JX_DROP_W-1:0] reason;
+
+  jx_popcount #(
+      .WIDTH  (P),
+      .COUNT_W(FW)
+  ) u_fcn (
+      .bits (d1_fanout_reg),
+      .count(fcn)
+  );
 
   always @* begin
     drop   = 1'b1;

@@ -193,8 +193,6 @@ for release, because no unit is laid out on the present RTL and constraints.
   section 9.3). After the input-buffer case of `ecc_copy_corr` the switch model
   cannot follow the lost cell, so later traffic there is checked by the
   scoreboard, the counters and the selector model only, as in `ib_desc_loss`.
-- Three population counts remain: `jx_popcount` in jx_ctrl and the functions of
-  jx_cong and jx_ingress, which take `jx_popcount` when they are laid out again.
 - The throughput tests deal their arrivals and fanouts from shuffled decks, so
   the offered load is exact over the run, but it still varies over windows of a
   few hundred slots (about 0.88 to 1.035 over 300 slots for Uniform at 16
