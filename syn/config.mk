@@ -53,11 +53,6 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
-# The allocator has about 4,800 pins on 2,200 um2 of cells, so its die is
-# sized by the pin perimeter rather than by the cells.
-ifeq ($(DESIGN_NAME),jx_alloc)
-export CORE_UTILIZATION = 15
-endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
@@ -69,3 +64,10 @@ export HOLD_SLACK_MARGIN = 20
 # Reports
 # ----------------------------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(JX_ROOT)/syn/signoff.tcl
+
+# ----------------------------------------------------------------------------
+# Settings of one unit
+# ----------------------------------------------------------------------------
+# syn/config_<unit>.mk, where it exists, overrides the settings above for
+# that unit alone, so that a change to it leaves the other layouts standing.
+-include $(JX_ROOT)/syn/config_$(DESIGN_NAME).mk

@@ -198,23 +198,44 @@ synth-top:
 # Layout with the stock flow
 # ----------------------------------------------------------------------------
 # Every unit is laid out even if an earlier one fails, and the target fails
-# if any unit misses a sign-off figure.
+# if any unit misses a sign-off figure. Each layout starts from a clean work
+# folder unless PNR_CLEAN=0, and <design>_pnr_rtl.txt records the digest of
+# the sources, the flow configuration and the constraints it was made from.
+# The digest is written only when the flow reaches its end.
+PNR_CLEAN        ?= 1
+PNR_REPORT_UNITS ?= jx_slot_timer jx_matcher jx_group_table jx_ctrl jx_copy_sel jx_cong \
+                    jx_ingress jx_mid_buf jx_ibm jx_output jx_egress jx_alloc
+
+pnr_digest = python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
+               syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) syn/constraints.sdc syn/signoff.tcl
+
 pnr:
 	@mkdir -p $(SYN_BUILD)
 	@status=0; \
 	 for unit in $(PNR_UNITS); do \
 	   echo "=== layout $$unit"; \
-	   $(ORFS_BASE) NUM_CORES=$(PNR_CORES) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit \
-	     > $(SYN_BUILD)/pnr_$$unit.log 2>&1 || \
-	     { echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; }; \
+	   tag=$(SYN_BUILD)/$${unit}_$(PNR_SIZE)_pnr_rtl; \
+	   rm -f $$tag.txt; \
+	   $(call pnr_digest,$$unit) > $$tag.next || { status=1; continue; }; \
+	   orfs_unit() { $(ORFS_BASE) NUM_CORES=$(PNR_CORES) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit "$$@"; }; \
+	   if [ "$(PNR_CLEAN)" = 1 ]; then orfs_unit clean_all > $(SYN_BUILD)/pnr_$$unit.log 2>&1; fi; \
+	   if orfs_unit >> $(SYN_BUILD)/pnr_$$unit.log 2>&1; then mv $$tag.next $$tag.txt; \
+	   else echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; fi; \
 	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
 	 done; \
 	 exit $$status
 
+# Every unit gets its row. A row fails when a figure misses, when a report
+# or its digest is missing, or when the sources have changed since it was
+# laid out.
 pnr-report:
 	@status=0; \
-	 for unit in $(PNR_UNITS); do \
+	 for unit in $(PNR_REPORT_UNITS); do \
 	   echo "=== $$unit"; \
+	   tag=$(SYN_BUILD)/$${unit}_$(PNR_SIZE)_pnr_rtl; \
+	   if [ ! -s $$tag.txt ]; then echo "sources: no digest at $$tag.txt"; status=1; \
+	   elif $(call pnr_digest,$$unit) | cmp -s - $$tag.txt; then echo "sources: unchanged since layout"; \
+	   else echo "sources: changed since layout"; status=1; fi; \
 	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
 	 done; \
 	 exit $$status
