@@ -64,6 +64,8 @@ void SwitchModel::reset() {
   queues_.assign(ports_, std::vector<std::deque<uint64_t>>(2 * ports_));
   in_flight_.assign(ports_, {});
   enq_pending_.clear();
+  unread_.clear();
+  unread_count_.assign(ports_, {0, 0});
 
   sel_.reset();
   alloc_.reset();
@@ -159,7 +161,7 @@ int SwitchModel::cong_threshold() const {
 bool SwitchModel::cong_mask(int output, int cls) const { return cong_[output * 2 + cls] >= cong_threshold(); }
 
 int SwitchModel::stored(int port, int cls) const {
-  int n = queued_[port][cls];
+  int n = queued_[port][cls] + unread_count_[port][cls];
   for (uint64_t id : in_flight_[port])
     if (cells_[id - 1].cls == cls) n++;
   return n;
@@ -191,7 +193,7 @@ IngressVerdict SwitchModel::classify(const CellIn& cell, const uint32_t* bitmap)
 
   // Input buffer slot at the first beat
   int stored_lo = queued_[p][0] + queued_[p][1];
-  int stored_hi = stored_lo + static_cast<int>(in_flight_[p].size());
+  int stored_hi = stored_lo + static_cast<int>(in_flight_[p].size()) + unread_count_[p][0] + unread_count_[p][1];
   if (stored_lo >= kCellsPerStore) return drop(kDropNoSlot);
   if (stored_hi >= kCellsPerStore - 2) {
     v.exact = false;
@@ -246,6 +248,17 @@ std::vector<int> SwitchModel::cong_snapshot(int sc) const {
 void SwitchModel::classify_pruning_band(IngressVerdict& v) const {
   int total = 0;
   for (int a : cong_) total += a;
+
+  // Port level: nothing is pruned at the lower bounds of 0, so an output
+  // congested at the upper bounds is left to timing
+  if (port_level_) {
+    int threshold = threshold_for(total);
+    for (int o = 0; o < ports_; o++)
+      if (((v.fanout >> o) & 1) && cong_[o * 2 + v.cls] >= threshold) v.exact = false;
+    v.pruned = v.fanout;
+    v.pruned_some = false;
+    return;
+  }
   auto threshold_at = [&](int total_shift) { return threshold_for(total + total_shift); };
   int threshold = threshold_at(0);
   int threshold_low = threshold_at(ports_);
@@ -317,6 +330,11 @@ IngressVerdict SwitchModel::ingress(const CellIn& cell, const IngressVerdict* ob
   }
   if (either) v.exact = false;
 
+  // At port level a cell that may have been admitted counts as admitted,
+  // with either bitmap of a swap
+  bool maybe = port_level_ && v.drop && !v.exact && (v.reason == kDropAdmit || (v.reason == kDropEmpty && either));
+  if (v.drop && !maybe) return v;
+  uint32_t counted = v.drop ? v.fanout : v.pruned;
   if (!v.drop) {
     Cell c;
     c.id = next_cell_++;
@@ -328,13 +346,40 @@ IngressVerdict SwitchModel::ingress(const CellIn& cell, const IngressVerdict* ob
     c.dequeue_sc = -1;
     cells_.push_back(c);
     v.cell = c.id;
-    admitted_[cell.port].push_back(c.id);
-    queued_[cell.port][v.cls]++;
-    for (int o = 0; o < ports_; o++)
-      if ((v.pruned >> o) & 1) cong_[o * 2 + v.cls]++;
-    update_xoff(cell.port);
   }
+  if (port_level_) {
+    if (either) counted |= other;
+    unread_[cell.tag] = {cell.port, v.cls};
+    unread_count_[cell.port][v.cls]++;
+  } else {
+    admitted_[cell.port].push_back(v.cell);
+    queued_[cell.port][v.cls]++;
+  }
+  for (int o = 0; o < ports_; o++)
+    if ((counted >> o) & 1) cong_[o * 2 + v.cls]++;
+  update_xoff(cell.port);
   return v;
+}
+
+// ----------------------------------------------------------------------------
+// Port-level departures
+// ----------------------------------------------------------------------------
+void SwitchModel::cell_read(uint64_t tag) {
+  auto it = unread_.find(tag);
+  if (it == unread_.end()) return;
+  unread_count_[it->second.first][it->second.second]--;
+  update_xoff(it->second.first);
+  unread_.erase(it);
+}
+
+void SwitchModel::copy_delivered(int output, int cls) {
+  int& count = cong_[output * 2 + cls];
+  if (count == 0) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) + " class " +
+                      std::to_string(cls) + " copy delivered with no copy counted");
+    return;
+  }
+  count--;
 }
 
 bool SwitchModel::enqueue_seen(int port, int queue) {

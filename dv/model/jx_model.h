@@ -197,6 +197,19 @@ struct ScResult {
 // Release order across inputs of one class may differ from the RTL when a
 // chain of held cells is still releasing (one per cycle) as the next copy
 // arrives. Compare released cells per (output, class, input).
+//
+// Port-level use (set_port_level) serves a harness that sees the ports
+// alone, with no enqueue report, decision or grant. The model then cannot
+// tell when a cell leaves its input buffer or when a copy reaches its output
+// buffer, so its counts become upper bounds and the lower bounds are 0:
+//   - an admitted cell may be held until cell_read() reports a copy of it at
+//     an egress port, and counts against the slots and limits until then
+//   - a copy counts in A[o][c] until copy_delivered(), which the harness
+//     calls once the copy can no longer be in any pruning mask
+//   - a cell whose admission the model cannot decide counts in both as if
+//     admitted with its whole fanout
+// NO_SLOT, a limit above 0 and pruning are then never exact. An admission
+// is exact while the upper bounds stay below every limit and threshold.
 class SwitchModel {
  public:
   explicit SwitchModel(int ports);
@@ -228,6 +241,12 @@ class SwitchModel {
 
   // Close the current SC
   ScResult end_sc();
+
+  // Port-level use
+  void set_port_level(bool on) { port_level_ = on; }
+  bool port_level() const { return port_level_; }
+  void cell_read(uint64_t tag);
+  void copy_delivered(int output, int cls);
 
   // State views
   const SelectorModel& selector() const { return sel_; }
@@ -318,6 +337,11 @@ class SwitchModel {
   std::vector<std::vector<std::deque<uint64_t>>> queues_;  // per input and queue index
   std::vector<std::deque<uint64_t>> in_flight_;            // per port, dequeued, release time unknown
   std::vector<std::pair<int, int>> enq_pending_;           // (input, queue) seen in this SC
+
+  // Port-level bookkeeping, kept across reset()
+  bool port_level_ = false;
+  std::map<uint64_t, std::pair<int, int>> unread_;         // tag -> (port, class), may be held
+  std::vector<std::array<int, 2>> unread_count_;           // per port and class
 
   // Selector, allocation and release pipeline
   SelectorModel sel_;

@@ -274,6 +274,57 @@ void test_observed() {
   check_eq(m.stored(1, 0), 2, "adopted cell stored");
 }
 
+// Port level: no enqueue report or decision, departures from the egress
+void test_port_level() {
+  // The same cells with enqueue reports and no decision fill the input buffer
+  jx::SwitchModel full(4);
+  for (uint64_t tag = 1; tag <= 128; tag++) {
+    jx::IngressVerdict v = full.ingress(make_cell(0, false, 1 + static_cast<int>(tag % 3), 7, tag));
+    full.enqueue_seen(0, v.cls * 4 + v.fcn - 1);
+  }
+  jx::IngressVerdict no_slot = full.ingress(make_cell(0, false, 1, 7, 129));
+  check(no_slot.drop && no_slot.exact && no_slot.reason == jx::kDropNoSlot, "full input buffer is an exact NO_SLOT");
+
+  jx::SwitchModel m(4);
+  m.set_port_level(true);
+  m.reset();
+  check(m.port_level(), "port level kept across reset");
+  int exact_drops = 0;
+  int exact_admits = 0;
+  for (uint64_t tag = 1; tag <= 200; tag++) {
+    jx::IngressVerdict v = m.ingress(make_cell(0, false, 1 + static_cast<int>(tag % 3), 7, tag));
+    if (v.exact && v.drop) exact_drops++;
+    if (v.exact && !v.drop) exact_admits++;
+  }
+  check_eq(exact_drops, 0, "no exact drop while cells may have been read");
+  check_eq(exact_admits, 126, "admissions exact below the NO_SLOT band");
+  check_eq(m.stored(0, 0), 200, "every cell that may be held counted");
+
+  // Every cell read and every copy out of the masks: exact again
+  for (uint64_t tag = 1; tag <= 200; tag++) {
+    m.cell_read(tag);
+    m.copy_delivered(1 + static_cast<int>(tag % 3), 0);
+  }
+  check_eq(m.stored(0, 0), 0, "read cells leave the counts");
+  check_eq(m.cong_count(1, 0) + m.cong_count(2, 0) + m.cong_count(3, 0), 0, "delivered copies leave the counts");
+  jx::IngressVerdict again = m.ingress(make_cell(0, false, 2, 7, 201));
+  check(again.exact && !again.drop, "exact admission once read");
+
+  // Copies held at one output: pruning is never exact
+  for (uint64_t tag = 300; tag < 440; tag++) {
+    m.ingress(make_cell(1, false, 3, 7, tag));
+    m.cell_read(tag);
+  }
+  jx::IngressVerdict pruned = m.ingress(make_cell(2, false, 3, 7, 500));
+  check(!pruned.exact, "output congested at the upper bound left to timing");
+
+  // A limit of 0 does not depend on the counts
+  m.config().class_limit[3] = {0, 128};
+  jx::IngressVerdict limit = m.ingress(make_cell(3, false, 0, 7, 600));
+  check(limit.exact && limit.drop && limit.reason == jx::kDropAdmit, "class limit 0 exact at port level");
+  check_eq(static_cast<long>(m.end_sc().errors.size()), 0, "no model errors at port level");
+}
+
 // Group rewritten while its cells are queued, pointer wrap inside a cell
 void test_group_rewrite() {
   jx::SwitchModel m(4);
@@ -782,6 +833,7 @@ int main() {
   test_latency();
   test_drops();
   test_observed();
+  test_port_level();
   test_xoff();
   test_group_rewrite();
   test_group_swap();
