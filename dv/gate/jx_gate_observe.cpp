@@ -4,18 +4,42 @@
 
 #include "jx_tb_env.h"
 
+#include <algorithm>
+
 namespace tb {
 
 // Core reset release as seen at the ports: the three-stage synchronizer
 // plus one cycle for the registered reset fan-out.
 constexpr int kResetReleaseCycles = 4;
 
+// A copy seen at egress reached its output buffer in the SC of the frame's
+// last beat or earlier, and it is out of the mask of every decision three SCs
+// later (phase 0 takes the counts of SC k-3). Three SCs with the longest
+// stretch (11 idle cycles) end within this many cycles.
+constexpr uint64_t kMaskLagCycles = 3 * (kSc + 11);
+
+// The first copy of a cell at egress shows that the cell has left its input
+// buffer. Its copy leaves the congestion counts once no mask can hold it.
+void Env::port_delivered(const Cell* cell, int port) {
+  if ((cell->delivered >> port) & 1u) return;
+  if (cell->delivered == 0) sw_model_->cell_read((static_cast<uint64_t>(cell->input) << 32) | cell->serial);
+  port_copies_.push_back(std::make_tuple(cycle_ + kMaskLagCycles, port, cell->cls));
+}
+
 // A netlist has no internal monitor, so each cell gets its ingress verdict
-// from the switch model in the cycle its last beat is taken. Verdicts that
-// depend on timing inside an SC (limits, congestion, a full input buffer)
-// are taken as admitted with the whole fanout, because the gate-level tests
-// run below every threshold. A wrong admission then shows up at the egress
-// check or in the port counters.
+// from the switch model in the cycle its last beat is taken. The model runs
+// at port level, with the cells not yet seen at egress as the cells that may
+// be held, so a verdict is exact only where every read and delivery time
+// inside the SC grid gives the same result.
+//
+// A verdict left to timing (a slot count, limit or threshold within reach of
+// the cells that may be held) may be a drop or an admission. The harness
+// cannot see a drop reason, so it takes such a cell as admitted with the
+// whole fanout, unless the cell is dropped for a reason of its own (LENGTH,
+// TUSER, HEADER), which holds at any slot count. The gate-level tests run
+// below every threshold, and final_checks prints how many verdicts were left
+// to timing. A cell dropped inside that window shows up as missing at the
+// drain or in the port counters, so it fails the test.
 void Env::port_observe() {
   if (opt.check_model || opt.check_idle_credits) {
     std::printf("[%s] port-only build: SC-level model comparison, idle credit check, "
@@ -43,10 +67,14 @@ void Env::port_observe() {
         in.tuser_last = cell->fault == Fault::kTuser;
         in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
         jx::IngressVerdict verdict = sw_model_->ingress(in);
+        bool own_reason = verdict.reason == kDropLength || verdict.reason == kDropTuser ||
+                          verdict.reason == kDropHeader || verdict.reason == kDropGroupEcc;
+        if (!verdict.exact) ++port_timed_verdicts_;
+        port_held_max_ = std::max(port_held_max_, sw_model_->stored(p, 0) + sw_model_->stored(p, 1));
 
         IngEvent event;
         event.cls = verdict.cls;
-        event.drop = verdict.exact && verdict.drop;
+        event.drop = verdict.drop && (verdict.exact || own_reason);
         event.reason = verdict.reason;
         event.pruned = false;
         ing.push_back(std::make_pair(p, event));
@@ -63,9 +91,18 @@ void Env::port_observe() {
     }
   }
 
+  // Copies out of every mask
+  while (!port_copies_.empty() && std::get<0>(port_copies_.front()) <= cycle_) {
+    sw_model_->copy_delivered(std::get<1>(port_copies_.front()), std::get<2>(port_copies_.front()));
+    port_copies_.pop_front();
+  }
+
   // The model closes an SC every 6 cycles only to take group commits.
-  // Its decisions are not compared, because no SC is seen at the ports.
-  if (!in_reset && port_release_cycles_ % kSc == 0) sw_model_->end_sc();
+  // Its decisions are not compared, because no SC is seen at the ports, but
+  // the errors of its port-level counts are.
+  if (!in_reset && port_release_cycles_ % kSc == 0) {
+    for (const std::string& e : sw_model_->end_sc().errors) model_case("model input check: " + e);
+  }
 
   on_cycle(in_reset, 0, false, false, enq, enq_port, {}, ing, 0, 0);
 

@@ -67,6 +67,9 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
 #ifdef JX_HAVE_SWITCH_MODEL
   sw_model_.reset(new jx::SwitchModel(kPorts));
 #endif
+#ifdef JX_TB_PORT_ONLY
+  sw_model_->set_port_level(true);
+#endif
   switch_model_reset();
 }
 
@@ -946,6 +949,9 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   }
   if (!((cell->pruned >> port) & 1u)) error(id + "output outside the admitted fanout");
   if ((cell->delivered >> port) & 1u) error(id + "delivered twice");
+#ifdef JX_TB_PORT_ONLY
+  port_delivered(cell, port);
+#endif
   cell->delivered |= 1u << port;
   cell->first_beat[port] = first_cycle;
 
@@ -1766,6 +1772,7 @@ void Env::switch_model_reset() {
   sw_anon_ = 0;
   sw_kill_ = 0;
   sw_fatal_ = 0;
+  port_copies_.clear();
 #endif
 }
 
@@ -2027,6 +2034,11 @@ void Env::final_checks() {
               credit_loads_timed);
   std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
               name_.c_str(), hold_checks, hold_zero_checks);
+#ifdef JX_TB_PORT_ONLY
+  std::printf("[%s] port-only build: %" PRIu64 " ingress verdicts left to timing, at most %d cells "
+              "possibly held at one port\n",
+              name_.c_str(), port_timed_verdicts_, port_held_max_);
+#endif
 #ifdef JX_HAVE_SWITCH_MODEL
   if (opt.check_model) {
     std::printf("[%s] switch model: %" PRIu64 " SCs compared, %" PRIu64

@@ -15,6 +15,7 @@
 #include <random>
 #include <stdexcept>
 #include <string>
+#include <tuple>
 #include <unordered_map>
 #include <vector>
 
@@ -537,6 +538,7 @@ class Env {
   void latency_mark(Cell* cell);
   void core_state_lost();
   void port_observe();
+  void port_delivered(const Cell* cell, int port);
   void drivers_abort();
   void hold_cut(int port);
   void check_xoff();
@@ -681,6 +683,11 @@ class Env {
   uint32_t sw_anon_ = 0;                                 // delivery flags of this SC per middle buffer
   uint32_t sw_kill_ = 0;
   uint32_t sw_fatal_ = 0;
+  // Port-only build: copies seen at egress, by the cycle they leave every
+  // pruning mask, and the verdicts left to timing
+  std::deque<std::tuple<uint64_t, int, int>> port_copies_;  // (cycle, output, class)
+  uint64_t port_timed_verdicts_ = 0;
+  int port_held_max_ = 0;
 #endif
 #ifdef JX_HAVE_SEL_MODEL
   std::unique_ptr<jx::SelectorModel> sel_model_;
