@@ -475,6 +475,21 @@ another edge is caught only when credits are in flight. ``make gate-rtl`` runs
 the same harness and tests on the reduced RTL, so that a failure can be placed
 in the netlist or in the harness. All 23 tests pass it on fcefb63.
 
+Each cell takes its ingress verdict from the switch model in the cycle its
+last beat is accepted. Without the monitor the model sees no enqueue report
+and no decision, so it runs at port level. A cell then counts as possibly
+held in its input buffer until a copy of it leaves an egress port, and a copy
+counts toward congestion until 51 cycles after its frame. A copy seen at
+egress reached its output buffer in that SC or earlier, and three SCs with the
+longest stretch (11 idle cycles) end within 51 cycles, after which no pruning
+mask can hold it. No cell is certainly held, so NO_SLOT, a limit above 0 and
+pruning are never exact at port level. A verdict that the possible counts
+leave to timing is taken as an admission with the whole fanout, except a drop
+for LENGTH, TUSER or HEADER, which holds at any slot count. A cell that the
+switch drops inside that window is reported missing, so the test fails rather
+than passes. Every port-only run prints how many verdicts were left to timing
+and the most cells possibly held at one port.
+
 Icarus has no ``bind``, so ``make gate-reset`` copies each RAM model of syn/
 into build/gate/ivl with its checker instantiated inside
 (dv/gate/gate_ivl_model.awk). The checkers start with the output checks late
@@ -553,6 +568,24 @@ fakeregfile_128x64) and took 14 minutes to synthesize with ``SYN_CORES=2``.
      - pass
      - ``unicast`` fails on the faulty netlist, the first error "data differs
        in beat 0" at egress port 0 in cycle 4,915 (10 minutes with the build)
+
+The ``ecc_arrays`` failure came from the harness. Before 61644d3 the model
+of the port-only build never took a cell out of its input-buffer count,
+because it saw no decision, so the 130th cell at port 3 took an exact NO_SLOT
+verdict. The test sends no ``slot_sync`` edge and no lock request, and it
+drains the switch between its windows. In the monitor build its verdicts all
+agree with the model.
+
+On 61644d3 ``make gate-rtl`` passes 22 of the 23 tests, with no verdict left
+to timing and at most 22 cells possibly held at one port (``link_fatal``).
+The runs take 39 s, and the build of the reduced RTL took 73 s with two
+compile jobs. ``ecc_arrays`` passes its ingress, delivery, ECC and counter
+checks with the same ECC counts as the monitor build, and fails one check.
+Since 0fd59a8 the flush after its middle-buffer free-list window counts the
+copies into middle buffer 2 from the monitor's SC records, which the
+port-only build does not have, so it reports 0 of the 256 entries after its
+limit of 60,000 cycles. ``make gate-tb`` has not been run again on a new
+netlist.
 
 The ``reset_ports`` of this run predates its reset-edge probes, which need
 the monitor and are left out of the port-only build since 3effc1a. On the

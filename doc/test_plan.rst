@@ -324,7 +324,8 @@ resequencer            output-test       In-order traffic, a chain of 30 held ce
                                          traffic with a reset in the middle
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
-model self-tests       model-check       Selector, resequencer and switch models, and the
+model self-tests       model-check       Selector, resequencer and switch models, the
+                                         port-level bounds of the switch model, and the
                                          worked example decision for decision
 =====================  ================  ====================================================
 
