@@ -152,12 +152,15 @@ for release, because no unit is laid out on the present RTL and constraints.
   ABC's mapping of about 460,000 generic gates, and `SYN_HIER=1` did not finish
   either. It is synthesized unit by unit (about 490,000 cells) and timed whole
   with ideal clocks and no wires.
-- `make gate-tb` fails in `ecc_arrays` on the netlist of 9dd3f8e, where 22 of
-  its 23 tests pass. The port-only harness takes cells of port 3 as dropped for
-  lack of a slot, and the switch then delivers them. `make gate-rtl` fails the
-  same way on the RTL, so the fault is in the port-only harness, which was not
-  traced further. `make gate-reset` and `make gate-fault` pass on that netlist
-  (doc/implementation.rst section 4.4).
+- `make gate-tb` fails in `ecc_arrays`, on the netlist of 9dd3f8e and in
+  `make gate-rtl` on the RTL of 61644d3, where the other 22 tests pass. The
+  port-only harness now runs the switch model at port level, which removed the
+  wrong NO_SLOT verdicts at port 3. One check still fails there: the flush
+  after the middle-buffer free-list window counts the copies into middle
+  buffer 2 from the scheduling monitor, which the port-only build lacks, and
+  no port or register gives that count. The test stays in `GATE_TESTS` and
+  fails. `make gate-reset` and `make gate-fault` pass on the netlist of
+  9dd3f8e (doc/implementation.rst section 4.4).
 - The netlist tests compare with the model at the ports only, without the
   scheduling monitor, the decision and match comparison or the bound checkers.
   The fakeram7 rules are checked only in `make gate-reset`, which sends no
