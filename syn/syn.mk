@@ -206,8 +206,11 @@ PNR_CLEAN        ?= 1
 PNR_REPORT_UNITS ?= jx_slot_timer jx_matcher jx_group_table jx_ctrl jx_copy_sel jx_cong \
                     jx_ingress jx_mid_buf jx_ibm jx_output jx_egress jx_alloc
 
+# The digest takes the unit's own settings and the scripts that they name.
 pnr_digest = python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
-               syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) syn/constraints.sdc syn/signoff.tcl
+               syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) \
+               $$(sed -n 's|.*(JX_ROOT)/\(syn/[a-z_]*\.tcl\).*|\1|p' syn/config_$(1).mk 2>/dev/null | sort -u) \
+               syn/constraints.sdc syn/signoff.tcl
 
 pnr:
 	@mkdir -p $(SYN_BUILD)
