@@ -460,8 +460,9 @@ corrupted a cell in a sound list. The findings are listed in the table below.
        margin of 50 ps, the flop clock spread of the routed ``jx_mid_buf``
        rounded up (architecture section 2.4). The skew between two units
        is shown only by a layout of the whole design
-     - the hold lines of the ``make synth`` budget lists. No layout has
-       been made under the margin
+     - the hold lines of the ``make synth`` budget lists, and ``make
+       pnr-report``, where 8 of the 12 units are laid out under the margin
+       with no negative hold slack (implementation section 3.2)
    * - R3-8
      - A single-bit error in a middle-buffer link entry and one in word 1 of
        the cell being delivered are both checked in phase 2 and give one

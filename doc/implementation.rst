@@ -240,18 +240,19 @@ drives 87 stage flops, and that release has not been timed.
 3.1 Flow and constraints
 ------------------------
 
-The 4-port build is laid out unit by unit with ``make pnr``, from one
-syn/config.mk and one syn/constraints.sdc. The whole reduced jx_top is past
+The 4-port build is laid out unit by unit with ``make pnr``, from
+syn/config.mk and syn/constraints.sdc. The whole reduced jx_top is past
 40,000 cells, too large to lay out in one piece. The clock is 600 MHz at the
 ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain, and
 every port has separate minimum and maximum delays.
 
 Each port of a unit faces a flop of a neighbouring unit on the same clock
 tree, so the port delays are taken from the clock arrival at one of the unit's
-own flops (``-reference_pin``). A driving unit holds its outputs for 40 ps
-after its clock arrives (minimum output delay -40 ps), and a receiving unit
-assumes the same (minimum input delay 40 ps). The maximum delays are the
-budgets of section 1.2. The earlier constraints took a 50 ps minimum input
+own flops (``-reference_pin``). A receiving unit assumes that its inputs hold
+for 40 ps after its clock arrives (minimum input delay 40 ps), and a driving
+unit holds its outputs for 40 ps plus the 50 ps clock skew margin of
+architecture section 2.4 (minimum output delay -90 ps). The maximum delays are
+the budgets of section 1.2. The earlier constraints took a 50 ps minimum input
 delay from the ideal clock edge. After clock tree synthesis every input path
 then had to cover the unit's whole insertion delay (125 to 150 ps at WC in
 jx_matcher and 229 to 261 ps in jx_egress), and the hold repair of jx_egress
@@ -260,105 +261,126 @@ stopped at the flow's buffer limit of a fifth of the instance count, with
 
 syn/config.mk repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``) and
 gives every macro a 4 um halo, which leaves rows between neighbouring macros
-for the clock and hold buffers of their pins. ``make pnr-report`` prints the
-figures of section 3.2 and checks that every port other than a clock has both
-a minimum and a maximum delay in the final constraints.
+for the clock and hold buffers of their pins. A file syn/config_<unit>.mk
+holds the settings of one unit, so that changing them leaves the other rows
+standing. Two units have one:
+
+==============  ==============================================================
+Unit            Settings
+==============  ==============================================================
+jx_alloc        15% utilization, so that the die is sized by its pins, and
+                pins on M4 and M6 across and on M5 and M7 up and down
+jx_slot_timer   hold repair without the buffer limit (syn/hold_repair.tcl),
+                because the hold buffers of its outputs outnumber a fifth of
+                its 330 cells. The stock repair stopped at 103 buffers with
+                -5.6 ps left
+==============  ==============================================================
+
+``make pnr`` writes beside each finished layout the digest of the unit's
+sources, syn/config.mk, its own settings file and the scripts that it names,
+syn/constraints.sdc and syn/signoff.tcl. ``make pnr-report`` prints a row for
+each of the 12 units. A row fails when a sign-off figure misses, when a report
+section or the digest is missing, or when the digest differs from the present
+files. It also checks that every port other than a clock has both a minimum
+and a maximum delay in the final constraints.
 
 3.2 Results
 -----------
 
-The units that meet every figure are listed in the table below, each with the
-commit it was laid out on. Setup and hold slack are given as WC setup / WC
-hold and BC setup / BC hold.
+The units with a layout of their present sources are listed in the table
+below. ``make pnr-report`` at 9c312ac reports each of them with its
+sources unchanged since its layout and every figure met: every net routed, no
+router DRC violation, and no negative setup or hold slack at WC or BC. Slack
+is given as setup / hold, and the hold buffers are those of clock tree
+synthesis and global routing.
 
-==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
-Unit            Commit   Standard cells  Macros  Cell area (um2)  WC setup / hold (ps)  BC setup / hold (ps)  Router DRC  Unrouted nets
-==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
-jx_slot_timer   03de685  330             0       41.8             +175.2 / +46.3        +300.3 / +21.1        0           0
-jx_matcher      e39a133  4,605           0       594.3            +343.8 / +56.1        +505.3 / +32.1        0           0
-jx_group_table  e39a133  1,819           8       27,308.1         +201.2 / +85.3        +449.3 / +20.3        0           0
-jx_ctrl         cd2349d  10,600          0       1,673.1          +181.7 / +49.8        +297.3 / +18.6        0           0
-jx_copy_sel     a8eb416  4,776           0       646.1            +430.1 / +55.5        +821.7 / +17.1        0           0
-jx_cong         a8eb416  2,608           0       377.0            +600.5 / +25.2        +911.0 / +17.7        0           0
-jx_ingress      729d0ba  13,844          0       2,123.8          +137.0 / +62.2        +279.1 / +18.2        0           0
-jx_mid_buf      fcefb63  17,630          39      16,086.9         +51.9 / +78.0         +257.5 / +13.2        0           0
-==============  =======  ==============  ======  ===============  ====================  ====================  ==========  =============
+==============  ==============  ======  ===============  ==============  ==============  ============
+Unit            Standard cells  Macros  Cell area (um2)  WC slack (ps)   BC slack (ps)   Hold buffers
+==============  ==============  ======  ===============  ==============  ==============  ============
+jx_slot_timer   518             0       64.4             +131.1 / +64.9  +275.7 / +23.2  141
+jx_matcher      4,540           0       585.2            +132.4 / +64.0  +275.5 / +18.6  141
+jx_ctrl         12,816          0       1,871.6          +107.1 / +48.0  +261.1 / +17.0  1,180
+jx_copy_sel     4,889           0       651.4            +133.1 / +54.0  +276.0 / +16.8  172
+jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 / +23.6  40
+jx_ingress      16,843          0       2,337.5          +49.4 / +64.9   +239.7 / +22.1  1,844
+jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
+jx_ibm          43,902          40      19,993.0         +40.3 / +37.8   +248.8 / +5.1   6,180
+==============  ==============  ======  ===============  ==============  ==============  ============
 
-jx_slot_timer (12 minutes for the whole flow) and jx_ingress are on their
-present RTL under the port budgets. jx_mid_buf is laid out with the 4 um halo
-of 729d0ba and predates its ECC event count. jx_ctrl is under the port budgets,
-but its RTL predates the ``STATUS`` fatal flag, the injection arms of the
-output-buffer lists, the ECC event counts and the fixes of review section 5.
-jx_matcher, jx_group_table, jx_copy_sel and jx_cong were laid out under the
-earlier maximum delays of 500 ps on both sides and the 2 um halo, and have not
-been laid out again. The RTL of jx_matcher and jx_group_table has changed
-since. jx_copy_sel and jx_cong are unchanged since, with the LFSR of the
-pointer step and the budget and cap of the present threshold. The first layout
-of jx_ctrl (e39a133) missed BC hold by 3.8 ps, before the 20 ps hold margin.
+The APB paths of jx_ctrl are timed in the pclk domain and are included in its
+slack. jx_egress had two earlier attempts, stopped for memory and machine
+time. Its third, the first with the machine to itself, met every figure.
 
-The units not laid out to the end are listed in the table below. A unit is
-listed as a miss after two attempts.
+The units without a layout of their present sources are listed in the table
+below with their last layout. Their sources and the constraints have changed
+since, so their rows do not stand.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 26 52
+   :widths: 14 10 76
 
    * - Unit
      - Commit
-     - Furthest step
-     - Result
-   * - jx_egress
-     - 24834bf
-     - detailed routing, two attempts
-     - Clock tree synthesis and global routing passed with no setup or hold
-       violation at either corner, +148.6 ps worst setup slack (WC) and
-       +25.2 ps worst hold slack (BC). Detailed routing ran out of memory at
-       6.9 GB, then out of time. Its outputs and its word input have changed
-       since. Miss.
-   * - jx_alloc
-     - cd2349d
-     - detailed routing, second attempt
-     - No setup violation after global routing (+201.5 ps at WC). Detailed
-       routing left 11,177 violations after the first of up to 64
-       iterations, at 9.7 GB, and was stopped after 47 minutes in the router
-       so that the middle buffer could be laid out. The first attempt stopped at pin placement. Miss.
+     - Last layout
+   * - jx_group_table
+     - e39a133
+     - Met every figure under the earlier port budgets and the 2 um halo.
+       Detailed routing needed 6.9 GB and 44 minutes, because its die is
+       sized by its eight RAM macros (265 um on a side for 1,819 cells).
+   * - jx_mid_buf
+     - fcefb63
+     - Met every figure with the 4 um halo (17,630 cells and 39 macros,
+       +51.9 ps WC setup, +13.2 ps BC hold), before its ECC event flags and
+       phase register and without the skew margin. Section 3.4.
    * - jx_output
      - fcefb63
-     - detailed routing, second attempt
-     - 0 setup and hold violations after clock tree synthesis, -16.1 ps worst
-       setup slack at WC after global routing on one endpoint
-       (``evt_ecc_corr`` from ``rd_pipe_bank_reg``), and 8,099 router
-       violations after the first iteration (83 minutes, 17.6 GB). Stopped
-       in the second iteration for machine time. Miss.
-   * - jx_ibm
-     - 070ffa6
-     - repair after global routing, first attempt
-     - Setup missed after clock tree synthesis, with 597 of 604 endpoints
-       failing at -327.6 ps worst and -70,003.7 ps total. Repair after global
-       routing left -353.0 ps on 608 endpoints, and the run was stopped.
+     - Two attempts, both stopped for machine time and not failed by the
+       design. 0 setup and hold violations after clock tree synthesis,
+       -16.1 ps WC setup after global routing on one endpoint
+       (``evt_ecc_corr`` from ``rd_pipe_bank_reg``, since registered), and
+       8,099 router violations after the first iteration (83 minutes,
+       17.6 GB). Two more attempts under the conditions of section 3.3.
+   * - jx_alloc
+     - cd2349d
+     - Two attempts, stopped at pin placement and after 47 minutes of
+       detailed routing with 11,177 violations after the first iteration,
+       at 9.7 GB. Two more attempts under the conditions of section 3.3,
+       with the pins on two layers each way.
 
 3.3 Run time and memory
 -----------------------
 
-``make pnr`` runs OpenROAD with three threads (``PNR_CORES``), and the router's
-memory and times are taken from its step logs. In units without macros the
-peak memory of the detailed router is about 1.2 GB plus 0.3 MB per cell. It
-was 1.3 GB for jx_slot_timer (329 cells) and 2.5 GB for jx_matcher (4,605
-cells) in the layouts of e39a133. The 6.9 GB that jx_egress (22,654 cells)
-reached in its first routing iteration lies on the same line, so its memory is
-that of its size. A large die costs memory and time as well. The die of
-jx_group_table is sized by its eight RAM macros (265 um on a side for 1,819
-cells), and its detailed routing needed 6.9 GB and 44 minutes. The die of
-jx_alloc is sized for its 4,759 pins rather than for its 2,200 um2 or so of cells
-(15% utilization).
+The router's memory and times are taken from the step logs of the flow. A
+large layout (more than about 15,000 cells, or macros) runs with the machine
+otherwise free and as many threads as its 8 cores allow (``PNR_CORES=8``). Two
+small units may run side by side with 4 threads each. jx_ingress was taken
+for a small unit and came to 16,843 cells, so it ran beside jx_ctrl. The peak
+memory is the resident size of the detailed routing step. The runs of the
+present rows are listed in the table below.
 
-The run time depends on the cores the router gets. With four threads on the shared machine
-it got 1.0 to 1.8 cores of CPU time. At nice 5 with three threads jx_matcher
-got 1.9 cores, its detailed routing took 12.8 minutes instead of 26.6 and its
-whole flow 26 minutes. Most of the routing time is in the first two
-iterations (8.9 of 10.8 minutes). At the same rate per cell, jx_egress needs
-about two hours and 8 GB, and the routing of jx_output needs the machine to
-itself for about three hours.
+==============  =====================  ============  ==================
+Unit            Threads, beside        Whole flow    Router peak memory
+==============  =====================  ============  ==================
+jx_egress       8, alone               28 min        9.6 GB
+jx_ingress      4, beside jx_ctrl      30 min        5.7 GB
+jx_ctrl         4, beside jx_ingress   31 min        5.1 GB
+jx_matcher      4, beside jx_copy_sel  10 min        3.7 GB
+jx_copy_sel     4, beside jx_matcher   9 min         2.8 GB
+jx_cong         4, beside one failed   6 min         3.3 GB
+                jx_slot_timer run
+jx_slot_timer   8, alone               2.4 min       1.5 GB
+jx_ibm          8, alone               63 min        22.6 GB
+==============  =====================  ============  ==================
+
+The detailed router of jx_egress reached 0 violations in its fourth
+iteration (4,576, 306 and 124 before), 16 minutes after it started. That of
+jx_ibm reached 0 in its seventh (10,158, 1,223, 687, 22, 1 and 1 before),
+43 minutes after it started. Its peak of 22.6 GB is close to all the 23.5 GB
+of the machine, so jx_ibm and jx_output, which peaked at 17.6 GB in its first
+iteration with three threads, cannot run beside anything. With
+three threads on a shared machine its first attempts had run out of memory at
+6.9 GB and then out of time. The die of jx_alloc is sized for its 4,759 pins
+rather than for its 2,200 um2 or so of cells.
 
 3.4 Buffers with RAM macros
 ---------------------------
@@ -393,16 +415,18 @@ address and write-data pins) took 765 hold buffers, which detailed placement
 placed with 33,485 cells in all. The second attempt resumed from that
 placement, because jx_output is unchanged since fcefb63.
 
-jx_ibm, unchanged since 070ffa6, passed placement with 39,685 cells on a 222 um
-die. Its worst path starts at the ``sc_phase`` input (500 ps after the clock)
-and runs through the bank select and the SEC-DED decoder of the read word into
-the corrected-event count (``evt_ecc_corr``). The path from the macro output to
-the same flop has +116.9 ps. Hold repair placed 7,065 buffers on 1,546
-endpoints. The middle and output buffers decode their bank select one cycle
-ahead from a phase register, and the input buffer does not. The proposed
-redesign takes its bank select and check enables from a register in the same
-way and passes the one-bit results of its checks to the control unit, which
-adds them, instead of adding them behind the decoder.
+The earlier layout of jx_ibm (070ffa6, 39,685 cells on a 222 um die) missed
+setup by 327.6 ps after clock tree synthesis. Its worst path started at the
+``sc_phase`` input (500 ps after the clock) and ran through the bank select
+and the SEC-DED decoder of the read word into the corrected-event count. Hold
+repair placed 7,065 buffers on 1,546 endpoints. The input buffer now decodes
+its bank select and check enables one cycle ahead from its own phase register,
+as the middle and output buffers do, and sends one flag per check to jx_ctrl,
+which adds them. The layout of the present sources (43,902 cells and 40
+macros on a die of the same size) has no setup violation after clock tree
+synthesis, +12.6 ps after global routing and +40.3 ps after detailed routing
+at WC. Hold repair placed 5,990 buffers on 1,947 endpoints in clock tree
+synthesis and 190 more after global routing.
 
 
 4. Netlist Tests

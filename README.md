@@ -89,6 +89,7 @@ unless a row says otherwise. The targets are the customer's.
 | top-level tests, 16 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_group_table, jx_mid_buf, jx_output and jx_alloc not laid out again) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,384 of 2,410) | `make coverage` |
@@ -114,25 +115,23 @@ Each item is a test that fails, a target that is missed or a part that is not
 built yet, with its reason. Failing top-level tests are listed per size in
 `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
 `make test` without failing it. Both lists are empty. The block is not ready
-for release, because no unit is laid out on the present RTL and constraints.
+for release, because four units have no layout of their present sources and
+the whole-design timing and netlist checks are older than them.
 
-- `make pnr` has no row on the present RTL and constraints. The clock skew
-  margin of the minimum output delays (architecture section 2.4) changes the
-  constraints of every unit, and every unit except jx_ingress has changed RTL
-  since its last layout (unit phase registers, ECC check flags, next-value
-  nets of the counters). The earlier rows, and the misses of jx_egress,
-  jx_alloc and jx_output after two attempts each, are given in
-  doc/implementation.rst section 3. jx_output, jx_ibm, jx_mid_buf, jx_egress
-  and jx_alloc need the machine to themselves, with as many router threads as
-  the cores allow, so none was started beside the RTL and test work of the
-  present commit.
+- `make pnr-report` reports 8 of the 12 units laid out on their present
+  sources with every figure met (doc/implementation.rst section 3).
+  jx_group_table, jx_mid_buf, jx_output and jx_alloc have no such row, and
+  the target fails on them. Their earlier layouts, on older sources and
+  constraints, are listed there: jx_group_table and jx_mid_buf met every
+  figure, and the two attempts of jx_output and of jx_alloc were stopped for
+  machine time. Each of the four needs the machine to itself (jx_ibm peaked
+  at 22.6 GB in detailed routing), and none was started beside the CI run.
 - The clock skew margin makes every unit output hold for 90 ps after its clock,
-  where a flop gives about 88 ps at the slow corner and about 50 ps at the
-  fast one. The layout's hold repair must therefore buffer every unit output
-  at the fast corner, 9,616 output bits in the full-size jx_alloc, whose detailed
-  routing already missed twice. The ideal-clock runs of `make synth` check
-  the 40 ps hold budget alone (architecture section 2.4), and with the margin
-  every unit failed its budget list by at most 2.2 ps before placement.
+  where a flop gives about 50 ps at the fast corner, so the layouts buffer the
+  outputs for hold (from 40 hold buffers in jx_cong to 6,180 in jx_ibm), and
+  jx_slot_timer needs the flow's buffer limit lifted. jx_alloc, with 4,759
+  pins at 4 ports, is not laid out with the margin yet. The ideal-clock runs of
+  `make synth` check the 40 ps hold budget alone (architecture section 2.4).
 - The clock skew margin covers a port launched from a flop and captured by a
   flop. The copy words written straight into the middle-buffer macros and the
   delivered words written into the output-buffer macros see a macro clock
