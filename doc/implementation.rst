@@ -640,19 +640,19 @@ that its line changes. The mutant run takes its baseline (the unmutated design
 passing each named test) from the coverage runs, which are the same tests on
 the same seeds, and waits for them at its end.
 
-The clean-clone run of 3effc1a (empty HOME) passed all six targets in
-1,841 s on the 8-core machine, while the netlist builds and runs of ``make
-gate-tb`` and ``make gate-fault`` ran beside it. The clean-clone run of
-f95e8f7, with eleven tests fewer, took 1,466 s with nothing else running. The
-time of each target is listed in the table below.
+The clean-clone run of 9c312ac (empty HOME) passed all six targets in
+1,304 s on the 8-core machine with nothing else running. The run of 3effc1a
+took 1,841 s while the netlist builds and runs of ``make gate-tb`` and ``make
+gate-fault`` ran beside it. The time of each target is listed in the table
+below.
 
-==================  =========================  ====================
-Target              3effc1a, beside gate (s)   f95e8f7, idle (s)
-==================  =========================  ====================
-``make lint``       132                        123
-``make elab``       341                        309
-``make test``       1,764                      1,409
-``make formal``     615                        513
-``make coverage``   1,510                      1,118
-``make mutants``    1,500                      1,157
-==================  =========================  ====================
+==================  ===================  =========================
+Target              9c312ac, idle (s)    3effc1a, beside gate (s)
+==================  ===================  =========================
+``make lint``       91                   132
+``make elab``       209                  341
+``make test``       1,304                1,764
+``make formal``     363                  615
+``make coverage``   838                  1,510
+``make mutants``    1,034                1,500
+==================  ===================  =========================

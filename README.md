@@ -92,15 +92,15 @@ unless a row says otherwise. The targets are the customer's.
 | layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_group_table, jx_mid_buf, jx_output and jx_alloc not laid out again) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,384 of 2,410) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,349 of 2,375) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 98.4% (926 of 941) | `make coverage` |
 | test plan cover points hit | all 25 | 25 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
-queue. Every figure except the synthesis rows comes from the clean-clone CI run
-of commit 3effc1a, which passed all six targets in 1,841 s and killed all 30
-mutant rows. The synthesis, whole-design timing, layout and netlist results,
+queue. Every figure except the synthesis and layout rows comes from the
+clean-clone CI run of commit 9c312ac, which passed all six targets in 1,304 s
+and killed all 30 mutant rows. The synthesis, whole-design timing, layout and netlist results,
 each with its commit, are given in doc/implementation.rst.
 
 ## 4. Documents
