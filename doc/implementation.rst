@@ -311,9 +311,8 @@ The APB paths of jx_ctrl are timed in the pclk domain and are included in its
 slack. jx_egress had two earlier attempts, stopped for memory and machine
 time. Its third, the first with the machine to itself, met every figure.
 
-The units without a layout of their present sources are listed in the table
-below with their last layout. Their sources and the constraints have changed
-since, so their rows do not stand.
+The units without a passing layout of their present sources are listed in
+the table below with their last layout.
 
 .. list-table::
    :header-rows: 1
@@ -323,10 +322,14 @@ since, so their rows do not stand.
      - Commit
      - Last layout
    * - jx_group_table
-     - e39a133
-     - Met every figure under the earlier port budgets and the 2 um halo.
-       Detailed routing needed 6.9 GB and 44 minutes, because its die is
-       sized by its eight RAM macros (265 um on a side for 1,819 cells).
+     - d60e50b
+     - First attempt on the present sources (8 threads, alone, 19 minutes):
+       1,970 cells and 8 macros, every net routed, no router DRC violation,
+       +117.3 / +70.0 ps at WC and +268.9 ps setup at BC, but -1.4 ps BC hold
+       at the output ``lk_ready[2]``, which holds for the skew margin. Clock
+       tree synthesis placed 145 hold buffers and global routing one more.
+       Miss. Its earlier layout (e39a133) met every figure under the earlier
+       port budgets and the 2 um halo.
    * - jx_mid_buf
      - fcefb63
      - Met every figure with the 4 um halo (17,630 cells and 39 macros,

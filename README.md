@@ -89,7 +89,7 @@ unless a row says otherwise. The targets are the customer's.
 | top-level tests, 16 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_group_table, jx_mid_buf, jx_output and jx_alloc not laid out again) | `make pnr-report` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_group_table misses BC hold by 1.4 ps, jx_mid_buf, jx_output and jx_alloc not laid out again) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,349 of 2,375) | `make coverage` |
@@ -121,10 +121,11 @@ the whole-design timing and netlist checks are older than them.
 - `make pnr-report` reports 8 of the 12 units laid out on their present
   sources with every figure met (doc/implementation.rst section 3).
   jx_group_table, jx_mid_buf, jx_output and jx_alloc have no such row, and
-  the target fails on them. Their earlier layouts, on older sources and
-  constraints, are listed there: jx_group_table and jx_mid_buf met every
-  figure, and the two attempts of jx_output and of jx_alloc were stopped for
-  machine time. Each of the four needs the machine to itself (jx_ibm peaked
+  the target fails on them. jx_group_table, laid out once on its present
+  sources, misses BC hold by 1.4 ps at the output `lk_ready[2]`. The earlier
+  layouts of the others, on older sources and constraints, are listed there:
+  jx_mid_buf met every figure, and the two attempts of jx_output and of
+  jx_alloc were stopped for machine time. Each of the four needs the machine to itself (jx_ibm peaked
   at 22.6 GB in detailed routing), and none was started beside the CI run.
 - The clock skew margin makes every unit output hold for 90 ps after its clock,
   where a flop gives about 50 ps at the fast corner, so the layouts buffer the
