@@ -115,7 +115,7 @@ Each item is a test that fails, a target that is missed or a part that is not
 built yet, with its reason. Failing top-level tests are listed per size in
 `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
 `make test` without failing it. Both lists are empty. The block is not ready
-for release, because four units have no layout of their present sources and
+for release, because four units have no passing layout of their present sources and
 the whole-design timing and netlist checks are older than them.
 
 - `make pnr-report` reports 8 of the 12 units laid out on their present
