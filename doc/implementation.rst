@@ -512,7 +512,7 @@ longest stretch (11 idle cycles) end within 51 cycles, after which no pruning
 mask can hold it. No cell is certainly held, so NO_SLOT, a limit above 0 and
 pruning are never exact at port level. A verdict that the possible counts
 leave to timing is taken as an admission with the whole fanout, except a drop
-for LENGTH, TUSER or HEADER, which holds at any slot count. A cell that the
+for LENGTH, TUSER, HEADER or GROUP_ECC, which holds at any slot count. A cell that the
 switch drops inside that window is reported missing, so the test fails rather
 than passes. Every port-only run prints how many verdicts were left to timing
 and the most cells possibly held at one port.

@@ -36,7 +36,7 @@ void Env::port_delivered(const Cell* cell, int port) {
 // the cells that may be held) may be a drop or an admission. The harness
 // cannot see a drop reason, so it takes such a cell as admitted with the
 // whole fanout, unless the cell is dropped for a reason of its own (LENGTH,
-// TUSER, HEADER), which holds at any slot count. The gate-level tests run
+// TUSER, HEADER, GROUP_ECC), which holds at any slot count. The gate-level tests run
 // below every threshold, and final_checks prints how many verdicts were left
 // to timing. A cell dropped inside that window shows up as missing at the
 // drain or in the port counters, so it fails the test.
