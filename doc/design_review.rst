@@ -955,9 +955,13 @@ led to the changes. The findings are listed in the table below.
        path in one cycle across the die, which the stage flops of section 2.5
        exist to avoid.
      - minor
-     - open. The units are still in reset in the cycle in which the gates
-       open, so a multicycle exception with that reason is the proposed fix
-     - ``make synth-top``
+     - syn/sta_top.tcl gives the paths from the synchronizer through the
+       gated unit inputs two cycles (setup 2, hold 1), because the units are
+       still in reset in the cycle in which the gates open. It finds the
+       gated pins in the netlist and fails unless there is exactly one on
+       every ingress and egress. No run with the exception has been made yet
+     - ``make synth-top``, on its line ``rst   release to reset-gated unit
+       inputs``
    * - R5-15
      - A ``slot_sync`` input that rises during a core reset and is still high
        at its end gave a misaligned event and interrupt 6 after the reset,

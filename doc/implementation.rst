@@ -204,8 +204,20 @@ the synchronizer to these stage flops with a full cycle, from each stage flop
 to its unit's ``rst`` input against the 500 ps input budget of the unit runs,
 and on to every flop behind it. Its paths to the reset-gated valid and ready
 outputs are reported on their own line and not counted, because
-syn/constraints.sdc declares them false. The results, recorded in 2e6b265, are
-listed in the table below.
+syn/constraints.sdc declares them false.
+
+jx_top also gates the valid input of every ingress and the ready input of
+every egress with the synchronizer output. The paths from the synchronizer
+through these unit inputs are given two cycles (setup multiplier 2, hold
+multiplier 1), because the units are still in reset at the first edge after
+the gates open. syn/sta_top.tcl finds the gated pins in the netlist as the
+unit inputs other than ``rst`` whose fanin has the synchronizer flop among its
+start points, and it fails unless there is exactly one on every ingress and
+egress. Their worst slack and the pin
+count are reported on a line of their own.
+
+The results, recorded in 2e6b265, are listed in the table below. That run
+predates the two-cycle exception, and no run with it has been made.
 
 ==============================================  =============================================
 Figure                                          Value

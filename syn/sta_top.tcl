@@ -116,6 +116,56 @@ proc jx_unit_sdc_value {name} {
 }
 set release_budget [expr {[jx_unit_sdc_value core_out_budget] + [jx_unit_sdc_value wire_margin]}]
 
+# Valid into every ingress and ready into every egress are gated with the
+# synchronizer output. The units are still in reset at the first edge after
+# the gates open, so these paths have two cycles, as the release through the
+# stage flops has.
+set reset_names [lmap pin $reset_inputs {get_full_name $pin}]
+set gated_units {}
+set ingress_units 0
+set egress_units 0
+set gated_inputs {}
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical]} {
+    continue
+  }
+  switch -exact -- [get_property $cell ref_name] {
+    jx_ingress {
+      incr ingress_units
+      lappend gated_units [get_full_name $cell]
+    }
+    jx_egress {
+      incr egress_units
+      lappend gated_units [get_full_name $cell]
+    }
+  }
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[get_full_name $pin] in $reset_names} {
+      continue
+    }
+    foreach start [get_fanin -to $pin -startpoints_only -flat] {
+      if {[$start instance] eq $release_flop} {
+        lappend gated_inputs $pin
+        break
+      }
+    }
+  }
+}
+if {[llength $gated_inputs] == 0} {
+  jx_fail "no unit input gated by the synchronizer"
+}
+if {$ingress_units == 0 || $ingress_units != $egress_units} {
+  jx_fail "$ingress_units ingress and $egress_units egress units"
+}
+set gated_owners [lmap pin $gated_inputs {get_full_name [$pin instance]}]
+if {[lsort $gated_owners] ne [lsort $gated_units]} {
+  set gated_names [lmap pin $gated_inputs {get_full_name $pin}]
+  jx_fail "[llength $gated_inputs] unit inputs gated by the synchronizer ([join $gated_names {, }]),\
+    expected one on each of the [llength $gated_units] ingress and egress units"
+}
+set_multicycle_path -setup 2 -from $release_flop -through $gated_inputs
+set_multicycle_path -hold 1 -from $release_flop -through $gated_inputs
+
 # ----------------------------------------------------------------------------
 # Slack per clock
 # ----------------------------------------------------------------------------
@@ -298,6 +348,18 @@ if {[catch {
     lappend errors "only $sync_gated of [llength $gated_outputs] reset-gated outputs are gated by the synchronizer"
   }
   set_false_path -from [concat [list $release_flop] $stage_flops] -to $gated_outputs
+
+  # Synchronizer through the gated unit inputs, with two cycles
+  set gated_input_worst {}
+  foreach path [find_timing_paths -path_delay max -from $release_flop -through $gated_inputs \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set gated_input_worst [get_property $path slack]
+  }
+  if {$gated_input_worst eq {}} {
+    error "no timed path through the reset-gated unit inputs"
+  }
+  puts $out [format "rst   release to reset-gated unit inputs slack %.1f ps in two cycles, %d pins on %d ingress and %d egress units" \
+               $gated_input_worst [llength $gated_inputs] $ingress_units $egress_units]
 
   lassign [jx_group_slack core_reset] worst tns failing
   set worst_end {}

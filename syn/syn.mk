@@ -139,7 +139,9 @@ synth:
 # input of its unit against the input delay of the unit runs, and on to
 # every flop behind it. Its paths to the reset-gated valid and ready outputs
 # are reported on a line of their own and not counted, because
-# constraints.sdc declares them false. The target fails on negative slack,
+# constraints.sdc declares them false. Its paths through the gated valid and
+# ready inputs of the ingress and egress units have two cycles and are also
+# reported on a line of their own. The target fails on negative slack,
 # the release included, on a part that does not synthesize, on a netlist
 # that does not link and on a missing report line. The timing run is limited
 # to SYN_STA_MEM_GB of virtual memory, so that on the shared machine it stops
@@ -156,6 +158,7 @@ TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
                     "rst   release to stage flops" "rst   released net" \
                     "rst   release to unit inputs" "rst   stage flops" \
                     "rst   release to reset-gated outputs" \
+                    "rst   release to reset-gated unit inputs" \
                     "rst   release worst setup slack" "rst   release failing endpoints" \
                     "cells " "macros " "sta peak memory" "sta run time"
 
