@@ -209,11 +209,17 @@ PNR_CLEAN        ?= 1
 PNR_REPORT_UNITS ?= jx_slot_timer jx_matcher jx_group_table jx_ctrl jx_copy_sel jx_cong \
                     jx_ingress jx_mid_buf jx_ibm jx_output jx_egress jx_alloc
 
-# The digest takes the unit's own settings and the scripts that they name.
-pnr_digest = python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
-               syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) \
-               $$(sed -n 's|.*(JX_ROOT)/\(syn/[a-z_]*\.tcl\).*|\1|p' syn/config_$(1).mk 2>/dev/null | sort -u) \
-               syn/constraints.sdc syn/signoff.tcl
+# The digest takes the unit's own settings and every file under syn/ that
+# they name, and it fails when a named file is missing. It runs in a
+# subshell, so that a failure ends only the digest.
+pnr_digest = ( named="$$(grep -oE '(^|[^A-Za-z0-9_])syn/[A-Za-z0-9_./-]+' syn/config_$(1).mk 2>/dev/null | \
+                         sed 's|^[^s]||; s|\.*$$||' | sort -u)"; \
+               for file in $$named; do \
+                 test -f $$file || { echo "syn/config_$(1).mk names $$file, which does not exist" >&2; exit 1; }; \
+               done; \
+               python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
+                 syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) $$named \
+                 syn/constraints.sdc syn/signoff.tcl )
 
 pnr:
 	@mkdir -p $(SYN_BUILD)
