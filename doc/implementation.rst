@@ -291,11 +291,13 @@ jx_slot_timer   hold repair without the buffer limit (syn/hold_repair.tcl),
 ``make pnr`` writes beside each finished layout the digest of the unit's
 sources, syn/config.mk, its own settings file and every file under syn/ that
 it names, syn/constraints.sdc and syn/signoff.tcl. The digest fails when a
-named file is missing. ``make pnr-report`` prints a row for
-each of the 12 units. A row fails when a sign-off figure misses, when a report
-section or the digest is missing, or when the digest differs from the present
-files. It also checks that every port other than a clock has both a minimum
-and a maximum delay in the final constraints.
+named file is missing. Every layout starts a new build/syn/pnr_<unit>.log, and
+with ``PNR_CLEAN=0`` the previous log is kept as pnr_<unit>.log.old.
+``make pnr-report`` prints a row for each of the 12 units. A row fails when a
+sign-off figure misses, when a report section or the digest is missing, or
+when the digest differs from the present files. It also checks that every port
+other than a clock has both a minimum and a maximum delay in the final
+constraints.
 
 3.2 Results
 -----------

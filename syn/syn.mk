@@ -204,7 +204,9 @@ synth-top:
 # if any unit misses a sign-off figure. Each layout starts from a clean work
 # folder unless PNR_CLEAN=0, and <design>_pnr_rtl.txt records the digest of
 # the sources, the flow configuration and the constraints it was made from.
-# The digest is written only when the flow reaches its end.
+# The digest is written only when the flow reaches its end. Every layout
+# starts a new pnr_<unit>.log. With PNR_CLEAN=0 the previous log is kept as
+# pnr_<unit>.log.old, because the flow resumes from its earlier steps.
 PNR_CLEAN        ?= 1
 PNR_REPORT_UNITS ?= jx_slot_timer jx_matcher jx_group_table jx_ctrl jx_copy_sel jx_cong \
                     jx_ingress jx_mid_buf jx_ibm jx_output jx_egress jx_alloc
@@ -230,9 +232,11 @@ pnr:
 	   rm -f $$tag.txt; \
 	   $(call pnr_digest,$$unit) > $$tag.next || { status=1; continue; }; \
 	   orfs_unit() { $(ORFS_BASE) NUM_CORES=$(PNR_CORES) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit "$$@"; }; \
-	   if [ "$(PNR_CLEAN)" = 1 ]; then orfs_unit clean_all > $(SYN_BUILD)/pnr_$$unit.log 2>&1; fi; \
-	   if orfs_unit >> $(SYN_BUILD)/pnr_$$unit.log 2>&1; then mv $$tag.next $$tag.txt; \
-	   else echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; fi; \
+	   log=$(SYN_BUILD)/pnr_$$unit.log; \
+	   if [ "$(PNR_CLEAN)" = 1 ]; then rm -f $$log.old; orfs_unit clean_all > $$log 2>&1; \
+	   else if [ -e $$log ]; then mv -f $$log $$log.old; fi; : > $$log; fi; \
+	   if orfs_unit >> $$log 2>&1; then mv $$tag.next $$tag.txt; \
+	   else echo "flow failed, see $$log"; tail -5 $$log; fi; \
 	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
 	 done; \
 	 exit $$status
