@@ -119,12 +119,12 @@ set release_budget [expr {[jx_unit_sdc_value core_out_budget] + [jx_unit_sdc_val
 # Valid into every ingress and ready into every egress are gated with the
 # synchronizer output. The units are still in reset at the first edge after
 # the gates open, so these paths have two cycles, as the release through the
-# stage flops has.
-set reset_names [lmap pin $reset_inputs {get_full_name $pin}]
+# stage flops has. The gated inputs are found forward from the synchronizer
+# flop through the cells of jx_top, because a search back from every unit
+# input would cross into the driving units.
 set gated_units {}
 set ingress_units 0
 set egress_units 0
-set gated_inputs {}
 foreach cell [get_cells *] {
   if {![get_property $cell is_hierarchical]} {
     continue
@@ -139,17 +139,43 @@ foreach cell [get_cells *] {
       lappend gated_units [get_full_name $cell]
     }
   }
-  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
-    if {[get_full_name $pin] in $reset_names} {
-      continue
-    }
-    foreach start [get_fanin -to $pin -startpoints_only -flat] {
-      if {[$start instance] eq $release_flop} {
-        lappend gated_inputs $pin
-        break
+}
+set gated_inputs {}
+set visited {}
+set frontier [get_pins -of_objects $release_flop -filter "direction == output"]
+while {[llength $frontier] > 0} {
+  set next {}
+  foreach driver $frontier {
+    foreach load [get_pins -of_objects [get_nets -of_objects $driver]] {
+      set name [get_full_name $load]
+      if {[get_property $load direction] ne "input" || [dict exists $visited $name]} {
+        continue
       }
+      dict set visited $name 1
+      set instance [$load instance]
+      if {[get_property $load is_hierarchical]} {
+        lappend gated_inputs $load
+        continue
+      }
+      if {[$instance parent] ne $top_instance} {
+        continue
+      }
+      set sequential 0
+      foreach cell_pin [get_pins -of_objects $instance -filter "direction == input"] {
+        if {[get_property $cell_pin is_register_clock]} {
+          set sequential 1
+        }
+      }
+      if {$sequential} {
+        if {[lsearch -exact $stage_flops $instance] < 0} {
+          jx_fail "synchronizer reaches flop [get_full_name $instance] of jx_top, expected only stage flops"
+        }
+        continue
+      }
+      lappend next {*}[get_pins -of_objects $instance -filter "direction == output"]
     }
   }
+  set frontier $next
 }
 if {[llength $gated_inputs] == 0} {
   jx_fail "no unit input gated by the synchronizer"
