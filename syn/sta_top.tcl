@@ -116,6 +116,82 @@ proc jx_unit_sdc_value {name} {
 }
 set release_budget [expr {[jx_unit_sdc_value core_out_budget] + [jx_unit_sdc_value wire_margin]}]
 
+# Valid into every ingress and ready into every egress are gated with the
+# synchronizer output. The units are still in reset at the first edge after
+# the gates open, so these paths have two cycles, as the release through the
+# stage flops has. The gated inputs are found forward from the synchronizer
+# flop through the cells of jx_top, because a search back from every unit
+# input would cross into the driving units.
+set gated_units {}
+set ingress_units 0
+set egress_units 0
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical]} {
+    continue
+  }
+  switch -exact -- [get_property $cell ref_name] {
+    jx_ingress {
+      incr ingress_units
+      lappend gated_units [get_full_name $cell]
+    }
+    jx_egress {
+      incr egress_units
+      lappend gated_units [get_full_name $cell]
+    }
+  }
+}
+set gated_inputs {}
+set visited {}
+set frontier [get_pins -of_objects $release_flop -filter "direction == output"]
+while {[llength $frontier] > 0} {
+  set next {}
+  foreach driver $frontier {
+    foreach load [get_pins -of_objects [get_nets -of_objects $driver]] {
+      set name [get_full_name $load]
+      if {[get_property $load direction] ne "input" || [dict exists $visited $name]} {
+        continue
+      }
+      dict set visited $name 1
+      set instance [$load instance]
+      if {[get_property $load is_hierarchical]} {
+        lappend gated_inputs $load
+        continue
+      }
+      if {[$instance parent] ne $top_instance} {
+        continue
+      }
+      set sequential 0
+      foreach cell_pin [get_pins -of_objects $instance -filter "direction == input"] {
+        if {[get_property $cell_pin is_register_clock]} {
+          set sequential 1
+        }
+      }
+      if {$sequential} {
+        if {[lsearch -exact $stage_flops $instance] < 0} {
+          jx_fail "synchronizer reaches flop [get_full_name $instance] of jx_top, expected only stage flops"
+        }
+        continue
+      }
+      lappend next {*}[get_pins -of_objects $instance -filter "direction == output"]
+    }
+  }
+  set frontier $next
+}
+if {[llength $gated_inputs] == 0} {
+  jx_fail "no unit input gated by the synchronizer"
+}
+if {$ingress_units == 0 || $ingress_units != $egress_units} {
+  jx_fail "$ingress_units ingress and $egress_units egress units"
+}
+set gated_owners [lmap pin $gated_inputs {get_full_name [$pin instance]}]
+if {[lsort $gated_owners] ne [lsort $gated_units]} {
+  set gated_names [lmap pin $gated_inputs {get_full_name $pin}]
+  jx_fail "[llength $gated_inputs] unit inputs gated by the synchronizer ([join $gated_names {, }]),\
+    expected one on each of the [llength $gated_units] ingress and egress units"
+}
+set_multicycle_path -setup 2 -from $release_flop -through $gated_inputs
+set_multicycle_path -hold 1 -from $release_flop -through $gated_inputs
+
 # ----------------------------------------------------------------------------
 # Slack per clock
 # ----------------------------------------------------------------------------
@@ -298,6 +374,18 @@ if {[catch {
     lappend errors "only $sync_gated of [llength $gated_outputs] reset-gated outputs are gated by the synchronizer"
   }
   set_false_path -from [concat [list $release_flop] $stage_flops] -to $gated_outputs
+
+  # Synchronizer through the gated unit inputs, with two cycles
+  set gated_input_worst {}
+  foreach path [find_timing_paths -path_delay max -from $release_flop -through $gated_inputs \
+                  -group_path_count 1 -endpoint_path_count 1] {
+    set gated_input_worst [get_property $path slack]
+  }
+  if {$gated_input_worst eq {}} {
+    error "no timed path through the reset-gated unit inputs"
+  }
+  puts $out [format "rst   release to reset-gated unit inputs slack %.1f ps in two cycles, %d pins on %d ingress and %d egress units" \
+               $gated_input_worst [llength $gated_inputs] $ingress_units $egress_units]
 
   lassign [jx_group_slack core_reset] worst tns failing
   set worst_end {}

@@ -139,7 +139,9 @@ synth:
 # input of its unit against the input delay of the unit runs, and on to
 # every flop behind it. Its paths to the reset-gated valid and ready outputs
 # are reported on a line of their own and not counted, because
-# constraints.sdc declares them false. The target fails on negative slack,
+# constraints.sdc declares them false. Its paths through the gated valid and
+# ready inputs of the ingress and egress units have two cycles and are also
+# reported on a line of their own. The target fails on negative slack,
 # the release included, on a part that does not synthesize, on a netlist
 # that does not link and on a missing report line. The timing run is limited
 # to SYN_STA_MEM_GB of virtual memory, so that on the shared machine it stops
@@ -156,6 +158,7 @@ TOP_REPORT_LINES := "clk   worst setup slack" "clk   total negative slack" \
                     "rst   release to stage flops" "rst   released net" \
                     "rst   release to unit inputs" "rst   stage flops" \
                     "rst   release to reset-gated outputs" \
+                    "rst   release to reset-gated unit inputs" \
                     "rst   release worst setup slack" "rst   release failing endpoints" \
                     "cells " "macros " "sta peak memory" "sta run time"
 
@@ -201,16 +204,24 @@ synth-top:
 # if any unit misses a sign-off figure. Each layout starts from a clean work
 # folder unless PNR_CLEAN=0, and <design>_pnr_rtl.txt records the digest of
 # the sources, the flow configuration and the constraints it was made from.
-# The digest is written only when the flow reaches its end.
+# The digest is written only when the flow reaches its end. Every layout
+# starts a new pnr_<unit>.log. With PNR_CLEAN=0 the previous log is kept as
+# pnr_<unit>.log.old, because the flow resumes from its earlier steps.
 PNR_CLEAN        ?= 1
 PNR_REPORT_UNITS ?= jx_slot_timer jx_matcher jx_group_table jx_ctrl jx_copy_sel jx_cong \
                     jx_ingress jx_mid_buf jx_ibm jx_output jx_egress jx_alloc
 
-# The digest takes the unit's own settings and the scripts that they name.
-pnr_digest = python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
-               syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) \
-               $$(sed -n 's|.*(JX_ROOT)/\(syn/[a-z_]*\.tcl\).*|\1|p' syn/config_$(1).mk 2>/dev/null | sort -u) \
-               syn/constraints.sdc syn/signoff.tcl
+# The digest takes the unit's own settings and every file under syn/ that
+# they name, and it fails when a named file is missing. It runs in a
+# subshell, so that a failure ends only the digest.
+pnr_digest = ( named="$$(grep -oE '(^|[^A-Za-z0-9_])syn/[A-Za-z0-9_./-]+' syn/config_$(1).mk 2>/dev/null | \
+                         sed 's|^[^s]||; s|\.*$$||' | sort -u)"; \
+               for file in $$named; do \
+                 test -f $$file || { echo "syn/config_$(1).mk names $$file, which does not exist" >&2; exit 1; }; \
+               done; \
+               python3 syn/rtl_digest.py --filelist rtl/jx_$(PNR_SIZE).f --top $(1) \
+                 syn/config.mk $$(ls syn/config_$(1).mk 2>/dev/null) $$named \
+                 syn/constraints.sdc syn/signoff.tcl )
 
 pnr:
 	@mkdir -p $(SYN_BUILD)
@@ -221,9 +232,11 @@ pnr:
 	   rm -f $$tag.txt; \
 	   $(call pnr_digest,$$unit) > $$tag.next || { status=1; continue; }; \
 	   orfs_unit() { $(ORFS_BASE) NUM_CORES=$(PNR_CORES) JX_SIZE=$(PNR_SIZE) DESIGN_NAME=$$unit "$$@"; }; \
-	   if [ "$(PNR_CLEAN)" = 1 ]; then orfs_unit clean_all > $(SYN_BUILD)/pnr_$$unit.log 2>&1; fi; \
-	   if orfs_unit >> $(SYN_BUILD)/pnr_$$unit.log 2>&1; then mv $$tag.next $$tag.txt; \
-	   else echo "flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; tail -5 $(SYN_BUILD)/pnr_$$unit.log; fi; \
+	   log=$(SYN_BUILD)/pnr_$$unit.log; \
+	   if [ "$(PNR_CLEAN)" = 1 ]; then rm -f $$log.old; orfs_unit clean_all > $$log 2>&1; \
+	   else if [ -e $$log ]; then mv -f $$log $$log.old; fi; : > $$log; fi; \
+	   if orfs_unit >> $$log 2>&1; then mv $$tag.next $$tag.txt; \
+	   else echo "flow failed, see $$log"; tail -5 $$log; fi; \
 	   python3 syn/pnr_report.py --work $(SYN_BUILD) --design $${unit}_$(PNR_SIZE) || status=1; \
 	 done; \
 	 exit $$status
