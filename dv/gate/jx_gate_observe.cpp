@@ -22,7 +22,7 @@ constexpr uint64_t kMaskLagCycles = 3 * (kSc + 11);
 // buffer. Its copy leaves the congestion counts once no mask can hold it.
 void Env::port_delivered(const Cell* cell, int port) {
   if ((cell->delivered >> port) & 1u) return;
-  if (cell->delivered == 0) sw_model_->cell_read((static_cast<uint64_t>(cell->input) << 32) | cell->serial);
+  if (cell->delivered == 0) sw_model_->cell_read(cell_key(cell->input, cell->serial));
   port_copies_.push_back(std::make_tuple(cycle_ + kMaskLagCycles, port, cell->cls));
 }
 
@@ -65,7 +65,7 @@ void Env::port_observe() {
         std::copy(std::begin(cell->header), std::end(cell->header), in.header.begin());
         in.beats = cell->beats;
         in.tuser_last = cell->fault == Fault::kTuser;
-        in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+        in.tag = cell_key(cell->input, cell->serial);
         jx::IngressVerdict verdict = sw_model_->ingress(in);
         bool own_reason = verdict.reason == kDropLength || verdict.reason == kDropTuser ||
                           verdict.reason == kDropHeader || verdict.reason == kDropGroupEcc;

@@ -432,7 +432,7 @@ void Env::hold_cut(int port) {
   d.nbeats = rest->beats;
   d.beat = 0;
   d.current = rest.get();
-  cells_[(static_cast<uint64_t>(port) << 32) | rest->serial] = std::move(rest);
+  cells_[cell_key(port, rest->serial)] = std::move(rest);
 }
 
 int Env::wire_beat(int port) const {
@@ -668,7 +668,7 @@ Cell* Env::new_cell(int input, int prio, bool mcast, int dest, Fault fault) {
   }
 
   Cell* raw = cell.get();
-  cells_[(static_cast<uint64_t>(input) << 32) | cell->serial] = std::move(cell);
+  cells_[cell_key(input, cell->serial)] = std::move(cell);
   return raw;
 }
 
@@ -781,7 +781,7 @@ void Env::egress_pre() {
     uint32_t w4 = top_->m_axis_tdata[p * kBeatWords + 4];
     uint32_t w5 = top_->m_axis_tdata[p * kBeatWords + 5];
     int cls = static_cast<int>((cfg_class_map >> (w0 & 7u)) & 1u);
-    auto it = cells_.find((static_cast<uint64_t>((w4 >> 8) & 0xFFu) << 32) | w5);
+    auto it = cells_.find(cell_key((w4 >> 8) & 0xFFu, w5));
     if ((w4 >> 16) == kTagMagic && it != cells_.end()) cls = it->second->cls;
     take_class_[p] = cls;
     s.presented = true;
@@ -911,7 +911,7 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   uint32_t serial = b0[5];
   Cell* cell = nullptr;
   if (magic == kTagMagic && input < kPorts) {
-    auto it = cells_.find((static_cast<uint64_t>(input) << 32) | serial);
+    auto it = cells_.find(cell_key(input, serial));
     if (it != cells_.end()) cell = it->second.get();
   }
   if (bad && (!cell || cell->state != CellState::kAdmitted)) cell = bad_frame_cell(port, beats);
@@ -1112,7 +1112,7 @@ void Env::pair_enq(int port) {
       std::copy(std::begin(cell->header), std::end(cell->header), in.header.begin());
       in.beats = cell->beats;
       in.tuser_last = cell->fault == Fault::kTuser;
-      in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+      in.tag = cell_key(cell->input, cell->serial);
       in.mask_sc = rep.mask_sc;
       in.first_beat_sc = cell->accept_sc;
       // Drops take their mask from the cycle of the ingress event, which is
@@ -1219,7 +1219,7 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
         in.group_uncorr = e.reason == kDropGroupEcc;
         in.mask_sc = mask_sc(phase);
         in.first_beat_sc = cell->accept_sc;
-        in.tag = (static_cast<uint64_t>(cell->input) << 32) | cell->serial;
+        in.tag = cell_key(cell->input, cell->serial);
         jx::IngressVerdict seen;
         seen.drop = true;
         seen.reason = e.reason;

@@ -227,6 +227,11 @@ struct Cell {
 
 using Beat = std::array<uint32_t, kBeatWords>;
 
+// Cell tag: input port and serial number
+inline uint64_t cell_key(uint32_t input, uint32_t serial) {
+  return (static_cast<uint64_t>(input) << 32) | serial;
+}
+
 // Payload word generator keyed by the cell tag
 inline uint32_t payload_word(int input, uint32_t serial, int index) {
   uint64_t x = (static_cast<uint64_t>(input) << 40) ^ (static_cast<uint64_t>(serial) << 8) ^
