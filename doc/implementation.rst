@@ -178,8 +178,10 @@ stopped by the kernel at 9.4 GB after 54 minutes in Yosys.
 
 The full build was timed on the RTL of fcefb63 by ``make synth-top``. The run
 predates the change to the input buffer's link injection arm (9c8a875), the
-ECC event counts, the unit reset stage and the timing of the core reset
-release, and has not been repeated. Its results are listed in the table below.
+ECC event counts, the unit phase registers, the ECC check flags, the unit
+reset stage and the timing of the core reset release, and has not been
+repeated. It uses ideal clocks and no wires. Its results are listed in the
+table below.
 
 =========================================  ==============================================
 Figure                                     Value
@@ -233,6 +235,13 @@ Synthesis of all 13 parts of the reduced build took 14 min 31 s in that run,
 and a run that reuses them takes under 2 minutes. At 16 ports the synchronizer
 drives 87 stage flops, and that release has not been timed.
 
+The gates of jx_top on ``s_axis_tvalid`` and ``m_axis_tready`` put the
+synchronizer on a one-cycle path across the die into every ingress and egress
+port, which the stage flops exist to avoid. A multicycle exception is proposed
+for these paths (review R5-14). The gate of jx_top also adds 25.8 ps to
+``s_axis_tready`` and ``m_axis_tvalid``, which the unit runs of ``make synth``
+do not see.
+
 
 3. Layout of the Reduced Build
 ==============================
@@ -258,6 +267,13 @@ then had to cover the unit's whole insertion delay (125 to 150 ps at WC in
 jx_matcher and 229 to 261 ps in jx_egress), and the hold repair of jx_egress
 stopped at the flow's buffer limit of a fifth of the instance count, with
 4,153 endpoints failing at -119.1 ps.
+
+A flop holds its output for about 50 ps after its clock at the fast corner,
+so every layout buffers its outputs for hold to reach the 90 ps, from 40 hold
+buffers in jx_cong to 6,180 in jx_ibm (section 3.2). jx_slot_timer needs the
+buffer limit of the flow lifted for this (table below). The unit runs of
+``make synth`` time ideal clocks and check the 40 ps hold budget alone
+(architecture section 2.4).
 
 syn/config.mk repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``) and
 gives every macro a 4 um halo, which leaves rows between neighbouring macros
@@ -350,6 +366,10 @@ the table below with their last layout.
        at 9.7 GB. Two more attempts under the conditions of section 3.3,
        with the pins on two layers each way.
 
+Each of the four needs the machine to itself (section 3.3), so none was
+started beside the CI run of section 5. jx_alloc, with 4,759 pins at 4 ports,
+has not been laid out with the clock skew margin.
+
 3.3 Run time and memory
 -----------------------
 
@@ -417,6 +437,13 @@ to 0 violations, and 272 hold endpoints (-31.5 ps at worst, at the macro
 address and write-data pins) took 765 hold buffers, which detailed placement
 placed with 33,485 cells in all. The second attempt resumed from that
 placement, because jx_output is unchanged since fcefb63.
+
+The copy words that jx_mid_buf writes straight into its cell-store macros,
+and the delivered words that jx_output writes into its banks, are captured on
+macro clocks. Their spread of 74 ps in the jx_mid_buf layout is not covered
+by the clock skew margin (architecture section 2.4). The skew between the
+clock trees of two units is shown only by a layout of the whole design, which
+has not been made.
 
 The earlier layout of jx_ibm (070ffa6, 39,685 cells on a 222 um die) missed
 setup by 327.6 ps after clock tree synthesis. Its worst path started at the
@@ -611,8 +638,9 @@ checks with the same ECC counts as the monitor build, and fails one check.
 Since 0fd59a8 the flush after its middle-buffer free-list window counts the
 copies into middle buffer 2 from the monitor's SC records, which the
 port-only build does not have, so it reports 0 of the 256 entries after its
-limit of 60,000 cycles. ``make gate-tb`` has not been run again on a new
-netlist.
+limit of 60,000 cycles. No port or register gives that count, so the test
+stays in ``GATE_TESTS`` and fails. ``make gate-tb`` has not been run again on
+a new netlist.
 
 The ``reset_ports`` of this run predates its reset-edge probes, which need
 the monitor and are left out of the port-only build since 3effc1a. On the

@@ -513,6 +513,56 @@ Egress data held while idle       every test                ``m_axis_tdata`` at 
 Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
 ================================  ========================  ======================================================
 
+1.4 Limits of the tests
+-----------------------
+
+The limits of some top-level tests, in what they check or in the seeds on
+which they have passed, are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Limit
+   * - tput_uniform, tput_two_ports
+     - Arrivals, FCNs and fanouts are dealt from shuffled decks, so the
+       offered load is exact over the run, but it still varies over windows
+       of a few hundred slots. For Uniform at 16 ports it ranges from about 0.88
+       to 1.035 over 300 slots, as computed from a copy of the deck scheme
+       outside the testbench.
+   * - group_swap
+     - The bounds of interface section 10 are checked on each side of the
+       swap, and each port is checked to switch once. The exact SC of the
+       swap is not checked, because the pins do not show it.
+   * - sync_pin_delay
+     - The outcomes rely on the detection 3 cycles after the rise of
+       ``slot_sync``, which an ideal simulation gives. A late synchronizer
+       that detects in the fourth cycle cannot be shown.
+   * - ecc_copy_corr
+     - After the input-buffer case the switch model cannot follow the lost
+       cell, so later traffic there is checked by the scoreboard, the
+       counters and the selector model only, as in ib_desc_loss.
+   * - ib_ring_laps
+     - An input buffer stays near full only for a while. A unicast cell is
+       held back only in an SC whose copy capacity other inputs take up,
+       which puts one copy on every output, twice the egress line rate, and
+       the output buffers and the congestion budget take up the excess until
+       copies are pruned. The test therefore holds its buffers just below
+       the port limit of 120 in rounds that end at the first pruned copy.
+       With seed 146 its buffers held 112 cells or more in 12% of the SCs at
+       4 ports (3.9 of 41 ring laps) and in 13% to 14% at 16 ports (0.6 to
+       0.9 of about 9 laps).
+   * - desc_reserve
+     - Passes at 16 ports with its own seed and seeds 1 to 20, and at 4
+       ports with its own seed and seeds 1 to 100 (R2-2). Another seed is
+       given as ``+seed=N``, because ``TB_SEED`` sets only the simulator
+       seed. In 20 of the 101 runs at 4 ports one sweep near the end still
+       went to every output, because no input was free to send the leading
+       cell, and its copy for the output could take the last shared slot.
+       Where it does, the test fails and names the high-class copies held in
+       the shared slots.
+
 
 2. Coverage
 ===========
@@ -652,8 +702,9 @@ checks in the last ``make coverage`` (commit bec83db).
 ----------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal/sby``, two at a time
-by default and three in CI (``FORMAL_JOBS``), each with a limit of 600 s. A
-proof passes only when SymbiYosys reports PASS. A counterexample, an error, an
+by default and three in CI (``FORMAL_JOBS``), each with a limit of 1,200 s
+(``FORMAL_TIMEOUT``). The limit was 600 s until the input and middle buffer
+proofs took close to 10 minutes beside the other CI targets. A proof passes only when SymbiYosys reports PASS. A counterexample, an error, an
 unknown result or the time limit fails it. Each unit is placed in a wrapper
 (``*_fv.sv``) that resets it in the first cycle, drives ``sc_start`` and
 ``sc_phase`` from a phase walk that may stretch an SC by idle cycles
@@ -677,7 +728,10 @@ to 4 (``JX_NUM_PORTS``), which gives 8 queues in the middle and input buffers
 and 8 (input, class) pairs at the output. This is the smallest configuration
 that the RTL builds. With 128 cells a bounded run from reset never reuses a
 middle-buffer cell from the free ring, which first happens after 128
-allocations.
+allocations. The bounded runs move only a few cells or tags and reuse no cell
+from any free ring. The output buffer hands out its first 128 slots from a
+counter, so its free ring is checked only in simulation, by the bound
+checkers of section 3.4.
 
 The input buffer fills its free ring after reset with a sweep of 64 cycles,
 which is longer than a bounded run can afford. ``jx_ibm`` therefore starts in
@@ -704,7 +758,8 @@ bitwuzla. The second ran that form with 32 cells, from a copy of
 ``rtl/jx_defs.vh`` with ``JX_CELLS`` lowered, and had not finished after 6
 minutes with yices, 10 minutes with bitwuzla or 13 minutes with ``abc pdr``,
 which had proved 1 of its assertions by then. So the proofs in ``make
-formal`` are bounded. Their depths were then raised at a cost of 25 to 81 s
+formal`` are bounded, and cell ownership and resequencer order are not proved
+beyond the depths of section 3.2. Their depths were then raised at a cost of 25 to 81 s
 of processor time each: the middle buffer from 15 to 18, the input buffer
 from 8 to 9 and the resequencer from 17 to 18.
 
@@ -884,6 +939,8 @@ the middle buffer took its word-out phase from a register. Rows m33, m34
 and m35 were drawn in their places, one row at a time with
 ``draw.py draw --count 1`` and its default seed, so each went to the
 control class that the table then had fewer of. All three are killed.
+Row m02, the waived row on the receive register of the output buffer, left
+the table when its line was gone, and row m36 was drawn in its place.
 Row m36 was waived, because ``random_mixed``, ``errors`` and
 ``multi_stall`` pass with it. It now names ``ib_ring_laps``, whose drops at
 the port limit and for faults free slots in the SCs in which the input
