@@ -27,10 +27,10 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
 - 16 ingress and 16 egress AXI4-Stream ports of 256 bits, 8 beats per cell, a
   16-byte header with CRC-8 and a class map per port.
 - Unicast or 4,096 multicast groups with hitless shadow-and-commit updates.
-- Input buffers of 128 cells per port with 32 linked queues (16 FCN levels by 2
-  classes) and age stamps.
-- Largest-FCN-first copy selection with a fallback per input, computed exactly
-  in at most four capacity-halving segments, one decision every 6 cycles.
+- Input buffers of 128 cells per port in 32 linked queues (16 FCN levels by 2
+  classes) with age stamps.
+- Largest-FCN-first copy selection with a fallback per input, exact in at most
+  four capacity-halving segments, one decision every 6 cycles.
 - Uniform middle-buffer allocation with 12-bit sequence numbers per (input,
   output, class) and a 16 x 16 replicating crossbar of 576-bit words.
 - 16 middle buffers of 128 cells in 32 VOQs, one write and one read per
@@ -50,13 +50,12 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang,
 Yosys 0.69 with read_slang, SymbiYosys, g++ and GNU make. `make model` also
-needs rumur (Debian package rumur), and `make synth` the OpenROAD flow scripts
-in `$FLOW_HOME`. The reduced build sets `JX_NUM_PORTS` to 4 through
-rtl/jx_reduced.f.
+needs the Debian package rumur, and `make synth` the OpenROAD flow scripts in
+`$FLOW_HOME`. The reduced build sets `JX_NUM_PORTS` to 4 (rtl/jx_reduced.f).
 
 The test command is `make lint elab test formal coverage mutants`. `.ci/run`
-runs these targets side by side, installs ccache where it is missing, and ends
-with one line that counts the passed and failed targets. The make targets are
+runs these targets side by side and ends with one line that counts the passed
+and failed targets (doc/implementation.rst section 5). The make targets are
 listed in the table below.
 
 | command | what it runs | in CI |
@@ -70,9 +69,6 @@ listed in the table below.
 | `make model` | Murphi models of the ordering and credit protocol | no |
 | `make synth`, `make synth-top`, `make pnr`, `make pnr-report` | ASAP7 synthesis with timing of one unit or of the whole jx_top, layout of the reduced build unit by unit, and its sign-off figures | no |
 | `make gate` | the reduced netlist in the top-level harness and in the Icarus reset check | no |
-
-The order and times of the CI run are given in doc/implementation.rst
-section 5.
 
 ## 3. Measured results
 
@@ -99,135 +95,70 @@ unless a row says otherwise. The targets are the customer's.
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure except the synthesis and layout rows comes from the
-clean-clone CI run of commit 9c312ac, which passed all six targets in 1,304 s
-and killed all 30 mutant rows. The synthesis, whole-design timing, layout and netlist results,
-each with its commit, are given in doc/implementation.rst.
+clean-clone CI run of commit 9c312ac, which passed all six targets in 1,304 s.
 
-## 4. Documents
+The specification is in doc/, the implementation results, each with its
+commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
 
-The specification is in doc/ (interface.rst, architecture.rst,
-design_review.rst and test_plan.rst), the implementation results in
-doc/implementation.rst and the register header in sw/jx_regs.h.
+## 4. Known issues
 
-## 5. Known issues
+Each item is a failing test, a missed target or a part not yet built, with its
+reason. The known-failure lists `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` of
+dv/tb/tb.mk are empty. The block is not ready for release, because four units
+lack a passing layout of their present sources and the whole-design timing and
+netlist runs predate them.
 
-Each item is a test that fails, a target that is missed or a part that is not
-built yet, with its reason. Failing top-level tests are listed per size in
-`TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` (dv/tb/tb.mk), so they run in
-`make test` without failing it. Both lists are empty. The block is not ready
-for release, because four units have no passing layout of their present sources and
-the whole-design timing and netlist checks are older than them.
-
-- `make pnr-report` reports 8 of the 12 units laid out on their present
-  sources with every figure met (doc/implementation.rst section 3).
-  jx_group_table, jx_mid_buf, jx_output and jx_alloc have no such row, and
-  the target fails on them. jx_group_table, laid out once on its present
-  sources, misses BC hold by 1.4 ps at the output `lk_ready[2]`. The earlier
-  layouts of the others, on older sources and constraints, are listed there:
-  jx_mid_buf met every figure, and the two attempts of jx_output and of
-  jx_alloc were stopped for machine time. Each of the four needs the machine to itself (jx_ibm peaked
-  at 22.6 GB in detailed routing), and none was started beside the CI run.
-- The clock skew margin makes every unit output hold for 90 ps after its clock,
-  where a flop gives about 50 ps at the fast corner, so the layouts buffer the
-  outputs for hold (from 40 hold buffers in jx_cong to 6,180 in jx_ibm), and
-  jx_slot_timer needs the flow's buffer limit lifted. jx_alloc, with 4,759
-  pins at 4 ports, is not laid out with the margin yet. The ideal-clock runs of
-  `make synth` check the 40 ps hold budget alone (architecture section 2.4).
-- The clock skew margin covers a port launched from a flop and captured by a
-  flop. The copy words written straight into the middle-buffer macros and the
-  delivered words written into the output-buffer macros see a macro clock
-  spread of 74 ps in the jx_mid_buf layout, and the skew between the clock
-  trees of two units is shown only by a layout of the whole design.
-- The full-size jx_top is timed whole only with ideal clocks and no wires
-  (`make synth-top`), and that run is older than the unit phase registers,
-  the ECC flags and the timed core reset release. The release through one
-  stage flop per unit (R3-9) is timed at 4 ports only. At 16 ports the
-  synchronizer drives 87 stage flops. The reset gates on the valid and ready
-  inputs of the AXI units put the synchronizer on a one-cycle path into every
-  ingress and egress in that run, where a multicycle exception is proposed
-  (doc/design_review.rst, R5-14). The gate of jx_top adds 25.8 ps to
-  `s_axis_tready` and `m_axis_tvalid`, which the unit runs of `make synth` do
-  not see.
-- The flat synthesis of the reduced jx_top was stopped after 45 minutes, 38 in
-  ABC's mapping of about 460,000 generic gates, and `SYN_HIER=1` did not finish
-  either. It is synthesized unit by unit (about 490,000 cells) and timed whole
-  with ideal clocks and no wires.
-- `make gate-tb` fails in `ecc_arrays`, on the netlist of 9dd3f8e and in
-  `make gate-rtl` on the RTL of 61644d3, where the other 22 tests pass. The
-  port-only harness now runs the switch model at port level, which removed the
-  wrong NO_SLOT verdicts at port 3. One check still fails there: the flush
-  after the middle-buffer free-list window counts the copies into middle
-  buffer 2 from the scheduling monitor, which the port-only build lacks, and
-  no port or register gives that count. The test stays in `GATE_TESTS` and
-  fails. `make gate-reset` and `make gate-fault` pass on the netlist of
-  9dd3f8e (doc/implementation.rst section 4.4).
-- The netlist tests compare with the model at the ports only, without the
-  scheduling monitor, the decision and match comparison or the bound checkers.
-  The fakeram7 rules are checked only in `make gate-reset`, which sends no
-  traffic, because Verilator has two states. The register-file rule misses an
-  unknown write enable while the read enable is low, and the harness places the
-  `EG_CREDIT` load edge itself, so a netlist that loads at another edge is
-  caught only when credits are in flight.
-- No bound on one middle buffer's share of the copies held for outputs stalled
-  downstream is proved (doc/architecture.rst section 16). The budget of 96 x
-  NUM_PORTS cells and the cap of 128 copies per (output, class) keep the held
-  copies below 96 per buffer on average for any number of stalled outputs and
-  any factor, and below 256 for one output, and the LFSR step of the allocation
-  pointer spreads them. Traffic that follows the pointer and its LFSR can still
-  fill one buffer, as `bcast_stall` does on purpose, and one undirected run
-  (seed 126 at 16 ports, cap 1,024) reached 127 cells for 232 SCs. Cells of FCN
-  above the available buffers then wait in age holds (ended by `hold_limit`)
-  until the output resumes, while every other cell keeps moving and nothing is
-  lost.
-- The proofs of `make formal` other than the FIFO, slot timer and copy selector
-  tail are bounded: matcher and copy selector at depth 15, middle buffer and
-  resequencer at 18, input buffer at 10 (after the reset sweep). These runs
-  move only a few cells or tags and never reuse a cell from a free ring. The
-  output buffer hands out its first 128 slots from a counter, so its free ring
-  is checked by simulation and the bound checkers only. The inductive forms
-  (`JX_FV_INDUCTION`) did not finish within ten minutes, also with the cell
-  sums left out or with 32 cells (doc/test_plan.rst section 3.1), so cell
-  ownership and resequencer order are not proved beyond those depths. The
-  input and middle buffer proofs took close to 10 minutes beside other jobs,
-  so each proof now has 20 minutes.
-- An uncorrectable word of an input buffer poisons its cell, and its copies'
-  words are not reported again, unless the copy's middle-buffer descriptor is
-  also uncorrectable. The word is then counted a second time (interface
-  section 9.3). After the input-buffer case of `ecc_copy_corr` the switch model
-  cannot follow the lost cell, so later traffic there is checked by the
-  scoreboard, the counters and the selector model only, as in `ib_desc_loss`.
-- The throughput tests deal their arrivals and fanouts from shuffled decks, so
-  the offered load is exact over the run, but it still varies over windows of a
-  few hundred slots (about 0.88 to 1.035 over 300 slots for Uniform at 16
-  ports, from a copy of the deck scheme outside the testbench).
-- `group_swap` checks the bounds of interface section 10 on each side of the
-  swap and that each port switches once, not the exact SC of the swap, which
-  the pins do not show. `sync_pin_delay` relies on the detection 3 cycles after
-  the rise of `slot_sync`, which is what an ideal simulation gives, and cannot
-  show the fourth cycle of a late synchronizer.
-- `m_axis_tdata` is not checked from the fall of `rst_n` until the core has
-  left reset, because the interface does not say what it holds there.
-- An input buffer stays near full only for a while. A unicast cell is held back
-  only in an SC whose copy capacity other inputs take up, which puts one copy
-  on every output, twice the egress line rate. The output buffers and the
-  congestion budget take up the excess until copies are pruned. `ib_ring_laps`
-  therefore holds its buffers just below a port limit of 120 in rounds that end
-  at the first pruned copy. With seed 146 its buffers held 112 cells or more in
-  12% of the SCs at 4 ports (3.9 of 41 ring laps) and in 13% to 14% at 16 ports
-  (0.6 to 0.9 of about 9 laps).
+- `make pnr-report` fails on jx_group_table (1.4 ps short of BC hold) and on
+  jx_mid_buf, jx_output and jx_alloc, last laid out on older sources, because
+  each needs the machine to itself (doc/implementation.rst section 3.2).
+- The clock skew margin makes unit outputs hold for 90 ps, about 40 ps more than
+  a flop gives at the fast corner, so every layout buffers them for hold, and
+  jx_alloc is not laid out with it yet (doc/implementation.rst section 3.1).
+- The margin does not cover the words written straight into the RAM macros of
+  the middle and output buffers (74 ps macro clock spread), nor the skew between
+  the clock trees of two units (doc/implementation.rst section 3.4).
+- The full-size jx_top is timed whole only with ideal clocks and no wires, by a
+  run older than the phase registers, ECC flags and reset stage (release timed
+  at 4 ports only). Its reset gates add a one-cycle path into every ingress and
+  egress and 25.8 ps to two outputs (doc/implementation.rst section 2).
+- A flat or hierarchical synthesis of the reduced jx_top does not finish, so it
+  is synthesized unit by unit and timed whole with ideal clocks and no wires
+  (doc/implementation.rst section 4.1).
+- `ecc_arrays` fails in `make gate-tb` and `make gate-rtl`, because its flush
+  check needs the scheduling monitor that the port-only build lacks, and every
+  other netlist check passes (doc/implementation.rst section 4.4).
+- The netlist tests check the ports only, with no scheduling monitor, decision
+  and match comparison or bound checkers, and check the fakeram7 rules only in
+  the traffic-free `make gate-reset` (doc/implementation.rst section 4.2).
+- No bound on one middle buffer's share of the copies held for stalled outputs
+  is proved. Traffic aimed by the allocation pointer and its LFSR can fill one
+  buffer, as in `bcast_stall`, and cells of larger FCN wait in age holds until
+  the output resumes, while other cells keep moving and none is lost
+  (doc/architecture.rst section 16).
+- Every proof of `make formal` except those of the FIFO, slot timer and copy
+  selector tail is bounded (depths 10 to 18), and the inductive forms did not
+  finish, so cell ownership and resequencer order are not proved beyond those
+  depths (doc/test_plan.rst section 3).
+- An input-buffer word is counted twice if it and the copy's middle-buffer
+  descriptor are both uncorrectable (doc/interface.rst section 9.3).
+- `m_axis_tdata` is not checked from the fall of `rst_n` until the core has left
+  reset, because the interface does not say what it holds there.
+- Limits of single tests, each detailed in doc/test_plan.rst section 1.4:
+  - The throughput tests deal their traffic from shuffled decks, so the offered
+    load is exact over the run but varies over windows of a few hundred slots.
+  - `group_swap` does not check the exact SC of the swap, which the pins do not
+    show, and `sync_pin_delay` cannot show a late synchronizer.
+  - After the input-buffer case of `ecc_copy_corr` the switch model cannot
+    follow the lost cell, so later traffic there is checked without it.
+  - An input buffer stays near full only until copies are pruned, because its
+    unicast cells wait only while other inputs load every output at twice the
+    egress line rate, so `ib_ring_laps` fills its buffers in rounds.
+  - `desc_reserve` (R2-2) passes on seeds 1 to 20 at 16 ports and 1 to 100 at 4
+    ports, but near its end a sweep to every output can still take the last
+    shared slot and fail it on another seed.
 - Mutant rows whose lines are gone left dv/mutants/mutants.tsv, and new rows
-  were drawn in their place: m02, the earlier waived row (receive register of
-  the output buffer), by m36, m23 (old copy selector segment) by m31, and m09
-  (matcher hold register), m20 (middle-buffer link read) and m17 (middle-buffer
-  word-out phase) by m33, m34 and m35.
+  were drawn in their place (doc/test_plan.rst section 4.2).
 - The pipeline model of `make model` leaves out the staleness of the
-  expected-number broadcast. One of its planted-fault runs (a freed slot
-  returned to the shared pool before the reserve) reported a liveness violation
-  that could not be confirmed by hand.
-- `desc_reserve` (R2-2) passes at 16 ports with its own seed and seeds 1 to 20,
-  and at 4 ports with its own seed and seeds 1 to 100. Another seed is given as
-  `+seed=N`, because `TB_SEED` sets only the simulator seed. In 20 of the 101
-  runs at 4 ports one sweep near the end still went to every output, because no
-  input was free to send the leading cell, and its copy for the output could
-  take the last shared slot. The test then fails and names the high-class
-  copies held in the shared slots (doc/design_review.rst section 3).
+  expected-number broadcast (doc/architecture.rst section 17), and one
+  planted-fault run (a freed slot returned to the shared pool before the
+  reserve) gave a liveness violation not confirmed by hand.
