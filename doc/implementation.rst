@@ -212,11 +212,10 @@ jx_top also gates the valid input of every ingress and the ready input of
 every egress with the synchronizer output. The paths from the synchronizer
 through these unit inputs are given two cycles (setup multiplier 2, hold
 multiplier 1), because the units are still in reset at the first edge after
-the gates open. syn/sta_top.tcl finds the gated pins in the netlist as the
-unit inputs other than ``rst`` whose fanin has the synchronizer flop among its
-start points, and it fails unless there is exactly one on every ingress and
-egress. Their worst slack and the pin
-count are reported on a line of their own.
+the gates open. syn/sta_top.tcl finds the gated pins by following the
+synchronizer output through the cells of jx_top to the unit inputs it reaches,
+and it fails unless there is exactly one on every ingress and egress. Their
+worst slack and the pin count are reported on a line of their own.
 
 The results, recorded in 2e6b265, are listed in the table below. That run
 predates the two-cycle exception, and no run with it has been made.
@@ -247,10 +246,11 @@ Synthesis of all 13 parts of the reduced build took 14 min 31 s in that run,
 and a run that reuses them takes under 2 minutes. At 16 ports the synchronizer
 drives 87 stage flops, and that release has not been timed.
 
-The gates of jx_top on ``s_axis_tvalid`` and ``m_axis_tready`` put the
-synchronizer on a one-cycle path across the die into every ingress and egress
-port, which the stage flops exist to avoid. A multicycle exception is proposed
-for these paths (review R5-14). The gate of jx_top also adds 25.8 ps to
+In the run of 2e6b265 the gates of jx_top on ``s_axis_tvalid`` and
+``m_axis_tready`` put the synchronizer on a one-cycle path across the die into
+every ingress and egress port, which the stage flops exist to avoid. The
+two-cycle exception above was added for these paths (review R5-14). The gate
+of jx_top also adds 25.8 ps to
 ``s_axis_tready`` and ``m_axis_tvalid``, which the unit runs of ``make synth``
 do not see.
 
