@@ -385,14 +385,24 @@ input-buffer data at the copy read  ``CNT_LOSS``, bit 3   every copy of the cell
 input-buffer descriptor             bit 1                 the cell is lost at its dequeue and no copy is sent,
                                                           its copies leave the counts of section 4.4
 middle-buffer data at the read      ``CNT_LOSS``, bit 3   the copy is killed and never sent
-middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped after
-                                                          the loss timeout
+middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped by the
+                                                          loss timer
 copy behind a skipped number        bit 5                 the copy is discarded
 output-buffer data                  ECC counters          the cell is sent with ``tuser`` set
 ==================================  ====================  ===========================================================
 
 Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
-section 4.3. An uncorrectable link-array or free-list entry, or a descriptor
+section 4.3.
+
+An output learns which (input, class) pair lost a copy, but not its number.
+The loss timer of that pair counts the cycles in which the pair holds copies
+back for a missing number and no copy of its class can move to that output.
+Other cycles hold the count, and every step of the pair's expected number
+clears it. The missing number is skipped once the count has reached
+``LOSS_TIMEOUT`` and the class has been unable to move for the last
+8 x ``NUM_PORTS`` cycles in a row. Traffic of the same class from other inputs
+to that output therefore delays the skip by the cycles in which it moves, and
+never restarts it. An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
 buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
 needs a core reset. After a fatal input-buffer descriptor the counts of
