@@ -288,16 +288,21 @@ last beat sent, or 0 after a core reset until the first beat of a cell. ``tuser`
 found in any word of the cell in the output buffer. Such a cell is still sent
 in full. A port requests its cells from the output buffer at least 12 cycles
 apart, which is the line rate, and its cell starts are at least 12 cycles
-apart as well unless a cell waits at its first beat for a credit. That
-happens only after a load of ``EG_CREDIT`` below the number of cells
-requested and not yet started (section 5.3), and the next cell can then
-start right after the last beat of the waiting one.
+apart as well unless the previous cell was slowed down. A cell can wait at
+its first beat for a credit, which happens only after a load of
+``EG_CREDIT`` below the number of cells requested and not yet started
+(section 5.3), or ``m_axis_tready`` can hold beats of the previous cell. In
+both cases the next cell can start right after the last beat of the one
+before.
 
-At each output the cells of one (input, class) leave in the order in which
-they entered the switch, and every admitted cell leaves exactly once at every
-output of its pruned fanout, unless it is lost as listed in section 6.2. The
-order between different inputs, and between the two classes, is set by the
-scheduling below.
+At each output the cells of one (input, class) leave in the order of their
+copy decisions, and every admitted cell leaves exactly once at every output
+of its pruned fanout, unless it is lost as listed in section 6.2. Cells of one
+(input, class) with the same FCN leave in the order in which they entered the
+switch, so the unicast cells of one (input, output, class) keep their order.
+A cell of larger FCN can be decided before an earlier cell of smaller FCN.
+The order between different inputs, and between the two classes, is set by
+the scheduling below.
 
 5.2 Class scheduling
 --------------------
@@ -305,10 +310,10 @@ scheduling below.
 The high class has strict priority over the low class, except that the low
 class goes first while its token count is at least 256 and it has a cell
 ready. The token count gains ``EG_WEIGHT`` in the first cycle of every slot
-of the slot grid (section 7), is capped at 512, and
-loses 256 (not below 0) whenever a low-class cell starts. With a weight ``w``
-the low class gets at least ``w/256`` of the cell starts while it has cells
-and credits. A weight of 0 gives strict priority.
+of the slot grid (section 7), is capped at 512, and loses 256 (not below 0)
+whenever a low-class cell is requested from the output buffer. With a weight
+``w`` the low class gets at least ``w/256`` of the cell starts while it has
+cells and credits. A weight of 0 gives strict priority.
 
 5.3 Downstream credits
 ----------------------
@@ -861,7 +866,8 @@ ECC events of several sources in one cycle                  each counter adds on
                                                             ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
-                                                            the order within one (input, class) is kept
+                                                            the order within one (input, class) is that of the
+                                                            copy decisions (section 5.1)
 ==========================================================  =========================================================
 
 
