@@ -9,3 +9,9 @@
 export CORE_UTILIZATION = 15
 export IO_PLACER_H      = M4 M6
 export IO_PLACER_V      = M5 M7
+
+# Every one of its 2,400 or so output bits holds for the clock skew margin,
+# which takes more hold buffers than the stock repair's limit of a fifth of
+# the instances
+export PRE_CTS_TCL          = $(JX_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JX_ROOT)/syn/hold_repair.tcl
