@@ -16,7 +16,8 @@ MODEL_LIB      := $(MODEL_BUILD)/libjx_model.a
 MODEL_TESTS    := test_worked_example \
                   test_sel_model \
                   test_reseq_model \
-                  test_model
+                  test_model \
+                  test_regs
 MODEL_BINS     := $(addprefix $(MODEL_BUILD)/,$(MODEL_TESTS))
 
 .PHONY: model-lib model-tests model-check
@@ -38,3 +39,6 @@ $(MODEL_LIB): $(MODEL_OBJS)
 
 $(MODEL_BUILD)/test_%: $(MODEL_DIR)/test_%.cpp $(MODEL_LIB) $(wildcard $(MODEL_DIR)/*.h)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
+
+# The register test also compiles the software header and the testbench map
+$(MODEL_BUILD)/test_regs: sw/jx_regs.h dv/tb/jx_tb_regs.h

@@ -20,6 +20,7 @@
 #include <vector>
 
 #include "Vjx_top.h"
+#include "jx_tb_regs.h"
 #include "verilated.h"
 
 #ifdef JX_HAVE_SEL_MODEL
@@ -67,86 +68,6 @@ constexpr int kDropAdmit    = 4;
 constexpr int kDropEmpty    = 5;
 constexpr int kDropGroupEcc = 6;
 constexpr int kDropDisabled = 7;
-
-// Register map
-constexpr uint32_t kRegId           = 0x000;
-constexpr uint32_t kRegCtrl         = 0x004;
-constexpr uint32_t kRegAge          = 0x008;
-constexpr uint32_t kRegOutLimit     = 0x00C;
-constexpr uint32_t kRegLossTimeout  = 0x010;
-constexpr uint32_t kRegSlotCtrl     = 0x014;
-constexpr uint32_t kRegStatus       = 0x018;
-constexpr uint32_t kStatusFatal     = 1u << 3;  // STATUS.fatal, interface 9.2
-constexpr uint32_t kRegGtCommit     = 0x01C;
-constexpr uint32_t kRegIntStatus    = 0x020;
-constexpr uint32_t kRegIntEnable    = 0x024;
-constexpr uint32_t kRegEccLog       = 0x028;
-constexpr uint32_t kRegEccInject    = 0x02C;
-constexpr uint32_t kRegCntMisalign  = 0x030;
-constexpr uint32_t kRegCntStretch   = 0x034;
-constexpr uint32_t kRegCntHold      = 0x038;
-constexpr uint32_t kRegCntEccCorr   = 0x03C;
-constexpr uint32_t kRegCntEccUncorr = 0x040;
-constexpr uint32_t kPortBase        = 0x100;
-constexpr uint32_t kPortStride      = 0x40;
-constexpr uint32_t kPortCfg         = 0x00;
-constexpr uint32_t kPortLimit       = 0x04;
-constexpr uint32_t kPortXoff        = 0x08;
-constexpr uint32_t kPortWeight      = 0x0C;
-constexpr uint32_t kPortCredit      = 0x10;
-constexpr uint32_t kPortStatus      = 0x14;
-constexpr uint32_t kCntAdmitH       = 0x20;
-constexpr uint32_t kCntAdmitL       = 0x24;
-constexpr uint32_t kCntDropH        = 0x28;
-constexpr uint32_t kCntDropL        = 0x2C;
-constexpr uint32_t kCntDropErr      = 0x30;
-constexpr uint32_t kCntTxH          = 0x34;
-constexpr uint32_t kCntTxL          = 0x38;
-constexpr uint32_t kCntLoss         = 0x3C;
-constexpr uint32_t kGroupShadow     = 0x4000;
-constexpr uint32_t kGroupActive     = 0x8000;
-constexpr uint32_t kIdBase          = 0x4A580100u;
-
-// Interrupt causes
-constexpr uint32_t kIntEccCorr     = 1u << 0;
-constexpr uint32_t kIntEccUncorr   = 1u << 1;
-constexpr uint32_t kIntFatal       = 1u << 2;
-constexpr uint32_t kIntKill        = 1u << 3;
-constexpr uint32_t kIntLossTimeout = 1u << 4;
-constexpr uint32_t kIntLate        = 1u << 5;
-constexpr uint32_t kIntMisalign    = 1u << 6;
-constexpr uint32_t kIntStretch     = 1u << 7;
-constexpr uint32_t kIntAgeHold     = 1u << 8;
-constexpr uint32_t kIntDrop        = 1u << 9;
-constexpr uint32_t kIntCauses      = 0x3FFu;
-
-// ECC_LOG fields
-constexpr uint32_t kEccLogSource = 0xFFu;
-constexpr uint32_t kEccLogUncorr = 1u << 8;
-constexpr uint32_t kEccLogFatal  = 1u << 9;
-constexpr uint32_t kEccLogValid  = 1u << 31;
-
-// ECC source and injection target ids
-constexpr uint32_t kEccTargetGroup  = 0x00;
-constexpr uint32_t kEccTargetInput  = 0x10;
-constexpr uint32_t kEccTargetMid    = 0x20;
-constexpr uint32_t kEccTargetOutput = 0x30;
-
-// ECC_INJECT fields and arrays
-constexpr uint32_t kInjectDouble       = 1u << 8;
-constexpr int      kInjectArrayShift   = 9;
-constexpr int      kInjectPatternShift = 16;
-constexpr uint32_t kArrayData          = 0;
-constexpr uint32_t kArrayDesc          = 1;
-constexpr uint32_t kArrayLink          = 2;
-constexpr uint32_t kArrayFree          = 3;
-constexpr uint32_t kArraySecond        = 4;
-constexpr uint32_t kPatternSingle      = 0x01;
-constexpr uint32_t kPatternDouble      = 0x03;
-
-constexpr uint32_t ecc_inject(uint32_t target, uint32_t array, uint32_t pattern) {
-  return target | (array << kInjectArrayShift) | (pattern << kInjectPatternShift);
-}
 
 inline uint32_t port_reg(int port, uint32_t offset) {
   return kPortBase + kPortStride * static_cast<uint32_t>(port) + offset;
