@@ -315,6 +315,7 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
   }
   if (apb_err_) return;
   model_config_write(addr, data);
+  track_class_map(addr, data);
   if (addr == kRegOutLimit) {
     cfg_out_limit_h = static_cast<int>(data & 0x7Fu);
     cfg_out_limit_l = static_cast<int>((data >> 8) & 0x7Fu);
@@ -369,6 +370,12 @@ void Env::model_config_write(uint32_t addr, uint32_t data) {
   (void)addr;
   (void)data;
 #endif
+}
+
+void Env::track_class_map(uint32_t addr, uint32_t data) {
+  if (addr < port_reg(0, 0) || addr >= port_reg(kPorts, 0)) return;
+  if ((addr - port_reg(0, 0)) % kPortStride != kPortCfg) return;
+  class_map_[(addr - port_reg(0, 0)) / kPortStride] = (data >> kClassMapShift) & 0xFFu;
 }
 
 // ----------------------------------------------------------------------------
@@ -533,6 +540,7 @@ void Env::core_state_lost() {
   std::fill(idle_voq_.begin(), idle_voq_.end(), 0);
   for (auto& held : idle_held_) held = {0, 0};
   idle_have_prev_ = false;
+  class_map_ = reset_class_maps();
   switch_model_reset();
 }
 
@@ -610,7 +618,7 @@ Cell* Env::new_cell(int input, int prio, bool mcast, int dest, Fault fault) {
   cell->input = input;
   cell->serial = ++serial_[input];
   cell->prio = prio & 7;
-  cell->cls = (cfg_class_map >> cell->prio) & 1;
+  cell->cls = class_of(input, cell->prio);
   cell->mcast = mcast;
   cell->dest = dest;
   cell->fault = fault;
@@ -780,7 +788,8 @@ void Env::egress_pre() {
     uint32_t w0 = top_->m_axis_tdata[p * kBeatWords];
     uint32_t w4 = top_->m_axis_tdata[p * kBeatWords + 4];
     uint32_t w5 = top_->m_axis_tdata[p * kBeatWords + 5];
-    int cls = static_cast<int>((cfg_class_map >> (w0 & 7u)) & 1u);
+    const int input = static_cast<int>((w4 >> 8) & 0xFFu);
+    int cls = input < kPorts ? class_of(input, static_cast<int>(w0 & 7u)) : static_cast<int>((0x0Fu >> (w0 & 7u)) & 1u);
     auto it = cells_.find(cell_key((w4 >> 8) & 0xFFu, w5));
     if ((w4 >> 16) == kTagMagic && it != cells_.end()) cls = it->second->cls;
     take_class_[p] = cls;

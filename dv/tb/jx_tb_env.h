@@ -393,7 +393,10 @@ class Env {
   int cfg_port_limit = 128;
   int cfg_class_limit_h = 128;
   int cfg_class_limit_l = 128;
-  uint32_t cfg_class_map = 0x0F;
+  uint32_t cfg_class_map = 0x0F;  // written to every port by configure()
+  // Class of a priority at an ingress port, from the PORT_CFG.class_map that
+  // the switch holds
+  int class_of(int port, int prio) const { return static_cast<int>((class_map_[port] >> (prio & 7)) & 1u); }
   uint32_t cfg_port_enable = kAllPorts;
   bool cfg_age_enable = false;
   int cfg_hold_limit = 64;
@@ -495,6 +498,15 @@ class Env {
   bool seen_reset_ = false;
   int port_release_cycles_ = 0;
   uint32_t port_credit_value_ = 0;
+
+  // PORT_CFG.class_map per port, followed through accepted writes and core resets
+  static std::array<uint32_t, 32> reset_class_maps() {
+    std::array<uint32_t, 32> maps;
+    maps.fill(0x0Fu);
+    return maps;
+  }
+  void track_class_map(uint32_t addr, uint32_t data);
+  std::array<uint32_t, 32> class_map_ = reset_class_maps();
 
   // Ingress drivers
   struct Driver {
