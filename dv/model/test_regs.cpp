@@ -80,7 +80,7 @@ static_assert((JX_FIELD_MASK(JX_SLOT_CTRL_AUTO_REALIGN) | JX_FIELD_MASK(JX_SLOT_
 static_assert((JX_FIELD_MASK(JX_STATUS_LOCKED) | JX_FIELD_MASK(JX_STATUS_COMMIT_BUSY) |
                JX_FIELD_MASK(JX_STATUS_INIT_BUSY) | JX_FIELD_MASK(JX_STATUS_FATAL)) == kStatusMask,
               "STATUS fields");
-static_assert((JX_FIELD_MASK(JX_STATUS_COMMIT_BUSY) | JX_FIELD_MASK(JX_STATUS_INIT_BUSY)) == kStatusBusy,
+static_assert((JX_FIELD_MASK(JX_STATUS_COMMIT_BUSY) | JX_FIELD_MASK(JX_STATUS_INIT_BUSY)) == kStatusBusyBits,
               "STATUS busy bits");
 static_assert(JX_FIELD_MASK(JX_STATUS_FATAL) == kStatusFatal, "STATUS.fatal");
 static_assert(JX_FIELD_MASK(JX_GT_COMMIT_GO) == kGtCommitGo, "GT_COMMIT");

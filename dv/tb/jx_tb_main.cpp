@@ -88,6 +88,12 @@ void test_core_reset_hold(Env& env);
 // Tests of jx_tb_test_swap.cpp
 namespace tb {
 void test_group_swap(Env& env);
+void test_reg_map(Env& env);
+void test_class_map(Env& env);
+void test_class_limit(Env& env);
+void test_w1c_event(Env& env);
+void test_ecc_sources(Env& env);
+void test_sync_pending(Env& env);
 }  // namespace tb
 
 namespace {
@@ -1085,6 +1091,12 @@ const TestEntry kTests[] = {
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
+    {"reg_map", tb::test_reg_map, 152},
+    {"class_map", tb::test_class_map, 153},
+    {"class_limit", tb::test_class_limit, 154},
+    {"w1c_event", tb::test_w1c_event, 155},
+    {"ecc_sources", tb::test_ecc_sources, 156},
+    {"sync_pending", tb::test_sync_pending, 157},
 };
 
 }  // namespace

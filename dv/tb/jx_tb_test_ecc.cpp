@@ -912,6 +912,84 @@ void input_pair_uncorr(Env& env, Backdoor& backdoor) {
   env.write_off(second);
 }
 
+// ----------------------------------------------------------------------------
+// Middle buffers: errors of two sources in one cycle
+// ----------------------------------------------------------------------------
+// A broadcast cell into an idle switch puts one copy into every middle
+// buffer, and all of them are granted in one SC, so every buffer reads bank b
+// of its copy in the same cycle. The backdoor breaks that word in two
+// buffers, with one or two bits each. Each source adds its own error to its
+// counter, and ECC_LOG keeps an uncorrectable error over a corrected one and
+// then the lower id (interface sections 9.3, 9.4 and 11). An uncorrectable
+// word kills its copy, counted in CNT_LOSS of its output.
+void mid_two_sources(Env& env, Backdoor& backdoor, int group, bool lo_uncorr, bool hi_uncorr) {
+  Hooks hooks{env, backdoor};
+  const int lo = env.randint(0, kPorts - 2);
+  const int hi = env.randint(lo + 1, kPorts - 1);
+  const int bank = env.randint(0, 3);
+  const int input = env.randint(0, kPorts - 1);
+  auto bits = [&env](bool uncorr) {
+    return uncorr ? lane_pair(env) : std::vector<int>{env.randint(0, kWordBits - 1)};
+  };
+  const std::string what = std::string("middle buffers ") + std::to_string(lo) + (lo_uncorr ? " uncorr" : " corr") +
+                           " and " + std::to_string(hi) + (hi_uncorr ? " uncorr" : " corr");
+
+  clear_causes(env);
+  View base = view(env);
+  MidCopies copies;
+  env.sc_hook = [&](const ScRecord& rec) { copies.on_sc(rec); };
+  WordFlip* flip_lo = backdoor.arm(Store::kMiddle, lo, bank, bits(lo_uncorr));
+  WordFlip* flip_hi = backdoor.arm(Store::kMiddle, hi, bank, bits(hi_uncorr));
+  if (!flip_lo || !flip_hi) return;
+  Cell* cell = env.new_cell(input, kPrioHigh, true, group);
+  env.send(cell);
+  wait_for(env, [&] { return flip_lo->reads > 0 && flip_hi->reads > 0; }, 4000);
+  const uint64_t killed_count = (lo_uncorr ? 1u : 0u) + (hi_uncorr ? 1u : 0u);
+  const uint64_t end = env.cycle() + 20000;
+  while (env.cycle() < end && env.outstanding() > (killed_count ? 1u : 0u)) env.run(64);
+  env.run(400);
+  env.sc_hook = nullptr;
+
+  int out_lo = -1;
+  int out_hi = -1;
+  for (const MidCopy& c : copies.copies) {
+    if (c.input != input) continue;
+    if (c.mid == lo) out_lo = c.output;
+    if (c.mid == hi) out_hi = c.output;
+  }
+  std::printf("  %s: bank %d of the copies for outputs %d and %d read in cycles %" PRIu64 " and %" PRIu64 "\n",
+              what.c_str(), bank, out_lo, out_hi, flip_lo->first_read_cycle, flip_hi->first_read_cycle);
+  env.expect(out_lo >= 0 && out_hi >= 0, what + ": no copy of the broadcast cell in one of the buffers");
+  env.expect(flip_lo->flipped && flip_lo->reads == 1 && flip_hi->flipped && flip_hi->reads == 1,
+             what + ": the broken words were read " + std::to_string(flip_lo->reads) + " and " +
+                 std::to_string(flip_hi->reads) + " times, expected once each");
+  env.expect(flip_lo->first_read_cycle == flip_hi->first_read_cycle,
+             what + ": the two words were read in cycles " + std::to_string(flip_lo->first_read_cycle) + " and " +
+                 std::to_string(flip_hi->first_read_cycle) + ", not in one cycle");
+  if (out_lo < 0 || out_hi < 0) return;
+
+  Expect want;
+  want.corr = (lo_uncorr ? 0u : 1u) + (hi_uncorr ? 0u : 1u);
+  want.uncorr = static_cast<uint32_t>(killed_count);
+  const int logged = (lo_uncorr || !hi_uncorr) ? lo : hi;
+  want.log = kEccLogValid | (killed_count ? kEccLogUncorr : 0u) | (kEccTargetMid + static_cast<uint32_t>(logged));
+  want.causes = (want.corr ? kIntEccCorr : 0u) | (killed_count ? kIntEccUncorr | kIntKill : 0u);
+  uint32_t killed = 0;
+  if (lo_uncorr) {
+    ++want.loss[out_lo];
+    killed |= 1u << out_lo;
+  }
+  if (hi_uncorr) {
+    ++want.loss[out_hi];
+    killed |= 1u << out_hi;
+  }
+  check_view(env, what, base, view(env), want);
+  const uint32_t missing = cell->pruned & ~cell->delivered;
+  env.expect(missing == killed, what + ": the broadcast cell is short of outputs " + hex(missing) + ", expected " +
+                                    hex(killed));
+  if (killed && missing == killed) env.write_off(cell);
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -959,6 +1037,34 @@ void test_ecc_same_cycle(Env& env) {
   clear_causes(env);
   View base = view(env);
   later_traffic(env, 200);
+  check_view(env, "later traffic", base, view(env), Expect{});
+  env.final_checks();
+  env.check_counters();
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// ECC errors of several sources in one cycle
+// ----------------------------------------------------------------------------
+void test_ecc_sources(Env& env) {
+  constexpr int kGroupBroadcast = 4095;
+  Backdoor backdoor(env);
+  if (!backdoor.available()) {
+    env.error("backdoor: " + backdoor.missing());
+    return;
+  }
+  env.set_group(kGroupBroadcast, kAllPorts);
+  start(env);
+  mid_two_sources(env, backdoor, kGroupBroadcast, false, true);
+  mid_two_sources(env, backdoor, kGroupBroadcast, false, false);
+  mid_two_sources(env, backdoor, kGroupBroadcast, true, true);
+  mid_two_sources(env, backdoor, kGroupBroadcast, true, false);
+  clear_causes(env);
+  View base = view(env);
+  later_traffic(env, 100);
   check_view(env, "later traffic", base, view(env), Expect{});
   env.final_checks();
   env.check_counters();

@@ -572,4 +572,105 @@ void test_core_reset_hold(Env& env) {
   std::printf("  ports with a wrong outcome: %d of %d, INT_STATUS 0x%03x\n", wrong, kPorts, status);
 }
 
+
+// ----------------------------------------------------------------------------
+// Slot-sync edges while a stretch is pending or running
+// ----------------------------------------------------------------------------
+// Edges detected during a stretch, or while one is pending, are ignored
+// (interface sections 7.3 and 11). A stretch is pending from its detection
+// cycle to the end of phase 5 of that SC. Pulses high for two sampling edges
+// and low for two allow a second rise four cycles after the first, which is
+// detected in phase 5 after an edge at p = 1 or in phase 4 after one at
+// p = 6. Automatic realignment with a count of 1 is on throughout, so an edge
+// that was not ignored would be counted as misaligned and stretch the grid
+// again. Each case expects one stretch of p idle cycles, the next slot 12
+// cycles after the first detection, no misaligned count for the second edge
+// and the grid locked.
+namespace {
+
+constexpr uint32_t kSlotAutoRealign = 1u << 1;
+constexpr uint32_t kSlotRealignOne  = 1u << 4;
+
+uint64_t rise_narrow_at(Env& env, uint64_t origin, int p) {
+  uint64_t edge = env.cycle() + kSyncLead;
+  while (slot_position(origin, edge + kDetectEdges) != p) ++edge;
+  run_to(env, edge);
+  env.pulse_slot_sync(1);
+  return edge;
+}
+
+}  // namespace
+
+void test_sync_pending(Env& env) {
+  GridLog grid;
+  grid.attach(env);
+  env.power_on_reset();
+  uint64_t origin = core_reset(env, "core reset release");
+  expect_sc0(env, grid, origin, "core reset");
+  env.run(40);
+
+  struct Case {
+    const char* what;
+    bool lock;    // lock request, else a misaligned edge of a locked grid
+    int p;        // slot position of the first edge
+    uint64_t gap;  // rise of the second edge after the rise of the first
+  };
+  const Case cases[] = {
+      {"lock at p = 1, second edge in phase 5 while the stretch is pending", true, 1, 4},
+      {"lock at p = 7, second edge in the fourth idle cycle of the stretch", true, 7, 8},
+      {"realignment at p = 6, second edge in phase 4 while the stretch is pending", false, 6, 4},
+  };
+  int wrong = 0;
+  for (const Case& c : cases) {
+    env.apb_write(kRegSlotCtrl, kSlotAutoRealign | kSlotRealignOne | (c.lock ? kSlotLockReq : 0u));
+    env.run(40);
+    const uint32_t misaligned = env.apb_read(kRegCntMisalign);
+    const uint32_t stretches = env.apb_read(kRegCntStretch);
+    const uint64_t stretched = env.sc_stretched;
+
+    const uint64_t rise = rise_narrow_at(env, origin, c.p);
+    const uint64_t detect = rise + kDetectEdges;
+    run_to(env, rise + c.gap);
+    env.pulse_slot_sync(1);
+    const uint64_t detect2 = rise + c.gap + kDetectEdges;
+    run_past(env, detect + 3 * kSlot);
+
+    const uint64_t next_slot = grid.slot_at_or_after(detect + 1);
+    uint64_t idle_edge = 0;
+    int idle_cycles = 0;
+    grid.stretch_after(rise, &idle_edge, &idle_cycles);
+    const uint64_t first_idle = detect + static_cast<uint64_t>(kSc - c.p % kSc);
+    const uint32_t count = env.apb_read(kRegCntMisalign) - misaligned;
+    const uint32_t stretch_count = env.apb_read(kRegCntStretch) - stretches;
+    const bool locked = (env.apb_read(kRegStatus) & kStatusLocked) != 0;
+    const uint32_t count_expected = c.lock ? 0u : 1u;
+    std::printf("  %s: detections at edges %" PRIu64 " and %" PRIu64 ", stretch of %d from edge %" PRIu64
+                " (expected %d from %" PRIu64 "), next slot at edge %" PRIu64 " (expected %" PRIu64
+                "), CNT_MISALIGN +%u, CNT_STRETCH +%u, SCs stretched %" PRIu64 ", locked %d\n",
+                c.what, detect, detect2, idle_cycles, idle_edge, c.p, first_idle, next_slot, detect + kSlot, count,
+                stretch_count, env.sc_stretched - stretched, locked ? 1 : 0);
+    const bool ok = next_slot == detect + kSlot && idle_cycles == c.p && idle_edge == first_idle &&
+                    count == count_expected && stretch_count == 1 && env.sc_stretched == stretched + 1 && locked;
+    if (!ok) ++wrong;
+    const std::string id = std::string(c.what) + ": ";
+    env.expect(next_slot == detect + kSlot, id + "next slot at edge " + std::to_string(next_slot) + ", expected " +
+                                                std::to_string(detect + kSlot) + " (interface 7.1, 7.2)");
+    env.expect(idle_cycles == c.p && idle_edge == first_idle,
+               id + "stretch of " + std::to_string(idle_cycles) + " idle cycles from edge " +
+                   std::to_string(idle_edge) + ", expected " + std::to_string(c.p) + " from " +
+                   std::to_string(first_idle) + " (interface 7.3)");
+    env.expect(count == count_expected, id + "CNT_MISALIGN rose by " + std::to_string(count) + ", expected " +
+                                            std::to_string(count_expected) + " (interface 7.3, 11)");
+    env.expect(stretch_count == 1 && env.sc_stretched == stretched + 1,
+               id + "CNT_STRETCH rose by " + std::to_string(stretch_count) + ", expected 1 (interface 7.3, 11)");
+    env.expect(locked, id + "STATUS.locked not set after the stretch");
+    origin = detect + kSlot;
+    const int moved = grid.off_grid(origin, origin, env.cycle());
+    env.expect(moved == 0, id + std::to_string(moved) + " SC starts off the grid of the first edge");
+  }
+  std::printf("  cases with a wrong outcome: %d of 3\n", wrong);
+  env.sc_hook = nullptr;
+  env.final_checks();
+}
+
 }  // namespace tb
