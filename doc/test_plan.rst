@@ -289,6 +289,43 @@ group_swap            One multicast cell per input per slot to one group, at the
                       ``pready``. No input goes back to the old fanout, and no cell
                       with its first beat after the enqueue of a cell with the new
                       fanout has the old one
+reg_map               Every register and sampled group-table entry at its reset value
+                      after a power-on reset, a core reset alone and an APB reset
+                      after it, and unchanged by an APB reset after writes, traffic
+                      and a corrected group-table error. Every unmapped class of
+                      interface section 8.2 (0x044 to 0x0FC, unaligned addresses,
+                      offsets 0x18 and 0x1C of a port block, the blocks from
+                      ``NUM_PORTS`` up to 0x3FFC, 0xC000 and above) and writes of
+                      read-only registers and of the active window fail with
+                      ``pslverr`` and ``prdata`` 0 and change no register. Write-only
+                      and pulse fields read 0, and every RW register reads back its
+                      field bits alone
+class_map             ``PORT_CFG.class_map`` 0xA5 on the odd ports under random
+                      unicast and multicast of every priority with ``tready`` stalls
+                      and two credits per class, so the class of every enqueue,
+                      credit and counter follows the map of its ingress port, then
+                      the reset map back after a core reset
+class_limit           High-class broadcast cells at every other port keep the cells
+                      of one port in its input buffer: with class limits of 4 and 2
+                      the first four high and the first two low cells are admitted
+                      and the later ones dropped as ADMIT, then a port limit of 3,
+                      with every verdict also against the switch model
+w1c_event             A clear of ``INT_STATUS`` bit 9 taking effect 2 cycles before to
+                      2 cycles after the cycle in which a header drop sets the bit,
+                      timed from the execute cycle of interface section 8.1 and the
+                      lag of section 9.7: the bit stays 1 up to the set cycle and
+                      reads 0 after it
+ecc_sources           Backdoor flips in one word of the copies of a broadcast cell in
+                      two middle buffers, read in one cycle: one corrected and one
+                      uncorrectable (either order of the ids), two corrected and two
+                      uncorrectable. Each error counts one, and ``ECC_LOG`` keeps the
+                      uncorrectable error and then the lower id. The test fails when
+                      the two reads miss one cycle
+sync_pending          With automatic realignment at a count of 1, a second
+                      slot-sync edge detected while a lock stretch is pending, during
+                      a lock stretch and while a realignment stretch is pending: one
+                      stretch of ``p`` cycles, the next slot 12 cycles after the first
+                      detection and no count for the second edge
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -299,8 +336,9 @@ the write, through the ``mem`` array that ``dv/tb/jx_tb_backdoor.vlt`` makes
 public. The two ECC tests above use the same backdoor on the ``jx_tp_ram``
 list arrays, where it also flips a stored entry at once and logs reads and
 writes, and read the free-list offer and returned counts of the input buffers
-and the delivery ports of the middle buffers. A build with the RAM macros or
-the netlist has no such arrays, so these four tests fail there.
+and the delivery ports of the middle buffers. ecc_sources uses it on the cell
+words of two middle buffers. A build with the RAM macros or the netlist has no
+such arrays, so these five tests fail there.
 
 1.2 Unit tests
 --------------
@@ -325,8 +363,10 @@ resequencer            output-test       In-order traffic, a chain of 30 held ce
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
-                                         port-level bounds of the switch model, and the
-                                         worked example decision for decision
+                                         port-level bounds of the switch model, the
+                                         worked example decision for decision, and the
+                                         addresses, fields and reset values of
+                                         ``sw/jx_regs.h`` against the testbench map
 =====================  ================  ====================================================
 
 
@@ -352,11 +392,15 @@ The features are listed in the following table.
 Requirement                       Top-level test            What it checks
 ================================  ========================  ======================================================
 Header check, class, destination  errors, unicast,          every header, length, ``tuser`` and disabled-port
-                                  multicast                 fault dropped with its reason and counter, and the
+                                  multicast, class_map      fault dropped with its reason and counter, and the
                                                             class, FCN and pruned fanout of every admitted cell
-                                                            against the switch model at its enqueue
-Port and class admission limits   errors                    port limit 0 and low-class limit 0 drop with ADMIT,
-                                                            ``CNT_DROP_*`` and interrupt bit 9
+                                                            against the switch model at its enqueue, with the
+                                                            class map of each ingress port
+Port and class admission limits   errors, class_limit       port limit 0 and low-class limit 0 drop with ADMIT,
+                                                            ``CNT_DROP_*`` and interrupt bit 9, class limits of
+                                                            4 and 2 and a port limit of 3 reached exactly
+Register map                      reg_map, every test       reset values after each reset, field bits, failing
+                                                            accesses of interface section 8.2, write-only reads
 XOFF within two slots             xoff, every test          both edges on every port, each within 24 cycles of the
                                                             count crossing its threshold
 Group table with SEC-DED          group_ecc                 corrected entry used, uncorrectable entry drops its
@@ -500,6 +544,13 @@ No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``
                                                             initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
+W1C clear and its event at once   w1c_event                 the event wins when the clear takes effect in the
+                                                            cycle that sets the bit
+ECC events of several sources     ecc_sources               one count per error and the ``ECC_LOG`` priority of
+                                                            interface section 9.3 for two middle buffers in one
+                                                            cycle
+Slot-sync edge near a stretch     sync_pending              edges detected while a lock or realignment stretch is
+                                                            pending or running are ignored
 Slot sync high at a core reset    sync_reset_high           no misaligned event after the reset for a pin that
                                                             rose before it ended and is still high
 Beat held across a core reset     core_reset_hold           the held beat starts a new cell after the reset, the
