@@ -297,9 +297,10 @@ reg_map               Every register and sampled group-table entry at its reset 
                       offsets 0x18 and 0x1C of a port block, the blocks from
                       ``NUM_PORTS`` up to 0x3FFC, 0xC000 and above) and writes of
                       read-only registers and of the active window fail with
-                      ``pslverr`` and ``prdata`` 0 and change no register. Write-only
-                      and pulse fields read 0, and every RW register reads back its
-                      field bits alone
+                      ``pslverr`` and ``prdata`` 0 and change no register, as do a
+                      shadow write and a commit while the group table initializes
+                      after the core reset. Write-only and pulse fields read 0, and
+                      every RW register reads back its field bits alone
 class_map             ``PORT_CFG.class_map`` 0xA5 on the odd ports under random
                       unicast and multicast of every priority with ``tready`` stalls
                       and two credits per class, so the class of every enqueue,

@@ -285,6 +285,31 @@ void leave_marks(Env& env) {
   wait_commit(env);
 }
 
+// While the group table initializes after a core reset, a shadow write and a
+// commit fail with pslverr (interface sections 8.2 and 12.1). The first access
+// that works must still find the initialization running.
+void check_init_refusals(Env& env) {
+  env.run_until([&env] { return !env.core_in_reset(); }, 2000, "core reset release");
+  uint32_t status = 0;
+  bool err = true;
+  const uint64_t end = env.cycle() + 2000;
+  while (err && env.cycle() < end) status = env.apb_read(kRegStatus, &err);
+  const bool busy = !err && (status & kStatusBusyBits) == (1u << 2);
+  std::printf("  first STATUS read after the core reset: %s\n", err ? "failed" : hex(status).c_str());
+  env.expect(busy, "STATUS reads " + hex(status) + " at the first access after a core reset, expected init_busy alone");
+  if (!busy) return;
+  env.apb_write(kGroupShadow + 4, kAllPorts, &err);
+  const bool shadow_refused = err && env.apb_last_rdata() == 0;
+  env.apb_write(kRegGtCommit, kGtCommitGo, &err);
+  const bool commit_refused = err && env.apb_last_rdata() == 0;
+  status = env.apb_read(kRegStatus);
+  std::printf("  during the initialization: shadow write %s, commit %s, STATUS then %s\n",
+              shadow_refused ? "refused" : "taken", commit_refused ? "refused" : "taken", hex(status).c_str());
+  env.expect(shadow_refused, "shadow write during the group-table initialization not refused with pslverr");
+  env.expect(commit_refused, "commit during the group-table initialization not refused with pslverr");
+  env.expect((status & (1u << 2)) != 0, "the initialization ended before the refused accesses were checked");
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -317,12 +342,18 @@ void test_reg_map(Env& env) {
   leave_marks(env);
 
   Image marked = read_image(env, "marked registers");
+  const Image reset = reset_image();
+  int marks = 0;
+  for (size_t k = 0; k < marked.size() && k < reset.size(); ++k) marks += marked[k].value != reset[k].value ? 1 : 0;
+  std::printf("  marked registers and entries away from their reset values: %d of %zu\n", marks, marked.size());
+  env.expect(marks >= 4 * kPorts, "too few registers away from their reset values before the resets");
   apb_reset(env);
   compare_images(env, "after an APB reset, marked registers", read_image(env, "APB reset"), marked);
 
   env.core_reset_assert();
   env.run(40);
   env.core_reset_release();
+  check_init_refusals(env);
   wait_ready(env, "core reset");
   env.cfg_out_limit_h = static_cast<int>(kOutLimitReset & 0x7Fu);
   env.cfg_out_limit_l = static_cast<int>((kOutLimitReset >> 8) & 0x7Fu);
