@@ -88,6 +88,10 @@ void test_core_reset_hold(Env& env);
 // Tests of jx_tb_test_swap.cpp
 namespace tb {
 void test_group_swap(Env& env);
+}  // namespace tb
+
+// Tests of jx_tb_test_regs.cpp, jx_tb_test_ecc.cpp and jx_tb_test_sync.cpp
+namespace tb {
 void test_reg_map(Env& env);
 void test_class_map(Env& env);
 void test_class_limit(Env& env);

@@ -643,15 +643,16 @@ void test_w1c_event(Env& env) {
       timed = launch_seen == launch_clk && seen == offset;
       if (!timed) {
         ++untimed;
-        std::printf("    trial off its timing: launch at clk %" PRIu64 " (planned %" PRIu64 "), drop reported at %" PRIu64
-                    " (planned %" PRIu64 ")\n",
+        std::printf("    trial off its timing: launch at clk %" PRIu64 " (planned %" PRIu64
+                    "), drop reported at %" PRIu64 " (planned %" PRIu64 ")\n",
                     launch_seen, launch_clk, cell->ing_cycle, report);
         latency = cell->ing_cycle - send_at;
         continue;
       }
       const bool stays = (status & kIntDrop) != 0;
       const bool want = offset <= 0;
-      std::printf("  clear at edge %" PRIu64 ", bit 9 set at edge %" PRIu64 " (clear %+d): bit 9 reads %d, expected %d\n",
+      std::printf("  clear at edge %" PRIu64 ", bit 9 set at edge %" PRIu64
+                  " (clear %+d): bit 9 reads %d, expected %d\n",
                   effect, cell->ing_cycle - 1 + kStatusLag, offset, stays ? 1 : 0, want ? 1 : 0);
       if (stays != want) ++wrong;
       env.expect(stays == want, "W1C clear " + std::to_string(offset) + " cycles after the set of INT_STATUS bit 9: " +
