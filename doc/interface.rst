@@ -288,12 +288,13 @@ last beat sent, or 0 after a core reset until the first beat of a cell. ``tuser`
 found in any word of the cell in the output buffer. Such a cell is still sent
 in full. A port requests its cells from the output buffer at least 12 cycles
 apart, which is the line rate, and its cell starts are at least 12 cycles
-apart as well unless the previous cell was slowed down. A cell can wait at
-its first beat for a credit, which happens only after a load of
-``EG_CREDIT`` below the number of cells requested and not yet started
-(section 5.3), or ``m_axis_tready`` can hold beats of the previous cell. In
-both cases the next cell can start right after the last beat of the one
-before.
+apart as well unless the previous cell was held up. A cell can wait at its
+first beat for a credit, which happens only after a load of ``EG_CREDIT``
+below the number of cells requested and not yet started (section 5.3),
+``m_axis_tready`` can hold its beats, or a stretch of the slot grid (section
+7.3) can delay its read from the output buffer. The next cell can then start
+right after the last beat of the one before, and so can the cells after it
+until the starts are back on the requests.
 
 At each output the cells of one (input, class) leave in the order of their
 copy decisions, and every admitted cell leaves exactly once at every output
