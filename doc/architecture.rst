@@ -217,27 +217,96 @@ cycle to the grid at the slot timer outputs. The ECC check results leave
 each unit as one flag per check and are added in ``jx_ctrl`` (section 14), so
 no count sits behind a decoder.
 
-Other inputs still drive an address, an enable or a counter through a little
-logic, where a register would add a cycle that the interface or the pipeline
-does not have. These paths are timed against the receiver budget by ``make
-synth`` and are listed in the table below.
+Other inputs still reach a register, a RAM port or a counter through logic in
+the cycle they arrive. Most of them must act in that cycle, because a register
+would add a cycle that the interface or the pipeline does not have. The rest
+pass only a gate, a select, a compare or a short add, which fits the receiver
+budget. These paths are timed against the receiver budget by ``make synth``
+and are listed in the table below.
 
-===============  ====================================  ======================================  ==================================================
-Unit             Input                                 Drives                                  Reason
-===============  ====================================  ======================================  ==================================================
-jx_ibm           ``dec_valid``, ``dec_queue``          descriptor and link read in phase 0     the head is unlinked in the SC after its decision
-jx_ibm           free take, release, ``ibw`` words     free ring, skid FIFO counts             one-cycle handshakes with the ingress and output
-jx_mid_buf       ``gnt_*`` of the match                cell-store address in phase 0           one read per SC, in the SC of the grant
-jx_mid_buf       ``cp_valid``, ``cp_voq``              link write in phase 5, free list,       one write per SC, in the SC of the copy
-                                                       occupancy
-jx_output        ``in_valid``, ``in_class``            slot allocation, held and lost counts   a delivery is filed in the SC it arrives
-jx_copy_sel      ``enq_*``, ``mb_release``,            queue and buffer counts                 decision k+1 sees the state that decision k left
+===============  ====================================  ========================================  ===================================================
+Unit             Input                                 Drives                                    Reason
+===============  ====================================  ========================================  ===================================================
+jx_ingress       ``s_axis_tvalid``, ``init_busy``      beat FIFO count, ``ready_reg``            ready falls in the cycle after the beat that fills
+                                                                                                 the FIFO
+jx_ingress       ``m_ibw_ready``, ``m_lookup_ready``,  beat pop, word stages, lookup and         one-cycle handshakes with the input buffer and the
+                 ``s_lookup_rsp_valid``,               response FIFOs, free-slot take            group table
+                 ``ib_free_valid``, ``cfg_enable``
+jx_ingress       ``ib_free_cell``, ``cfg_class_map``,  cell and class of the first beat, XOFF    a 2:1 or 8:1 select, or an 8-bit compare with the
+                 ``cfg_xoff_on``, ``cfg_xoff_off``     flags                                     registered count
+jx_ingress       ``ib_count``, ``cong_mask``,          admission verdict, enqueue, release and   a 9-bit add, two compares and the test of the
+                 ``cfg_port_limit``,                   event registers                           pruned fanout
+                 ``cfg_class_limit``
+jx_group_table   ``lk_valid``                          round-robin picks, ``grant_reg``          a request is granted in the next cycle, and
+                                                                                                 ``lk_ready`` leaves from a flop
+jx_group_table   ``lk_group``, ``sw_group``            RAM address of the picked request         the lookup grant is registered, the group is not
+jx_group_table   ``sw_req``, ``sw_write``,             access state, RAM enables and write       a software access takes its RAM port in the cycle
+                 ``sw_active``, ``sw_wdata``,          word, copy reads, commit request          of its request, through the SEC-DED encoder
+                 ``sw_commit``
+jx_group_table   ``inj_arm``, ``inj_pattern``          armed flag, shadow write word             one gate
+jx_cong          ``dlv_valid``, ``dlv_class``          delivery decrements                       one AND per (output, class)
+jx_cong          ``cfg_shift``                         congestion threshold                      a clamp, a shift of up to three places and a
+                                                                                                 compare
+jx_ibm           ``dec_valid``, ``dec_queue``          descriptor and link read in phase 0       the head is unlinked in the SC after its decision
+jx_ibm           free take, release, ``ibw`` words     free ring, skid FIFO counts               one-cycle handshakes with the ingress and output
+jx_ibm           ``sc_count``, ``cfg_age_limit``       head age flags                            a 16-bit subtract and compare per queue, 32 at 16
+                                                                                                 ports
+jx_ibm           ``enq_fcn``                           queue number of the enqueue               a decrement of the FCN
+jx_ibm           ``inj_arm``, ``inj_pattern``          armed flags, RAM write words              one gate
+jx_copy_sel      ``enq_*``, ``mb_release``,            queue and buffer counts                   decision k+1 sees the state that decision k left
                  ``alloc_unused``
-jx_matcher       ``cr_valid``, ``cr_class``            credit counts                           a return refills its slot in the next match
-jx_alloc         ``dec_queue``                         sequence counter enables                the copies are stamped in the SC of the decision
-jx_group_table   ``lk_group``, ``sw_group``            RAM address of the picked request       the lookup grant is registered, the group is not
-jx_egress        ``m_axis_tready``, ``credit_return``  beat and credit counts                  AXI handshake, and interface section 5.3
-===============  ====================================  ======================================  ==================================================
+jx_copy_sel      ``queue_aged``                        age candidate in phase 0                  the flags are exact in the first cycle of the SC,
+                                                                                                 where the candidate is picked
+jx_alloc         ``dec_ptr``, ``dec_avail``            rotation and first prefix levels in       the allocation fills all six phases of SC n+1
+                                                       phase 0
+jx_alloc         ``dec_ptr``, ``dec_avail``,           rank and reserved mask in phase 2         a 16:1 select and a compare
+                 ``dec_total``
+jx_alloc         ``head_fanout``                       fanout prefix counts in phase 2           a prefix count over the fanout of each input
+jx_alloc         ``dec_valid``, ``dec_offset``,        owner and copy number per buffer in       an add, two compares and a subtract per buffer
+                 ``dec_queue``                         phase 3                                   and input
+jx_alloc         ``dec_queue``                         sequence counter enables, class and       the copies are stamped in the SC of the decision
+                                                       number of each copy
+jx_alloc         ``ib_word``, ``ib_word_valid``,       16:1 copy crossbar into ``cp_word*``      a register ahead of it would move the
+                 ``ib_word_poison``                                                              middle-buffer write past phase b+2 (section 2.3)
+jx_mid_buf       ``gnt_*`` of the match                cell-store address, head descriptor and   one read per SC, in the SC of the grant
+                                                       last-cell flag in phase 0
+jx_mid_buf       ``cp_valid``, ``cp_voq``              link write in phase 5, free list,         one write per SC, in the SC of the copy
+                                                       occupancy
+jx_mid_buf       ``cp_input``, ``cp_seq``,             entry check bits, head fields,            each word is written in the phase it arrives, and
+                 ``cp_word*``                          cell-store write word                     the entry in phase 5 with the poison of word 3,
+                                                                                                 which arrives in that phase
+jx_mid_buf       ``bc_*`` of every output              in-order, behind and ahead flags          a head found ahead shows on ``head_ahead`` in the
+                                                                                                 next cycle (section 8.2)
+jx_mid_buf       ``inj_arm``, ``inj_pattern``          armed flags, RAM write words              one gate
+jx_matcher       ``reserve_ok``, ``cfg_class_limit``   requests and shared-slot flags at         requests take ``reserve_ok`` of phase 0 of SC g
+                                                       ``sc_start``                              (section 9.1)
+jx_matcher       ``cr_valid``, ``cr_class``            credit counts                             a return refills its slot in the next match
+jx_output        ``in_valid``, ``in_class``            slot allocation, sorting and filing,      a delivery is filed in the SC it arrives
+                                                       held and lost counts, loss timers
+jx_output        ``in_src``, ``mb_dl_*``               16:1 delivery leg into the bank write     each word is written into its bank in the phase
+                                                       word, descriptor and kill registers       it arrives (section 2.3)
+jx_output        ``head_ok_any``                       loss timers                               a timer follows the run condition of the current
+                                                                                                 cycle (section 10.3)
+jx_output        ``eg_req``, ``eg_req_class``          class-queue pop, link read, read slot     the request of phase 5 is read from phase 0 of the
+                                                                                                 next SC (section 2.2)
+jx_output        ``cfg_loss_timeout``                  timer limit                               a 16-bit compare and decrement
+jx_output        ``inj_arm``, ``inj_pattern``          armed flags, RAM write words              one gate
+jx_egress        ``m_axis_tready``, ``credit_return``  beat and credit counts                    AXI handshake, and interface section 5.3
+jx_egress        ``ob_word_valid``, ``ob_word``,       first beat into the AXI output            the first beat is loaded in the cycle its word
+                 ``ob_word_bad``                       register, word flags and pointers         arrives (section 11)
+jx_egress        ``ob_avail``, ``cfg_weight``          class pick into ``ob_req``, low-class     the pick in phase 4 uses ``eg_avail`` of phase 4
+                                                       tokens                                    and the tokens of phase 5 (section 11)
+jx_egress        ``cfg_credit_load``,                  credit check of the first beat            the count loads in the second cycle after the
+                 ``cfg_credit_value``                                                            write executes (interface section 5.3)
+jx_slot_timer    ``cfg_lock_req``,                     lock, realignment and stretch state       an edge seen with the lock request is the next
+                 ``cfg_auto_realign``,                                                           edge at the outputs (interface section 7.1)
+                 ``cfg_realign_count``
+jx_ctrl          ``gt_ack``, ``gt_err``, ``gt_rdata``  access state, response word               the response is loaded with the rise of the
+                                                                                                 acknowledge (section 13)
+jx_ctrl          ``gt_commit_busy``,                   commit refusal and pulse, status reads    an access sees the state of its execute cycle
+                 ``gt_init_busy``, ``xoff``,
+                 ``slot_locked``
+===============  ====================================  ========================================  ===================================================
 
 Every unit output is driven by a flop, the corrected cell words of the input,
 middle and output buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``)
