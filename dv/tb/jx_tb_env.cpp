@@ -35,6 +35,7 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   idle_voq_.assign(kPorts * kPorts * 2, 0);
   cr_this_sc_.assign(kPorts * 2, 0);
   xoff_thresh.assign(kPorts, 0);
+  age_.reset(new AgeCheck(kPorts, kQueues));
   next_clk_ = kClkHalf;
   next_pclk_ = kPclkHalf + 211;
   top_->clk = 0;
@@ -233,6 +234,7 @@ void Env::pclk_rise() {
       apb_err_ = pslverr;
       apb_rdata_ = prdata;
       apb_done_ = true;
+      if (apb_req_write_ && apb_req_addr_ == kRegAge) age_->limit_done(pslverr);
       apb_state_ = 0;
       top_->psel = 0;
       top_->penable = 0;
@@ -250,6 +252,7 @@ void Env::pclk_rise() {
     top_->paddr = apb_req_addr_;
     top_->pwdata = apb_req_data_;
     apb_state_ = 1;
+    if (apb_req_write_ && apb_req_addr_ == kRegAge) age_->limit_launch(static_cast<int>(apb_req_data_ & 0xFFFu));
 #ifdef JX_HAVE_SWITCH_MODEL
     // From the setup cycle on, lookups may see the new bank
     if (apb_req_write_ && apb_req_addr_ == kRegGtCommit && (apb_req_data_ & 1u)) {
@@ -533,6 +536,7 @@ void Env::core_state_lost() {
   std::fill(idle_voq_.begin(), idle_voq_.end(), 0);
   for (auto& held : idle_held_) held = {0, 0};
   idle_have_prev_ = false;
+  age_->reset();
   switch_model_reset();
 }
 
@@ -1258,11 +1262,13 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     int p = enq_port[k];
     drivers_[p].enq.push_back(enq[k]);
     drivers_[p].enq.back().mask_sc = mask_sc(phase);
+    age_->admit(p);
     pair_enq(p);
   }
 
   for (const auto& s : sel_enq) {
     sel_enq_sc_.push_back(s);
+    age_->report(s.first, s.second);
     Driver& d = drivers_[s.first];
     if (!d.sel_wait.empty()) {
       d.sel_wait.front()->sel_cycle = cycle_;
@@ -1467,6 +1473,7 @@ void Env::on_sc(const ScRecord& rec) {
   }
   hold_this_sc_ = false;
 
+  age_sc(rec);
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
@@ -2030,6 +2037,7 @@ void Env::final_checks() {
     }
   }
   if (opt.check_idle_credits) idle_check();
+  age_summary();
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
               credit_loads_timed);
   std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
@@ -2171,6 +2179,16 @@ extern "C" void jx_mon_flags(const svBitVecVal* anon, const svBitVecVal* kill, c
   if (!g_env) return;
   g_env->on_flags(field(anon, 0, kPorts), field(kill, 0, kPorts), field(fatal, 0, kPorts),
                   field(loss, 0, kPorts));
+}
+
+extern "C" void jx_mon_ib_fatal(const svBitVecVal* hit) {
+  using namespace tb;
+  if (!g_env) return;
+  uint32_t inputs = 0;
+  for (int i = 0; i < kPorts; ++i) {
+    if (field(hit, i * kIbFatalChecks, kIbFatalChecks) != 0) inputs |= 1u << i;
+  }
+  g_env->on_ib_fatal(inputs);
 }
 
 extern "C" void jx_mon_credit(const svBitVecVal* load, const svBitVecVal* value) {

@@ -20,6 +20,7 @@
 #include <vector>
 
 #include "Vjx_top.h"
+#include "jx_tb_age.h"
 #include "verilated.h"
 
 #ifdef JX_HAVE_SEL_MODEL
@@ -429,6 +430,7 @@ class Env {
   void on_stored(uint32_t xoff, const uint32_t* stored);
   void on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss);
   void on_credit(uint32_t load, const uint32_t* value);
+  void on_ib_fatal(uint32_t inputs);
 
   Options opt;
   std::mt19937_64 rng;
@@ -548,6 +550,8 @@ class Env {
   void hold_cut(int port);
   void check_xoff();
   int mask_sc(int phase) const;
+  void age_sc(const ScRecord& rec);
+  void age_summary() const;
   Cell* bad_frame_cell(int port, const std::vector<Beat>& beats);
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -678,6 +682,10 @@ class Env {
   bool idle_have_prev_ = false;
   ScRecord idle_prev_;
   int idle_errors_ = 0;
+
+  // Age stamps of the queue heads
+  std::unique_ptr<AgeCheck> age_;
+  int age_errors_ = 0;
 
 #ifdef JX_HAVE_SWITCH_MODEL
   std::unique_ptr<jx::SwitchModel> sw_model_;

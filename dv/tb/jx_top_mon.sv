@@ -76,6 +76,9 @@ module jx_top_mon #(
     input wire [P-1:0] mb_fatal,
     input wire [P-1:0] out_evt_loss,
 
+    // Fatal events of the input buffers
+    input wire [P*`JX_IB_FATAL_CHECKS-1:0] ib_fatal_hit,
+
     // Downstream credit loads
     input wire [   P-1:0] cfg_credit_load,
     input wire [P*16-1:0] cfg_credit_value,
@@ -145,6 +148,8 @@ module jx_top_mon #(
     input bit [P-1:0] loss
   );
 
+  import "DPI-C" function void jx_mon_ib_fatal(input bit [P*`JX_IB_FATAL_CHECKS-1:0] hit);
+
   import "DPI-C" function void jx_mon_credit(
     input bit [P-1:0] load,
     input bit [P*16-1:0] value
@@ -173,6 +178,7 @@ module jx_top_mon #(
       jx_mon_flags(dl_valid & dl_anon, dl_word_valid & dl_word_kill, mb_fatal, out_evt_loss);
     end
     if (!rst && |cfg_credit_load) jx_mon_credit(cfg_credit_load, cfg_credit_value);
+    if (!rst && |ib_fatal_hit) jx_mon_ib_fatal(ib_fatal_hit);
     jx_mon_port_reset(core_rst, ingress_tvalid, ingress_tready, egress_tvalid, egress_tready);
   end
 
@@ -279,6 +285,7 @@ bind jx_top jx_top_mon u_top_mon (
     .dl_word_kill    (dl_word_kill),
     .mb_fatal        (mb_fatal),
     .out_evt_loss    (out_evt_loss),
+    .ib_fatal_hit    (ib_fatal_hit),
     .cfg_credit_load (cfg_credit_load),
     .cfg_credit_value(cfg_credit_value),
     .core_rst        (rst),
