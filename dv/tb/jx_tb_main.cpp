@@ -77,6 +77,11 @@ namespace tb {
 void test_stress_backpressure(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_age.cpp
+namespace tb {
+void test_age_starve(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_sync.cpp
 namespace tb {
 void test_sync_pin_delay(Env& env);
@@ -1085,6 +1090,7 @@ const TestEntry kTests[] = {
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
+    {"age_starve", tb::test_age_starve, 152},
 };
 
 }  // namespace

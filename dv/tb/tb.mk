@@ -27,7 +27,7 @@ TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_SRCS      += dv/tb/jx_tb_test_sync.cpp
 TB_SRCS      += dv/tb/jx_tb_test_swap.cpp
-TB_SRCS      += dv/tb/jx_tb_age.cpp
+TB_SRCS      += dv/tb/jx_tb_age.cpp dv/tb/jx_tb_test_age.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_age.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -56,6 +56,7 @@ TB_TESTS     += ecc_copy_corr ecc_same_cycle
 TB_TESTS     += stress_backpressure
 TB_TESTS     += sync_pin_delay sync_lock_first sync_reset_high core_reset_hold
 TB_TESTS     += group_swap
+TB_TESTS     += age_starve
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
