@@ -22,8 +22,8 @@ constexpr int kGroupBroadcast = 4095;
 // ----------------------------------------------------------------------------
 // Unicast cells of input 0 under a broadcast overload from every other input
 // ----------------------------------------------------------------------------
-// The walk takes the broadcast cells first at every SC, so only the age
-// override moves the unicast cells. A head stays aged until it leaves, and
+// While any input holds a broadcast cell the walk takes it first, so only the
+// age override moves the unicast cells. A head stays aged until it leaves, and
 // every SC the aged pointer moves past one aged input, held or not, so input
 // 0 is found within P SCs of ageing. There its cell of FCN 1 is picked while
 // a middle buffer is available. A head that became head in SC h is therefore
@@ -31,8 +31,10 @@ constexpr int kGroupBroadcast = 4095;
 void test_age_starve(Env& env) {
   const int kAgeLimit = 16;
   const int kHoldLimit = 4;
-  const uint32_t kBroadcastCells = 4;
-  const uint64_t kLoadCycles = 30000;
+  const uint32_t kBroadcastCells = static_cast<uint32_t>(std::max(2, 48 / (kPorts - 1)));
+  const int kBursts = 12;
+  const int kBurstSlots = 100;
+  const int kQuietSlots = 100;
   const double kUnicastLoad = 0.1;
   const int kOutput = 1 % kPorts;
   const int kUnicastQueue = kPorts;  // low class, FCN 1
@@ -44,10 +46,11 @@ void test_age_starve(Env& env) {
   env.cfg_hold_limit = kHoldLimit;
   env.power_on_reset();
   env.configure();
+  env.apb_write(kRegCtrl, 1u | (5u << 4));
   env.apb_write(kRegAge, static_cast<uint32_t>(kAgeLimit) | (static_cast<uint32_t>(kHoldLimit) << 16));
 
-  // Few cells per broadcast input, so that their copies leave the
-  // congestion budget to the unicast output
+  // The broadcast cells held in the input buffers take at most half the
+  // congestion budget, so that some of it is left to the unicast output
   for (int p = 1; p < kPorts; ++p) {
     env.apb_write(port_reg(p, kPortLimit), kBroadcastCells | (128u << 8) | (128u << 16));
   }
@@ -56,6 +59,7 @@ void test_age_starve(Env& env) {
   // the cell before it, and its decision from dec_* one SC later
   std::vector<uint64_t> sc_cycles;
   std::deque<Cell*> waiting;
+  std::vector<const Cell*> unicast;
   int64_t unlinked = -1;
   uint64_t decided = 0;
   uint64_t aged_picks = 0;
@@ -97,21 +101,26 @@ void test_age_starve(Env& env) {
     }
   };
 
-  // High-class broadcast cells at the line rate of every other input, an
-  // offered load of P - 1 cells per slot at every output
-  uint64_t end = env.cycle() + kLoadCycles;
-  uint64_t unicast_sent = 0;
-  while (env.cycle() < end) {
-    for (int i = 1; i < kPorts; ++i) {
-      while (env.queued(i) < 2) env.send(env.new_cell(i, env.randint(4, 7), true, kGroupBroadcast));
+  // Broadcast cells of both classes at the line rate of every other input,
+  // an offered load of P - 1 cells per slot at every output. The outputs
+  // carry half the copies that the selector can place, so the input buffers
+  // back up only in a burst and for a while after it, until pruning catches
+  // up. Low-class broadcast heads age as well and compete for the aged
+  // pointer.
+  for (int burst = 0; burst < kBursts; ++burst) {
+    for (int slot = 0; slot < kBurstSlots; ++slot) {
+      for (int i = 1; i < kPorts; ++i) {
+        while (env.queued(i) < 2) env.send(env.new_cell(i, env.randint(0, 7), true, kGroupBroadcast));
+      }
+      if (env.uniform() < kUnicastLoad) {
+        Cell* cell = env.new_cell(0, env.randint(0, 3), false, kOutput);
+        waiting.push_back(cell);
+        unicast.push_back(cell);
+        env.send(cell);
+      }
+      env.run(kSlot);
     }
-    if (env.uniform() < kUnicastLoad) {
-      Cell* cell = env.new_cell(0, env.randint(0, 3), false, kOutput);
-      waiting.push_back(cell);
-      env.send(cell);
-      ++unicast_sent;
-    }
-    env.run(kSlot);
+    env.run(kQuietSlots * kSlot);
   }
   env.drain(200000);
   env.sc_hook = nullptr;
@@ -119,17 +128,12 @@ void test_age_starve(Env& env) {
   env.check_counters();
 
   uint64_t dropped = 0;
+  for (const Cell* cell : unicast) dropped += cell->state == CellState::kDropped;
   uint64_t undecided = 0;
-  for (const Cell* cell : waiting) {
-    if (cell->state == CellState::kDropped) {
-      ++dropped;
-    } else {
-      ++undecided;
-    }
-  }
+  for (const Cell* cell : waiting) undecided += cell->state != CellState::kDropped;
   std::printf("  unicast cells of input 0: %" PRIu64 " sent, %" PRIu64 " decided, %" PRIu64
               " of them after waiting age_limit, %" PRIu64 " dropped\n",
-              unicast_sent, decided, aged_picks, dropped);
+              static_cast<uint64_t>(unicast.size()), decided, aged_picks, dropped);
   std::printf("  longest wait as head %" PRId64 " SCs (age_limit %d, bound %" PRId64
               "), fewest available buffers %d, age holds %" PRIu64 "\n",
               longest, kAgeLimit, kBound, fewest_avail, env.hold_pulses);
@@ -137,7 +141,7 @@ void test_age_starve(Env& env) {
   env.expect(undecided == 0, std::to_string(undecided) + " unicast cells of input 0 were never decided");
   env.expect(late == 0, std::to_string(late) + " unicast cells of input 0 waited past the bound");
   env.expect(fewest_avail > 0, "a decision saw no available middle buffer, so the bound does not apply");
-  env.expect(decided >= 40, "only " + std::to_string(decided) + " unicast cells of input 0 were decided");
+  env.expect(decided >= 30, "only " + std::to_string(decided) + " unicast cells of input 0 were decided");
   env.expect(aged_picks * 4 >= decided * 3,
              "only " + std::to_string(aged_picks) + " of " + std::to_string(decided) +
                  " unicast cells waited age_limit, so the broadcast load did not starve input 0");
