@@ -289,6 +289,17 @@ group_swap            One multicast cell per input per slot to one group, at the
                       ``pready``. No input goes back to the old fanout, and no cell
                       with its first beat after the enqueue of a cell with the new
                       fanout has the old one
+age_starve            Twelve bursts of 100 slots of broadcast cells of both classes at
+                      the line rate of every input but input 0, with a port limit of
+                      16 cells (3 at 16 ports), 100 quiet slots after each burst,
+                      and low-class unicast cells from input 0 at 0.1 cells per
+                      slot in the bursts, with ageing on at an age limit of 16 SCs, a
+                      hold limit of 4 and the largest congestion factor. The walk
+                      takes a broadcast cell while any input holds one, so the age
+                      override must move the unicast cells, and every one is decided
+                      within ``age_limit + P - 1`` SCs of becoming head, with at least
+                      three quarters of them waiting the age limit and a middle
+                      buffer available in every decision
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -342,8 +353,8 @@ the selector model and of each copy and match with the switch model in every
 SC, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
 downstream credit count and the held ``m_axis_tdata`` in every cycle, the
-XOFF edges, the counters read at the end of the test and an idle switch
-after the drain. The bound SVA
+XOFF edges, the age flag of every queue head in every SC, the counters read
+at the end of the test and an idle switch after the drain. The bound SVA
 checkers run in every test as well.
 
 The features are listed in the following table.
@@ -364,14 +375,18 @@ Group table with SEC-DED          group_ecc                 corrected entry used
 Shadow-and-commit, fixed fanout   group_commit,             shadow writes invisible before a commit, refused
                                   commit_lookups            accesses during the copy, cells admitted before a
                                                             rewrite keep their fanout, lookups during the copy
-Input queues and age stamps       every test, bcast_stall   the queue of every enqueue, aged heads reaching age
-                                                            holds and ``CNT_HOLD``
+Input queues and age stamps       every test, bcast_stall,  the queue of every enqueue, ``queue_aged`` of every
+                                  stress_backpressure       nonempty queue in phase 0 of every SC against the SC
+                                                            at which its head became head and ``age_limit``,
+                                                            aged heads reaching age holds and ``CNT_HOLD``
 Largest-FCN-first selection       every test,               rotation within a level, class order and one decision
                                   tput_uniform,             per SC, every decision against the selector model,
                                   tput_two_ports            which takes the enqueues and releases of the previous
                                                             SC, and no SC other than 6 cycles long
-Age override                      bcast_stall               age holds, runs ended by ``hold_limit``, interrupt bit
-                                                            8, every age pick against the selector model
+Age override                      bcast_stall, age_starve   age holds, runs ended by ``hold_limit``, interrupt bit
+                                                            8, every age pick against the selector model, and
+                                                            unicast cells starved by broadcast cells decided
+                                                            within ``age_limit + P - 1`` SCs of becoming head
 Allocation and sequence numbers   every test, ptr_wrap      middle buffer, output, class, input and sequence
                                                             number of every copy against the switch model
 Middle buffers                    mid_buf_full,             one write and one read per SC, buffers filled behind
@@ -443,6 +458,19 @@ No deadlock, reserved room        bcast_stall,              other outputs at the
 Overload and pruning              stall_output,             pruning by the threshold, order of a pruned flow, held
                                   prune_order, multi_stall  copies within the budget
 ================================  ========================  ======================================================
+
+The age flags are checked in ``dv/tb/jx_tb_age.cpp``. A head becomes head in
+the SC of its enqueue when its queue is empty, and otherwise in the SC that
+holds the decision unlinking the cell before it (SC n+1 for ``D_n``). In
+phase 0 of SC k the flag of a queue must be 1 exactly when k minus that SC is
+at least ``age_limit``. The queue that ``dec_*`` names in SC k and the queues
+that the selector counts as empty are not checked (Microarchitecture
+Specification, 6.1). When ``ib_enq_valid`` and ``sel_enq_valid`` of one
+enqueue fall in different SCs, either SC is taken as the enqueue SC, and a
+flag that the two SCs decide differently is left open. While an ``AGE`` write
+is in flight the old and the new limit are both accepted, and the queues of an
+input buffer that raised a fatal event are not checked until the core reset
+(Interface Specification, 6.2).
 
 The invariants and targets are listed in the following table.
 
