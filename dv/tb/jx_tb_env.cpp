@@ -252,7 +252,9 @@ void Env::pclk_rise() {
     top_->paddr = apb_req_addr_;
     top_->pwdata = apb_req_data_;
     apb_state_ = 1;
-    if (apb_req_write_ && apb_req_addr_ == kRegAge) age_->limit_launch(static_cast<int>(apb_req_data_ & 0xFFFu));
+    if (apb_req_write_ && apb_req_addr_ == kRegAge) {
+      age_->limit_launch(static_cast<int>(apb_req_data_ & 0xFFFu));
+    }
 #ifdef JX_HAVE_SWITCH_MODEL
     // From the setup cycle on, lookups may see the new bank
     if (apb_req_write_ && apb_req_addr_ == kRegGtCommit && (apb_req_data_ & 1u)) {
