@@ -77,6 +77,11 @@ namespace tb {
 void test_stress_backpressure(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_age.cpp
+namespace tb {
+void test_age_starve(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_sync.cpp
 namespace tb {
 void test_sync_pin_delay(Env& env);
@@ -1101,6 +1106,7 @@ const TestEntry kTests[] = {
     {"w1c_event", tb::test_w1c_event, 155},
     {"ecc_sources", tb::test_ecc_sources, 156},
     {"sync_pending", tb::test_sync_pending, 157},
+    {"age_starve", tb::test_age_starve, 160},
 };
 
 }  // namespace
