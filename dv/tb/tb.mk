@@ -30,16 +30,11 @@ TB_SRCS      += dv/tb/jx_tb_test_swap.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
-TB_MODEL_CPP := $(wildcard $(TB_MODEL_DIR)/jx_sel_model.cpp)
-TB_MODEL_DEFS :=
-ifneq ($(TB_MODEL_CPP),)
-TB_MODEL_DEFS += -DJX_HAVE_SEL_MODEL
-endif
-TB_SWITCH_CPP := $(wildcard $(addprefix $(TB_MODEL_DIR)/,jx_model.cpp jx_alloc_model.cpp jx_reseq_model.cpp))
-ifeq ($(words $(TB_SWITCH_CPP)),3)
-TB_MODEL_CPP += $(TB_SWITCH_CPP)
-TB_MODEL_DEFS += -DJX_HAVE_SWITCH_MODEL
-endif
+# Both models are always linked. Every source is a prerequisite of the
+# build, so a missing one stops it instead of leaving a check out.
+TB_MODEL_CPP := $(addprefix $(TB_MODEL_DIR)/,jx_sel_model.cpp jx_model.cpp jx_alloc_model.cpp jx_reseq_model.cpp)
+TB_MODEL_HDRS := $(addprefix $(TB_MODEL_DIR)/,jx_sel_model.h jx_model.h jx_alloc_model.h jx_reseq_model.h)
+TB_MODEL_DEFS := -DJX_HAVE_SEL_MODEL -DJX_HAVE_SWITCH_MODEL
 TB_DEFS      := -DJX_PORTS=$(TB_PORTS) $(TB_MODEL_DEFS)
 
 TB_TESTS     := unicast multicast broadcast ptr_wrap bcast_vs_unicast errors xoff \
@@ -82,8 +77,7 @@ tb-build: $(TB_BUILD)/Vjx_top
 tb-build-all: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 
 # The stem of the build folder is the port count
-$(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) \
-                     $(wildcard $(TB_MODEL_DIR)/jx_*.h) \
+$(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) $(TB_MODEL_HDRS) \
                      $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F_16) $(TB_RTL_F_4)
 	@test -n "$(TB_RTL_F_$*)" || { echo "no file list for $* ports (TB_RTL_F_$*)"; exit 1; }
 	mkdir -p $(@D)
