@@ -339,12 +339,16 @@ exercises it and what that test checks. The checks that every top-level test
 makes in every run are named "every test". They are the comparison of each
 copy decision (queues, offsets, pointer, available buffers and total) with
 the selector model and of each copy and match with the switch model in every
-SC, the legality and maximality of each match against the output credits, the
+SC, the ``reserve_ok`` flag of every VOQ against the head of the switch
+model's VOQ, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
 downstream credit count and the held ``m_axis_tdata`` in every cycle, the
 XOFF edges, the counters read at the end of the test and an idle switch
 after the drain. The bound SVA
-checkers run in every test as well.
+checkers run in every test as well. A test fails when either model is not
+linked, or when the SCs compared with the switch model fall short of the SCs
+seen with the comparison on by more than one SC per start of the model and
+two more.
 
 The features are listed in the following table.
 
@@ -438,8 +442,12 @@ Output-buffer list ECC            ob_link_ecc, ob_free_ecc  a corrected link and
                                                             a core reset (Microarchitecture Specification, 10.6)
 No deadlock, reserved room        bcast_stall,              other outputs at their rate with outputs stalled, the
                                   multi_stall,              reserved slot taken with ``reserve_ok``, an idle
-                                  desc_reserve,             switch after every drain
-                                  reserve_return
+                                  desc_reserve,             switch after every drain, and ``reserve_ok`` at 1 only
+                                  reserve_return,           for a head in order, behind or delivered as an
+                                  every test                anonymous token, and at 1 for a head in order within
+                                                            2P + 6 cycles of its load and of the output reaching
+                                                            its number (Microarchitecture Specification, 8.2 and
+                                                            10.5)
 Overload and pruning              stall_output,             pruning by the threshold, order of a pruned flow, held
                                   prune_order, multi_stall  copies within the budget
 ================================  ========================  ======================================================

@@ -447,6 +447,15 @@ bool SwitchModel::reserve_expected(int mb, int cls, int output) const {
   return ahead == 0 || ahead >= (1 << (kSeqBits - 1));
 }
 
+bool SwitchModel::voq_head(int mb, int cls, int output, int* input, int* seq, uint64_t* tag) const {
+  const std::deque<Copy>& q = voq_[voq(mb, output, cls)];
+  if (q.empty() || q.front().visible_sc > sc_) return false;
+  *input = q.front().input;
+  *seq = q.front().seq;
+  *tag = q.front().tag;
+  return true;
+}
+
 // Released entries with their harness tags, and the slots freed on the way
 void SwitchModel::collect(int output, const std::vector<ReseqOut>& out, const std::array<int, 2>& freed_before,
                           std::vector<Released>& released, std::vector<FreedSlot>& freed) {

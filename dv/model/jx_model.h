@@ -275,6 +275,10 @@ class SwitchModel {
   // so it may be 0 for a few cycles where this is 1.
   bool reserve_expected(int mb, int cls, int output) const;
 
+  // Head of a VOQ as the match of the current SC sees it, false while the
+  // VOQ holds no copy visible to that match
+  bool voq_head(int mb, int cls, int output, int* input, int* seq, uint64_t* tag) const;
+
  private:
   struct Cell {
     uint64_t id;

@@ -1470,6 +1470,7 @@ void Env::on_sc(const ScRecord& rec) {
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
+  if (opt.check_model) ++model_scs_on;
   switch_model_sc(rec);
   if (sc_hook) sc_hook(rec);
 
@@ -1774,6 +1775,7 @@ void Env::switch_model_reset() {
   sw_fatal_ = 0;
   port_copies_.clear();
 #endif
+  reserve_reset();
 }
 
 // Enqueue reports wait for the admission of their cell in the model
@@ -1865,6 +1867,7 @@ void Env::switch_model_sc(const ScRecord& rec) {
       bool input_lost = anon && ((sw_fatal_ >> m) & 1u);
       sw_model_->delivery_flags(prev_sc_.gnt_output[m], kill, anon, input_lost);
     }
+    sw_anon_closed_ = sw_anon_;
     sw_anon_ = 0;
     sw_kill_ = 0;
     sw_fatal_ = 0;
@@ -1958,7 +1961,9 @@ void Env::switch_model_sc(const ScRecord& rec) {
       }
     }
     for (const std::string& e : res.errors) model_case("model input check: " + e);
+    reserve_check(rec, res);
   }
+  if (!sw_started_) ++model_starts;
   sw_started_ = true;
 
   // Inputs of SC k sampled in its phase 0
@@ -2046,6 +2051,7 @@ void Env::final_checks() {
                 name_.c_str(), model_scs_compared, model_disagreements, model_late_enqueues);
   }
 #endif
+  model_use_checks();
 }
 
 }  // namespace tb

@@ -491,6 +491,12 @@ class Env {
   uint64_t model_scs_compared = 0;
   uint64_t model_disagreements = 0;
   uint64_t model_late_enqueues = 0;
+  uint64_t model_scs_on = 0;           // SC records seen with the model comparison on
+  uint64_t model_starts = 0;           // starts of the switch model, after every reset
+  uint64_t reserve_flags_checked = 0;  // reserve_ok at 1 checked against the model's VOQ head
+  uint64_t reserve_heads_due = 0;      // samples of a head in order past the bound of its flag
+  uint64_t reserve_ahead_flags = 0;    // heads ahead of expected that had reserve_ok
+  uint64_t reserve_desc_shown = 0;     // of those, delivered as anonymous tokens
   uint32_t xoff_state() const { return xoff_now_; }
   uint64_t last_sc_cycle() const { return last_sc_cycle_; }
   uint64_t last_slot_cycle() const { return last_slot_cycle_; }
@@ -537,6 +543,8 @@ class Env {
   void switch_model_sc(const ScRecord& rec);
   void switch_model_reset();
   void switch_model_flush(int port);
+  void reserve_reset();
+  void model_use_checks();
   void model_case(const std::string& what);
   void idle_sc(const ScRecord& rec);
   void idle_check();
@@ -693,6 +701,23 @@ class Env {
   std::deque<std::tuple<uint64_t, int, int>> port_copies_;  // (cycle, output, class)
   uint64_t port_timed_verdicts_ = 0;
   int port_held_max_ = 0;
+
+  // Reserved-slot flags against the model's VOQ heads
+  struct ReserveHead {
+    bool valid = false;
+    int input = 0;
+    int seq = 0;
+    uint64_t tag = 0;
+    uint64_t loaded = 0;     // cycle by which the buffer holds it as its head
+    std::string note;        // reserve_ok seen while it was ahead, must be anonymous
+    bool reported = false;   // missing flag already reported
+  };
+  void reserve_check(const ScRecord& rec, const jx::ScResult& res);
+  std::vector<ReserveHead> reserve_heads_;                // (mb, class, output)
+  std::vector<int> reserve_expected_;                     // (output, class, input), model
+  std::vector<uint64_t> reserve_settled_;                 // cycle from which the design holds it
+  std::array<std::string, 32> reserve_anon_due_;          // per buffer, flagged head delivered in this SC
+  uint32_t sw_anon_closed_ = 0;                           // anonymous flags of the SC just closed
 #endif
 #ifdef JX_HAVE_SEL_MODEL
   std::unique_ptr<jx::SelectorModel> sel_model_;

@@ -27,6 +27,7 @@ TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_SRCS      += dv/tb/jx_tb_test_sync.cpp
 TB_SRCS      += dv/tb/jx_tb_test_swap.cpp
+TB_SRCS      += dv/tb/jx_tb_reserve.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
