@@ -1868,6 +1868,7 @@ void Env::switch_model_sc(const ScRecord& rec) {
       sw_model_->delivery_flags(prev_sc_.gnt_output[m], kill, anon, input_lost);
     }
     sw_anon_closed_ = sw_anon_;
+    sw_fatal_closed_ = sw_fatal_;
     sw_anon_ = 0;
     sw_kill_ = 0;
     sw_fatal_ = 0;

@@ -718,6 +718,8 @@ class Env {
   std::vector<uint64_t> reserve_settled_;                 // cycle from which the design holds it
   std::array<std::string, 32> reserve_anon_due_;          // per buffer, flagged head delivered in this SC
   uint32_t sw_anon_closed_ = 0;                           // anonymous flags of the SC just closed
+  uint32_t sw_fatal_closed_ = 0;                          // fatal flags of the SC just closed
+  uint32_t reserve_broken_ = 0;                           // buffers with a fatal error since the last reset
 #endif
 #ifdef JX_HAVE_SEL_MODEL
   std::unique_ptr<jx::SelectorModel> sel_model_;

@@ -45,6 +45,8 @@ void Env::reserve_reset() {
   reserve_settled_.assign(n, cycle_);
   for (std::string& due : reserve_anon_due_) due.clear();
   sw_anon_closed_ = 0;
+  sw_fatal_closed_ = 0;
+  reserve_broken_ = 0;
 #endif
 }
 
@@ -54,7 +56,9 @@ void Env::reserve_reset() {
 // a head that the model holds ahead is wrong unless the head's descriptor was
 // destroyed, which its delivery shows as an anonymous token (architecture
 // 8.2). A head in order must show the flag within one broadcast round of the
-// later of its load and the design's expected number reaching it.
+// later of its load and the design's expected number reaching it. A fatal
+// error leaves the lists of its buffer untrusted until a core reset
+// (architecture 14), so the buffer is left out from then on.
 void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
   const uint64_t now = rec.cycle;
   const std::string sc_id = "SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(now) + ")";
@@ -70,10 +74,11 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
     }
     due.clear();
   }
+  reserve_broken_ |= sw_fatal_closed_;
 
   // Heads granted by the match just closed
   for (int m = 0; m < kPorts; ++m) {
-    if (!res.match.gnt_valid[static_cast<size_t>(m)]) continue;
+    if (!res.match.gnt_valid[static_cast<size_t>(m)] || ((reserve_broken_ >> m) & 1u)) continue;
     int o = res.match.gnt_output[static_cast<size_t>(m)];
     int c = res.match.gnt_class[static_cast<size_t>(m)];
     ReserveHead& h = reserve_heads_[static_cast<size_t>(m * kQueues + c * kPorts + o)];
@@ -102,6 +107,7 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
 
   // Flags against the heads
   for (int m = 0; m < kPorts; ++m) {
+    if ((reserve_broken_ >> m) & 1u) continue;
     for (int c = 0; c < 2; ++c) {
       for (int o = 0; o < kPorts; ++o) {
         size_t q = static_cast<size_t>(m * kQueues + c * kPorts + o);
@@ -171,15 +177,18 @@ void Env::model_use_checks() {
   }
   std::printf("[%s] reserve_ok: %" PRIu64 " flags checked against the model, %" PRIu64
               " samples of a head past the flag bound, %" PRIu64 " heads ahead with the flag, %" PRIu64
-              " of them delivered as anonymous tokens\n",
-              name_.c_str(), reserve_flags_checked, reserve_heads_due, reserve_ahead_flags, reserve_desc_shown);
+              " of them delivered as anonymous tokens, buffers left out after a fatal error 0x%x\n",
+              name_.c_str(), reserve_flags_checked, reserve_heads_due, reserve_ahead_flags, reserve_desc_shown,
+              reserve_broken_);
   for (int m = 0; m < kPorts; ++m) {
     if (!reserve_anon_due_[static_cast<size_t>(m)].empty()) {
       error(reserve_anon_due_[static_cast<size_t>(m)] + ", and its delivery flags were not seen by the end");
     }
   }
-  for (const ReserveHead& h : reserve_heads_) {
-    if (h.valid && !h.note.empty()) error(h.note + ", and it was not delivered by the end");
+  for (size_t q = 0; q < reserve_heads_.size(); ++q) {
+    const ReserveHead& h = reserve_heads_[q];
+    bool broken = (reserve_broken_ >> (q / kQueues)) & 1u;
+    if (h.valid && !h.note.empty() && !broken) error(h.note + ", and it was not delivered by the end");
   }
 #endif
 }
