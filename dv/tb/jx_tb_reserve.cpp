@@ -128,19 +128,20 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
         }
         bool flag = rec.reserve_ok[q] != 0;
         bool may = have && sw_model_->reserve_expected(m, c, o);
-        int expected = have ? sw_model_->reseq(o).expected(input, c) : 0;
-        std::string head = have ? "the model's head, input " + std::to_string(input) + " number " +
-                                      std::to_string(seq) + ", expected " + std::to_string(expected)
-                                : std::string("no copy in the model's VOQ");
+        auto head = [&]() {
+          if (!have) return std::string("no copy in the model's VOQ");
+          return "the model's head, input " + std::to_string(input) + " number " + std::to_string(seq) +
+                 ", expected " + std::to_string(sw_model_->reseq(o).expected(input, c));
+        };
 
         if (flag) {
           ++reserve_flags_checked;
           if (!have) {
-            match_error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head +
+            match_error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
                         " (architecture 8.2)");
           } else if (!may && h.note.empty()) {
             ++reserve_ahead_flags;
-            h.note = sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head +
+            h.note = sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
                      ", ahead of its expected number";
           }
         }
@@ -152,7 +153,7 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
         ++reserve_heads_due;
         if (!flag && !h.reported) {
           h.reported = true;
-          error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 0 with " + head + ", in order or behind for " +
+          error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 0 with " + head() + ", in order or behind for " +
                 std::to_string(now - start) + " cycles, bound " + std::to_string(kFlagWindow) +
                 " (architecture 8.2, 16)");
         }
