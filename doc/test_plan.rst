@@ -447,7 +447,8 @@ No deadlock, reserved room        bcast_stall,              other outputs at the
                                   every test                anonymous token, and at 1 for a head in order within
                                                             2P + 6 cycles of its load and of the output reaching
                                                             its number (Microarchitecture Specification, 8.2 and
-                                                            10.5)
+                                                            10.5), in every buffer without a fatal error since
+                                                            the last core reset
 Overload and pruning              stall_output,             pruning by the threshold, order of a pruned flow, held
                                   prune_order, multi_stall  copies within the budget
 ================================  ========================  ======================================================
