@@ -27,7 +27,8 @@ uint64_t release_cycles(int steps) { return kReleaseIssue + 2 * static_cast<uint
 constexpr uint64_t kFlagWindow = 2 * kPorts + kSc;
 
 // Every SC record with the comparison on is compared, except the one that
-// starts the model after each reset
+// starts the model after each reset. The count may fall short by this many
+// more.
 constexpr uint64_t kModelScMargin = 2;
 
 std::string voq_text(int m, int c, int o) {
