@@ -1488,6 +1488,7 @@ void Env::on_sc(const ScRecord& rec) {
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
+  if (opt.check_model) ++model_scs_on;
   switch_model_sc(rec);
   if (sc_hook) sc_hook(rec);
 
@@ -1792,6 +1793,7 @@ void Env::switch_model_reset() {
   sw_fatal_ = 0;
   port_copies_.clear();
 #endif
+  reserve_reset();
 }
 
 // Enqueue reports wait for the admission of their cell in the model
@@ -1883,6 +1885,8 @@ void Env::switch_model_sc(const ScRecord& rec) {
       bool input_lost = anon && ((sw_fatal_ >> m) & 1u);
       sw_model_->delivery_flags(prev_sc_.gnt_output[m], kill, anon, input_lost);
     }
+    sw_anon_closed_ = sw_anon_;
+    sw_fatal_closed_ = sw_fatal_;
     sw_anon_ = 0;
     sw_kill_ = 0;
     sw_fatal_ = 0;
@@ -1976,7 +1980,9 @@ void Env::switch_model_sc(const ScRecord& rec) {
       }
     }
     for (const std::string& e : res.errors) model_case("model input check: " + e);
+    reserve_check(rec, res);
   }
+  if (!sw_started_) ++model_starts;
   sw_started_ = true;
 
   // Inputs of SC k sampled in its phase 0
@@ -2065,6 +2071,7 @@ void Env::final_checks() {
                 name_.c_str(), model_scs_compared, model_disagreements, model_late_enqueues);
   }
 #endif
+  model_use_checks();
 }
 
 }  // namespace tb
