@@ -4,14 +4,16 @@
 
 `include "jx_defs.vh"
 
-module jx_output (
+module jx_output #(
+    parameter integer TIMER_W = 16
+) (
     input wire                   clk,
     input wire                   rst,
     input wire [`JX_PHASE_W-1:0] sc_phase_next,
     input wire                   sc_second_next,
 
     // Configuration
-    input wire [15:0] cfg_loss_timeout,
+    input wire [TIMER_W-1:0] cfg_loss_timeout,
 
     // Match for this output, held for the delivery cycle
     input wire                  in_valid,
@@ -82,11 +84,16 @@ module jx_output (
   localparam integer NW = `JX_CELL_CNT_W;
   localparam integer PAIRS = 2 * P;
   localparam integer PAIR_W = PW + 1;
-  localparam integer TIMER_W = 16;
   localparam [`JX_PHASE_W-1:0] PHASE_DESC = 3'd1;
   localparam [`JX_PHASE_W-1:0] PHASE_SORT = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_FILE = 3'd5;
   localparam [`JX_PHASE_W-1:0] PHASE_READ_LAST = 3'd3;
+  localparam [`JX_PHASE_W-1:0] PHASE_WRITE_FIRST = 3'd2;
+  localparam [`JX_PHASE_W-1:0] PHASE_SELECT_FIRST = PHASE_WRITE_FIRST - 1'b1;
+  localparam integer BANKS = `JX_WORDS;
+  localparam integer BANK_W = `JX_WORD_IDX_W;
+  localparam integer BANK_LAST_INT = BANKS - 1;
+  localparam [BANK_W-1:0] BANK_LAST = BANK_LAST_INT[BANK_W-1:0];
 
   // --------------------------------------------------------------------------
   // Phase register
@@ -180,31 +187,31 @@ module jx_output (
   reg rd_class_reg;
   reg rd_active_reg;
   reg rd_pipe_valid_reg;
-  reg [1:0] rd_pipe_bank_reg;
-  wire [3:0] bank_wr;
-  wire [3:0] bank_rd;
-  wire [WW-1:0] bank_rdata[0:3];
+  reg [BANK_W-1:0] rd_pipe_bank_reg;
+  wire [BANKS-1:0] bank_wr;
+  wire [BANKS-1:0] bank_rd;
+  wire [WW-1:0] bank_rdata[0:BANKS-1];
   wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = dl_word_sel ^ inj_mask;
 
   // The address select of a bank is decoded from the phase one cycle ahead,
   // to keep the delivery bus and its multiplexer off the macro addresses.
   // Phases 1 to 4 always follow their predecessor, so the select is exact.
-  reg [3:0] bank_wr_slot_reg;
+  reg [BANKS-1:0] bank_wr_slot_reg;
 
   always @(posedge clk) begin : bank_phase
     integer b;
     if (rst) begin
-      bank_wr_slot_reg <= 4'd0;
+      bank_wr_slot_reg <= {BANKS{1'b0}};
     end else begin
-      for (b = 0; b < 4; b = b + 1) bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + 3'd1);
+      for (b = 0; b < BANKS; b = b + 1) bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + PHASE_SELECT_FIRST);
     end
   end
 
   genvar gb;
   generate
-    for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
-      assign bank_wr[gb] = word_in && (sc_phase == gb + 2);
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      assign bank_wr[gb] = word_in && (sc_phase == gb + PHASE_WRITE_FIRST);
       assign bank_rd[gb] = rd_active_reg && (sc_phase == gb);
 
       jx_sp_ram #(
@@ -287,7 +294,7 @@ module jx_output (
   assign eg_word       = eg_word_reg;
   assign eg_word_bad   = eg_bad_reg;
 
-  wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == 2'd3);
+  wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == BANK_LAST);
 
   // ==========================================================================
   // Sorting of an arrival
@@ -638,12 +645,12 @@ module jx_output (
     if (rst) begin
       rd_active_reg     <= 1'b0;
       rd_pipe_valid_reg <= 1'b0;
-      rd_pipe_bank_reg  <= 2'd0;
+      rd_pipe_bank_reg  <= {BANK_W{1'b0}};
     end else begin
       if (pop_en) rd_active_reg <= 1'b1;
       else if (rd_active_reg && sc_phase == PHASE_READ_LAST) rd_active_reg <= 1'b0;
       rd_pipe_valid_reg <= |bank_rd;
-      rd_pipe_bank_reg  <= sc_phase[1:0];
+      rd_pipe_bank_reg  <= sc_phase[BANK_W-1:0];
     end
   end
 
