@@ -133,23 +133,9 @@ module jx_output #(
   reg     [ARRAYS-1:0] inj_armed_reg;
   integer              fi;
 
-  // Lowest set bit by prefix OR
-  function automatic [CW-1:0] lowest_index;
-    input [CELLS-1:0] bits;
-    integer n;
-    reg [CELLS-1:0] below;
-    begin
-      below = bits << 1;
-      for (n = 1; n < CELLS; n = n * 2) below = below | (below << n);
-      below = bits & ~below;
-      lowest_index = {CW{1'b0}};
-      for (n = 0; n < CELLS; n = n + 1) lowest_index = lowest_index | ({CW{below[n]}} & n[CW-1:0]);
-    end
-  endfunction
-
-  wire          alloc = sc_start && in_valid;
-  wire          alloc_ready;
-  wire [CW-1:0] alloc_slot;
+  wire                 alloc = sc_start && in_valid;
+  wire                 alloc_ready;
+  wire    [    CW-1:0] alloc_slot;
 
   // Words of the copy arrive in phases 2 to 5. The kill of word 3 comes in
   // the filing phase, so the filing takes it straight from the bus.
@@ -368,17 +354,27 @@ module jx_output #(
     end
   end
 
+  // Lowest set bit of both halves by prefix OR. A bit of the high half
+  // names the pair of its position less PAIRS, a power of two.
+  function automatic [PAIR_W-1:0] pend_lowest;
+    input [2*PAIRS-1:0] bits;
+    integer n;
+    reg [2*PAIRS-1:0] below;
+    begin
+      below = bits << 1;
+      for (n = 1; n < 2 * PAIRS; n = n * 2) below = below | (below << n);
+      below = bits & ~below;
+      pend_lowest = {PAIR_W{1'b0}};
+      for (n = 0; n < 2 * PAIRS; n = n + 1) pend_lowest = pend_lowest | ({PAIR_W{below[n]}} & n[PAIR_W-1:0]);
+    end
+  endfunction
+
   // Pending pair pick, rotating from the pair after the last issue
   // The pairs at or above the pointer sit in the low half and all pairs in
   // the high half, so one lowest-bit search wraps around the pointer.
-  reg  [PAIR_W-1:0] pend_ptr_reg;
-  wire [ PAIRS-1:0] pend_upper = pend_reg & ({PAIRS{1'b1}} << pend_ptr_reg);
-  wire [ CELLS-1:0] pend_wide = {{(CELLS - 2 * PAIRS) {1'b0}}, pend_reg, pend_upper};
-  // A pair index fills the low bits of the pick
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   CW-1:0] pend_pick = lowest_index(pend_wide);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PAIR_W-1:0] pend_idx = pend_pick[PAIR_W-1:0];
+  reg [PAIR_W-1:0] pend_ptr_reg;
+  wire [PAIRS-1:0] pend_upper = pend_reg & ({PAIRS{1'b1}} << pend_ptr_reg);
+  wire [PAIR_W-1:0] pend_idx = pend_lowest({pend_reg, pend_upper});
 
   wire issue = !stall && !s1_valid_reg && !s2_valid_reg && (|pend_reg);
   wire release_append = release_fire && !release_token;
