@@ -401,7 +401,13 @@ module jx_output #(
   end
 
   always @(posedge clk) begin
-    if (!stall) begin
+    if (rst) begin
+      s1_pair_reg <= {PAIR_W{1'b0}};
+      s1_seq_reg  <= {SW{1'b0}};
+      s2_pair_reg <= {PAIR_W{1'b0}};
+      s2_seq_reg  <= {SW{1'b0}};
+      s2_hit_reg  <= {CELLS{1'b0}};
+    end else if (!stall) begin
       s2_pair_reg <= s1_pair_reg;
       s2_seq_reg  <= s1_seq_reg;
       s2_hit_reg  <= s1_hit;
@@ -433,7 +439,8 @@ module jx_output #(
   localparam integer TIMEOUT_MIN_INT = 8 * P;
   localparam [TIMER_W-1:0] TIMEOUT_MIN = TIMEOUT_MIN_INT[TIMER_W-1:0];
   always @(posedge clk) begin
-    if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
+    if (rst) timer_limit_reg <= {TIMER_W{1'b1}};
+    else if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
     else timer_limit_reg <= cfg_loss_timeout - 1'b1;
   end
   // The match of the next SC shows on in_valid in the idle cycles of a
@@ -566,18 +573,18 @@ module jx_output #(
       bc_pair_reg       <= {PAIR_W{1'b0}};
       bc_prev_valid_reg <= 1'b0;
       ahead_reg         <= {PAIRS{1'b0}};
+      bc_out_pair_reg   <= {PAIR_W{1'b0}};
+      bc_out_seq_reg    <= {SW{1'b0}};
+      bc_prev_pair_reg  <= {PAIR_W{1'b0}};
     end else begin
       bc_valid_reg      <= 1'b1;
       bc_pair_reg       <= bc_pair_reg + 1'b1;
       bc_prev_valid_reg <= bc_valid_reg;
       if (bc_prev_valid_reg) ahead_reg[bc_prev_pair_reg] <= head_ahead_any;
+      bc_out_pair_reg  <= bc_pair_reg;
+      bc_out_seq_reg   <= expected_reg[bc_pair_reg];
+      bc_prev_pair_reg <= bc_out_pair_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    bc_out_pair_reg  <= bc_pair_reg;
-    bc_out_seq_reg   <= expected_reg[bc_pair_reg];
-    bc_prev_pair_reg <= bc_out_pair_reg;
   end
 
   assign bc_valid    = bc_valid_reg;
