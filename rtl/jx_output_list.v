@@ -122,20 +122,31 @@ module jx_output_list (
   end
 
   always @(posedge clk) begin
-    if (link_take) begin
-      link_class_reg       <= eg_req_class;
-      link_bypass_reg      <= link_hit;
-      link_bypass_slot_reg <= app_slot;
-    end
-    for (qc = 0; qc < 2; qc = qc + 1) begin
-      if (app_valid && app_class == qc[0]) begin
-        tail_reg[qc] <= app_slot;
-        if (count_reg[qc] == {NW{1'b0}}) head_reg[qc] <= app_slot;
+    if (rst) begin
+      link_class_reg  <= 1'b0;
+      link_bypass_reg <= 1'b0;
+      for (qc = 0; qc < 2; qc = qc + 1) begin
+        head_reg[qc] <= {CW{1'b0}};
+        tail_reg[qc] <= {CW{1'b0}};
       end
-      if (pop_valid && eg_req_class == qc[0] && count_reg[qc] == COUNT_ONE)
-        head_reg[qc] <= app_slot;
-      if (link_load_reg && link_class_reg == qc[0]) head_reg[qc] <= link_head;
+    end else begin
+      if (link_take) begin
+        link_class_reg  <= eg_req_class;
+        link_bypass_reg <= link_hit;
+      end
+      for (qc = 0; qc < 2; qc = qc + 1) begin
+        if (app_valid && app_class == qc[0]) begin
+          tail_reg[qc] <= app_slot;
+          if (count_reg[qc] == {NW{1'b0}}) head_reg[qc] <= app_slot;
+        end
+        if (pop_valid && eg_req_class == qc[0] && count_reg[qc] == COUNT_ONE) head_reg[qc] <= app_slot;
+        if (link_load_reg && link_class_reg == qc[0]) head_reg[qc] <= link_head;
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    if (link_take) link_bypass_slot_reg <= app_slot;
   end
 
   // Link array
@@ -232,11 +243,17 @@ module jx_output_list (
   end
 
   always @(posedge clk) begin
-    if (ring_take) begin
-      ring_bypass_reg      <= ring_hit;
-      ring_bypass_slot_reg <= free_slot;
+    if (rst) begin
+      ring_bypass_reg <= 1'b0;
+      spare_reg       <= {CW{1'b0}};
+    end else begin
+      if (ring_take) ring_bypass_reg <= ring_hit;
+      if (spare_load_reg) spare_reg <= ring_bypass_reg ? ring_bypass_slot_reg : free_next;
     end
-    if (spare_load_reg) spare_reg <= ring_bypass_reg ? ring_bypass_slot_reg : free_next;
+  end
+
+  always @(posedge clk) begin
+    if (ring_take) ring_bypass_slot_reg <= free_slot;
   end
 
   // Free ring
