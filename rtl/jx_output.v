@@ -4,14 +4,16 @@
 
 `include "jx_defs.vh"
 
-module jx_output (
+module jx_output #(
+    parameter integer TIMER_W = 16
+) (
     input wire                   clk,
     input wire                   rst,
     input wire [`JX_PHASE_W-1:0] sc_phase_next,
     input wire                   sc_second_next,
 
     // Configuration
-    input wire [15:0] cfg_loss_timeout,
+    input wire [TIMER_W-1:0] cfg_loss_timeout,
 
     // Match for this output, held for the delivery cycle
     input wire                  in_valid,
@@ -82,11 +84,16 @@ module jx_output (
   localparam integer NW = `JX_CELL_CNT_W;
   localparam integer PAIRS = 2 * P;
   localparam integer PAIR_W = PW + 1;
-  localparam integer TIMER_W = 16;
   localparam [`JX_PHASE_W-1:0] PHASE_DESC = 3'd1;
   localparam [`JX_PHASE_W-1:0] PHASE_SORT = 3'd4;
   localparam [`JX_PHASE_W-1:0] PHASE_FILE = 3'd5;
   localparam [`JX_PHASE_W-1:0] PHASE_READ_LAST = 3'd3;
+  localparam [`JX_PHASE_W-1:0] PHASE_WRITE_FIRST = 3'd2;
+  localparam [`JX_PHASE_W-1:0] PHASE_SELECT_FIRST = PHASE_WRITE_FIRST - 1'b1;
+  localparam integer BANKS = `JX_WORDS;
+  localparam integer BANK_W = `JX_WORD_IDX_W;
+  localparam integer BANK_LAST_INT = BANKS - 1;
+  localparam [BANK_W-1:0] BANK_LAST = BANK_LAST_INT[BANK_W-1:0];
 
   // --------------------------------------------------------------------------
   // Phase register
@@ -126,23 +133,9 @@ module jx_output (
   reg     [ARRAYS-1:0] inj_armed_reg;
   integer              fi;
 
-  // Lowest set bit by prefix OR
-  function automatic [CW-1:0] lowest_index;
-    input [CELLS-1:0] bits;
-    integer n;
-    reg [CELLS-1:0] below;
-    begin
-      below = bits << 1;
-      for (n = 1; n < CELLS; n = n * 2) below = below | (below << n);
-      below = bits & ~below;
-      lowest_index = {CW{1'b0}};
-      for (n = 0; n < CELLS; n = n + 1) lowest_index = lowest_index | ({CW{below[n]}} & n[CW-1:0]);
-    end
-  endfunction
-
-  wire          alloc = sc_start && in_valid;
-  wire          alloc_ready;
-  wire [CW-1:0] alloc_slot;
+  wire                 alloc = sc_start && in_valid;
+  wire                 alloc_ready;
+  wire    [    CW-1:0] alloc_slot;
 
   // Words of the copy arrive in phases 2 to 5. The kill of word 3 comes in
   // the filing phase, so the filing takes it straight from the bus.
@@ -180,31 +173,31 @@ module jx_output (
   reg rd_class_reg;
   reg rd_active_reg;
   reg rd_pipe_valid_reg;
-  reg [1:0] rd_pipe_bank_reg;
-  wire [3:0] bank_wr;
-  wire [3:0] bank_rd;
-  wire [WW-1:0] bank_rdata[0:3];
+  reg [BANK_W-1:0] rd_pipe_bank_reg;
+  wire [BANKS-1:0] bank_wr;
+  wire [BANKS-1:0] bank_rd;
+  wire [WW-1:0] bank_rdata[0:BANKS-1];
   wire [WW-1:0] inj_mask = inj_armed_reg[`JX_INJ_DATA] ? {{(WW - PAT_W) {1'b0}}, inj_pattern} : {WW{1'b0}};
   wire [WW-1:0] bank_wdata = dl_word_sel ^ inj_mask;
 
   // The address select of a bank is decoded from the phase one cycle ahead,
   // to keep the delivery bus and its multiplexer off the macro addresses.
   // Phases 1 to 4 always follow their predecessor, so the select is exact.
-  reg [3:0] bank_wr_slot_reg;
+  reg [BANKS-1:0] bank_wr_slot_reg;
 
   always @(posedge clk) begin : bank_phase
     integer b;
     if (rst) begin
-      bank_wr_slot_reg <= 4'd0;
+      bank_wr_slot_reg <= {BANKS{1'b0}};
     end else begin
-      for (b = 0; b < 4; b = b + 1) bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + 3'd1);
+      for (b = 0; b < BANKS; b = b + 1) bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + PHASE_SELECT_FIRST);
     end
   end
 
   genvar gb;
   generate
-    for (gb = 0; gb < 4; gb = gb + 1) begin : g_bank
-      assign bank_wr[gb] = word_in && (sc_phase == gb + 2);
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      assign bank_wr[gb] = word_in && (sc_phase == gb + PHASE_WRITE_FIRST);
       assign bank_rd[gb] = rd_active_reg && (sc_phase == gb);
 
       jx_sp_ram #(
@@ -287,7 +280,7 @@ module jx_output (
   assign eg_word       = eg_word_reg;
   assign eg_word_bad   = eg_bad_reg;
 
-  wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == 2'd3);
+  wire              read_free = rd_pipe_valid_reg && (rd_pipe_bank_reg == BANK_LAST);
 
   // ==========================================================================
   // Sorting of an arrival
@@ -361,17 +354,27 @@ module jx_output (
     end
   end
 
+  // Lowest set bit of both halves by prefix OR. A bit of the high half
+  // names the pair of its position less PAIRS, a power of two.
+  function automatic [PAIR_W-1:0] pend_lowest;
+    input [2*PAIRS-1:0] bits;
+    integer n;
+    reg [2*PAIRS-1:0] below;
+    begin
+      below = bits << 1;
+      for (n = 1; n < 2 * PAIRS; n = n * 2) below = below | (below << n);
+      below = bits & ~below;
+      pend_lowest = {PAIR_W{1'b0}};
+      for (n = 0; n < 2 * PAIRS; n = n + 1) pend_lowest = pend_lowest | ({PAIR_W{below[n]}} & n[PAIR_W-1:0]);
+    end
+  endfunction
+
   // Pending pair pick, rotating from the pair after the last issue
   // The pairs at or above the pointer sit in the low half and all pairs in
   // the high half, so one lowest-bit search wraps around the pointer.
-  reg  [PAIR_W-1:0] pend_ptr_reg;
-  wire [ PAIRS-1:0] pend_upper = pend_reg & ({PAIRS{1'b1}} << pend_ptr_reg);
-  wire [ CELLS-1:0] pend_wide = {{(CELLS - 2 * PAIRS) {1'b0}}, pend_reg, pend_upper};
-  // A pair index fills the low bits of the pick
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   CW-1:0] pend_pick = lowest_index(pend_wide);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PAIR_W-1:0] pend_idx = pend_pick[PAIR_W-1:0];
+  reg [PAIR_W-1:0] pend_ptr_reg;
+  wire [PAIRS-1:0] pend_upper = pend_reg & ({PAIRS{1'b1}} << pend_ptr_reg);
+  wire [PAIR_W-1:0] pend_idx = pend_lowest({pend_reg, pend_upper});
 
   wire issue = !stall && !s1_valid_reg && !s2_valid_reg && (|pend_reg);
   wire release_append = release_fire && !release_token;
@@ -398,7 +401,13 @@ module jx_output (
   end
 
   always @(posedge clk) begin
-    if (!stall) begin
+    if (rst) begin
+      s1_pair_reg <= {PAIR_W{1'b0}};
+      s1_seq_reg  <= {SW{1'b0}};
+      s2_pair_reg <= {PAIR_W{1'b0}};
+      s2_seq_reg  <= {SW{1'b0}};
+      s2_hit_reg  <= {CELLS{1'b0}};
+    end else if (!stall) begin
       s2_pair_reg <= s1_pair_reg;
       s2_seq_reg  <= s1_seq_reg;
       s2_hit_reg  <= s1_hit;
@@ -430,7 +439,8 @@ module jx_output (
   localparam integer TIMEOUT_MIN_INT = 8 * P;
   localparam [TIMER_W-1:0] TIMEOUT_MIN = TIMEOUT_MIN_INT[TIMER_W-1:0];
   always @(posedge clk) begin
-    if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
+    if (rst) timer_limit_reg <= {TIMER_W{1'b1}};
+    else if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
     else timer_limit_reg <= cfg_loss_timeout - 1'b1;
   end
   // The match of the next SC shows on in_valid in the idle cycles of a
@@ -563,18 +573,18 @@ module jx_output (
       bc_pair_reg       <= {PAIR_W{1'b0}};
       bc_prev_valid_reg <= 1'b0;
       ahead_reg         <= {PAIRS{1'b0}};
+      bc_out_pair_reg   <= {PAIR_W{1'b0}};
+      bc_out_seq_reg    <= {SW{1'b0}};
+      bc_prev_pair_reg  <= {PAIR_W{1'b0}};
     end else begin
       bc_valid_reg      <= 1'b1;
       bc_pair_reg       <= bc_pair_reg + 1'b1;
       bc_prev_valid_reg <= bc_valid_reg;
       if (bc_prev_valid_reg) ahead_reg[bc_prev_pair_reg] <= head_ahead_any;
+      bc_out_pair_reg  <= bc_pair_reg;
+      bc_out_seq_reg   <= expected_reg[bc_pair_reg];
+      bc_prev_pair_reg <= bc_out_pair_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    bc_out_pair_reg  <= bc_pair_reg;
-    bc_out_seq_reg   <= expected_reg[bc_pair_reg];
-    bc_prev_pair_reg <= bc_out_pair_reg;
   end
 
   assign bc_valid    = bc_valid_reg;
@@ -638,12 +648,12 @@ module jx_output (
     if (rst) begin
       rd_active_reg     <= 1'b0;
       rd_pipe_valid_reg <= 1'b0;
-      rd_pipe_bank_reg  <= 2'd0;
+      rd_pipe_bank_reg  <= {BANK_W{1'b0}};
     end else begin
       if (pop_en) rd_active_reg <= 1'b1;
       else if (rd_active_reg && sc_phase == PHASE_READ_LAST) rd_active_reg <= 1'b0;
       rd_pipe_valid_reg <= |bank_rd;
-      rd_pipe_bank_reg  <= sc_phase[1:0];
+      rd_pipe_bank_reg  <= sc_phase[BANK_W-1:0];
     end
   end
 
