@@ -1291,6 +1291,19 @@ as after an in-order arrival. A late copy always adds one back to
 Without a recorded loss the timer never runs, so ordinary reordering, however
 slow, never causes a skip.
 
+The restart on every arrival of the class does not meet the last sentence of
+interface section 6.2. A copy of the class from another input that reaches
+the output more often than once per ``LOSS_TIMEOUT`` cycles keeps the timer
+from expiring, and the held copies of the pair wait until that traffic stops
+or their tags fill the shared slots of the output and congestion pruning
+stops the class. Holding the count instead of restarting it is not enough,
+because a head can stay out of order while its own pair's chain waits in the
+release engine (section 10.5), longer than ``8 * P`` cycles, with an in-order
+copy of the waiting pair behind it. A correct skip needs proof that the
+missing copy is no longer in any middle buffer, for example by waiting until
+every copy of the class that was in the middle buffers when the pair started
+to wait has arrived (review R6-1).
+
 10.4 Slots and credits
 ----------------------
 

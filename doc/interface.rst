@@ -401,14 +401,11 @@ Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
 section 4.3.
 
 An output learns which (input, class) pair lost a copy, but not its number.
-The loss timer of that pair counts the cycles in which the pair holds copies
-back for a missing number and no copy of its class can move to that output.
-Other cycles hold the count, and every step of the pair's expected number
-clears it. The missing number is skipped once the count has reached
-``LOSS_TIMEOUT`` and the class has been unable to move for the last
-8 x ``NUM_PORTS`` cycles in a row. Traffic of the same class from other inputs
-to that output therefore delays the skip by the cycles in which it moves, and
-never restarts it. An uncorrectable link-array or free-list entry, or a descriptor
+The loss timer of that pair skips the missing number after ``LOSS_TIMEOUT``
+cycles in which the pair has held copies back for it and no copy of its class
+could move to that output (architecture section 10.3). Traffic of the same
+class from other inputs to that output may delay the skip, but must not put
+it off indefinitely. An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
 buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
 needs a core reset. After a fatal input-buffer descriptor the counts of
