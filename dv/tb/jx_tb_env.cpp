@@ -86,6 +86,15 @@ bool Env::switch_model_linked() const {
 #endif
 }
 
+int Env::model_stored(int port) const {
+#ifdef JX_HAVE_SWITCH_MODEL
+  return sw_model_->stored(port, 0) + sw_model_->stored(port, 1);
+#else
+  (void)port;
+  return -1;
+#endif
+}
+
 bool Env::model_linked() const {
 #ifdef JX_HAVE_SEL_MODEL
   return true;
@@ -786,6 +795,7 @@ void Env::egress_pre() {
     take_class_[p] = cls;
     s.presented = true;
   }
+  egress_spacing();
   m_last_ = static_cast<uint32_t>(top_->m_axis_tlast);
   m_user_ = static_cast<uint32_t>(top_->m_axis_tuser);
   for (int p = 0; p < kPorts; ++p) {
@@ -838,6 +848,67 @@ void Env::egress_hold(uint32_t valid) {
     error("egress port " + std::to_string(p) + " changed m_axis_tdata word " + std::to_string(differs) +
           " to " + hex(top_->m_axis_tdata[p * kBeatWords + differs]) + " with m_axis_tvalid 0, expected " +
           hex(s.held[static_cast<size_t>(differs)]) + (s.held_reset ? " before the first cell after a core reset" : ""));
+  }
+}
+
+// Cell starts at one egress port are a slot or more apart (interface 5.1),
+// except after a cell that waited at its first beat for a credit, which only
+// follows an EG_CREDIT load below the cells requested and not yet started.
+// The next cell may then start right after the last beat of that one. A cell
+// is taken to have waited when its class had no credit in the cycle before it
+// was presented and it is among the cells of its class pending at the port
+// at such a load, because a requested cell is one of them.
+void Env::egress_spacing() {
+  if (!rst_n_ || mon_in_reset_) {
+    spacing_.fill(Spacing{});
+    return;
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    Spacing& sp = spacing_[p];
+    const Sink& s = sinks_[p];
+    const bool load = (load_now_ >> p) & 1u;
+
+    // Short load
+    if (load) {
+      std::array<int, 2> pending{};
+      for (const auto& entry : cells_) {
+        const Cell* cell = entry.second.get();
+        if (cell->state == CellState::kAdmitted && ((cell->pruned >> p) & 1u) && !((cell->delivered >> p) & 1u)) {
+          ++pending[static_cast<size_t>(cell->cls)];
+        }
+      }
+      for (int c = 0; c < 2; ++c) {
+        int value = static_cast<int>((load_value_[p] >> (8 * c)) & 0xFFu);
+        if (value < pending[c]) sp.wait_left[c] = std::max(sp.wait_left[c], pending[c]);
+      }
+    }
+
+    // Gap to the previous start
+    const int cls = take_class_[p];
+    if (cls >= 0) {
+      if (sp.started) {
+        const uint64_t gap = cycle_ - sp.last_start;
+        const uint64_t least = sp.last_waited ? kBeats : kSlot;
+        ++spacing_checks;
+        if (sp.last_waited) ++spacing_waived;
+        if (gap < least) {
+          error("egress port " + std::to_string(p) + " started a cell " + std::to_string(gap) +
+                " cycles after the previous one, below the " + std::to_string(least) + "-cycle spacing" +
+                (sp.last_waited ? " after a credit wait" : " of the slot"));
+        }
+      }
+      sp.last_waited = sp.no_credit[cls] && sp.wait_left[cls] > 0;
+      if (sp.wait_left[cls] > 0) --sp.wait_left[cls];
+      sp.started = true;
+      sp.last_start = cycle_;
+      if (egress_start_hook) egress_start_hook(p, cycle_);
+    }
+
+    // Credit of this cycle, as the next start sees it
+    for (int c = 0; c < 2; ++c) {
+      int base = load ? static_cast<int>((load_value_[p] >> (8 * c)) & 0xFFu) : s.credit[c];
+      sp.no_credit[c] = base <= 0;
+    }
   }
 }
 
@@ -2032,6 +2103,9 @@ void Env::final_checks() {
   if (opt.check_idle_credits) idle_check();
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
               credit_loads_timed);
+  std::printf("[%s] egress cell starts checked against the slot: %" PRIu64 ", %" PRIu64
+              " of them after a credit wait\n",
+              name_.c_str(), spacing_checks, spacing_waived);
   std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
               name_.c_str(), hold_checks, hold_zero_checks);
 #ifdef JX_TB_PORT_ONLY

@@ -516,6 +516,14 @@ class Env {
   // if none did
   std::array<int, 32> bad_word{};
 
+  // Egress cell starts checked against the slot, and those after a credit wait
+  uint64_t spacing_checks = 0;
+  uint64_t spacing_waived = 0;
+  // Called at the first cycle in which a cell presents its first beat
+  std::function<void(int port, uint64_t cycle)> egress_start_hook;
+  // Cells the switch model holds in the input buffer of a port, both classes
+  int model_stored(int port) const;
+
  private:
   void clk_rise();
   void clk_fall();
@@ -526,6 +534,7 @@ class Env {
   void egress_pre();
   void egress_hold(uint32_t valid);
   void egress_post();
+  void egress_spacing();
   void downstream_post();
   void credit_post();
   void frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser,
@@ -612,6 +621,16 @@ class Env {
     bool held_reported = false;      // mismatch of this idle run already reported
   };
   std::array<Sink, 32> sinks_;
+
+  // Cell starts of each egress port
+  struct Spacing {
+    bool started = false;
+    uint64_t last_start = 0;
+    bool last_waited = false;             // the last cell waited at its first beat for a credit
+    std::array<bool, 2> no_credit{};      // class had no usable credit in the previous cycle
+    std::array<int, 2> wait_left{};       // starts that may follow a credit wait since a short load
+  };
+  std::array<Spacing, 32> spacing_;
   bool hold_window_ = true;        // from the fall of rst_n until the core has left reset
   bool hold_window_reset_ = false;  // the core was seen in reset within that window
   uint32_t m_ready_ = 0;
