@@ -90,6 +90,12 @@ namespace tb {
 void test_group_swap(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_rate.cpp
+namespace tb {
+void test_line_rate(Env& env);
+void test_no_slot(Env& env);
+}  // namespace tb
+
 namespace {
 
 // ----------------------------------------------------------------------------
@@ -1085,6 +1091,8 @@ const TestEntry kTests[] = {
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
+    {"line_rate", tb::test_line_rate, 152},
+    {"no_slot", tb::test_no_slot, 153},
 };
 
 }  // namespace

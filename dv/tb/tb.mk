@@ -27,6 +27,7 @@ TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_SRCS      += dv/tb/jx_tb_test_sync.cpp
 TB_SRCS      += dv/tb/jx_tb_test_swap.cpp
+TB_SRCS      += dv/tb/jx_tb_test_rate.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -55,6 +56,7 @@ TB_TESTS     += ecc_copy_corr ecc_same_cycle
 TB_TESTS     += stress_backpressure
 TB_TESTS     += sync_pin_delay sync_lock_first sync_reset_high core_reset_hold
 TB_TESTS     += group_swap
+TB_TESTS     += line_rate no_slot
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
