@@ -369,7 +369,10 @@ module jx_cover_top (
     input wire                                    gt_write,
     input wire                                    gt_ack,
     input wire                                    gt_err,
-    input wire                                    gt_commit
+    input wire                                    gt_commit,
+    input wire [               `JX_NUM_PORTS-1:0] ing_evt_valid,
+    input wire [               `JX_NUM_PORTS-1:0] ing_evt_drop,
+    input wire [    `JX_NUM_PORTS*`JX_DROP_W-1:0] ing_evt_reason
 );
 
   logic rst_last_reg;
@@ -390,16 +393,34 @@ module jx_cover_top (
   cp_group_rewritten_queued :
   cover property (@(posedge clk) disable iff (rst) gt_commit && written_reg && ib_count != 0);
 
+  // Drop for want of an input-buffer slot
+  logic no_slot;
+
+  always_comb begin
+    no_slot = 1'b0;
+    for (int p = 0; p < `JX_NUM_PORTS; p++) begin
+      if (ing_evt_valid[p] && ing_evt_drop[p] &&
+          ing_evt_reason[p*`JX_DROP_W+:`JX_DROP_W] == `JX_DROP_NO_SLOT)
+        no_slot = 1'b1;
+    end
+  end
+
+  cp_no_slot_drop :
+  cover property (@(posedge clk) disable iff (rst) no_slot);
+
 endmodule
 
 bind jx_top jx_cover_top u_cover (
-    .clk         (clk),
-    .rst         (unit_rst_reg[RST_SLOT_TIMER]),
-    .ib_count    (ib_count),
-    .mb_occupancy(mb_occupancy),
-    .gt_req      (gt_req),
-    .gt_write    (gt_write),
-    .gt_ack      (gt_ack),
-    .gt_err      (gt_err),
-    .gt_commit   (gt_commit)
+    .clk           (clk),
+    .rst           (unit_rst_reg[RST_SLOT_TIMER]),
+    .ib_count      (ib_count),
+    .mb_occupancy  (mb_occupancy),
+    .gt_req        (gt_req),
+    .gt_write      (gt_write),
+    .gt_ack        (gt_ack),
+    .gt_err        (gt_err),
+    .gt_commit     (gt_commit),
+    .ing_evt_valid (ing_evt_valid),
+    .ing_evt_drop  (ing_evt_drop),
+    .ing_evt_reason(ing_evt_reason)
 );
