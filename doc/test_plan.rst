@@ -289,6 +289,17 @@ group_swap            One multicast cell per input per slot to one group, at the
                       ``pready``. No input goes back to the old fanout, and no cell
                       with its first beat after the enqueue of a cell with the new
                       fanout has the old one
+line_rate             Every input at one unicast cell per slot for 2,000 slots, input
+                      ``i`` to output ``(i + s) mod N`` with ``s`` stepped every 100
+                      slots, ``m_axis_tready`` at 1 and 255 credits: no cell waits
+                      at a driver behind the one of its slot, every output starts a
+                      cell exactly every 12 cycles after its first 8, and every cell
+                      is delivered with no drop and no XOFF
+no_slot               Input buffer 0 filled with 128 unicast cells at port and class
+                      limits of 255 while broadcast cells of the other inputs take
+                      every decision: the next cell dropped as NO_SLOT with
+                      ``CNT_DROP_ERR`` and interrupt bit 9, and the 128 held cells
+                      delivered once the broadcast cells stop
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -341,10 +352,10 @@ copy decision (queues, offsets, pointer, available buffers and total) with
 the selector model and of each copy and match with the switch model in every
 SC, the legality and maximality of each match against the output credits, the
 data, fanout and per-input order of every cell at every output, the
-downstream credit count and the held ``m_axis_tdata`` in every cycle, the
-XOFF edges, the counters read at the end of the test and an idle switch
-after the drain. The bound SVA
-checkers run in every test as well.
+downstream credit count, the spacing of egress cell starts and the held
+``m_axis_tdata`` in every cycle, the XOFF edges, the counters read at the
+end of the test and an idle switch after the drain. The bound SVA checkers
+run in every test as well.
 
 The features are listed in the following table.
 
@@ -357,6 +368,9 @@ Header check, class, destination  errors, unicast,          every header, length
                                                             against the switch model at its enqueue
 Port and class admission limits   errors                    port limit 0 and low-class limit 0 drop with ADMIT,
                                                             ``CNT_DROP_*`` and interrupt bit 9
+Full input buffer                 no_slot                   a cell arriving at 128 held cells dropped as NO_SLOT
+                                                            ahead of the admission limit, ``CNT_DROP_ERR``,
+                                                            interrupt bit 9, the held cells delivered
 XOFF within two slots             xoff, every test          both edges on every port, each within 24 cycles of the
                                                             count crossing its threshold
 Group table with SEC-DED          group_ecc                 corrected entry used, uncorrectable entry drops its
@@ -387,6 +401,10 @@ Egress priority and low share     low_share                 no low-class start b
                                                             weight 0, at least a quarter of the starts at 64
 Downstream credits                credit_exhaust, every     egress stops exactly at its credits, the count rule of
                                   test                      interface section 5.3 in every cycle
+Egress cell spacing               every test, line_rate     cell starts of a port at least 12 cycles apart, or 8
+                                                            after a cell that waited at its first beat for a
+                                                            credit after a short ``EG_CREDIT`` load (interface
+                                                            section 5.1), and exactly 12 at line rate
 AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` low in 30% of the cycles, ingress
                                                             gaps
 Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, the next slot 12 cycles
@@ -461,6 +479,9 @@ Maximal match                     every test                no requesting buffer
 Throughput at 0.95 load           tput_uniform,             offered load of the switch and of each output, no drop
                                   tput_two_ports            and no pruning, delivered within 1% of offered over
                                                             200,000 cycles
+Line rate                         line_rate                 one cell per slot on every input taken without
+                                                            backlog, one cell start per slot at every output,
+                                                            no drop, no XOFF
 Decision timing                   tput_uniform,             every SC 6 cycles long, one decision compared and one
                                   tput_two_ports            match checked per SC
 Fixed latency                     latency                   the same latency for all 200 cells, at most 48 cycles
@@ -609,6 +630,7 @@ cp_reset_in_flight          top          Core reset asserted with cells in the i
                                          middle buffers
 cp_group_rewritten_queued   top          Group table commit after a write, with cells       commit_lookups
                                          queued in the input buffers
+cp_no_slot_drop             top          A cell dropped as NO_SLOT                          no_slot
 ==========================  ===========  ================================================  ========================
 
 A broadcast cell reserves all 16 middle buffers, so no unicast cell can share
