@@ -857,7 +857,10 @@ void Env::egress_hold(uint32_t valid) {
 // The next cell may then start right after the last beat of that one. A cell
 // is taken to have waited when its class had no credit in the cycle before it
 // was presented and it is among the cells of its class pending at the port
-// at such a load, because a requested cell is one of them.
+// at such a load, because a requested cell is one of them. Every cell
+// requested before the load waits in the same way, so the cells that follow
+// a waiting one closely are let through as well, until a gap of a slot shows
+// that the requests made before the load have all started.
 void Env::egress_spacing() {
   if (!rst_n_ || mon_in_reset_) {
     spacing_.fill(Spacing{});
@@ -886,18 +889,20 @@ void Env::egress_spacing() {
     // Gap to the previous start
     const int cls = take_class_[p];
     if (cls >= 0) {
+      bool follows = false;
       if (sp.started) {
         const uint64_t gap = cycle_ - sp.last_start;
-        const uint64_t least = sp.last_waited ? kBeats : kSlot;
+        const uint64_t least = sp.backlog ? kBeats : kSlot;
         ++spacing_checks;
-        if (sp.last_waited) ++spacing_waived;
+        if (sp.backlog) ++spacing_waived;
         if (gap < least) {
           error("egress port " + std::to_string(p) + " started a cell " + std::to_string(gap) +
                 " cycles after the previous one, below the " + std::to_string(least) + "-cycle spacing" +
-                (sp.last_waited ? " after a credit wait" : " of the slot"));
+                (sp.backlog ? " after a credit wait" : " of the slot"));
         }
+        follows = sp.backlog && gap < static_cast<uint64_t>(kSlot) && sp.wait_left[0] + sp.wait_left[1] > 0;
       }
-      sp.last_waited = sp.no_credit[cls] && sp.wait_left[cls] > 0;
+      sp.backlog = follows || (sp.no_credit[cls] && sp.wait_left[cls] > 0);
       if (sp.wait_left[cls] > 0) --sp.wait_left[cls];
       sp.started = true;
       sp.last_start = cycle_;

@@ -626,7 +626,7 @@ class Env {
   struct Spacing {
     bool started = false;
     uint64_t last_start = 0;
-    bool last_waited = false;             // the last cell waited at its first beat for a credit
+    bool backlog = false;                 // the last cell waited for a credit, or followed one closely
     std::array<bool, 2> no_credit{};      // class had no usable credit in the previous cycle
     std::array<int, 2> wait_left{};       // starts that may follow a credit wait since a short load
   };
