@@ -401,10 +401,10 @@ Egress priority and low share     low_share                 no low-class start b
                                                             weight 0, at least a quarter of the starts at 64
 Downstream credits                credit_exhaust, every     egress stops exactly at its credits, the count rule of
                                   test                      interface section 5.3 in every cycle
-Egress cell spacing               every test, line_rate     cell starts of a port at least 12 cycles apart, or 8
-                                                            after a cell that waited at its first beat for a
-                                                            credit after a short ``EG_CREDIT`` load (interface
-                                                            section 5.1), and exactly 12 at line rate
+Egress cell spacing               every test, line_rate     cell starts of a port at least 12 cycles apart, and
+                                                            at least 8 only behind cells that waited at their
+                                                            first beat for a credit after a short ``EG_CREDIT``
+                                                            load (interface section 5.1), exactly 12 at line rate
 AXI4-Stream backpressure          random_mixed              ``m_axis_tready`` low in 30% of the cycles, ingress
                                                             gaps
 Slot-sync lock                    slot_sync, sync_lock,     lock with one stretched SC, the next slot 12 cycles
