@@ -852,15 +852,15 @@ void Env::egress_hold(uint32_t valid) {
 }
 
 // Cell starts at one egress port are a slot or more apart (interface 5.1),
-// except after a cell that waited at its first beat for a credit, which only
-// follows an EG_CREDIT load below the cells requested and not yet started.
-// The next cell may then start right after the last beat of that one. A cell
-// is taken to have waited when its class had no credit in the cycle before it
-// was presented and it is among the cells of its class pending at the port
-// at such a load, because a requested cell is one of them. Every cell
-// requested before the load waits in the same way, so the cells that follow
-// a waiting one closely are let through as well, until a gap of a slot shows
-// that the requests made before the load have all started.
+// unless the previous cell was held up by a credit wait at its first beat, by
+// m_axis_tready or by a stretch of the slot grid. The next cell may then start
+// right after the last beat of that one. A credit wait only follows an
+// EG_CREDIT load below the cells requested and not yet started, so a cell is
+// taken to have waited when its class had no credit in the cycle before it
+// was presented and it is among the cells of its class pending at the port at
+// such a load. A stretch is taken to hold up a cell that started within two
+// slots after it. The cells that follow a held-up one closely are let through
+// as well, until a gap of a slot shows that the port is back on its requests.
 void Env::egress_spacing() {
   if (!rst_n_ || mon_in_reset_) {
     spacing_.fill(Spacing{});
@@ -892,22 +892,28 @@ void Env::egress_spacing() {
       bool follows = false;
       if (sp.started) {
         const uint64_t gap = cycle_ - sp.last_start;
-        const uint64_t least = sp.backlog ? kBeats : kSlot;
+        const bool held_up = sp.backlog || sp.held;
+        const uint64_t least = held_up ? kBeats : kSlot;
         ++spacing_checks;
-        if (sp.backlog) ++spacing_waived;
+        if (held_up) ++spacing_waived;
         if (gap < least) {
           error("egress port " + std::to_string(p) + " started a cell " + std::to_string(gap) +
                 " cycles after the previous one, below the " + std::to_string(least) + "-cycle spacing" +
-                (sp.backlog ? " after a credit wait" : " of the slot"));
+                (held_up ? " after a held-up cell" : " of the slot"));
         }
-        follows = sp.backlog && gap < static_cast<uint64_t>(kSlot) && sp.wait_left[0] + sp.wait_left[1] > 0;
+        follows = held_up && gap < static_cast<uint64_t>(kSlot);
       }
-      sp.backlog = follows || (sp.no_credit[cls] && sp.wait_left[cls] > 0);
+      const bool after_stretch = stretched_ && cycle_ <= last_stretch_cycle_ + 2 * kSlot;
+      sp.backlog = follows || after_stretch || (sp.no_credit[cls] && sp.wait_left[cls] > 0);
+      sp.held = false;
       if (sp.wait_left[cls] > 0) --sp.wait_left[cls];
       sp.started = true;
       sp.last_start = cycle_;
       if (egress_start_hook) egress_start_hook(p, cycle_);
     }
+
+    // Beat held by the sink
+    if (((top_->m_axis_tvalid >> p) & 1u) && !((m_ready_ >> p) & 1u)) sp.held = true;
 
     // Credit of this cycle, as the next start sees it
     for (int c = 0; c < 2; ++c) {
@@ -1489,6 +1495,8 @@ void Env::on_sc(const ScRecord& rec) {
     if (period != kSc) {
       if (period > kSc) {
         ++sc_stretched;
+        stretched_ = true;
+        last_stretch_cycle_ = rec.cycle;
       } else {
         ++sc_bad_period;
         error("SC of " + std::to_string(period) + " cycles");
@@ -2109,7 +2117,7 @@ void Env::final_checks() {
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
               credit_loads_timed);
   std::printf("[%s] egress cell starts checked against the slot: %" PRIu64 ", %" PRIu64
-              " of them after a credit wait\n",
+              " of them after a held-up cell\n",
               name_.c_str(), spacing_checks, spacing_waived);
   std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
               name_.c_str(), hold_checks, hold_zero_checks);

@@ -626,11 +626,14 @@ class Env {
   struct Spacing {
     bool started = false;
     uint64_t last_start = 0;
-    bool backlog = false;                 // the last cell waited for a credit, or followed one closely
+    bool backlog = false;                 // the last cell was held up, or followed one closely
+    bool held = false;                    // a beat since the last start waited for m_axis_tready
     std::array<bool, 2> no_credit{};      // class had no usable credit in the previous cycle
     std::array<int, 2> wait_left{};       // starts that may follow a credit wait since a short load
   };
   std::array<Spacing, 32> spacing_;
+  uint64_t last_stretch_cycle_ = 0;  // SC boundary that ended the last stretch
+  bool stretched_ = false;
   bool hold_window_ = true;        // from the fall of rst_n until the core has left reset
   bool hold_window_reset_ = false;  // the core was seen in reset within that window
   uint32_t m_ready_ = 0;
