@@ -288,16 +288,22 @@ last beat sent, or 0 after a core reset until the first beat of a cell. ``tuser`
 found in any word of the cell in the output buffer. Such a cell is still sent
 in full. A port requests its cells from the output buffer at least 12 cycles
 apart, which is the line rate, and its cell starts are at least 12 cycles
-apart as well unless a cell waits at its first beat for a credit. That
-happens only after a load of ``EG_CREDIT`` below the number of cells
-requested and not yet started (section 5.3), and the next cell can then
-start right after the last beat of the waiting one.
+apart as well unless the previous cell was held up. A cell can wait at its
+first beat for a credit, which happens only after a load of ``EG_CREDIT``
+below the number of cells requested and not yet started (section 5.3),
+``m_axis_tready`` can hold its beats, or a stretch of the slot grid (section
+7.3) can delay its read from the output buffer. The next cell can then start
+right after the last beat of the one before, and so can the cells after it
+until the starts are back on the requests.
 
-At each output the cells of one (input, class) leave in the order in which
-they entered the switch, and every admitted cell leaves exactly once at every
-output of its pruned fanout, unless it is lost as listed in section 6.2. The
-order between different inputs, and between the two classes, is set by the
-scheduling below.
+At each output the cells of one (input, class) leave in the order of their
+copy decisions, and every admitted cell leaves exactly once at every output
+of its pruned fanout, unless it is lost as listed in section 6.2. Cells of one
+(input, class) with the same FCN leave in the order in which they entered the
+switch, so the unicast cells of one (input, output, class) keep their order.
+A cell of larger FCN can be decided before an earlier cell of smaller FCN.
+The order between different inputs, and between the two classes, is set by
+the scheduling below.
 
 5.2 Class scheduling
 --------------------
@@ -305,10 +311,10 @@ scheduling below.
 The high class has strict priority over the low class, except that the low
 class goes first while its token count is at least 256 and it has a cell
 ready. The token count gains ``EG_WEIGHT`` in the first cycle of every slot
-of the slot grid (section 7), is capped at 512, and
-loses 256 (not below 0) whenever a low-class cell starts. With a weight ``w``
-the low class gets at least ``w/256`` of the cell starts while it has cells
-and credits. A weight of 0 gives strict priority.
+of the slot grid (section 7), is capped at 512, and loses 256 (not below 0)
+whenever a low-class cell is requested from the output buffer. With a weight
+``w`` the low class gets at least ``w/256`` of the cell starts while it has
+cells and credits. A weight of 0 gives strict priority.
 
 5.3 Downstream credits
 ----------------------
@@ -385,14 +391,24 @@ input-buffer data at the copy read  ``CNT_LOSS``, bit 3   every copy of the cell
 input-buffer descriptor             bit 1                 the cell is lost at its dequeue and no copy is sent,
                                                           its copies leave the counts of section 4.4
 middle-buffer data at the read      ``CNT_LOSS``, bit 3   the copy is killed and never sent
-middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped after
-                                                          the loss timeout
+middle-buffer descriptor            ``CNT_LOSS``, bit 4   the copy is lost, and its sequence number is skipped by the
+                                                          loss timer
 copy behind a skipped number        bit 5                 the copy is discarded
 output-buffer data                  ECC counters          the cell is sent with ``tuser`` set
 ==================================  ====================  ===========================================================
 
 Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
-section 4.3. An uncorrectable link-array or free-list entry, or a descriptor
+section 4.3.
+
+An output learns which (input, class) pair lost a copy, but not its number.
+The loss timer of that pair counts the cycles in which the pair holds copies
+back for a missing number and no copy of its class can move to that output.
+Other cycles hold the count, and every step of the pair's expected number
+clears it. The missing number is skipped once the count has reached
+``LOSS_TIMEOUT`` and the class has been unable to move for the last
+8 x ``NUM_PORTS`` cycles in a row. Traffic of the same class from other inputs
+to that output therefore delays the skip by the cycles in which it moves, and
+never restarts it. An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
 buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
 needs a core reset. After a fatal input-buffer descriptor the counts of
@@ -851,7 +867,8 @@ ECC events of several sources in one cycle                  each counter adds on
                                                             ``ECC_LOG`` keeps the event chosen by the rule of section 9.3
 slot-sync edge during a stretch or while one is pending     ignored
 cells of several inputs for one output                      the order between inputs and between classes is free,
-                                                            the order within one (input, class) is kept
+                                                            the order within one (input, class) is that of the
+                                                            copy decisions (section 5.1)
 ==========================================================  =========================================================
 
 

@@ -300,6 +300,44 @@ no_slot               Input buffer 0 filled with 128 unicast cells at port and c
                       every decision: the next cell dropped as NO_SLOT with
                       ``CNT_DROP_ERR`` and interrupt bit 9, and the 128 held cells
                       delivered once the broadcast cells stop
+reg_map               Every register and sampled group-table entry at its reset value
+                      after a power-on reset, a core reset alone and an APB reset
+                      after it, and unchanged by an APB reset after writes, traffic
+                      and a corrected group-table error. Every unmapped class of
+                      interface section 8.2 (0x044 to 0x0FC, unaligned addresses,
+                      offsets 0x18 and 0x1C of a port block, the blocks from
+                      ``NUM_PORTS`` up to 0x3FFC, 0xC000 and above) and writes of
+                      read-only registers and of the active window fail with
+                      ``pslverr`` and ``prdata`` 0 and change no register, as do a
+                      shadow write and a commit while the group table initializes
+                      after the core reset. Write-only and pulse fields read 0, and
+                      every RW register reads back its field bits alone
+class_map             ``PORT_CFG.class_map`` 0xA5 on the odd ports under random
+                      unicast and multicast of every priority with ``tready`` stalls
+                      and two credits per class, so the class of every enqueue,
+                      credit and counter follows the map of its ingress port, then
+                      the reset map back after a core reset
+class_limit           High-class broadcast cells at every other port keep the cells
+                      of one port in its input buffer: with class limits of 4 and 2
+                      the first four high and the first two low cells are admitted
+                      and the later ones dropped as ADMIT, then a port limit of 3,
+                      with every verdict also against the switch model
+w1c_event             A clear of ``INT_STATUS`` bit 9 taking effect 2 cycles before to
+                      2 cycles after the cycle in which a header drop sets the bit,
+                      timed from the execute cycle of interface section 8.1 and the
+                      lag of section 9.7: the bit stays 1 up to the set cycle and
+                      reads 0 after it
+ecc_sources           Backdoor flips in one word of the copies of a broadcast cell in
+                      two middle buffers, read in one cycle: one corrected and one
+                      uncorrectable (either order of the ids), two corrected and two
+                      uncorrectable. Each error counts one, and ``ECC_LOG`` keeps the
+                      uncorrectable error and then the lower id. The test fails when
+                      the two reads miss one cycle
+sync_pending          With automatic realignment at a count of 1, a second
+                      slot-sync edge detected while a lock stretch is pending, during
+                      a lock stretch and while a realignment stretch is pending: one
+                      stretch of ``p`` cycles, the next slot 12 cycles after the first
+                      detection and no count for the second edge
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -310,8 +348,9 @@ the write, through the ``mem`` array that ``dv/tb/jx_tb_backdoor.vlt`` makes
 public. The two ECC tests above use the same backdoor on the ``jx_tp_ram``
 list arrays, where it also flips a stored entry at once and logs reads and
 writes, and read the free-list offer and returned counts of the input buffers
-and the delivery ports of the middle buffers. A build with the RAM macros or
-the netlist has no such arrays, so these four tests fail there.
+and the delivery ports of the middle buffers. ecc_sources uses it on the cell
+words of two middle buffers. A build with the RAM macros or the netlist has no
+such arrays, so these five tests fail there.
 
 1.2 Unit tests
 --------------
@@ -336,8 +375,10 @@ resequencer            output-test       In-order traffic, a chain of 30 held ce
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
-                                         port-level bounds of the switch model, and the
-                                         worked example decision for decision
+                                         port-level bounds of the switch model, the
+                                         worked example decision for decision, and the
+                                         addresses, fields and reset values of
+                                         ``sw/jx_regs.h`` against the testbench map
 =====================  ================  ====================================================
 
 
@@ -363,7 +404,7 @@ The features are listed in the following table.
 Requirement                       Top-level test            What it checks
 ================================  ========================  ======================================================
 Header check, class, destination  errors, unicast,          every header, length, ``tuser`` and disabled-port
-                                  multicast                 fault dropped with its reason and counter, and the
+                                  multicast, class_map      fault dropped with its reason and counter, and the
                                                             class, FCN and pruned fanout of every admitted cell
                                                             against the switch model at its enqueue
 Port and class admission limits   errors                    port limit 0 and low-class limit 0 drop with ADMIT,
@@ -371,6 +412,13 @@ Port and class admission limits   errors                    port limit 0 and low
 Full input buffer                 no_slot                   a cell arriving at 128 held cells dropped as NO_SLOT
                                                             ahead of the admission limit, ``CNT_DROP_ERR``,
                                                             interrupt bit 9, the held cells delivered
+                                                            against the switch model at its enqueue, with the
+                                                            class map of each ingress port
+Port and class admission limits   errors, class_limit       port limit 0 and low-class limit 0 drop with ADMIT,
+                                                            ``CNT_DROP_*`` and interrupt bit 9, class limits of
+                                                            4 and 2 and a port limit of 3 reached exactly
+Register map                      reg_map, every test       reset values after each reset, field bits, failing
+                                                            accesses of interface section 8.2, write-only reads
 XOFF within two slots             xoff, every test          both edges on every port, each within 24 cycles of the
                                                             count crossing its threshold
 Group table with SEC-DED          group_ecc                 corrected entry used, uncorrectable entry drops its
@@ -521,6 +569,13 @@ No transfer in reset              reset_ports, irq_pin      no ``s_axis_tready``
                                                             initialization, no ``pready`` in APB reset
 Access right after a reset        core_reset, apb_reset     the first access after each reset window completes
                                                             normally
+W1C clear and its event at once   w1c_event                 the event wins when the clear takes effect in the
+                                                            cycle that sets the bit
+ECC events of several sources     ecc_sources               one count per error and the ``ECC_LOG`` priority of
+                                                            interface section 9.3 for two middle buffers in one
+                                                            cycle
+Slot-sync edge near a stretch     sync_pending              edges detected while a lock or realignment stretch is
+                                                            pending or running are ignored
 Slot sync high at a core reset    sync_reset_high           no misaligned event after the reset for a pin that
                                                             rose before it ended and is still high
 Beat held across a core reset     core_reset_hold           the held beat starts a new cell after the reset, the
@@ -533,6 +588,56 @@ Egress data held while idle       every test                ``m_axis_tdata`` at 
                                                             core reset, for which the interface gives no value
 Random initial state              every test                ``+verilator+rand+reset+2`` with a fixed seed
 ================================  ========================  ======================================================
+
+1.4 Limits of the tests
+-----------------------
+
+The limits of some top-level tests, in what they check or in the seeds on
+which they have passed, are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Limit
+   * - tput_uniform, tput_two_ports
+     - Arrivals, FCNs and fanouts are dealt from shuffled decks, so the
+       offered load is exact over the run, but it still varies over windows
+       of a few hundred slots. For Uniform at 16 ports it ranges from about 0.88
+       to 1.035 over 300 slots, as computed from a copy of the deck scheme
+       outside the testbench.
+   * - group_swap
+     - The bounds of interface section 10 are checked on each side of the
+       swap, and each port is checked to switch once. The exact SC of the
+       swap is not checked, because the pins do not show it.
+   * - sync_pin_delay
+     - The outcomes rely on the detection 3 cycles after the rise of
+       ``slot_sync``, which an ideal simulation gives. A late synchronizer
+       that detects in the fourth cycle cannot be shown.
+   * - ecc_copy_corr
+     - After the input-buffer case the switch model cannot follow the lost
+       cell, so later traffic there is checked by the scoreboard, the
+       counters and the selector model only, as in ib_desc_loss.
+   * - ib_ring_laps
+     - An input buffer stays near full only for a while. A unicast cell is
+       held back only in an SC whose copy capacity other inputs take up,
+       which puts one copy on every output, twice the egress line rate, and
+       the output buffers and the congestion budget take up the excess until
+       copies are pruned. The test therefore holds its buffers just below
+       the port limit of 120 in rounds that end at the first pruned copy.
+       With seed 146 its buffers held 112 cells or more in 12% of the SCs at
+       4 ports (3.9 of 41 ring laps) and in 13% to 14% at 16 ports (0.6 to
+       0.9 of about 9 laps).
+   * - desc_reserve
+     - Passes at 16 ports with its own seed and seeds 1 to 20, and at 4
+       ports with its own seed and seeds 1 to 100 (R2-2). Another seed is
+       given as ``+seed=N``, because ``TB_SEED`` sets only the simulator
+       seed. In 20 of the 101 runs at 4 ports one sweep near the end still
+       went to every output, because no input was free to send the leading
+       cell, and its copy for the output could take the last shared slot.
+       Where it does, the test fails and names the high-class copies held in
+       the shared slots.
 
 
 2. Coverage
@@ -674,8 +779,9 @@ checks in the last ``make coverage`` (commit bec83db).
 ----------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal/sby``, two at a time
-by default and three in CI (``FORMAL_JOBS``), each with a limit of 600 s. A
-proof passes only when SymbiYosys reports PASS. A counterexample, an error, an
+by default and three in CI (``FORMAL_JOBS``), each with a limit of 1,200 s
+(``FORMAL_TIMEOUT``). The limit was 600 s until the input and middle buffer
+proofs took close to 10 minutes beside the other CI targets. A proof passes only when SymbiYosys reports PASS. A counterexample, an error, an
 unknown result or the time limit fails it. Each unit is placed in a wrapper
 (``*_fv.sv``) that resets it in the first cycle, drives ``sc_start`` and
 ``sc_phase`` from a phase walk that may stretch an SC by idle cycles
@@ -699,7 +805,10 @@ to 4 (``JX_NUM_PORTS``), which gives 8 queues in the middle and input buffers
 and 8 (input, class) pairs at the output. This is the smallest configuration
 that the RTL builds. With 128 cells a bounded run from reset never reuses a
 middle-buffer cell from the free ring, which first happens after 128
-allocations.
+allocations. The bounded runs move only a few cells or tags and reuse no cell
+from any free ring. The output buffer hands out its first 128 slots from a
+counter, so its free ring is checked only in simulation, by the bound
+checkers of section 3.4.
 
 The input buffer fills its free ring after reset with a sweep of 64 cycles,
 which is longer than a bounded run can afford. ``jx_ibm`` therefore starts in
@@ -726,7 +835,8 @@ bitwuzla. The second ran that form with 32 cells, from a copy of
 ``rtl/jx_defs.vh`` with ``JX_CELLS`` lowered, and had not finished after 6
 minutes with yices, 10 minutes with bitwuzla or 13 minutes with ``abc pdr``,
 which had proved 1 of its assertions by then. So the proofs in ``make
-formal`` are bounded. Their depths were then raised at a cost of 25 to 81 s
+formal`` are bounded, and cell ownership and resequencer order are not proved
+beyond the depths of section 3.2. Their depths were then raised at a cost of 25 to 81 s
 of processor time each: the middle buffer from 15 to 18, the input buffer
 from 8 to 9 and the resequencer from 17 to 18.
 
@@ -906,6 +1016,8 @@ the middle buffer took its word-out phase from a register. Rows m33, m34
 and m35 were drawn in their places, one row at a time with
 ``draw.py draw --count 1`` and its default seed, so each went to the
 control class that the table then had fewer of. All three are killed.
+Row m02, the waived row on the receive register of the output buffer, left
+the table when its line was gone, and row m36 was drawn in its place.
 Row m36 was waived, because ``random_mixed``, ``errors`` and
 ``multi_stall`` pass with it. It now names ``ib_ring_laps``, whose drops at
 the port limit and for faults free slots in the SCs in which the input

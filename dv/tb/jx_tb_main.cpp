@@ -94,6 +94,14 @@ void test_group_swap(Env& env);
 namespace tb {
 void test_line_rate(Env& env);
 void test_no_slot(Env& env);
+// Tests of jx_tb_test_regs.cpp, jx_tb_test_ecc.cpp and jx_tb_test_sync.cpp
+namespace tb {
+void test_reg_map(Env& env);
+void test_class_map(Env& env);
+void test_class_limit(Env& env);
+void test_w1c_event(Env& env);
+void test_ecc_sources(Env& env);
+void test_sync_pending(Env& env);
 }  // namespace tb
 
 namespace {
@@ -1091,8 +1099,14 @@ const TestEntry kTests[] = {
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
-    {"line_rate", tb::test_line_rate, 152},
-    {"no_slot", tb::test_no_slot, 153},
+    {"line_rate", tb::test_line_rate, 158},
+    {"no_slot", tb::test_no_slot, 159},
+    {"reg_map", tb::test_reg_map, 152},
+    {"class_map", tb::test_class_map, 153},
+    {"class_limit", tb::test_class_limit, 154},
+    {"w1c_event", tb::test_w1c_event, 155},
+    {"ecc_sources", tb::test_ecc_sources, 156},
+    {"sync_pending", tb::test_sync_pending, 157},
 };
 
 }  // namespace
