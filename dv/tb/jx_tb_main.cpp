@@ -94,6 +94,8 @@ void test_group_swap(Env& env);
 namespace tb {
 void test_line_rate(Env& env);
 void test_no_slot(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_regs.cpp, jx_tb_test_ecc.cpp and jx_tb_test_sync.cpp
 namespace tb {
 void test_reg_map(Env& env);
