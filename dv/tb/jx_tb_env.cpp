@@ -901,7 +901,8 @@ void Env::egress_spacing() {
       bool follows = false;
       if (sp.started) {
         const uint64_t gap = cycle_ - sp.last_start;
-        const bool held_up = sp.backlog || sp.held;
+        const bool prev_held = sp.held;
+        const bool held_up = sp.backlog || prev_held;
         const uint64_t least = held_up ? kBeats : kSlot;
         ++spacing_checks;
         if (held_up) ++spacing_waived;
@@ -910,7 +911,7 @@ void Env::egress_spacing() {
                 " cycles after the previous one, below the " + std::to_string(least) + "-cycle spacing" +
                 (held_up ? " after a held-up cell" : " of the slot"));
         }
-        follows = held_up && gap < static_cast<uint64_t>(kSlot);
+        follows = held_up && (gap < static_cast<uint64_t>(kSlot) || prev_held);
       }
       const bool after_stretch = stretched_ && cycle_ <= last_stretch_cycle_ + 2 * kSlot;
       sp.backlog = follows || after_stretch || (sp.no_credit[cls] && sp.wait_left[cls] > 0);
