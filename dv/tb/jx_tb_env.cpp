@@ -87,6 +87,15 @@ bool Env::switch_model_linked() const {
 #endif
 }
 
+int Env::model_stored(int port) const {
+#ifdef JX_HAVE_SWITCH_MODEL
+  return sw_model_->stored(port, 0) + sw_model_->stored(port, 1);
+#else
+  (void)port;
+  return -1;
+#endif
+}
+
 bool Env::model_linked() const {
 #ifdef JX_HAVE_SEL_MODEL
   return true;
@@ -801,6 +810,7 @@ void Env::egress_pre() {
     take_class_[p] = cls;
     s.presented = true;
   }
+  egress_spacing();
   m_last_ = static_cast<uint32_t>(top_->m_axis_tlast);
   m_user_ = static_cast<uint32_t>(top_->m_axis_tuser);
   for (int p = 0; p < kPorts; ++p) {
@@ -853,6 +863,79 @@ void Env::egress_hold(uint32_t valid) {
     error("egress port " + std::to_string(p) + " changed m_axis_tdata word " + std::to_string(differs) +
           " to " + hex(top_->m_axis_tdata[p * kBeatWords + differs]) + " with m_axis_tvalid 0, expected " +
           hex(s.held[static_cast<size_t>(differs)]) + (s.held_reset ? " before the first cell after a core reset" : ""));
+  }
+}
+
+// Cell starts at one egress port are a slot or more apart (interface 5.1),
+// unless the previous cell was held up by a credit wait at its first beat, by
+// m_axis_tready or by a stretch of the slot grid. The next cell may then start
+// right after the last beat of that one. A credit wait only follows an
+// EG_CREDIT load below the cells requested and not yet started, so a cell is
+// taken to have waited when its class had no credit in the cycle before it
+// was presented and it is among the cells of its class pending at the port at
+// such a load. A stretch is taken to hold up a cell that started within two
+// slots after it. The cells that follow a held-up one closely are let through
+// as well, until a gap of a slot shows that the port is back on its requests.
+void Env::egress_spacing() {
+  if (!rst_n_ || mon_in_reset_) {
+    spacing_.fill(Spacing{});
+    return;
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    Spacing& sp = spacing_[p];
+    const Sink& s = sinks_[p];
+    const bool load = (load_now_ >> p) & 1u;
+
+    // Short load
+    if (load) {
+      std::array<int, 2> pending{};
+      for (const auto& entry : cells_) {
+        const Cell* cell = entry.second.get();
+        if (cell->state == CellState::kAdmitted && ((cell->pruned >> p) & 1u) && !((cell->delivered >> p) & 1u)) {
+          ++pending[static_cast<size_t>(cell->cls)];
+        }
+      }
+      for (int c = 0; c < 2; ++c) {
+        int value = static_cast<int>((load_value_[p] >> (8 * c)) & 0xFFu);
+        if (value < pending[c]) sp.wait_left[c] = std::max(sp.wait_left[c], pending[c]);
+      }
+    }
+
+    // Gap to the previous start
+    const int cls = take_class_[p];
+    if (cls >= 0) {
+      bool follows = false;
+      if (sp.started) {
+        const uint64_t gap = cycle_ - sp.last_start;
+        const bool prev_held = sp.held;
+        const bool held_up = sp.backlog || prev_held;
+        const uint64_t least = held_up ? kBeats : kSlot;
+        ++spacing_checks;
+        if (held_up) ++spacing_waived;
+        if (gap < least) {
+          error("egress port " + std::to_string(p) + " started a cell " + std::to_string(gap) +
+                " cycles after the previous one, below the " + std::to_string(least) + "-cycle spacing" +
+                (held_up ? " after a held-up cell" : " of the slot"));
+        }
+        follows = held_up && (gap < static_cast<uint64_t>(kSlot) || prev_held);
+      }
+      const bool after_stretch = stretched_ && cycle_ <= last_stretch_cycle_ + 2 * kSlot;
+      sp.backlog = follows || after_stretch || (sp.no_credit[cls] && sp.wait_left[cls] > 0);
+      sp.held = false;
+      if (sp.wait_left[cls] > 0) --sp.wait_left[cls];
+      sp.started = true;
+      sp.last_start = cycle_;
+      if (egress_start_hook) egress_start_hook(p, cycle_);
+    }
+
+    // Beat held by the sink
+    if (((top_->m_axis_tvalid >> p) & 1u) && !((m_ready_ >> p) & 1u)) sp.held = true;
+
+    // Credit of this cycle, as the next start sees it
+    for (int c = 0; c < 2; ++c) {
+      int base = load ? static_cast<int>((load_value_[p] >> (8 * c)) & 0xFFu) : s.credit[c];
+      sp.no_credit[c] = base <= 0;
+    }
   }
 }
 
@@ -1430,6 +1513,8 @@ void Env::on_sc(const ScRecord& rec) {
     if (period != kSc) {
       if (period > kSc) {
         ++sc_stretched;
+        stretched_ = true;
+        last_stretch_cycle_ = rec.cycle;
       } else {
         ++sc_bad_period;
         error("SC of " + std::to_string(period) + " cycles");
@@ -2057,6 +2142,9 @@ void Env::final_checks() {
   age_summary();
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),
               credit_loads_timed);
+  std::printf("[%s] egress cell starts checked against the slot: %" PRIu64 ", %" PRIu64
+              " of them after a held-up cell\n",
+              name_.c_str(), spacing_checks, spacing_waived);
   std::printf("[%s] m_axis_tdata held in %" PRIu64 " idle port cycles, %" PRIu64 " of them at 0 after a reset\n",
               name_.c_str(), hold_checks, hold_zero_checks);
 #ifdef JX_TB_PORT_ONLY

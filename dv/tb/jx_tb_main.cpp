@@ -95,6 +95,12 @@ namespace tb {
 void test_group_swap(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_rate.cpp
+namespace tb {
+void test_line_rate(Env& env);
+void test_no_slot(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_regs.cpp, jx_tb_test_ecc.cpp and jx_tb_test_sync.cpp
 namespace tb {
 void test_reg_map(Env& env);
@@ -1100,6 +1106,8 @@ const TestEntry kTests[] = {
     {"sync_reset_high", tb::test_sync_reset_high, 149},
     {"core_reset_hold", tb::test_core_reset_hold, 150},
     {"group_swap", tb::test_group_swap, 148},
+    {"line_rate", tb::test_line_rate, 158},
+    {"no_slot", tb::test_no_slot, 159},
     {"reg_map", tb::test_reg_map, 152},
     {"class_map", tb::test_class_map, 153},
     {"class_limit", tb::test_class_limit, 154},

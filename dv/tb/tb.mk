@@ -27,6 +27,7 @@ TB_SRCS      += dv/tb/jx_tb_test_ecc.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stress.cpp
 TB_SRCS      += dv/tb/jx_tb_test_sync.cpp
 TB_SRCS      += dv/tb/jx_tb_test_swap.cpp
+TB_SRCS      += dv/tb/jx_tb_test_rate.cpp
 TB_SRCS      += dv/tb/jx_tb_test_regs.cpp
 TB_SRCS      += dv/tb/jx_tb_age.cpp dv/tb/jx_tb_test_age.cpp
 TB_SRCS      += dv/tb/jx_tb_reserve.cpp
@@ -53,6 +54,7 @@ TB_TESTS     += ecc_copy_corr ecc_same_cycle
 TB_TESTS     += stress_backpressure
 TB_TESTS     += sync_pin_delay sync_lock_first sync_reset_high core_reset_hold
 TB_TESTS     += group_swap
+TB_TESTS     += line_rate no_slot
 TB_TESTS     += reg_map class_map class_limit w1c_event ecc_sources sync_pending
 TB_TESTS     += age_starve
 
