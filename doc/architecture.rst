@@ -1451,8 +1451,11 @@ register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the
 core domain. An access crosses as a four-phase request and acknowledge
 handshake with synchronized flags. The core side holds its reset state towards
 the APB side until the APB side has echoed it, so that even a short core
-reset is seen there and no request from before it is replayed. The
-response word and error flag are loaded with the rise of the acknowledge and
+reset is seen there and no request from before it is replayed. The APB side
+loads the request word with an enable that has no APB reset term and gates
+only the request flag with it, so a ``presetn`` that falls close to a ``pclk``
+edge can only decide whether the request goes out. The response word and
+error flag are loaded with the rise of the acknowledge and
 are not cleared by the core reset, so the APB side, which can still take a
 response in the cycles after the reset has cleared the acknowledge, always
 takes the one that the core produced. The bundled request and response words are

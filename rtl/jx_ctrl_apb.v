@@ -81,11 +81,16 @@ module jx_ctrl_apb (
   reg  [DATA_W-1:0] rdata_reg;
 
   wire              hs_idle;
+  wire              load;
   wire              launch;
   wire              response;
   wire              fail_now;
 
+  // The request word loads without prst, which rises asynchronously and
+  // could stop only some of its 49 flops. Only req_reg can then resolve
+  // either way, and the word that it carries is whole.
   assign hs_idle  = ~req_reg & ~ack_seen;
+  assign load     = psel & ~ready_reg & ~pending_reg & hs_idle & ~core_rst_seen;
   assign launch   = psel & ~prst & ~ready_reg & ~pending_reg & hs_idle & ~core_rst_seen;
   assign response = req_reg & ack_seen;
   assign fail_now = psel & ~ready_reg & core_rst_seen;
@@ -96,9 +101,9 @@ module jx_ctrl_apb (
     else if (response) req_reg <= 1'b0;
   end
 
-  // Request data is held from launch to the next launch
+  // Request word, held while the request is up
   always @(posedge pclk) begin
-    if (launch) begin
+    if (load) begin
       addr_reg  <= paddr;
       wdata_reg <= pwdata;
       write_reg <= pwrite;

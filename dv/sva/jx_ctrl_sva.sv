@@ -41,6 +41,9 @@ module jx_ctrl_sva (
 
     // Internal handshake
     input wire                     hs_req,
+    input wire [             15:0] hs_addr,
+    input wire [             31:0] hs_wdata,
+    input wire                     hs_write,
     input wire                     hs_ack,
     input wire [             31:0] hs_rdata,
     input wire                     hs_err,
@@ -122,6 +125,14 @@ module jx_ctrl_sva (
       hs_req
   ) |-> $past(
       ack_seen || core_rst_seen
+  ));
+
+  // Request word held while the request is up, through an APB reset too
+  a_req_word_held :
+  assert property (@(posedge pclk) hs_req && $past(
+      hs_req
+  ) |-> $stable(
+      {hs_addr, hs_wdata, hs_write}
   ));
 
   a_ack_rises_req :
@@ -276,6 +287,9 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .inj_ob_arm     (inj_ob_arm),
     .inj_pattern    (inj_pattern),
     .hs_req         (hs_req),
+    .hs_addr        (hs_addr),
+    .hs_wdata       (hs_wdata),
+    .hs_write       (hs_write),
     .hs_ack         (hs_ack),
     .hs_rdata       (hs_rdata),
     .hs_err         (hs_err),
