@@ -1449,13 +1449,16 @@ rules are those of interface section 7.
 The control unit has an APB side in the ``pclk`` domain (``jx_ctrl_apb``), a
 register file (``jx_ctrl_regs``) and an event block (``jx_ctrl_evt``) in the
 core domain. An access crosses as a four-phase request and acknowledge
-handshake with synchronized flags. The core side holds its reset state towards
-the APB side until the APB side has echoed it, so that even a short core
-reset is seen there and no request from before it is replayed. The APB side
-loads the request word with an enable that has no APB reset term and gates
-only the request flag with it, so a ``presetn`` that falls close to a ``pclk``
-edge can only decide whether the request goes out. The response word and
-error flag are loaded with the rise of the acknowledge and
+handshake with synchronized flags. The core reset crosses as a four-phase
+handshake of its own. The core side raises its reset level only once the echo
+of the previous reset has fallen, lowers it once the echo of this reset has
+risen, and holds its reset state until then. Even a short core reset is
+therefore seen by the APB side, and the core never leaves a reset on the echo
+of an earlier one, which would let it take a request launched between the
+two. The APB side loads the request word with an enable that has no APB reset
+term and gates only the request flag with it, so a ``presetn`` that falls
+close to a ``pclk`` edge can only decide whether the request goes out. The
+response word and error flag are loaded with the rise of the acknowledge and
 are not cleared by the core reset, so the APB side, which can still take a
 response in the cycles after the reset has cleared the acknowledge, always
 takes the one that the core produced. The bundled request and response words are

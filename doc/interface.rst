@@ -913,8 +913,10 @@ to their reset values. After the reset the following holds.
 - Sequence numbers restart at 0 on every (input, output, class).
 
 The APB side follows the core reset through a two-flop synchronizer and a
-handshake that holds the core in its reset state until the APB side has seen
-it. The edges that bound the failing window are given in the table below.
+four-phase handshake that holds the core in its reset state until the APB side
+has seen it. The reset level sent to the APB side rises only after the echo of
+the previous core reset has fallen, so every core reset is seen there on its
+own. The edges that bound the failing window are given in the table below.
 Edges are rising edges, and each is counted strictly after the event before
 it.
 
@@ -922,7 +924,9 @@ it.
 Edge    Definition
 ======  ===============================================================================
 ``A``   second ``clk`` edge at which ``rst_n`` is 0
-``F``   third ``pclk`` edge after ``A``
+``R``   third ``clk`` edge after the third ``pclk`` edge after ``E`` of the previous
+        core reset
+``F``   third ``pclk`` edge after ``A``, or after ``R`` when ``R`` comes later
 ``E``   seventh ``clk`` edge at which ``rst_n`` is 1 again
 ``L``   second ``pclk`` edge after ``E``
 ======  ===============================================================================
@@ -939,9 +943,15 @@ after ``L`` is launched normally, with the wait states of section 8.1, and
 fails only for a reason of section 8.2. While the group table initializes,
 that reason can be a shadow write or a commit.
 
-``E`` holds when ``rst_n`` stays 0 for at least 4 ``pclk`` cycles. After a
-shorter pulse the core leaves its reset state 3 ``clk`` cycles after the APB
-side has seen the pulse, so ``E`` can come later. ``E`` lies 6 to 7 ``clk``
+``R`` comes after ``A`` only when ``rst_n`` falls again within about 3
+``pclk`` plus 1 ``clk`` cycles of ``E`` of the previous reset. The APB side
+then sees the end of the previous reset before the new one, and an access
+launched in between waits and fails at ``F``.
+
+``E`` holds when ``rst_n`` stays 0 for at least 4 ``pclk`` cycles after
+``A``, and after ``R`` when ``R`` comes later. After a shorter pulse the core
+leaves its reset state 3 ``clk`` cycles after the APB side has seen the pulse,
+so ``E`` can come later. ``E`` lies 6 to 7 ``clk``
 cycles after the release, and the first edge after ``L`` lies 2 to 3
 ``pclk`` cycles after ``E``. The time from the release of ``rst_n`` to the
 first ``pclk`` edge at which a setup cycle can end with a working access is
@@ -959,7 +969,8 @@ pclk period  time after release
 In a simulation with ideal clocks the rule is exact. In silicon a
 synchronizer that samples an edge within its settling time can resolve one
 cycle late, so an access whose setup cycle ends at the ``pclk`` edge after
-``L`` can still fail, and ``A`` and ``E`` can move by one ``clk`` cycle.
+``L`` can still fail, ``A`` and ``E`` can move by one ``clk`` cycle, and
+``R`` can move by one cycle of either clock.
 
 12.2 APB reset alone
 --------------------

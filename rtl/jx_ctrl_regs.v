@@ -82,6 +82,7 @@ module jx_ctrl_regs (
   localparam integer CNT_W = 32;
   localparam integer CAUSES = 10;
   localparam integer COMMIT_WAIT_W = 6;
+  localparam integer RESET_TAIL = 2;
 
   // Identification
   localparam [DATA_W-1:0] ID_VALUE = 32'h4A58_0100 + P;
@@ -217,24 +218,49 @@ module jx_ctrl_regs (
       .sync_out(req_seen)
   );
 
-  // Reset state held until the APB side has seen it with its request down,
-  // so that a request from before the reset is never carried out after it.
-  wire echo_seen;
-  reg  in_reset_reg;
+  // ==========================================================================
+  // Reset handshake
+  // ==========================================================================
+  // The reset state is held until the APB side has seen the reset with its
+  // request down. The level sent there rises only after the echo of the
+  // reset before has fallen, so that the core never leaves a reset on the
+  // echo of an earlier one and takes a request launched in between.
+  wire                  echo_seen;
+  wire                  echo_done;
+  reg                   level_reg;
+  reg                   in_reset_reg;
+  reg  [RESET_TAIL-1:0] reset_tail_reg;
 
+  // No reset, so that the echo of a reset before is seen during rst
   jx_sync_bit #(
       .STAGES   (2),
       .RESET_VAL(1'b0)
   ) u_echo_sync (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (1'b0),
       .async_in(hs_reset_seen),
       .sync_out(echo_seen)
   );
 
+  // The reset state outlasts rst by two cycles, so that a long reset still
+  // ends at the seventh clk edge at which rst_n is 1.
+  always @(posedge clk) begin
+    if (rst) reset_tail_reg <= {RESET_TAIL{1'b1}};
+    else reset_tail_reg <= {reset_tail_reg[RESET_TAIL-2:0], 1'b0};
+  end
+
+  assign echo_done = level_reg && echo_seen && !rst && (reset_tail_reg == {RESET_TAIL{1'b0}});
+
   always @(posedge clk) begin
     if (rst) in_reset_reg <= 1'b1;
-    else if (echo_seen) in_reset_reg <= 1'b0;
+    else if (echo_done) in_reset_reg <= 1'b0;
+  end
+
+  // Follows the handshake alone and needs no reset value, because from
+  // either start value it reaches the level that the echo asks for.
+  always @(posedge clk) begin
+    if (echo_done) level_reg <= 1'b0;
+    else if ((rst || in_reset_reg) && !echo_seen) level_reg <= 1'b1;
   end
 
   // ==========================================================================
@@ -766,7 +792,7 @@ module jx_ctrl_regs (
   assign hs_ack              = ack_reg;
   assign hs_rdata            = rsp_rdata_reg;
   assign hs_err              = rsp_err_reg;
-  assign hs_core_reset       = in_reset_reg;
+  assign hs_core_reset       = level_reg;
   assign irq                 = irq_reg;
 
   assign cfg_port_enable     = port_enable_reg;

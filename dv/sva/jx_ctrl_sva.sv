@@ -52,6 +52,8 @@ module jx_ctrl_sva (
     input wire                     req_seen,
     input wire                     core_start,
     input wire                     core_in_reset,
+    input wire                     reset_level,
+    input wire                     echo_seen,
     input wire                     do_write,
     input wire [`JX_NUM_PORTS-1:0] port_sel,
     input wire [             15:0] offset_sel,
@@ -160,6 +162,19 @@ module jx_ctrl_sva (
 
   a_apb_sees_reset :
   assert property (@(posedge clk) rst |=> core_in_reset);
+
+  // Four-phase reset handshake, one per core reset
+  a_level_rises_echo_low :
+  assert property (@(posedge clk) $rose(reset_level) |-> $past(!echo_seen));
+
+  a_level_falls_echo_high :
+  assert property (@(posedge clk) $fell(reset_level) |-> $past(echo_seen && !rst));
+
+  a_level_in_reset :
+  assert property (@(posedge clk) reset_level |-> core_in_reset);
+
+  a_reset_ends_with_level :
+  assert property (@(posedge clk) $fell(core_in_reset) |-> $fell(reset_level));
 
   // ==========================================================================
   // Group table access
@@ -298,6 +313,8 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .req_seen       (u_regs.req_seen),
     .core_start     (u_regs.start),
     .core_in_reset  (u_regs.in_reset_reg),
+    .reset_level    (u_regs.level_reg),
+    .echo_seen      (u_regs.echo_seen),
     .do_write       (u_regs.do_write),
     .port_sel       (u_regs.port_sel_reg),
     .offset_sel     (u_regs.offset_sel_reg),

@@ -32,6 +32,14 @@ void align_pclk(Env& env) {
 // sections 8.1, 8.2 and 12.1 allow exactly two outcomes for each access: the
 // read returns ID without error, or it fails with PSLVERR and PRDATA 0, and
 // the write fails with PSLVERR.
+//
+// Then two core resets follow each other closely. After a long first reset,
+// a second pulse of a few clk cycles starts shortly after edge E of the
+// first, and a write of LOSS_TIMEOUT starts near the point where the APB
+// side sees the end of the first reset. A write that fails changes nothing
+// (section 8.2), so LOSS_TIMEOUT must then read its reset value. A write
+// that completes without error has landed either before A of the second
+// reset, which then cleared it, or after that reset.
 void test_core_reset_response(Env& env) {
   env.power_on_reset();
   env.configure();
@@ -79,6 +87,85 @@ void test_core_reset_response(Env& env) {
   std::printf("  reads: %d returned ID, %d failed, %d wrong; writes of ID: %d failed, %d accepted\n", read_ok,
               read_failed, read_wrong, write_failed, write_accepted);
   env.expect(read_ok > 0 && read_failed > 0, "the sweep did not reach both outcomes of the read");
+
+  // Back-to-back core resets
+  constexpr uint32_t kLossReset = 4096;
+  constexpr uint32_t kLossWritten = 0x1234;
+  constexpr uint64_t kEdgeE = 7;  // edge E of a long reset, in clk edges after the release
+  constexpr int kGapMax = 12;
+  constexpr int kWidthMin = 2;
+  constexpr int kWidthMax = 8;
+  constexpr int kStartMax = 4;
+  int pair_failed = 0;
+  int pair_failed_waited = 0;
+  int pair_kept = 0;
+  int pair_cleared = 0;
+  for (int gap = 0; gap <= kGapMax; ++gap) {
+    for (int width = kWidthMin; width <= kWidthMax; ++width) {
+      for (int start = 0; start <= kStartMax; ++start) {
+        env.core_reset_assert();
+        env.run(40);
+        align_pclk(env);
+        const uint64_t release = env.cycle();
+        const uint64_t pclk_base = env.pcycle();
+        env.core_reset_release();
+
+        bool fell = false;
+        bool rose = false;
+        bool started = false;
+        uint64_t fall = 0;
+        while (!rose || !started) {
+          if (!fell && env.cycle() >= release + kEdgeE + static_cast<uint64_t>(gap)) {
+            env.core_reset_assert();
+            fell = true;
+            fall = env.cycle();
+          }
+          if (fell && !rose && env.cycle() >= fall + static_cast<uint64_t>(width)) {
+            env.core_reset_release();
+            rose = true;
+          }
+          if (!started && env.pcycle() >= pclk_base + static_cast<uint64_t>(start)) {
+            env.apb_start(true, kRegLossTimeout, kLossWritten);
+            started = true;
+          }
+          env.step_edge();
+        }
+        env.apb_wait(400, "write of LOSS_TIMEOUT across two close core resets");
+        const bool err = env.apb_last_err();
+        const int cycles = env.apb_last_cycles();
+
+        env.run(300);
+        bool read_err = false;
+        const uint32_t value = env.apb_read(kRegLossTimeout, &read_err) & 0xFFFFu;
+        const std::string when = "second reset of " + std::to_string(width) + " clk cycles " +
+                                 std::to_string(gap) + " clk cycles after E, write started " +
+                                 std::to_string(start) + " pclk edges after the release";
+        if (read_err) {
+          env.error("read of LOSS_TIMEOUT failed after a " + when);
+        } else if (err) {
+          ++pair_failed;
+          if (cycles > 1) ++pair_failed_waited;
+          if (value != kLossReset) {
+            env.error("write of LOSS_TIMEOUT failed but took effect, reading " + hex(value) + ", with a " + when);
+          }
+        } else if (value == kLossWritten) {
+          ++pair_kept;
+        } else if (value == kLossReset) {
+          ++pair_cleared;
+        } else {
+          env.error("LOSS_TIMEOUT reads " + hex(value) + " after a " + when);
+        }
+      }
+    }
+  }
+  std::printf("  close resets: writes %d failed (%d after wait states), %d kept, %d cleared by the second reset\n",
+              pair_failed, pair_failed_waited, pair_kept, pair_cleared);
+  env.expect(pair_failed_waited > 0, "no write was launched between the two resets");
+
+  env.core_reset_assert();
+  env.run(40);
+  env.core_reset_release();
+  env.run(200);
 
   env.configure();
   env.expect(env.apb_read(kRegId) == id, "ID does not read back after the sweep");
