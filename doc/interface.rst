@@ -521,8 +521,8 @@ nothing. ``pslverr`` is returned in the cases below.
 - A write to a read-only register or to the active group-table window.
 - A write of ``ECC_INJECT`` with an unknown target, or an array that the
   target does not have.
-- A write of ``GT_COMMIT`` while the commit is busy (``STATUS[1]``) or the
-  table is initializing (``STATUS[2]``).
+- A write of 1 to ``GT_COMMIT`` while the commit is busy (``STATUS[1]``) or
+  the table is initializing (``STATUS[2]``).
 - A shadow group-table write while the commit copy or the initialization runs.
 
 Reads of write-only registers and of ``SLOT_CTRL.lock_req`` return 0 without
