@@ -144,10 +144,10 @@ module jx_ctrl (
   // ==========================================================================
   // Core domain
   // ==========================================================================
-  wire [`JX_NUM_PORTS*8*32-1:0] cnt_port;
-  wire [              5*32-1:0] cnt_global;
-  wire [                  31:0] ecc_log;
-  wire [                   9:0] int_cause;
+  wire [`JX_NUM_PORTS*`JX_PORT_CNTS*`JX_CNT_W-1:0] cnt_port;
+  wire [            `JX_GLOBAL_CNTS*`JX_CNT_W-1:0] cnt_global;
+  wire [                                     31:0] ecc_log;
+  wire [                                      9:0] int_cause;
 
   jx_ctrl_regs u_regs (
       .clk                (clk),

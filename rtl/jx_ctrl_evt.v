@@ -41,15 +41,16 @@ module jx_ctrl_evt (
     input wire sel_evt_hold,
 
     // Counter values and log
-    output wire [`JX_NUM_PORTS*8*32-1:0] cnt_port,
-    output wire [              5*32-1:0] cnt_global,
-    output wire [                  31:0] ecc_log,
-    output wire [                   9:0] int_cause
+    output wire [`JX_NUM_PORTS*`JX_PORT_CNTS*`JX_CNT_W-1:0] cnt_port,
+    output wire [            `JX_GLOBAL_CNTS*`JX_CNT_W-1:0] cnt_global,
+    output wire [                                     31:0] ecc_log,
+    output wire [                                      9:0] int_cause
 );
 
   localparam integer P = `JX_NUM_PORTS;
-  localparam integer CNT_W = 32;
-  localparam integer PORT_CNTS = 8;
+  localparam integer CNT_W = `JX_CNT_W;
+  localparam integer PORT_CNTS = `JX_PORT_CNTS;
+  localparam integer GLOBAL_CNTS = `JX_GLOBAL_CNTS;
   localparam integer DROP_W = `JX_DROP_W;
   localparam integer SOURCES = 1 + 3 * P;
   localparam integer IB_CORR = `JX_IB_CORR_CHECKS;
@@ -65,6 +66,10 @@ module jx_ctrl_evt (
   localparam integer CORR_SUM_W = $clog2(CORR_FLAGS + 1);
   localparam integer BAD_SUM_W = $clog2(BAD_FLAGS + 1);
   localparam integer CAUSES = 10;
+  localparam integer SRC_W = 8;
+  localparam integer LOG_W = 32;
+  localparam integer LOG_FLAGS = 3;
+  localparam integer LOG_FILL_W = LOG_W - SRC_W - LOG_FLAGS;
 
   // Global counter index
   localparam integer CNT_MISALIGN = 0;
@@ -335,11 +340,11 @@ module jx_ctrl_evt (
   // ==========================================================================
   // Global counters
   // ==========================================================================
-  reg [5*CNT_W-1:0] global_cnt_reg;
+  reg [GLOBAL_CNTS*CNT_W-1:0] global_cnt_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      global_cnt_reg <= {(5 * CNT_W) {1'b0}};
+      global_cnt_reg <= {(GLOBAL_CNTS * CNT_W) {1'b0}};
     end else begin
       if (misalign_reg)
         global_cnt_reg[CNT_MISALIGN*CNT_W+:CNT_W] <= global_cnt_reg[CNT_MISALIGN*CNT_W+:CNT_W] + 1'b1;
@@ -365,8 +370,8 @@ module jx_ctrl_evt (
   reg                   pick_fatal_reg;
   reg     [SOURCES-1:0] below;
   reg     [SOURCES-1:0] lowest;
-  reg     [        7:0] log_src;
-  reg     [        7:0] log_src_reg;
+  reg     [  SRC_W-1:0] log_src;
+  reg     [  SRC_W-1:0] log_src_reg;
   reg                   log_uncorr_reg;
   reg                   log_fatal_reg;
   reg                   log_valid_reg;
@@ -390,13 +395,14 @@ module jx_ctrl_evt (
     below = pick_reg << 1;
     for (li = 1; li < SOURCES; li = li * 2) below = below | (below << li);
     lowest  = pick_reg & ~below;
-    log_src = 8'd0;
-    for (li = 0; li < SOURCES; li = li + 1) log_src = log_src | ({8{lowest[li]}} & source_id(li));
+    log_src = {SRC_W{1'b0}};
+    for (li = 0; li < SOURCES; li = li + 1)
+    log_src = log_src | ({SRC_W{lowest[li]}} & source_id(li));
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      log_src_reg    <= 8'd0;
+      log_src_reg    <= {SRC_W{1'b0}};
       log_uncorr_reg <= 1'b0;
       log_fatal_reg  <= 1'b0;
       log_valid_reg  <= 1'b0;
@@ -434,7 +440,7 @@ module jx_ctrl_evt (
   // Outputs
   // ==========================================================================
   assign cnt_global = global_cnt_reg;
-  assign ecc_log    = {log_valid_reg, 21'd0, log_fatal_reg, log_uncorr_reg, log_src_reg};
-  assign int_cause  = cause_reg;
+  assign ecc_log = {log_valid_reg, {LOG_FILL_W{1'b0}}, log_fatal_reg, log_uncorr_reg, log_src_reg};
+  assign int_cause = cause_reg;
 
 endmodule

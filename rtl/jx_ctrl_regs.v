@@ -66,11 +66,11 @@ module jx_ctrl_regs (
     input wire                       slot_locked,
 
     // Counters, log and interrupt causes
-    input  wire [`JX_NUM_PORTS*8*32-1:0] cnt_port,
-    input  wire [              5*32-1:0] cnt_global,
-    input  wire [                  31:0] ecc_log,
-    input  wire [                   9:0] int_cause,
-    output wire                          irq
+    input  wire [`JX_NUM_PORTS*`JX_PORT_CNTS*`JX_CNT_W-1:0] cnt_port,
+    input  wire [            `JX_GLOBAL_CNTS*`JX_CNT_W-1:0] cnt_global,
+    input  wire [                                     31:0] ecc_log,
+    input  wire [                                      9:0] int_cause,
+    output wire                                             irq
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -79,7 +79,9 @@ module jx_ctrl_regs (
   localparam integer GROUP_W = `JX_GROUP_W;
   localparam integer GLOBAL_REGS = 17;
   localparam integer PORT_REGS = 16;
-  localparam integer CNT_W = 32;
+  localparam integer CNT_W = `JX_CNT_W;
+  localparam integer PORT_CNTS = `JX_PORT_CNTS;
+  localparam integer GLOBAL_CNTS = `JX_GLOBAL_CNTS;
   localparam integer CAUSES = 10;
   localparam integer COMMIT_WAIT_W = 6;
   localparam integer RESET_TAIL = 2;
@@ -109,17 +111,28 @@ module jx_ctrl_regs (
   localparam integer R_EG_WEIGHT = 3;
   localparam integer R_EG_CREDIT = 4;
   localparam integer R_PORT_STATUS = 5;
+  localparam integer R_UNMAPPED_FIRST = 6;
   localparam integer R_CNT_FIRST = 8;
 
   // Address map
+  localparam integer ADDR_W = 16;
+  localparam integer WORD_LSB = 2;
+  localparam integer GLOBAL_INDEX_W = 6;
+  localparam integer GLOBAL_PAGE_LSB = 8;
+  localparam integer PORT_OFFSET_W = 4;
+  localparam integer PORT_BLOCK_LSB = 6;
+  localparam integer PORT_BLOCK_BYTES = 64;
+  localparam integer PORT_BASE = 256;
+  localparam integer WINDOW_LSB = 14;
   localparam [5:0] PORT_BLOCK_FIRST = 6'd4;
-  localparam integer PORT_END_INT = 256 + 64 * P;
-  localparam [15:0] PORT_START = 16'h0100;
-  localparam [15:0] PORT_END = PORT_END_INT[15:0];
+  localparam integer PORT_END_INT = PORT_BASE + PORT_BLOCK_BYTES * P;
+  localparam [ADDR_W-1:0] PORT_START = PORT_BASE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] PORT_END = PORT_END_INT[ADDR_W-1:0];
   localparam [1:0] WIN_SHADOW = 2'b01;
   localparam [1:0] WIN_ACTIVE = 2'b10;
 
   // ECC injection target ids
+  localparam integer TGT_PORT_W = 4;
   localparam [3:0] TGT_GT = 4'h0;
   localparam [3:0] TGT_IB = 4'h1;
   localparam [3:0] TGT_MB = 4'h2;
@@ -268,34 +281,38 @@ module jx_ctrl_regs (
   // ==========================================================================
   // The request fields are held by the APB domain from before the request
   // rises until after the acknowledge falls, so they are read directly.
-  wire                      aligned;
-  wire                      in_global;
-  wire                      in_port;
-  wire    [            5:0] global_index;
-  wire    [            3:0] port_offset;
-  wire    [         PW-1:0] port_index;
-  reg     [GLOBAL_REGS-1:0] global_dec;
-  reg     [          P-1:0] port_dec;
-  reg     [  PORT_REGS-1:0] offset_dec;
-  integer                   di;
+  wire                         aligned;
+  wire                         in_global;
+  wire                         in_port;
+  wire    [GLOBAL_INDEX_W-1:0] global_index;
+  wire    [ PORT_OFFSET_W-1:0] port_offset;
+  wire    [            PW-1:0] port_index;
+  reg     [   GLOBAL_REGS-1:0] global_dec;
+  reg     [             P-1:0] port_dec;
+  reg     [     PORT_REGS-1:0] offset_dec;
+  integer                      di;
 
-  assign aligned      = (hs_addr[1:0] == 2'b00);
-  assign in_global    = aligned && (hs_addr[15:8] == 8'h00);
-  assign in_port      = aligned && (hs_addr >= PORT_START) && (hs_addr < PORT_END);
-  assign global_index = hs_addr[7:2];
-  assign port_offset  = hs_addr[5:2];
+  assign aligned = (hs_addr[WORD_LSB-1:0] == {WORD_LSB{1'b0}});
+  assign in_global = aligned &&
+      (hs_addr[ADDR_W-1:GLOBAL_PAGE_LSB] == {(ADDR_W - GLOBAL_PAGE_LSB) {1'b0}});
+  assign in_port = aligned && (hs_addr >= PORT_START) && (hs_addr < PORT_END);
+  assign global_index = hs_addr[WORD_LSB+:GLOBAL_INDEX_W];
+  assign port_offset = hs_addr[WORD_LSB+:PORT_OFFSET_W];
   // Block 4 is port 0, wrapping inside the in_port range
-  assign port_index   = hs_addr[PW+5:6] - PORT_BLOCK_FIRST[PW-1:0];
+  assign port_index = hs_addr[PORT_BLOCK_LSB+:PW] - PORT_BLOCK_FIRST[PW-1:0];
 
   always @(*) begin
     for (di = 0; di < GLOBAL_REGS; di = di + 1)
-    global_dec[di] = in_global && (global_index == di[5:0]);
+    global_dec[di] = in_global && (global_index == di[GLOBAL_INDEX_W-1:0]);
     for (di = 0; di < P; di = di + 1) port_dec[di] = in_port && (port_index == di[PW-1:0]);
-    for (di = 0; di < PORT_REGS; di = di + 1) offset_dec[di] = in_port && (port_offset == di[3:0]);
+    for (di = 0; di < PORT_REGS; di = di + 1)
+    offset_dec[di] = in_port && (port_offset == di[PORT_OFFSET_W-1:0]);
   end
 
   // Refusals known from the request alone
-  wire [                7:0] req_target;
+  wire [   INJ_TARGET_W-1:0] req_target;
+  wire [     TGT_PORT_W-1:0] req_port;
+  wire [     TGT_PORT_W-1:0] req_unit;
   wire                       req_target_ok;
   wire                       shadow_hit;
   wire                       active_hit;
@@ -304,20 +321,23 @@ module jx_ctrl_regs (
   wire [`JX_INJ_ARRAY_W-1:0] req_array;
   wire                       req_port_ok;
 
-  assign req_target = hs_wdata[7:0];
+  assign req_target = hs_wdata[INJ_TARGET_W-1:0];
+  assign req_port = req_target[TGT_PORT_W-1:0];
+  assign req_unit = req_target[INJ_TARGET_W-1:TGT_PORT_W];
   assign req_array = hs_wdata[INJ_ARRAY_LSB+:`JX_INJ_ARRAY_W];
-  assign req_port_ok = ({1'b0, req_target[3:0]} < P[4:0]);
-  assign req_target_ok = ((req_target == {TGT_GT, 4'h0}) && (req_array == ARRAY_DATA)) ||
-      (req_port_ok && (req_target[7:4] == TGT_IB) && (req_array < ARRAYS_IB)) ||
-      (req_port_ok && (req_target[7:4] == TGT_MB) && (req_array < ARRAYS_MB)) ||
-      (req_port_ok && (req_target[7:4] == TGT_OB) && (req_array < ARRAYS_OB) && (req_array != ARRAY_DESC));
-  assign shadow_hit = aligned && (hs_addr[15:14] == WIN_SHADOW);
-  assign active_hit = aligned && (hs_addr[15:14] == WIN_ACTIVE);
+  assign req_port_ok = ({1'b0, req_port} < P[TGT_PORT_W:0]);
+  assign req_target_ok =
+      ((req_unit == TGT_GT) && (req_port == {TGT_PORT_W{1'b0}}) && (req_array == ARRAY_DATA)) ||
+      (req_port_ok && (req_unit == TGT_IB) && (req_array < ARRAYS_IB)) ||
+      (req_port_ok && (req_unit == TGT_MB) && (req_array < ARRAYS_MB)) ||
+      (req_port_ok && (req_unit == TGT_OB) && (req_array < ARRAYS_OB) && (req_array != ARRAY_DESC));
+  assign shadow_hit = aligned && (hs_addr[ADDR_W-1:WINDOW_LSB] == WIN_SHADOW);
+  assign active_hit = aligned && (hs_addr[ADDR_W-1:WINDOW_LSB] == WIN_ACTIVE);
 
   always @(*) begin
     static_err = 1'b0;
     if (!(|global_dec) && !in_port && !shadow_hit && !active_hit) static_err = 1'b1;
-    if (in_port && (offset_dec[6] || offset_dec[7])) static_err = 1'b1;
+    if (in_port && (|offset_dec[R_CNT_FIRST-1:R_UNMAPPED_FIRST])) static_err = 1'b1;
     if (hs_write) begin
       if (global_dec[G_ID] || global_dec[G_STATUS] || global_dec[G_ECC_LOG]) static_err = 1'b1;
       if (|global_dec[GLOBAL_REGS-1:G_CNT_FIRST]) static_err = 1'b1;
@@ -391,7 +411,7 @@ module jx_ctrl_regs (
             write_ok_reg   <= hs_write && !static_err;
             write_reg      <= hs_write;
             wdata_reg      <= hs_wdata;
-            group_reg      <= hs_addr[GROUP_W+1:2];
+            group_reg      <= hs_addr[WORD_LSB+:GROUP_W];
           end
         end
         ST_EXEC: begin
@@ -474,12 +494,14 @@ module jx_ctrl_regs (
   reg  [  COMMIT_WAIT_W-1:0] commit_timer_reg;
 
   wire [   INJ_TARGET_W-1:0] inject_target;
-  wire [                3:0] inject_port;
+  wire [     TGT_PORT_W-1:0] inject_port;
+  wire [     TGT_PORT_W-1:0] inject_unit;
   wire                       commit_busy;
   wire                       commit_refused;
 
   assign inject_target = wdata_reg[INJ_TARGET_W-1:0];
-  assign inject_port = inject_target[3:0];
+  assign inject_port = inject_target[TGT_PORT_W-1:0];
+  assign inject_unit = inject_target[INJ_TARGET_W-1:TGT_PORT_W];
   assign commit_busy = gt_commit_busy || gt_init_busy || commit_wait_reg;
 
   // A commit while the group table is busy is the only refusal that
@@ -599,7 +621,7 @@ module jx_ctrl_regs (
 
   always @(*) begin
     for (ii = 0; ii < P; ii = ii + 1) begin
-      inj_port[ii] = (inject_port == ii[3:0]);
+      inj_port[ii] = (inject_port == ii[TGT_PORT_W-1:0]);
       for (ia = 0; ia < IB_ARRAYS; ia = ia + 1)
       inj_ib_sel[ii*IB_ARRAYS+ia] = inj_port[ii] && (inject_array == ia[`JX_INJ_ARRAY_W-1:0]);
       for (ia = 0; ia < MB_ARRAYS; ia = ia + 1)
@@ -618,13 +640,10 @@ module jx_ctrl_regs (
       inj_ob_arm_reg  <= {(P * OB_ARMS) {1'b0}};
       inj_pattern_reg <= PATTERN_SINGLE;
     end else begin
-      inj_gt_arm_reg <= inject && (inject_target[7:4] == TGT_GT);
-      inj_ib_arm_reg <= (inject && (inject_target[7:4] == TGT_IB)) ? inj_ib_sel :
-          {(P * IB_ARRAYS) {1'b0}};
-      inj_mb_arm_reg <= (inject && (inject_target[7:4] == TGT_MB)) ? inj_mb_sel :
-          {(P * MB_ARRAYS) {1'b0}};
-      inj_ob_arm_reg <= (inject && (inject_target[7:4] == TGT_OB)) ? inj_ob_sel :
-          {(P * OB_ARMS) {1'b0}};
+      inj_gt_arm_reg <= inject && (inject_unit == TGT_GT);
+      inj_ib_arm_reg <= (inject && (inject_unit == TGT_IB)) ? inj_ib_sel : {(P * IB_ARRAYS) {1'b0}};
+      inj_mb_arm_reg <= (inject && (inject_unit == TGT_MB)) ? inj_mb_sel : {(P * MB_ARRAYS) {1'b0}};
+      inj_ob_arm_reg <= (inject && (inject_unit == TGT_OB)) ? inj_ob_sel : {(P * OB_ARMS) {1'b0}};
       if (inject) begin
         if (inject_field != {PAT_W{1'b0}}) inj_pattern_reg <= inject_field;
         else if (wdata_reg[INJ_DOUBLE_BIT]) inj_pattern_reg <= PATTERN_DOUBLE;
@@ -738,8 +757,8 @@ module jx_ctrl_regs (
       port_word[R_XOFF_THRESH] = xoff_thresh_reg[rp*DATA_W+:DATA_W];
       port_word[R_EG_WEIGHT]   = weight_word;
       port_word[R_PORT_STATUS] = port_status_word;
-      for (rk = 0; rk < 8; rk = rk + 1)
-      port_word[R_CNT_FIRST+rk] = cnt_port[(rp*8+rk)*CNT_W+:CNT_W];
+      for (rk = 0; rk < PORT_CNTS; rk = rk + 1)
+      port_word[R_CNT_FIRST+rk] = cnt_port[(rp*PORT_CNTS+rk)*CNT_W+:CNT_W];
       for (rk = 0; rk < PORT_REGS; rk = rk + 1)
       port_read = port_read | ({DATA_W{port_sel_reg[rp] && offset_sel_reg[rk]}} & port_word[rk]);
     end
@@ -781,7 +800,7 @@ module jx_ctrl_regs (
     if (global_sel_reg[G_INT_STATUS]) global_read = global_read | cause_word;
     if (global_sel_reg[G_INT_ENABLE]) global_read = global_read | enable_word;
     if (global_sel_reg[G_ECC_LOG]) global_read = global_read | ecc_log;
-    for (rk = 0; rk < 5; rk = rk + 1)
+    for (rk = 0; rk < GLOBAL_CNTS; rk = rk + 1)
     if (global_sel_reg[G_CNT_FIRST+rk]) global_read = global_read | cnt_global[rk*CNT_W+:CNT_W];
     read_data = global_read | port_read;
   end

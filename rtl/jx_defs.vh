@@ -133,4 +133,11 @@
 `define JX_GT_CORR_CHECKS   3
 `define JX_GT_UNCORR_CHECKS 3
 
+// ----------------------------------------------------------------------------
+// Event counters
+// ----------------------------------------------------------------------------
+`define JX_CNT_W            32
+`define JX_PORT_CNTS        8
+`define JX_GLOBAL_CNTS      5
+
 `endif
