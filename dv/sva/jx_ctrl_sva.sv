@@ -41,6 +41,9 @@ module jx_ctrl_sva (
 
     // Internal handshake
     input wire                     hs_req,
+    input wire [             15:0] hs_addr,
+    input wire [             31:0] hs_wdata,
+    input wire                     hs_write,
     input wire                     hs_ack,
     input wire [             31:0] hs_rdata,
     input wire                     hs_err,
@@ -49,6 +52,8 @@ module jx_ctrl_sva (
     input wire                     req_seen,
     input wire                     core_start,
     input wire                     core_in_reset,
+    input wire                     reset_level,
+    input wire                     echo_seen,
     input wire                     do_write,
     input wire [`JX_NUM_PORTS-1:0] port_sel,
     input wire [             15:0] offset_sel,
@@ -124,6 +129,14 @@ module jx_ctrl_sva (
       ack_seen || core_rst_seen
   ));
 
+  // Request word held while the request is up, through an APB reset too
+  a_req_word_held :
+  assert property (@(posedge pclk) hs_req && $past(
+      hs_req
+  ) |-> $stable(
+      {hs_addr, hs_wdata, hs_write}
+  ));
+
   a_ack_rises_req :
   assert property (@(posedge clk) disable iff (rst) $rose(hs_ack) |-> $past(req_seen));
 
@@ -149,6 +162,19 @@ module jx_ctrl_sva (
 
   a_apb_sees_reset :
   assert property (@(posedge clk) rst |=> core_in_reset);
+
+  // Four-phase reset handshake, one per core reset
+  a_level_rises_echo_low :
+  assert property (@(posedge clk) $rose(reset_level) |-> $past(!echo_seen));
+
+  a_level_falls_echo_high :
+  assert property (@(posedge clk) $fell(reset_level) |-> $past(echo_seen && !rst));
+
+  a_level_in_reset :
+  assert property (@(posedge clk) reset_level |-> core_in_reset);
+
+  a_reset_ends_with_level :
+  assert property (@(posedge clk) $fell(core_in_reset) |-> $fell(reset_level));
 
   // ==========================================================================
   // Group table access
@@ -276,6 +302,9 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .inj_ob_arm     (inj_ob_arm),
     .inj_pattern    (inj_pattern),
     .hs_req         (hs_req),
+    .hs_addr        (hs_addr),
+    .hs_wdata       (hs_wdata),
+    .hs_write       (hs_write),
     .hs_ack         (hs_ack),
     .hs_rdata       (hs_rdata),
     .hs_err         (hs_err),
@@ -284,6 +313,8 @@ bind jx_ctrl jx_ctrl_sva u_sva (
     .req_seen       (u_regs.req_seen),
     .core_start     (u_regs.start),
     .core_in_reset  (u_regs.in_reset_reg),
+    .reset_level    (u_regs.level_reg),
+    .echo_seen      (u_regs.echo_seen),
     .do_write       (u_regs.do_write),
     .port_sel       (u_regs.port_sel_reg),
     .offset_sel     (u_regs.offset_sel_reg),
