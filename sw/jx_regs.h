@@ -101,7 +101,7 @@
 #define JX_ECC_ARRAY_DESC                      1u
 #define JX_ECC_ARRAY_LINK                      2u
 #define JX_ECC_ARRAY_FREE                      3u
-#define JX_ECC_ARRAY_INPUT                     4u
+#define JX_ECC_ARRAY_COPY                      4u
 
 /* ECC source and injection target ids */
 #define JX_ECC_ID_GROUP_TABLE                  0x00u
@@ -145,8 +145,8 @@
 #define JX_XOFF_THRESH_LOW_OFF_MASK            0xFFu
 
 #define JX_EG_WEIGHT(p)                        (JX_PORT_BASE(p) + 0x0Cu)
-#define JX_EG_WEIGHT_LOW_SHIFT                 0
-#define JX_EG_WEIGHT_LOW_MASK                  0xFFu
+#define JX_EG_WEIGHT_WEIGHT_SHIFT              0
+#define JX_EG_WEIGHT_WEIGHT_MASK               0xFFu
 
 #define JX_EG_CREDIT(p)                        (JX_PORT_BASE(p) + 0x10u)
 #define JX_EG_CREDIT_HIGH_SHIFT                0

@@ -106,7 +106,7 @@ static_assert((JX_FIELD_MASK(JX_ECC_INJECT_TARGET) | JX_FIELD_MASK(JX_ECC_INJECT
                JX_FIELD_MASK(JX_ECC_INJECT_ARRAY) | JX_FIELD_MASK(JX_ECC_INJECT_PATTERN)) == kEccInjectMask,
               "ECC_INJECT fields");
 static_assert(JX_ECC_ARRAY_DATA == kArrayData && JX_ECC_ARRAY_DESC == kArrayDesc && JX_ECC_ARRAY_LINK == kArrayLink &&
-                  JX_ECC_ARRAY_FREE == kArrayFree && JX_ECC_ARRAY_INPUT == kArraySecond,
+                  JX_ECC_ARRAY_FREE == kArrayFree && JX_ECC_ARRAY_COPY == kArraySecond,
               "ECC arrays");
 static_assert(JX_ECC_ID_GROUP_TABLE == kEccTargetGroup && JX_ECC_ID_INPUT_BUF(3) == kEccTargetInput + 3 &&
                   JX_ECC_ID_MID_BUF(3) == kEccTargetMid + 3 && JX_ECC_ID_OUTPUT_BUF(3) == kEccTargetOutput + 3,
@@ -127,7 +127,7 @@ static_assert(JX_PORT_LIMIT_HIGH_SHIFT == kLimitHighShift && JX_PORT_LIMIT_LOW_S
 static_assert((JX_FIELD_MASK(JX_XOFF_THRESH_HIGH_ON) | JX_FIELD_MASK(JX_XOFF_THRESH_HIGH_OFF) |
                JX_FIELD_MASK(JX_XOFF_THRESH_LOW_ON) | JX_FIELD_MASK(JX_XOFF_THRESH_LOW_OFF)) == kXoffThreshMask,
               "XOFF_THRESH fields");
-static_assert(JX_FIELD_MASK(JX_EG_WEIGHT_LOW) == kWeightMask, "EG_WEIGHT field");
+static_assert(JX_FIELD_MASK(JX_EG_WEIGHT_WEIGHT) == kWeightMask, "EG_WEIGHT field");
 static_assert((JX_FIELD_MASK(JX_EG_CREDIT_HIGH) | JX_FIELD_MASK(JX_EG_CREDIT_LOW)) == kCreditMask,
               "EG_CREDIT fields");
 static_assert(JX_EG_CREDIT_LOW_SHIFT == kCreditLowShift, "EG_CREDIT.low");
@@ -174,7 +174,7 @@ int main() {
   check_eq(JX_FIELD_GET(JX_XOFF_THRESH_HIGH_ON, JX_XOFF_THRESH_RESET), 96, "XOFF_THRESH.high_on reset");
   check_eq(JX_FIELD_GET(JX_OUT_LIMIT_LOW, JX_OUT_LIMIT_RESET), 126, "OUT_LIMIT.low reset");
   check_eq(JX_FIELD_GET(JX_LOSS_TIMEOUT_CYCLES, JX_LOSS_TIMEOUT_RESET), 4096, "LOSS_TIMEOUT reset");
-  check_eq(JX_FIELD_GET(JX_EG_WEIGHT_LOW, JX_EG_WEIGHT_RESET), 32, "EG_WEIGHT reset");
+  check_eq(JX_FIELD_GET(JX_EG_WEIGHT_WEIGHT, JX_EG_WEIGHT_RESET), 32, "EG_WEIGHT reset");
   check_eq(JX_FIELD_SET(JX_EG_CREDIT_LOW, 0x1FFu), 0xFF00, "EG_CREDIT.low clipped to its field");
   check_eq(static_cast<long>(sizeof(kGlobalRegs) / sizeof(kGlobalRegs[0])), 17, "global registers listed");
   check_eq(static_cast<long>(sizeof(kPortRegs) / sizeof(kPortRegs[0])), 14, "port registers listed");
