@@ -675,7 +675,11 @@ Each input buffer holds 128 cells in four banks, with a free list and 32
 linked queues indexed ``{class, fcn-1}``. Each queue records the SC at which
 its head became head. ``queue_aged`` is 1 for a queue whose head has waited
 ``age_limit`` SCs, so a dequeue clears it and the new head starts its own
-wait. Every enqueue is reported once on ``sel_enq_*``.
+wait. In phase 0 of SC n the flag of a nonempty queue is 1 when ``n`` minus
+the stamp, modulo 2^16, is at least ``age_limit``. A head that arrived in any
+cycle of SC n-1, including its last, has therefore waited one SC. The flag
+stays 1 while the head stays, so a head that has waited a whole wrap of
+``sc_count`` is still aged. Every enqueue is reported once on ``sel_enq_*``.
 
 On ``dec_valid`` the buffer unlinks the head of ``dec_queue`` in SC n+1 and
 drives its pruned fanout on ``head_fanout``. In SC n+2 it reads the four

@@ -440,9 +440,10 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // The flag is registered, so it is computed against the sc_count of the
   // next cycle. After phase 5 that is one more, which holds for the cycle
-  // that begins the next SC (idle cycles are never sampled). The flag is
-  // sticky while the head stays, so a stamp a full sc_count wrap behind still
-  // reads as aged.
+  // that begins the next SC (idle cycles are never sampled). Against that
+  // count a new head has waited 0 SCs, or 1 after phase 5, so it starts aged
+  // only when the adjusted limit is 0. The flag is sticky while the head
+  // stays, so a stamp a full sc_count wrap behind still reads as aged.
   reg [SCW-1:0] stamp_reg[0:NQ-1];
   reg [NQ-1:0] aged_reg;
   reg [NQ-1:0] aged_next;
@@ -462,8 +463,9 @@ module jx_ibm (
   always @* begin
     for (q = 0; q < NQ; q = q + 1) begin
       head_age = sc_count - stamp_reg[q];
-      aged_next[q] = !head_change[q] && (qcount_next[q] != {CNT_W{1'b0}}) &&
-          (aged_reg[q] || (head_age >= {{(SCW - AGE_W) {1'b0}}, age_limit}));
+      aged_next[q] = (qcount_next[q] != {CNT_W{1'b0}}) && (head_change[q] ?
+          (age_limit == {AGE_W{1'b0}}) :
+          (aged_reg[q] || (head_age >= {{(SCW - AGE_W) {1'b0}}, age_limit})));
     end
   end
 

@@ -9,6 +9,8 @@ module jx_ibm_sva (
     input wire                                     rst,
     input wire                                     sc_start,
     input wire [                  `JX_PHASE_W-1:0] sc_phase,
+    input wire [               `JX_SC_COUNT_W-1:0] sc_count,
+    input wire [                             11:0] cfg_age_limit,
     input wire                                     free_valid,
     input wire                                     free_take,
     input wire                                     s_ibw_valid,
@@ -189,6 +191,59 @@ module jx_ibm_sva (
   assert property (@(posedge clk) disable iff (rst) aged_nonempty(qcount_reg, queue_aged));
 
   // --------------------------------------------------------------------------
+  // Head age
+  // --------------------------------------------------------------------------
+  // A queue head is stamped with the SC in which it became head, and in
+  // phase 0 of SC n its flag is (n - stamp) mod 2^16 >= age_limit, with the
+  // limit of the cycle that computed the flag. A head that has waited a whole
+  // sc_count wrap stays aged. A raised limit is not checked until the next
+  // head, because an aged flag is allowed to stay set.
+  localparam int SCW = `JX_SC_COUNT_W;
+
+  logic [SCW-1:0] age_stamp  [NQ];
+  logic [ NQ-1:0] age_wrapped;
+  logic [ NQ-1:0] age_raised;
+  logic [   11:0] limit_prev;
+  logic [ NQ-1:0] new_head;
+  logic [ NQ-1:0] age_due;
+  logic [ NQ-1:0] new_head_prev;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      new_head[q] = (deq_step && alloc_queue_reg == QW'(q)) ||
+          (enq_valid_reg && enq_queue_reg == QW'(q) && qcount_reg[q*CNT_W+:CNT_W] == '0);
+      age_due[q] = age_wrapped[q] || (SCW'(sc_count - age_stamp[q]) >= SCW'(limit_prev));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limit_prev    <= cfg_age_limit;
+    new_head_prev <= new_head;
+    for (int q = 0; q < NQ; q++) begin
+      if (rst || new_head[q]) begin
+        age_stamp[q]   <= sc_count;
+        age_wrapped[q] <= 1'b0;
+        age_raised[q]  <= 1'b0;
+      end else begin
+        if (sc_start && SCW'(sc_count - age_stamp[q]) == '1) age_wrapped[q] <= 1'b1;
+        if (cfg_age_limit > limit_prev) age_raised[q] <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar gq = 0; gq < NQ; gq++) begin : g_age
+      a_head_aged :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_start && qcount_reg[gq*CNT_W+:CNT_W] != '0 && !age_raised[gq] |->
+          queue_aged[gq] == age_due[gq]);
+    end
+  endgenerate
+
+  c_aged_new_head :
+  cover property (@(posedge clk) disable iff (rst) sc_start && (queue_aged & new_head_prev) != '0);
+
+  // --------------------------------------------------------------------------
   // ECC events
   // --------------------------------------------------------------------------
   // Every check that finds an error raises exactly one flag of its kind in
@@ -241,6 +296,8 @@ bind jx_ibm jx_ibm_sva u_sva (
     .rst            (rst),
     .sc_start       (sc_start),
     .sc_phase       (sc_phase),
+    .sc_count       (sc_count),
+    .cfg_age_limit  (cfg_age_limit),
     .free_valid     (free_valid),
     .free_take      (free_take),
     .s_ibw_valid    (s_ibw_valid),
