@@ -660,12 +660,14 @@ robin inside its replica. Eight lookups per slot leave four cycles in twelve
 for software access and the commit copy.
 
 Software reads select the bank with ``gt_active``, and writes always go to the
-shadow bank, both replicas. A commit pulse swaps the banks at the next
-``sc_start``. The new active bank is then copied into the new shadow bank in
-replica cycles that no lookup uses, with ``commit_busy`` high. After reset both
-banks are written to 0 with ``init_busy`` high, which holds ``tready`` of every
-ingress port low. A write or commit that arrives during the copy or the
-initialization is refused with ``gt_err``.
+shadow bank, both replicas. A commit pulse swaps the banks on the clock edge
+that begins the next SC, so every lookup and software read in the cycle with
+``sc_start`` = 1 already uses the new banks. The new active bank is then
+copied into the new shadow bank in replica cycles that no lookup uses, with
+``commit_busy`` high. After reset both banks are written to 0 with
+``init_busy`` high, which holds ``tready`` of every ingress port low. A write
+or commit that arrives during the copy or the initialization is refused with
+``gt_err``.
 
 
 5. Input Buffer Manager

@@ -92,6 +92,12 @@ module jx_group_table (
   reg  [ADDR_W-1:0] copy_wr_addr_reg                      [0:1];
   reg  [       1:0] copy_rd_issue;
   wire              busy = pending_reg || copy_active_reg;
+
+  // A commit swaps the banks on the edge that begins the next SC. The bank
+  // register itself turns at the end of that phase 0, so the phase-0 accesses
+  // take the new bank from the pending commit.
+  wire              swap_now = pending_reg && sc_start;
+  wire              active_bank = active_reg ^ swap_now;
   wire [       1:0] copy_done;
 
   assign copy_done[0] = copy_rd_addr_reg[0][GW];
@@ -194,7 +200,7 @@ module jx_group_table (
 
   wire          sw_idle = (sw_state_reg == SW_IDLE);
   wire          sw_rd_req = sw_idle && sw_req && !sw_write && !init_busy_reg;
-  wire          sw_rd_bank = sw_active ? active_reg : !active_reg;
+  wire          sw_rd_bank = sw_active ? active_bank : !active_bank;
   wire          sw_rd_shadow = sw_rd_req && !sw_active;
   wire          sw_wr_req = sw_idle && sw_req && sw_write;
   wire          sw_wr_issue = sw_wr_req && !busy && !init_busy_reg;
@@ -280,11 +286,11 @@ module jx_group_table (
       for (r = 0; r < 2; r = r + 1) begin
         k                 = {b[0], r[0]};
         src_init[k]       = init_busy_reg;
-        src_lookup[k]     = !init_busy_reg && (b[0] == active_reg) && lk_issue[r];
+        src_lookup[k]     = !init_busy_reg && (b[0] == active_bank) && lk_issue[r];
         src_sw_read[k]    = sw_rd_issue && (b[0] == sw_rd_bank) && (r[0] == sw_rd_rep);
-        src_sw_write[k]   = sw_wr_issue && (b[0] != active_reg);
-        src_copy_read[k]  = (b[0] == active_reg) && copy_rd_issue[r];
-        src_copy_write[k] = (b[0] != active_reg) && copy_wr_valid_reg[r];
+        src_sw_write[k]   = sw_wr_issue && (b[0] != active_bank);
+        src_copy_read[k]  = (b[0] == active_bank) && copy_rd_issue[r];
+        src_copy_write[k] = (b[0] != active_bank) && copy_wr_valid_reg[r];
 
         ram_ce[k]         = 1'b0;
         ram_we[k]         = 1'b0;
@@ -380,7 +386,7 @@ module jx_group_table (
     integer r;
     for (r = 0; r < 2; r = r + 1) begin
       lk_rd_pick_reg[r] <= lk_pick[r];
-      if (lk_issue[r]) lk_bank_reg[r] <= active_reg;
+      if (lk_issue[r]) lk_bank_reg[r] <= active_bank;
     end
     if (sw_rd_issue) begin
       sw_bank_reg   <= sw_rd_bank;
@@ -482,7 +488,7 @@ module jx_group_table (
 
       if (sw_commit && !busy && !init_busy_reg) pending_reg <= 1'b1;
 
-      if (pending_reg && sc_start) begin
+      if (swap_now) begin
         pending_reg         <= 1'b0;
         active_reg          <= !active_reg;
         copy_active_reg     <= 1'b1;

@@ -23,7 +23,7 @@ module jx_group_table_sva #(
     input wire            sw_commit,
     input wire            commit_busy,
     input wire            init_busy,
-    input wire            active_reg,
+    input wire            active_bank,
     input wire [     3:0] src_init,
     input wire [     3:0] src_lookup,
     input wire [     3:0] src_sw_read,
@@ -95,11 +95,11 @@ module jx_group_table_sva #(
       ));
 
       a_lookup_active_only :
-      assert property (@(posedge clk) disable iff (rst) src_lookup[gk] |-> 1'(gk / 2) == active_reg);
+      assert property (@(posedge clk) disable iff (rst) src_lookup[gk] |-> 1'(gk / 2) == active_bank);
 
       a_write_shadow_only :
       assert property (@(posedge clk) disable iff (rst)
-          src_sw_write[gk] || src_copy_write[gk] |-> 1'(gk / 2) != active_reg);
+          src_sw_write[gk] || src_copy_write[gk] |-> 1'(gk / 2) != active_bank);
     end
   endgenerate
 
@@ -126,14 +126,25 @@ module jx_group_table_sva #(
   assert property (@(posedge clk) disable iff (rst)
       sw_req && sw_write && (commit_busy || init_busy) |-> src_sw_write == '0);
 
+  // A commit taken since the last SC start swaps the banks on the edge that
+  // begins the next SC, so every access of that phase 0 uses the new bank
+  logic commit_taken;
+  logic active_prev;
+
+  always_ff @(posedge clk) begin
+    active_prev <= active_bank;
+    if (rst) commit_taken <= 1'b0;
+    else if (sw_commit && !commit_busy && !init_busy) commit_taken <= 1'b1;
+    else if (sc_start) commit_taken <= 1'b0;
+  end
+
   a_bank_swap_at_start :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) && $changed(
-      active_reg
-  ) |-> $past(
-      sc_start
-  ) && commit_busy);
+  assert property (@(posedge clk) disable iff (rst)
+      active_bank != active_prev |-> sc_start && commit_busy);
+
+  a_bank_swap_after_commit :
+  assert property (@(posedge clk) disable iff (rst)
+      sc_start |-> (active_bank != active_prev) == commit_taken);
 
   a_commit_sets_busy :
   assert property (@(posedge clk) disable iff (rst)
@@ -178,7 +189,7 @@ bind jx_group_table jx_group_table_sva u_sva (
     .sw_commit     (sw_commit),
     .commit_busy   (commit_busy),
     .init_busy     (init_busy),
-    .active_reg    (active_reg),
+    .active_bank   (active_bank),
     .src_init      (src_init),
     .src_lookup    (src_lookup),
     .src_sw_read   (src_sw_read),
