@@ -69,6 +69,7 @@ module jx_mid_buf (
   localparam integer CW = `JX_CELL_W;
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer BANKS = `JX_WORDS;
+  localparam integer BANK_W = `JX_WORD_IDX_W;
   localparam integer CORR_CHECKS = `JX_MB_CORR_CHECKS;
   localparam integer UNCORR_CHECKS = `JX_MB_UNCORR_CHECKS;
 
@@ -93,7 +94,6 @@ module jx_mid_buf (
   localparam [`JX_PHASE_W-1:0] PHASE_5 = 3'd5;
 
   localparam [CNT_W-1:0] CELLS_ALL = CELLS[CNT_W-1:0];
-  localparam [SW-1:0] SEQ_HALF = {1'b1, {(SW - 1) {1'b0}}};
 
   // --------------------------------------------------------------------------
   // Phase register
@@ -126,9 +126,9 @@ module jx_mid_buf (
 
   // Bank written and read in this phase
   wire                    wr_phase = (sc_phase >= PHASE_2) && (sc_phase <= PHASE_5);
-  wire [             1:0] wr_bank = sc_phase[1:0] - 2'd2;
+  wire [      BANK_W-1:0] wr_bank = sc_phase[BANK_W-1:0] - PHASE_2[BANK_W-1:0];
   wire                    rd_phase = (sc_phase <= PHASE_3);
-  wire [             1:0] rd_bank = sc_phase[1:0];
+  wire [      BANK_W-1:0] rd_bank = sc_phase[BANK_W-1:0];
 
   // ==========================================================================
   // State
@@ -342,13 +342,13 @@ module jx_mid_buf (
   // previous cycle, to keep sc_phase off the macro address and word paths.
   // Phases 1 to 5 always follow their predecessor, so both are exact.
   reg [BANKS-1:0] bank_wr_slot_reg;
-  reg [1:0] out_bank_reg;
+  reg [BANK_W-1:0] out_bank_reg;
 
   always @(posedge clk) begin : bank_phase
     integer b;
     if (rst) begin
       bank_wr_slot_reg <= {BANKS{1'b0}};
-      out_bank_reg     <= 2'd0;
+      out_bank_reg     <= {BANK_W{1'b0}};
     end else begin
       for (b = 0; b < BANKS; b = b + 1)
       bank_wr_slot_reg[b] <= (sc_phase == b[`JX_PHASE_W-1:0] + PHASE_1);
@@ -622,7 +622,8 @@ module jx_mid_buf (
     end
   endgenerate
 
-  // Broadcast compare
+  // Broadcast compare. The upper half of seq - expected, 2048 included, is
+  // behind, and the lower half apart from 0 is ahead.
   integer o;
   reg [QW-1:0] bc_voq;
   reg [SW-1:0] bc_diff;
@@ -633,12 +634,12 @@ module jx_mid_buf (
     bc_ahead    = {NP{1'b0}};
     for (o = 0; o < NP; o = o + 1) begin
       bc_voq = {bc_class[o], o[PW-1:0]};
-      bc_diff = bc_expected[o*SW+:SW] - head_seq_reg[bc_voq];
+      bc_diff = head_seq_reg[bc_voq] - bc_expected[o*SW+:SW];
       bc_hit = bc_valid[o] && head_valid_reg[bc_voq] && !granted[bc_voq] && !head_bad_reg[bc_voq] &&
           (head_input_reg[bc_voq] == bc_input[o*PW+:PW]);
       bc_in_order[bc_voq] = bc_hit && (bc_diff == {SW{1'b0}});
-      bc_behind[bc_voq] = bc_hit && (bc_diff != {SW{1'b0}}) && !bc_diff[SW-1];
-      bc_ahead[o] = bc_hit && bc_diff[SW-1] && (bc_diff != SEQ_HALF);
+      bc_behind[bc_voq] = bc_hit && bc_diff[SW-1];
+      bc_ahead[o] = bc_hit && (bc_diff != {SW{1'b0}}) && !bc_diff[SW-1];
     end
   end
 
