@@ -33,6 +33,8 @@
 // Phase value of the extra cycles of a stretched scheduling cycle
 `define JX_PHASE_IDLE      3'd6
 `define JX_SC_COUNT_W      16
+// Age and hold limits, in SCs
+`define JX_AGE_W           12
 
 // ----------------------------------------------------------------------------
 // Cells, words and stores

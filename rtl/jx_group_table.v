@@ -32,15 +32,21 @@ module jx_group_table (
     output wire                     init_busy,
 
     // Error injection and events
-    input  wire                         inj_arm,
-    input  wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    input  wire                            inj_arm,
+    input  wire [   `JX_INJ_PATTERN_W-1:0] inj_pattern,
     output wire [  `JX_GT_CORR_CHECKS-1:0] evt_corr_hit,
     output wire [`JX_GT_UNCORR_CHECKS-1:0] evt_uncorr_hit
 );
 
   localparam integer PAT_W = `JX_INJ_PATTERN_W;
   localparam integer P = `JX_NUM_PORTS;
-  localparam integer H = P / 2;
+  localparam integer BANKS = 2;
+  localparam integer REPLICAS = 2;
+  localparam integer RAMS = BANKS * REPLICAS;
+  localparam integer RAM_W = $clog2(RAMS);
+  localparam integer SW_DEC = REPLICAS;
+  localparam integer DECODERS = REPLICAS + 1;
+  localparam integer H = P / REPLICAS;
   localparam integer HW = (H > 1) ? $clog2(H) : 1;
   localparam integer GW = `JX_GROUP_W;
   localparam integer DEPTH = `JX_GROUPS;
@@ -82,26 +88,30 @@ module jx_group_table (
   // ==========================================================================
   // Bank state, init and commit
   // ==========================================================================
-  reg               active_reg;
-  reg               init_busy_reg;
-  reg  [ADDR_W-1:0] init_addr_reg;
-  reg               pending_reg;
-  reg               copy_active_reg;
-  reg  [COPY_W-1:0] copy_rd_addr_reg                      [0:1];
-  reg  [       1:0] copy_wr_valid_reg;
-  reg  [ADDR_W-1:0] copy_wr_addr_reg                      [0:1];
-  reg  [       1:0] copy_rd_issue;
-  wire              busy = pending_reg || copy_active_reg;
+  reg                 active_reg;
+  reg                 init_busy_reg;
+  reg  [  ADDR_W-1:0] init_addr_reg;
+  reg                 pending_reg;
+  reg                 copy_active_reg;
+  reg  [  COPY_W-1:0] copy_rd_addr_reg                      [0:REPLICAS-1];
+  reg  [REPLICAS-1:0] copy_wr_valid_reg;
+  reg  [  ADDR_W-1:0] copy_wr_addr_reg                      [0:REPLICAS-1];
+  reg  [REPLICAS-1:0] copy_rd_issue;
+  wire                busy = pending_reg || copy_active_reg;
 
   // A commit swaps the banks on the edge that begins the next SC. The bank
   // register itself turns at the end of that phase 0, so the phase-0 accesses
   // take the new bank from the pending commit.
-  wire              swap_now = pending_reg && sc_start;
-  wire              active_bank = active_reg ^ swap_now;
-  wire [       1:0] copy_done;
+  wire                swap_now = pending_reg && sc_start;
+  wire                active_bank = active_reg ^ swap_now;
+  wire [REPLICAS-1:0] copy_done;
 
-  assign copy_done[0] = copy_rd_addr_reg[0][GW];
-  assign copy_done[1] = copy_rd_addr_reg[1][GW];
+  genvar gr;
+  generate
+    for (gr = 0; gr < REPLICAS; gr = gr + 1) begin : g_copy_done
+      assign copy_done[gr] = copy_rd_addr_reg[gr][GW];
+    end
+  endgenerate
 
   // ==========================================================================
   // Lookup arbitration, round robin per replica
@@ -110,27 +120,27 @@ module jx_group_table (
   // waiting and not granted now is still there in the next cycle, because
   // a request holds until it is accepted. Its group is read from the port
   // in the cycle of the grant.
-  reg [ P-1:0] used_reg;
-  reg [HW-1:0] rr_ptr_reg[0:1];
-  reg [ P-1:0] grant_reg;
-  reg [   1:0] issue_reg;
-  reg [HW-1:0] pick_reg  [0:1];
-  reg [ P-1:0] grant_next;
-  reg [   1:0] issue_next;
-  reg [HW-1:0] pick_next [0:1];
-  reg [ P-1:0] grant;
-  reg [   1:0] lk_issue;
-  reg [HW-1:0] lk_pick   [0:1];
-  reg [GW-1:0] lk_addr   [0:1];
-  reg [ H-1:0] eligible;
-  reg [ H-1:0] upper;
-  reg          found;
+  reg [       P-1:0] used_reg;
+  reg [      HW-1:0] rr_ptr_reg [0:REPLICAS-1];
+  reg [       P-1:0] grant_reg;
+  reg [REPLICAS-1:0] issue_reg;
+  reg [      HW-1:0] pick_reg   [0:REPLICAS-1];
+  reg [       P-1:0] grant_next;
+  reg [REPLICAS-1:0] issue_next;
+  reg [      HW-1:0] pick_next  [0:REPLICAS-1];
+  reg [       P-1:0] grant;
+  reg [REPLICAS-1:0] lk_issue;
+  reg [      HW-1:0] lk_pick    [0:REPLICAS-1];
+  reg [      GW-1:0] lk_addr    [0:REPLICAS-1];
+  reg [       H-1:0] eligible;
+  reg [       H-1:0] upper;
+  reg                found;
 
   always @* begin : arbiter
     integer r;
     integer j;
     grant_next = {P{1'b0}};
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       for (j = 0; j < H; j = j + 1) begin
         eligible[j] = lk_valid[r*H+j] && !grant_reg[r*H+j] && !(used_reg[r*H+j] && !slot_start)
             && !init_busy_reg;
@@ -155,7 +165,7 @@ module jx_group_table (
   always @* begin : issue
     integer r;
     grant = grant_reg;
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       lk_issue[r] = issue_reg[r];
       lk_pick[r]  = pick_reg[r];
       lk_addr[r]  = lk_group[{r[0], pick_reg[r]}*GW+:GW];
@@ -167,16 +177,15 @@ module jx_group_table (
   always @(posedge clk) begin : pointers
     integer r;
     if (rst) begin
-      used_reg      <= {P{1'b0}};
-      grant_reg     <= {P{1'b0}};
-      issue_reg     <= 2'b00;
-      rr_ptr_reg[0] <= {HW{1'b0}};
-      rr_ptr_reg[1] <= {HW{1'b0}};
+      used_reg  <= {P{1'b0}};
+      grant_reg <= {P{1'b0}};
+      issue_reg <= {REPLICAS{1'b0}};
+      for (r = 0; r < REPLICAS; r = r + 1) rr_ptr_reg[r] <= {HW{1'b0}};
     end else begin
       used_reg  <= slot_start ? grant : (used_reg | grant);
       grant_reg <= grant_next;
       issue_reg <= issue_next;
-      for (r = 0; r < 2; r = r + 1) begin
+      for (r = 0; r < REPLICAS; r = r + 1) begin
         if (issue_next[r]) begin
           rr_ptr_reg[r] <= (pick_next[r] == LAST_PICK) ? {HW{1'b0}} : pick_next[r] + 1'b1;
         end
@@ -186,35 +195,35 @@ module jx_group_table (
 
   always @(posedge clk) begin : picks
     integer r;
-    for (r = 0; r < 2; r = r + 1) pick_reg[r] <= pick_next[r];
+    for (r = 0; r < REPLICAS; r = r + 1) pick_reg[r] <= pick_next[r];
   end
 
   // ==========================================================================
   // Software access
   // ==========================================================================
-  reg  [   1:0] sw_state_reg;
-  reg           sw_err_reg;
-  reg  [DW-1:0] sw_rdata_reg;
-  reg           sw_rd_rep_reg;
-  reg           inj_armed_reg;
+  reg  [         1:0] sw_state_reg;
+  reg                 sw_err_reg;
+  reg  [      DW-1:0] sw_rdata_reg;
+  reg                 sw_rd_rep_reg;
+  reg                 inj_armed_reg;
 
-  wire          sw_idle = (sw_state_reg == SW_IDLE);
-  wire          sw_rd_req = sw_idle && sw_req && !sw_write && !init_busy_reg;
-  wire          sw_rd_bank = sw_active ? active_bank : !active_bank;
-  wire          sw_rd_shadow = sw_rd_req && !sw_active;
-  wire          sw_wr_req = sw_idle && sw_req && sw_write;
-  wire          sw_wr_issue = sw_wr_req && !busy && !init_busy_reg;
-  wire          sw_refuse = sw_wr_req && (busy || init_busy_reg);
-  reg  [   1:0] rep_free;
-  reg           sw_rd_issue;
-  reg           sw_rd_rep;
+  wire                sw_idle = (sw_state_reg == SW_IDLE);
+  wire                sw_rd_req = sw_idle && sw_req && !sw_write && !init_busy_reg;
+  wire                sw_rd_bank = sw_active ? active_bank : !active_bank;
+  wire                sw_rd_shadow = sw_rd_req && !sw_active;
+  wire                sw_wr_req = sw_idle && sw_req && sw_write;
+  wire                sw_wr_issue = sw_wr_req && !busy && !init_busy_reg;
+  wire                sw_refuse = sw_wr_req && (busy || init_busy_reg);
+  reg  [REPLICAS-1:0] rep_free;
+  reg                 sw_rd_issue;
+  reg                 sw_rd_rep;
 
   always @* begin : replica_free
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       rep_free[r] = sw_active ? !lk_issue[r] : !copy_wr_valid_reg[r];
     end
-    sw_rd_issue = sw_rd_req && (rep_free != 2'b00);
+    sw_rd_issue = sw_rd_req && (rep_free != {REPLICAS{1'b0}});
     sw_rd_rep   = !rep_free[0];
   end
 
@@ -244,7 +253,7 @@ module jx_group_table (
   // ==========================================================================
   always @* begin : copy_issue
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       copy_rd_issue[r] = copy_active_reg && !copy_done[r] && !lk_issue[r]
           && !(sw_rd_issue && sw_active && (sw_rd_rep == r[0]));
     end
@@ -253,21 +262,21 @@ module jx_group_table (
   end
 
   // ==========================================================================
-  // RAM ports, bank b replica r at index b * 2 + r
+  // RAM ports, bank b replica r at index b * REPLICAS + r
   // ==========================================================================
-  reg  [       3:0] ram_ce;
-  reg  [       3:0] ram_we;
-  reg  [ADDR_W-1:0] ram_addr       [0:3];
-  reg  [    EW-1:0] ram_wdata      [0:3];
-  wire [    EW-1:0] ram_rdata      [0:3];
+  reg  [  RAMS-1:0] ram_ce;
+  reg  [  RAMS-1:0] ram_we;
+  reg  [ADDR_W-1:0] ram_addr       [0:RAMS-1];
+  reg  [    EW-1:0] ram_wdata      [0:RAMS-1];
+  wire [    EW-1:0] ram_rdata      [0:RAMS-1];
 
   // Access sources per RAM, checked one-hot by the bound checker
-  reg  [       3:0] src_init;
-  reg  [       3:0] src_lookup;
-  reg  [       3:0] src_sw_read;
-  reg  [       3:0] src_sw_write;
-  reg  [       3:0] src_copy_read;
-  reg  [       3:0] src_copy_write;
+  reg  [  RAMS-1:0] src_init;
+  reg  [  RAMS-1:0] src_lookup;
+  reg  [  RAMS-1:0] src_sw_read;
+  reg  [  RAMS-1:0] src_sw_write;
+  reg  [  RAMS-1:0] src_copy_read;
+  reg  [  RAMS-1:0] src_copy_write;
 
   wire [    CW-1:0] zero_check;
 
@@ -281,9 +290,9 @@ module jx_group_table (
   always @* begin : ram_ports
     integer b;
     integer r;
-    reg [1:0] k;
-    for (b = 0; b < 2; b = b + 1) begin
-      for (r = 0; r < 2; r = r + 1) begin
+    reg [RAM_W-1:0] k;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (r = 0; r < REPLICAS; r = r + 1) begin
         k                 = {b[0], r[0]};
         src_init[k]       = init_busy_reg;
         src_lookup[k]     = !init_busy_reg && (b[0] == active_bank) && lk_issue[r];
@@ -326,7 +335,7 @@ module jx_group_table (
 
   genvar gk;
   generate
-    for (gk = 0; gk < 4; gk = gk + 1) begin : g_ram
+    for (gk = 0; gk < RAMS; gk = gk + 1) begin : g_ram
       jx_sp_ram #(
           .DEPTH(DEPTH),
           .WIDTH(EW)
@@ -346,22 +355,26 @@ module jx_group_table (
   // ==========================================================================
   // A lookup and a software read can use the two banks of one replica in the
   // same cycle, so the software read has its own decoder.
-  reg  [   1:0] lk_rd_valid_reg;
-  reg  [HW-1:0] lk_rd_pick_reg  [0:1];
-  reg  [   1:0] lk_bank_reg;
-  reg           sw_bank_reg;
-  wire [DW-1:0] dec_data        [0:2];
-  wire [   2:0] dec_corr;
-  wire [   2:0] dec_uncorr;
-  wire [EW-1:0] dec_code        [0:2];
-
-  assign dec_code[0] = ram_rdata[{lk_bank_reg[0], 1'b0}];
-  assign dec_code[1] = ram_rdata[{lk_bank_reg[1], 1'b1}];
-  assign dec_code[2] = ram_rdata[{sw_bank_reg, sw_rd_rep_reg}];
+  reg  [REPLICAS-1:0] lk_rd_valid_reg;
+  reg  [      HW-1:0] lk_rd_pick_reg  [0:REPLICAS-1];
+  reg  [REPLICAS-1:0] lk_bank_reg;
+  reg                 sw_bank_reg;
+  wire [      DW-1:0] dec_data        [0:DECODERS-1];
+  wire [DECODERS-1:0] dec_corr;
+  wire [DECODERS-1:0] dec_uncorr;
+  wire [      EW-1:0] dec_code        [0:DECODERS-1];
 
   genvar gd;
   generate
-    for (gd = 0; gd < 3; gd = gd + 1) begin : g_dec
+    for (gd = 0; gd < REPLICAS; gd = gd + 1) begin : g_lk_code
+      assign dec_code[gd] = ram_rdata[lk_bank_reg[gd]*REPLICAS+gd];
+    end
+  endgenerate
+
+  assign dec_code[SW_DEC] = ram_rdata[{sw_bank_reg, sw_rd_rep_reg}];
+
+  generate
+    for (gd = 0; gd < DECODERS; gd = gd + 1) begin : g_dec
       wire [CW-1:0] unused_check;
 
       jx_secded_dec #(
@@ -378,19 +391,26 @@ module jx_group_table (
   endgenerate
 
   always @(posedge clk) begin
-    if (rst) lk_rd_valid_reg <= 2'b00;
-    else lk_rd_valid_reg <= lk_issue & {2{!init_busy_reg}};
+    if (rst) lk_rd_valid_reg <= {REPLICAS{1'b0}};
+    else lk_rd_valid_reg <= lk_issue & {REPLICAS{!init_busy_reg}};
   end
 
   always @(posedge clk) begin : read_tags
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
-      lk_rd_pick_reg[r] <= lk_pick[r];
-      if (lk_issue[r]) lk_bank_reg[r] <= active_bank;
-    end
-    if (sw_rd_issue) begin
-      sw_bank_reg   <= sw_rd_bank;
-      sw_rd_rep_reg <= sw_rd_rep;
+    if (rst) begin
+      lk_bank_reg   <= {REPLICAS{1'b0}};
+      sw_bank_reg   <= 1'b0;
+      sw_rd_rep_reg <= 1'b0;
+      for (r = 0; r < REPLICAS; r = r + 1) lk_rd_pick_reg[r] <= {HW{1'b0}};
+    end else begin
+      for (r = 0; r < REPLICAS; r = r + 1) begin
+        lk_rd_pick_reg[r] <= lk_pick[r];
+        if (lk_issue[r]) lk_bank_reg[r] <= active_bank;
+      end
+      if (sw_rd_issue) begin
+        sw_bank_reg   <= sw_rd_bank;
+        sw_rd_rep_reg <= sw_rd_rep;
+      end
     end
   end
 
@@ -398,8 +418,8 @@ module jx_group_table (
   // Lookup responses
   // ==========================================================================
   reg [ P-1:0] rsp_valid_reg;
-  reg [DW-1:0] rsp_data_reg   [0:1];
-  reg [   1:0] rsp_uncorr_reg;
+  reg [DW-1:0] rsp_data_reg   [0:REPLICAS-1];
+  reg [REPLICAS-1:0] rsp_uncorr_reg;
 
   always @(posedge clk) begin : responses
     integer r;
@@ -407,7 +427,7 @@ module jx_group_table (
       rsp_valid_reg <= {P{1'b0}};
     end else begin
       rsp_valid_reg <= {P{1'b0}};
-      for (r = 0; r < 2; r = r + 1) begin
+      for (r = 0; r < REPLICAS; r = r + 1) begin
         if (lk_rd_valid_reg[r]) rsp_valid_reg[{r[0], lk_rd_pick_reg[r]}] <= 1'b1;
       end
     end
@@ -415,7 +435,7 @@ module jx_group_table (
 
   always @(posedge clk) begin : response_data
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       if (lk_rd_valid_reg[r]) begin
         rsp_data_reg[r]   <= dec_data[r];
         rsp_uncorr_reg[r] <= dec_uncorr[r];
@@ -459,7 +479,7 @@ module jx_group_table (
   end
 
   always @(posedge clk) begin
-    if (sw_state_reg == SW_READ) sw_rdata_reg <= dec_data[2];
+    if (sw_state_reg == SW_READ) sw_rdata_reg <= dec_data[SW_DEC];
   end
 
   assign sw_ack   = (sw_state_reg == SW_ACK);
@@ -472,14 +492,13 @@ module jx_group_table (
   always @(posedge clk) begin : commit
     integer r;
     if (rst) begin
-      active_reg          <= 1'b0;
-      init_busy_reg       <= 1'b1;
-      init_addr_reg       <= {ADDR_W{1'b0}};
-      pending_reg         <= 1'b0;
-      copy_active_reg     <= 1'b0;
-      copy_rd_addr_reg[0] <= {COPY_W{1'b0}};
-      copy_rd_addr_reg[1] <= {COPY_W{1'b0}};
-      copy_wr_valid_reg   <= 2'b00;
+      active_reg      <= 1'b0;
+      init_busy_reg   <= 1'b1;
+      init_addr_reg   <= {ADDR_W{1'b0}};
+      pending_reg     <= 1'b0;
+      copy_active_reg <= 1'b0;
+      for (r = 0; r < REPLICAS; r = r + 1) copy_rd_addr_reg[r] <= {COPY_W{1'b0}};
+      copy_wr_valid_reg <= {REPLICAS{1'b0}};
     end else begin
       if (init_busy_reg) begin
         init_addr_reg <= init_addr_reg + 1'b1;
@@ -489,16 +508,15 @@ module jx_group_table (
       if (sw_commit && !busy && !init_busy_reg) pending_reg <= 1'b1;
 
       if (swap_now) begin
-        pending_reg         <= 1'b0;
-        active_reg          <= !active_reg;
-        copy_active_reg     <= 1'b1;
-        copy_rd_addr_reg[0] <= {COPY_W{1'b0}};
-        copy_rd_addr_reg[1] <= {COPY_W{1'b0}};
+        pending_reg     <= 1'b0;
+        active_reg      <= !active_reg;
+        copy_active_reg <= 1'b1;
+        for (r = 0; r < REPLICAS; r = r + 1) copy_rd_addr_reg[r] <= {COPY_W{1'b0}};
       end else begin
-        for (r = 0; r < 2; r = r + 1) begin
+        for (r = 0; r < REPLICAS; r = r + 1) begin
           if (copy_rd_issue[r]) copy_rd_addr_reg[r] <= copy_rd_addr_reg[r] + 1'b1;
         end
-        if (copy_active_reg && (copy_done == 2'b11) && (copy_wr_valid_reg == 2'b00)) begin
+        if (copy_active_reg && (copy_done == {REPLICAS{1'b1}}) && (copy_wr_valid_reg == {REPLICAS{1'b0}})) begin
           copy_active_reg <= 1'b0;
         end
       end
@@ -509,8 +527,9 @@ module jx_group_table (
 
   always @(posedge clk) begin : copy_address
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
-      if (copy_rd_issue[r]) copy_wr_addr_reg[r] <= copy_rd_addr_reg[r][GW-1:0];
+    for (r = 0; r < REPLICAS; r = r + 1) begin
+      if (rst) copy_wr_addr_reg[r] <= {ADDR_W{1'b0}};
+      else if (copy_rd_issue[r]) copy_wr_addr_reg[r] <= copy_rd_addr_reg[r][GW-1:0];
     end
   end
 
@@ -529,12 +548,12 @@ module jx_group_table (
 
   always @* begin : ecc_sources
     integer r;
-    for (r = 0; r < 2; r = r + 1) begin
+    for (r = 0; r < REPLICAS; r = r + 1) begin
       new_corr[r]   = lk_rd_valid_reg[r] && dec_corr[r];
       new_uncorr[r] = lk_rd_valid_reg[r] && dec_uncorr[r];
     end
-    new_corr[2]   = (sw_state_reg == SW_READ) && dec_corr[2];
-    new_uncorr[2] = (sw_state_reg == SW_READ) && dec_uncorr[2];
+    new_corr[SW_DEC]   = (sw_state_reg == SW_READ) && dec_corr[SW_DEC];
+    new_uncorr[SW_DEC] = (sw_state_reg == SW_READ) && dec_uncorr[SW_DEC];
   end
 
   always @(posedge clk) begin

@@ -12,7 +12,7 @@ module jx_ibm (
     input wire [`JX_SC_COUNT_W-1:0] sc_count,
 
     // Configuration
-    input wire [11:0] cfg_age_limit,
+    input wire [`JX_AGE_W-1:0] cfg_age_limit,
 
     // Free list
     output wire                  free_valid,
@@ -27,14 +27,16 @@ module jx_ibm (
     input  wire [    `JX_WORD_W-1:0] s_ibw_data,
 
     // Enqueue and release
-    input  wire                     enq_valid,
-    input  wire [   `JX_CELL_W-1:0] enq_cell,
-    input  wire                     enq_class,
-    input  wire [    `JX_FCN_W-1:0] enq_fcn,
-    input  wire [`JX_NUM_PORTS-1:0] enq_fanout,
-    input  wire                     rel_valid,
-    input  wire [   `JX_CELL_W-1:0] rel_cell,
-    output wire [             15:0] count,
+    input wire                     enq_valid,
+    input wire [   `JX_CELL_W-1:0] enq_cell,
+    input wire                     enq_class,
+    input wire [    `JX_FCN_W-1:0] enq_fcn,
+    input wire [`JX_NUM_PORTS-1:0] enq_fanout,
+    input wire                     rel_valid,
+    input wire [   `JX_CELL_W-1:0] rel_cell,
+
+    // Stored cells per class
+    output wire [`JX_NUM_CLASSES*`JX_CELL_CNT_W-1:0] count,
 
     // Queue state to the copy selector
     output wire                      sel_enq_valid,
@@ -80,7 +82,8 @@ module jx_ibm (
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer SCW = `JX_SC_COUNT_W;
   localparam integer FCN_W = `JX_FCN_W;
-  localparam integer AGE_W = 12;
+  localparam integer AGE_W = `JX_AGE_W;
+  localparam integer CLASSES = `JX_NUM_CLASSES;
   localparam integer FAN_CHECK_W = `JX_SECDED_CHECK_W(P);
   localparam integer FAN_CODE_W = P + FAN_CHECK_W;
   localparam integer LINK_CHECK_W = `JX_SECDED_CHECK_W(CW);
@@ -423,8 +426,13 @@ module jx_ibm (
 
   always @(posedge clk) begin
     for (q = 0; q < NQ; q = q + 1) begin
-      head_reg[q] <= head_next[q];
-      if (enq_valid_reg && (enq_queue_reg == q[QW-1:0])) tail_reg[q] <= enq_cell_reg;
+      if (rst) begin
+        head_reg[q] <= {CW{1'b0}};
+        tail_reg[q] <= {CW{1'b0}};
+      end else begin
+        head_reg[q] <= head_next[q];
+        if (enq_valid_reg && (enq_queue_reg == q[QW-1:0])) tail_reg[q] <= enq_cell_reg;
+      end
     end
   end
 
@@ -456,7 +464,8 @@ module jx_ibm (
 
   always @(posedge clk) begin
     for (q = 0; q < NQ; q = q + 1) begin
-      if (head_change[q]) stamp_reg[q] <= sc_count;
+      if (rst) stamp_reg[q] <= {SCW{1'b0}};
+      else if (head_change[q]) stamp_reg[q] <= sc_count;
     end
   end
 
@@ -479,10 +488,10 @@ module jx_ibm (
   // --------------------------------------------------------------------------
   // Stored cells per class
   // --------------------------------------------------------------------------
-  reg [CNT_W-1:0] class_count_reg[0:1];
+  reg [CNT_W-1:0] class_count_reg[0:CLASSES-1];
 
   always @(posedge clk) begin
-    for (c = 0; c < 2; c = c + 1) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
       if (rst) class_count_reg[c] <= {CNT_W{1'b0}};
       else
         class_count_reg[c] <= class_count_reg[c] +
@@ -491,7 +500,12 @@ module jx_ibm (
     end
   end
 
-  assign count = {class_count_reg[1], class_count_reg[0]};
+  genvar gk;
+  generate
+    for (gk = 0; gk < CLASSES; gk = gk + 1) begin : g_count
+      assign count[gk*CNT_W+:CNT_W] = class_count_reg[gk];
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Free list

@@ -5,65 +5,65 @@
 `include "jx_defs.vh"
 
 module jx_ibm_sva (
-    input wire                                     clk,
-    input wire                                     rst,
-    input wire                                     sc_start,
-    input wire [                  `JX_PHASE_W-1:0] sc_phase,
-    input wire [               `JX_SC_COUNT_W-1:0] sc_count,
-    input wire [                             11:0] cfg_age_limit,
-    input wire                                     free_valid,
-    input wire                                     free_take,
-    input wire                                     s_ibw_valid,
-    input wire                                     s_ibw_ready,
-    input wire [                   `JX_CELL_W-1:0] s_ibw_cell,
-    input wire [               `JX_WORD_IDX_W-1:0] s_ibw_word,
-    input wire [                   `JX_WORD_W-1:0] s_ibw_data,
-    input wire                                     enq_valid,
-    input wire [                    `JX_FCN_W-1:0] enq_fcn,
-    input wire [                `JX_NUM_PORTS-1:0] enq_fanout,
-    input wire [                             15:0] count,
-    input wire                                     sel_enq_valid,
-    input wire [               `JX_NUM_QUEUES-1:0] queue_aged,
-    input wire                                     dq_valid,
-    input wire [                  `JX_QUEUE_W-1:0] dq_queue,
-    input wire                                     rd_word_valid,
-    input wire                                     rd_word_poison,
+    input wire                                      clk,
+    input wire                                      rst,
+    input wire                                      sc_start,
+    input wire [                   `JX_PHASE_W-1:0] sc_phase,
+    input wire [                `JX_SC_COUNT_W-1:0] sc_count,
+    input wire [                     `JX_AGE_W-1:0] cfg_age_limit,
+    input wire                                      free_valid,
+    input wire                                      free_take,
+    input wire                                      s_ibw_valid,
+    input wire                                      s_ibw_ready,
+    input wire [                    `JX_CELL_W-1:0] s_ibw_cell,
+    input wire [                `JX_WORD_IDX_W-1:0] s_ibw_word,
+    input wire [                    `JX_WORD_W-1:0] s_ibw_data,
+    input wire                                      enq_valid,
+    input wire [                     `JX_FCN_W-1:0] enq_fcn,
+    input wire [                 `JX_NUM_PORTS-1:0] enq_fanout,
+    input wire [`JX_NUM_CLASSES*`JX_CELL_CNT_W-1:0] count,
+    input wire                                      sel_enq_valid,
+    input wire [                `JX_NUM_QUEUES-1:0] queue_aged,
+    input wire                                      dq_valid,
+    input wire [                   `JX_QUEUE_W-1:0] dq_queue,
+    input wire                                      rd_word_valid,
+    input wire                                      rd_word_poison,
     // Internal state
-    input wire [`JX_NUM_QUEUES*`JX_CELL_CNT_W-1:0] qcount_reg,
-    input wire                                     deq_step,
-    input wire                                     readout,
-    input wire [                  `JX_QUEUE_W-1:0] alloc_queue_reg,
-    input wire                                     copy_class_reg,
-    input wire [                    `JX_WORDS-1:0] bank_read,
-    input wire [                    `JX_WORDS-1:0] bank_write,
-    input wire [                     `JX_CELL_W:0] ring_count_reg,
-    input wire                                     push_a,
-    input wire                                     push_b,
-    input wire                                     ring_fetch,
-    input wire                                     fetch_valid_reg,
-    input wire                                     init_reg,
-    input wire                                     pop,
-    input wire                                     free_valid_reg,
-    input wire                                     deq_read,
-    input wire                                     link_hit,
-    input wire                                     enq_valid_reg,
-    input wire [                  `JX_QUEUE_W-1:0] enq_queue_reg,
+    input wire [ `JX_NUM_QUEUES*`JX_CELL_CNT_W-1:0] qcount_reg,
+    input wire                                      deq_step,
+    input wire                                      readout,
+    input wire [                   `JX_QUEUE_W-1:0] alloc_queue_reg,
+    input wire                                      copy_class_reg,
+    input wire [                     `JX_WORDS-1:0] bank_read,
+    input wire [                     `JX_WORDS-1:0] bank_write,
+    input wire [                      `JX_CELL_W:0] ring_count_reg,
+    input wire                                      push_a,
+    input wire                                      push_b,
+    input wire                                      ring_fetch,
+    input wire                                      fetch_valid_reg,
+    input wire                                      init_reg,
+    input wire                                      pop,
+    input wire                                      free_valid_reg,
+    input wire                                      deq_read,
+    input wire                                      link_hit,
+    input wire                                      enq_valid_reg,
+    input wire [                   `JX_QUEUE_W-1:0] enq_queue_reg,
     // Checks and event counts
-    input wire                                     word_due,
-    input wire                                     data_corr,
-    input wire                                     data_uncorr,
-    input wire                                     desc_corr,
-    input wire                                     desc_uncorr,
-    input wire                                     copy_corr,
-    input wire                                     copy_uncorr,
-    input wire                                     link_used,
-    input wire                                     link_corr,
-    input wire                                     link_uncorr,
-    input wire                                     ring_corr,
-    input wire                                     ring_uncorr,
-    input wire [           `JX_IB_CORR_CHECKS-1:0] evt_corr_hit,
-    input wire [         `JX_IB_UNCORR_CHECKS-1:0] evt_uncorr_hit,
-    input wire [          `JX_IB_FATAL_CHECKS-1:0] evt_fatal_hit
+    input wire                                      word_due,
+    input wire                                      data_corr,
+    input wire                                      data_uncorr,
+    input wire                                      desc_corr,
+    input wire                                      desc_uncorr,
+    input wire                                      copy_corr,
+    input wire                                      copy_uncorr,
+    input wire                                      link_used,
+    input wire                                      link_corr,
+    input wire                                      link_uncorr,
+    input wire                                      ring_corr,
+    input wire                                      ring_uncorr,
+    input wire [            `JX_IB_CORR_CHECKS-1:0] evt_corr_hit,
+    input wire [          `JX_IB_UNCORR_CHECKS-1:0] evt_uncorr_hit,
+    input wire [           `JX_IB_FATAL_CHECKS-1:0] evt_fatal_hit
 );
 
   localparam integer P = `JX_NUM_PORTS;
@@ -175,17 +175,17 @@ module jx_ibm_sva (
   endfunction
 
   a_count_high :
-  assert property (@(posedge clk) disable iff (rst) int'(count[7:0]) == class_cells(
+  assert property (@(posedge clk) disable iff (rst) int'(count[0+:CNT_W]) == class_cells(
       qcount_reg, 0
   ) + int'(taken_reg[0]));
 
   a_count_low :
-  assert property (@(posedge clk) disable iff (rst) int'(count[15:8]) == class_cells(
+  assert property (@(posedge clk) disable iff (rst) int'(count[CNT_W+:CNT_W]) == class_cells(
       qcount_reg, 1
   ) + int'(taken_reg[1]));
 
   a_stored_bound :
-  assert property (@(posedge clk) disable iff (rst) int'(count[7:0]) + int'(count[15:8]) <= CELLS);
+  assert property (@(posedge clk) disable iff (rst) int'(count[0+:CNT_W]) + int'(count[CNT_W+:CNT_W]) <= CELLS);
 
   a_aged_nonempty :
   assert property (@(posedge clk) disable iff (rst) aged_nonempty(qcount_reg, queue_aged));
@@ -200,13 +200,13 @@ module jx_ibm_sva (
   // head, because an aged flag is allowed to stay set.
   localparam int SCW = `JX_SC_COUNT_W;
 
-  logic [SCW-1:0] age_stamp  [NQ];
-  logic [ NQ-1:0] age_wrapped;
-  logic [ NQ-1:0] age_raised;
-  logic [   11:0] limit_prev;
-  logic [ NQ-1:0] new_head;
-  logic [ NQ-1:0] age_due;
-  logic [ NQ-1:0] new_head_prev;
+  logic [SCW-1:0] age_stamp[NQ];
+  logic [NQ-1:0] age_wrapped;
+  logic [NQ-1:0] age_raised;
+  logic [`JX_AGE_W-1:0] limit_prev;
+  logic [NQ-1:0] new_head;
+  logic [NQ-1:0] age_due;
+  logic [NQ-1:0] new_head_prev;
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
