@@ -684,10 +684,12 @@ stays 1 while the head stays, so a head that has waited a whole wrap of
 ``sc_count`` is still aged. Every enqueue is reported once on ``sel_enq_*``.
 
 On ``dec_valid`` the buffer unlinks the head of ``dec_queue`` in SC n+1 and
-drives its pruned fanout on ``head_fanout``. In SC n+2 it reads the four
-words of that cell in phases 0 to 3 and frees the slot. A word with an
-uncorrectable error poisons the cell, so all its copies are killed (section
-8.3). Ingress writes use the cycles in which a bank is not read.
+drives its pruned fanout on ``head_fanout``. It reads bank 0 of that cell in
+phase 5 of SC n+1 and banks 1 to 3 in phases 0 to 2 of SC n+2, presents word
+``b`` from a register in phase ``b+1`` of SC n+2 and frees the slot in phase 3.
+A word with an uncorrectable error poisons the cell, so all its copies are
+killed (section 8.3). Ingress writes use the cycles in which a bank is not
+read.
 
 5.1 List arrays
 ---------------
