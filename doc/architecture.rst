@@ -732,12 +732,14 @@ robin inside its replica. Eight lookups per slot leave four cycles in twelve
 for software access and the commit copy.
 
 Software reads select the bank with ``gt_active``, and writes always go to the
-shadow bank, both replicas. A commit pulse swaps the banks at the next
-``sc_start``. The new active bank is then copied into the new shadow bank in
-replica cycles that no lookup uses, with ``commit_busy`` high. After reset both
-banks are written to 0 with ``init_busy`` high, which holds ``tready`` of every
-ingress port low. A write or commit that arrives during the copy or the
-initialization is refused with ``gt_err``.
+shadow bank, both replicas. A commit pulse swaps the banks on the clock edge
+that begins the next SC, so every lookup and software read in the cycle with
+``sc_start`` = 1 already uses the new banks. The new active bank is then
+copied into the new shadow bank in replica cycles that no lookup uses, with
+``commit_busy`` high. After reset both banks are written to 0 with
+``init_busy`` high, which holds ``tready`` of every ingress port low. A write
+or commit that arrives during the copy or the initialization is refused with
+``gt_err``.
 
 
 5. Input Buffer Manager
@@ -747,13 +749,19 @@ Each input buffer holds 128 cells in four banks, with a free list and 32
 linked queues indexed ``{class, fcn-1}``. Each queue records the SC at which
 its head became head. ``queue_aged`` is 1 for a queue whose head has waited
 ``age_limit`` SCs, so a dequeue clears it and the new head starts its own
-wait. Every enqueue is reported once on ``sel_enq_*``.
+wait. In phase 0 of SC n the flag of a nonempty queue is 1 when ``n`` minus
+the stamp, modulo 2^16, is at least ``age_limit``. A head that arrived in any
+cycle of SC n-1, including its last, has therefore waited one SC. The flag
+stays 1 while the head stays, so a head that has waited a whole wrap of
+``sc_count`` is still aged. Every enqueue is reported once on ``sel_enq_*``.
 
 On ``dec_valid`` the buffer unlinks the head of ``dec_queue`` in SC n+1 and
-drives its pruned fanout on ``head_fanout``. In SC n+2 it reads the four
-words of that cell in phases 0 to 3 and frees the slot. A word with an
-uncorrectable error poisons the cell, so all its copies are killed (section
-8.3). Ingress writes use the cycles in which a bank is not read.
+drives its pruned fanout on ``head_fanout``. It reads bank 0 of that cell in
+phase 5 of SC n+1 and banks 1 to 3 in phases 0 to 2 of SC n+2, presents word
+``b`` from a register in phase ``b+1`` of SC n+2 and frees the slot in phase 3.
+A word with an uncorrectable error poisons the cell, so all its copies are
+killed (section 8.3). Ingress writes use the cycles in which a bank is not
+read.
 
 5.1 List arrays
 ---------------
