@@ -1475,6 +1475,9 @@ void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
 // They reach the model with the close of the SC, where the grant names the
 // output. A loss skip reaches it at once.
 void Env::on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss) {
+  for (int o = 0; o < kPorts; ++o) {
+    if (!mon_in_reset_ && ((loss >> o) & 1u)) loss_skips.push_back({cycle_, o});
+  }
 #ifdef JX_HAVE_SWITCH_MODEL
   if (mon_in_reset_ || !sw_started_) return;
   sw_anon_ |= anon;

@@ -372,6 +372,7 @@ class Env {
   // Shared output-buffer slots held per class after the last match checked
   int shared_held(int port, int cls) const { return credit_shared_[port][cls]; }
   uint64_t copies_delivered = 0;
+  std::vector<std::pair<uint64_t, int>> loss_skips;  // cycle and output of every loss-timer skip
   uint64_t cells_delivered = 0;
   uint64_t drops_seen = 0;
   uint64_t pointer_wraps = 0;
