@@ -706,6 +706,215 @@ void test_anon_timeout(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// Loss timer under a trickle of the same class
+// ----------------------------------------------------------------------------
+// Bound on the skip. The count of the pair advances in every cycle in which
+// the pair holds copies back and no high-class copy can move to the output,
+// and it is never cleared by another input. After the release the output
+// first sends the cells it stored while stopped, one per 12 cycles, which
+// frees the slots of the queued copies. From then on a cycle in which the
+// pair does not yet hold copies back for the missing number still has a copy
+// of the burst in a middle buffer that can move. A copy can move only from
+// its link into a middle buffer (SC n+2 of its decision) until it is filed at
+// the end of its delivery SC (n+4), 18 cycles when uncontended. Every copy of
+// the burst still in a middle buffer at the release and every trickle cell
+// sent is given twice the 48-cycle latency limit of the interface. The skip
+// is then due within 12 x (stored cells) + 48 + LOSS_TIMEOUT + 8 x NUM_PORTS
+// + 96 x (queued copies + trickle cells sent by then) cycles of the release.
+// The release engine issues the pair within
+// floor(12 x (6P + 132) / 5) + 1 cycles and frees an in-order tag 6 cycles
+// later, and each of the k copies behind the lost number, and up to two
+// trickle cells ahead of them at the egress, is given another 96 cycles, so
+// the last of them begins within that issue bound + 6 + 96 (k + 2) cycles of
+// the skip.
+void test_anon_trickle(Env& env) {
+  const int prio_high = 7;
+  const int input = fold(1);
+  const int output = fold(0);
+  const int trickler = fold(2);
+  const uint64_t timeout = 2048;
+  const uint64_t period = 1000;
+  const uint64_t window = 2 * 48;
+  const int shared = 2 * kPorts + 8;
+  const int burst_max = shared + 3 * kPorts + 8;
+  env.opt.watchdog = kNoWatchdog;
+  env.cfg_out_limit_h = shared;
+  start(env);
+  env.apb_write(kRegLossTimeout, static_cast<uint32_t>(timeout));
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  Tracker tracker;
+  VoqTracker voqs;
+  std::vector<int> numbers;
+  uint64_t token_cycle = 0;
+  voqs.on_grant = [&](int, const VoqCopy& copy, const ScRecord& rec) {
+    if (copy.destroyed) token_cycle = rec.cycle;
+  };
+  env.sc_hook = [&](const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_input[m] == input) numbers.push_back(rec.cp_seq[m]);
+    }
+    voqs.on_sc(rec);
+  };
+
+  // The stopped output fills its shared high-class slots and the reserved
+  // one, so the burst then queues in the middle buffers. A buffer is armed
+  // only with no copy in flight, and its next copy is linked behind the head.
+  // The limit leaves room for every copy behind the lost number once the
+  // output runs, so no trickle cell waits behind one in a middle buffer.
+  std::vector<Cell*> burst;
+  auto send_burst = [&] {
+    burst.push_back(tracker.send(env, env.new_cell(input, prio_high, false, output)));
+    env.run(kSlot);
+  };
+  auto queued_at = [&]() {
+    for (int m = 0; m < kPorts; ++m) {
+      if (!voqs.at(m, 0, output).empty()) return m;
+    }
+    return -1;
+  };
+  stall_output(env, output);
+  for (int k = 0; k < env.cfg_out_limit_h + 2; ++k) send_burst();
+  env.run(8 * kSlot);
+  while (queued_at() < 0 && static_cast<int>(burst.size()) < burst_max) {
+    send_burst();
+    env.run(8 * kSlot);
+  }
+  const int mid = queued_at();
+  env.expect(mid >= 0, "no copy of the burst queued in a middle buffer behind the stopped output");
+  if (mid < 0) return;
+  env.apb_write(kRegEccInject, destroy_descriptor(mid));
+  voqs.arm(mid);
+  while (!voqs.fired && static_cast<int>(burst.size()) < burst_max) send_burst();
+  for (int k = 0; k < 2; ++k) send_burst();
+  env.run(8 * kSlot);
+  env.expect(voqs.fired, "the descriptor arm of middle buffer " + std::to_string(mid) + " never fired in " +
+                             std::to_string(burst.size()) + " cells");
+  const VoqCopy& hit = voqs.destroyed;
+  env.expect(!voqs.fired || (hit.input == input && hit.output == output && hit.cls == 0),
+             "destroyed copy is input " + std::to_string(hit.input) + " output " + std::to_string(hit.output) +
+                 " class " + std::to_string(hit.cls) + ", not a high-class copy of the burst");
+
+  // Release, then one high-class cell of another input every ~1,000 cycles
+  uint64_t queued = 0;
+  for (int m = 0; m < kPorts; ++m) queued += voqs.at(m, 0, output).size();
+  const uint64_t stored = static_cast<uint64_t>(shared) + 1;
+  release_output(env, output, 64);
+  const uint64_t released = env.cycle();
+  const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
+  auto skip_due = [&](uint64_t trickle_cells) {
+    return released + 12 * stored + 48 + timeout + 8 * kPorts + window * (queued + trickle_cells);
+  };
+  auto deadline_for = [&](uint64_t trickle_cells, uint64_t held_count) {
+    return skip_due(trickle_cells) + issue + 6 + window * (held_count + 2);
+  };
+  uint64_t planned = deadline_for(0, burst.size());
+  while (deadline_for((planned - released) / (period - 100) + 1, burst.size()) > planned) {
+    planned = deadline_for((planned - released) / (period - 100) + 1, burst.size());
+  }
+  const uint64_t trickle_end = planned + 2 * timeout;
+  std::vector<Cell*> trickle;
+  std::vector<uint64_t> trickle_sent;
+  uint64_t next = released;
+  while (env.cycle() < trickle_end) {
+    if (env.cycle() >= next) {
+      trickle.push_back(tracker.send(env, env.new_cell(trickler, prio_high, false, output)));
+      trickle_sent.push_back(env.cycle());
+      next = env.cycle() + period - static_cast<uint64_t>(env.randint(0, 100));
+    }
+    env.run(16);
+  }
+  settle(env, tracker, 4 * timeout + 3000, 100000);
+  env.sc_hook = nullptr;
+
+  // The lost copy and the copies held behind it
+  uint32_t status = int_take(env);
+  uint32_t log = env.apb_read(kRegEccLog);
+  int lost = tracker.missing();
+  size_t lost_index = burst.size();
+  for (size_t k = 0; k < burst.size(); ++k) {
+    if (missing_of(burst[k]) != 0 && lost_index == burst.size()) lost_index = k;
+  }
+  const Cell* lost_cell = lost_index < burst.size() ? burst[lost_index] : nullptr;
+  std::vector<const Cell*> held;
+  for (size_t k = lost_index + 1; k < burst.size(); ++k) held.push_back(burst[k]);
+
+  // Bound from the trickle cells actually sent
+  auto sent_by = [&](uint64_t cycle) {
+    uint64_t count = 0;
+    for (uint64_t sent : trickle_sent) count += sent <= cycle ? 1 : 0;
+    return count;
+  };
+  uint64_t due = skip_due(0);
+  while (skip_due(sent_by(due)) != due) due = skip_due(sent_by(due));
+  uint64_t deadline = deadline_for(0, held.size());
+  while (deadline_for(sent_by(deadline), held.size()) != deadline) {
+    deadline = deadline_for(sent_by(deadline), held.size());
+  }
+  std::vector<uint64_t> skips;
+  for (const auto& skip : env.loss_skips) {
+    env.expect(skip.second == output, "loss timer skip at output " + std::to_string(skip.second));
+    if (skip.second == output) skips.push_back(skip.first);
+  }
+  uint64_t first_release = 0;
+  uint64_t last_release = 0;
+  for (const Cell* c : held) {
+    uint64_t beat = (c->delivered >> output) & 1u ? c->first_beat[output] : 0;
+    if (beat && (!first_release || beat < first_release)) first_release = beat;
+    last_release = std::max(last_release, beat);
+  }
+  std::printf("  burst of %zu cells, descriptor of middle buffer %d destroyed: input %d, output %d, class %d, "
+              "number %d, token granted at cycle %" PRIu64 "\n",
+              burst.size(), mid, hit.input, hit.output, hit.cls, hit.seq, token_cycle);
+  std::printf("  output released at cycle %" PRIu64 " with %" PRIu64 " copies queued, %zu trickle cells until "
+              "cycle %" PRIu64 ", %zu held copies leave from cycle %" PRIu64 " to %" PRIu64 ", bound %" PRIu64 "\n",
+              released, queued, trickle.size(), trickle_end, held.size(), first_release, last_release, deadline);
+  std::printf("  copies lost %d, ECC_LOG %s, INT_STATUS %s, skips at cycle", lost, hex(log).c_str(),
+              hex(status).c_str());
+  for (uint64_t skip : skips) std::printf(" %" PRIu64, skip);
+  std::printf(", skip due by cycle %" PRIu64 "\n", due);
+  env.expect(skips.size() == 1 && skips[0] <= due,
+             std::to_string(skips.size()) + " loss timer skips at output " + std::to_string(output) +
+                 ", the first at cycle " + std::to_string(skips.empty() ? 0 : skips[0]) +
+                 ", expected one by cycle " + std::to_string(due));
+  env.expect(lost == 1 && lost_cell && lost_cell->input == input && missing_of(lost_cell) == (1u << output),
+             std::to_string(lost) + " copies lost, expected the one of the burst whose descriptor was destroyed");
+  env.expect(!held.empty(), "no copy of the burst followed the lost one");
+  env.expect(lost_cell && lost_index < numbers.size() && numbers[lost_index] == hit.seq,
+             "the lost cell is not the copy whose descriptor was destroyed (number " + std::to_string(hit.seq) + ")");
+  env.expect((log & (kEccLogValid | kEccLogSource | kEccLogUncorr)) ==
+                 (kEccLogValid | kEccLogUncorr | (kEccTargetMid + static_cast<uint32_t>(mid))),
+             "ECC_LOG reads " + hex(log) + " after the descriptor error");
+  env.expect((status & kIntLossTimeout) != 0, "loss timeout cause (bit 4) not raised");
+  env.expect((status & (kIntLate | kIntFatal)) == 0, "late (bit 5) or fatal (bit 2) cause raised");
+  check_loss_counts(env, tracker, loss_base, "destroyed descriptor");
+
+  // Held copies in order and within the bound, every trickle cell delivered
+  uint64_t previous = 0;
+  for (const Cell* c : held) {
+    bool sent = (c->delivered >> output) & 1u;
+    env.expect(sent, cell_name(c) + " held behind the lost number was never delivered");
+    if (!sent) continue;
+    env.expect(c->first_beat[output] > previous, cell_name(c) + " left out of order behind the skipped number");
+    previous = c->first_beat[output];
+  }
+  env.expect(last_release != 0 && last_release <= deadline,
+             "held copies of input " + std::to_string(input) + " left by cycle " + std::to_string(last_release) +
+                 ", bound " + std::to_string(deadline) + " under a trickle of " + std::to_string(trickle.size()) +
+                 " cells");
+  uint64_t slowest = 0;
+  for (size_t k = 0; k < trickle.size(); ++k) {
+    const Cell* c = trickle[k];
+    env.expect(c->state == CellState::kDone, cell_name(c) + " of the trickle was not delivered");
+    if (c->state == CellState::kDone) slowest = std::max(slowest, c->first_beat[output] - trickle_sent[k]);
+  }
+  std::printf("  trickle cells from send to first beat in at most %" PRIu64 " cycles\n", slowest);
+  write_off_lost(env, tracker);
+  env.final_checks();
+  env.check_counters();
+}
+
+// ----------------------------------------------------------------------------
 // Destroyed descriptor at a VOQ head with the shared slots held
 // ----------------------------------------------------------------------------
 void test_desc_reserve(Env& env) {

@@ -57,6 +57,7 @@ TB_TESTS     += group_swap
 TB_TESTS     += line_rate no_slot
 TB_TESTS     += reg_map class_map class_limit w1c_event ecc_sources sync_pending
 TB_TESTS     += age_starve
+TB_TESTS     += anon_trickle
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
