@@ -96,6 +96,19 @@ anon_timeout          One descriptor destroyed through ``ECC_INJECT``, the lost 
                       its number, and a later downstream pause longer than the
                       timeout at that output, with cells of every input in both
                       classes, loses no good copy (R2-4)
+anon_trickle          One high-class descriptor of a burst from input 1 to output 0
+                      destroyed through ``ECC_INJECT`` while the output is stopped at
+                      a shared limit of 2 x ``NUM_PORTS`` + 8, then one high-class
+                      cell from input 2 to output 0 about every 1,000 cycles until
+                      two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound.
+                      The number is skipped once, with interrupt bit 4 and one
+                      ``CNT_LOSS`` at output 0, within 12 cycles per cell stored at
+                      the output, plus 48 + ``LOSS_TIMEOUT`` + 8 x ``NUM_PORTS``,
+                      plus 96 cycles for every copy still in a middle buffer at the
+                      release and every trickle cell sent by then. The copies held
+                      behind it leave in order within the issue bound of the
+                      release engine + 6 + 96 x (held copies + 2) cycles of that
+                      bound, and every trickle cell is delivered
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -462,8 +475,9 @@ Maximal match with credits        every test,               maximality, class pr
                                   credit_exhaust,           grant per output, output-buffer credits and the
                                   reserve_return            reserved slot in every SC
 Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
-                                  anon_timeout, ecc_kill    descriptor skipped after the timeout, kill tokens
-                                                            counted in ``CNT_LOSS``
+                                  anon_timeout,             descriptor skipped after the timeout, also under a
+                                  anon_trickle, ecc_kill    trickle of the same class from another input, kill
+                                                            tokens counted in ``CNT_LOSS``
 Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
                                                             weight 0, at least a quarter of the starts at 64
 Downstream credits                credit_exhaust, every     egress stops exactly at its credits, the count rule of
@@ -589,8 +603,10 @@ Lookup across a bank swap         group_swap                the whole old or the
                                                             one swap boundary for all ports, and a commit during
                                                             the copy refused without a swap
 Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot
-Timeout after an ECC loss         anon_timeout              the lost copy skipped once by the loss timer, no good
-                                                            copy lost in a later pause longer than the timeout
+Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
+                                  anon_trickle              copy lost in a later pause longer than the timeout,
+                                                            the skip delayed but not restarted by cells of the
+                                                            class from another input
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window
