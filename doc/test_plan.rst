@@ -103,12 +103,12 @@ anon_trickle          One high-class descriptor of a burst from input 1 to outpu
                       two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound.
                       The number is skipped once, with interrupt bit 4 and one
                       ``CNT_LOSS`` at output 0, within 12 cycles per cell stored at
-                      the output, plus 48 + ``LOSS_TIMEOUT`` + 8 x ``NUM_PORTS``,
-                      plus 96 cycles for every copy still in a middle buffer at the
-                      release and every trickle cell sent by then. The copies held
-                      behind it leave in order within the issue bound of the
-                      release engine + 6 + 96 x (held copies + 2) cycles of that
-                      bound, and every trickle cell is delivered
+                      the output, plus 48 + ``LOSS_TIMEOUT``, plus 96 cycles for
+                      every copy still in a middle buffer at the release and every
+                      trickle cell sent by then. The copies held behind it leave
+                      in order within the issue bound of the release engine + 6 +
+                      96 x (held copies + 2) cycles of that bound, and every
+                      trickle cell is delivered
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``

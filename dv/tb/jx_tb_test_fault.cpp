@@ -708,9 +708,9 @@ void test_anon_timeout(Env& env) {
 // ----------------------------------------------------------------------------
 // Loss timer under a trickle of the same class
 // ----------------------------------------------------------------------------
-// Bound on the skip. The count of the pair advances in every cycle in which
-// the pair holds copies back and no high-class copy can move to the output,
-// and it is never cleared by another input. After the release the output
+// Bound on the skip. The number is skipped after LOSS_TIMEOUT cycles in which
+// the pair has held copies back for it and no high-class copy could move to
+// the output, whatever the other inputs send. After the release the output
 // first sends the cells it stored while stopped, one per 12 cycles, which
 // frees the slots of the queued copies. From then on a cycle in which the
 // pair does not yet hold copies back for the missing number still has a copy
@@ -719,8 +719,8 @@ void test_anon_timeout(Env& env) {
 // the end of its delivery SC (n+4), 18 cycles when uncontended. Every copy of
 // the burst still in a middle buffer at the release and every trickle cell
 // sent is given twice the 48-cycle latency limit of the interface. The skip
-// is then due within 12 x (stored cells) + 48 + LOSS_TIMEOUT + 8 x NUM_PORTS
-// + 96 x (queued copies + trickle cells sent by then) cycles of the release.
+// is then due within 12 x (stored cells) + 48 + LOSS_TIMEOUT + 96 x (queued
+// copies + trickle cells sent by then) cycles of the release.
 // The release engine issues the pair within
 // floor(12 x (6P + 132) / 5) + 1 cycles and frees an in-order tag 6 cycles
 // later, and each of the k copies behind the lost number, and up to two
@@ -803,7 +803,7 @@ void test_anon_trickle(Env& env) {
   const uint64_t released = env.cycle();
   const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
   auto skip_due = [&](uint64_t trickle_cells) {
-    return released + 12 * stored + 48 + timeout + 8 * kPorts + window * (queued + trickle_cells);
+    return released + 12 * stored + 48 + timeout + window * (queued + trickle_cells);
   };
   auto deadline_for = [&](uint64_t trickle_cells, uint64_t held_count) {
     return skip_due(trickle_cells) + issue + 6 + window * (held_count + 2);
