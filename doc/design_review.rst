@@ -999,3 +999,136 @@ led to the changes. The findings are listed in the table below.
      - fixed, ``jx_cong`` and ``jx_ingress`` instantiate ``jx_popcount``
        before their layout
      - ``make test`` at 4 ports, 59 of 59
+
+
+7. Findings of the Release Review
+=================================
+
+Before release the RTL was read unit by unit against the interface and
+architecture specifications, looking for data corruption, cell loss or
+duplication, hangs, counter overflow, reset and ECC cases that leave state
+inconsistent, and departures from the house style. Each finding was worked
+through the RTL of commit 0aaaec3 by hand, cycle by cycle where needed. The
+requirements were also compared with the top-level tests, one check at a
+time. The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - A destroyed middle-buffer descriptor of pair (1, high) at output 0
+       sets ``lost[1][0]``, and the later copies of input 1 are held. Input 2
+       sends one high-class cell to output 0 every 1,000 cycles. Every
+       arrival restarts the loss timer (section 10.3 of the architecture),
+       so with ``LOSS_TIMEOUT`` at 4,096 the number is never skipped and the
+       held copies wait as long as input 2 keeps sending.
+     - major
+     - open. Holding the count instead of restarting it is not safe: a head
+       can stay out of order for up to 554 cycles while its own pair's chain
+       waits in the release engine, with an in-order copy of the waiting pair
+       behind it, so a count built up earlier would skip a copy still in
+       flight. The proposed fix waits until every copy of the class that was
+       in the middle buffers when the pair started to wait has arrived
+       (architecture section 10.3)
+     - ``anon_trickle``, which fails
+   * - R6-2
+     - With ``AGE.age_limit`` at 0 or 1, a head that changed in phase 5 of
+       an SC showed aged one SC late, because the flag was forced to 0 in the
+       cycle of the change.
+     - minor
+     - fixed, the flag of a new head is set at once when the limit is 0. The
+       checker ``a_head_aged`` compares every flag with its stamp
+     - the ``queue_aged`` check of every test, ``make formal`` of the input
+       buffer
+   * - R6-3
+     - A commit swapped the group-table banks at the end of phase 0, so a
+       lookup granted in phase 0 of the swap SC read the old bitmap.
+     - minor
+     - fixed, the bank select takes the pending swap from ``sc_start``
+     - ``group_swap``, ``a_bank_swap_at_start``
+   * - R6-4
+     - A middle-buffer head exactly 2,048 numbers from the expected number
+       got neither the behind nor the ahead flag.
+     - minor
+     - fixed, 2,048 to 4,095 is behind, as section 8.2 states. The case is
+       outside the sequence window, and no test reaches it
+     - none
+   * - R6-5
+     - ``presetn`` falling at the edge that ends an APB setup cycle could
+       launch a request whose address, data and write bits came partly from
+       the new access and partly from the old one.
+     - minor
+     - fixed, the request word loads without a reset term and only the
+       request flag depends on ``presetn``. ``a_req_word_held`` checks that the
+       word stays while the request is up
+     - ``a_req_word_held`` in every test. The race itself is not simulated
+   * - R6-6
+     - A second short core reset within about one ``pclk`` of the end of the
+       first took the APB side's echo of the first reset as its own, left its
+       reset state early and carried out a write that software was told had
+       failed.
+     - minor
+     - fixed, a four-phase handshake: the level sent to the APB side rises
+       only after the echo of the reset before has fallen (interface section
+       12.1, edge R). The level flop has no reset value, because either value
+       leads to the level that the echo asks for
+     - ``core_reset_response``, which fails on the earlier handshake. The
+       sweep runs at the testbench's 10 ns ``pclk`` only
+   * - R6-7
+     - ``jx_sp_ram`` selected its tile row with a divide, and a depth below
+       128 selected past the top address bit.
+     - style
+     - fixed, bit slices and a zero-extended address, and the checker
+       ``jx_sp_ram_sva``
+     - every test, ``make elab``
+   * - R6-8
+     - The egress charges the low-class token at the request, before the
+       slot's gain, and starts cells back to back after ``m_axis_tready``
+       stalls or a stretch. Interface section 5 said that the token is
+       charged at the start and that starts are 12 cycles apart.
+     - minor
+     - interface sections 5.1 and 5.2 now state what the design does
+     - the egress spacing check of every test, ``line_rate``, ``make
+       output-test``
+   * - R6-9
+     - Interface section 5.1 promised that the cells of one (input, class)
+       leave in the order in which they entered. Largest-FCN-first selection
+       can decide a later cell of larger FCN first.
+     - minor
+     - section 5.1 gives the order of the copy decisions, and entry order for
+       cells of one FCN
+     - the per-flow order check of every test
+   * - R6-10
+     - The top-level tests did not check ``reserve_ok``, the age flags, a
+       class map other than the reset value, a nonzero class limit, a NO_SLOT
+       drop, full line rate, the register map and reset values, or three rows
+       of interface section 11, and a missing model source left the model
+       checks out of the build without an error.
+     - major
+     - new checks in every test and new tests. Every model source is a
+       prerequisite of the build, and a test fails when a model is not linked
+     - ``reserve_ok`` and ``queue_aged`` checks, ``age_starve``,
+       ``class_map``, ``class_limit``, ``no_slot``, ``line_rate``,
+       ``reg_map``, ``w1c_event``, ``ecc_sources``, ``sync_pending``
+   * - R6-11
+     - Literal widths and control registers without a reset in several
+       units.
+     - style
+     - fixed in jx_output, jx_output_list, jx_ibm, jx_group_table, jx_mid_buf
+       and the jx_ctrl files. Literals remain in jx_ingress, jx_copy_sel,
+       jx_matcher, jx_egress and jx_cong, and unreset registers qualified by
+       a reset valid remain in jx_ingress and jx_alloc
+     - ``make lint``
+   * - R6-12
+     - Section 2.4 of the architecture listed only part of the inputs that
+       reach a register through logic, and no APB budget.
+     - style
+     - the table lists every such input of every unit, and the APB row is
+       given
+     - ``make synth``, ``make pnr``
