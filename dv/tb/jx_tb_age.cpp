@@ -139,6 +139,7 @@ void Env::age_sc(const ScRecord& rec) {
 
 void Env::on_ib_fatal(uint32_t inputs) {
   if (mon_in_reset_) return;
+  if (inputs != 0) order_undefined_ = true;
   for (int i = 0; i < kPorts; ++i) {
     if ((inputs >> i) & 1u) age_->fatal(i);
   }

@@ -33,6 +33,8 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   g_env = this;
   voq_.assign(kPorts * kPorts * 2, 0);
   idle_voq_.assign(kPorts * kPorts * 2, 0);
+  sel_queue_.resize(static_cast<size_t>(kPorts * kQueues));
+  sel_early_.resize(static_cast<size_t>(kPorts * kQueues));
   cr_this_sc_.assign(kPorts * 2, 0);
   xoff_thresh.assign(kPorts, 0);
   age_.reset(new AgeCheck(kPorts, kQueues));
@@ -515,6 +517,7 @@ void Env::core_state_lost() {
     Driver& d = drivers_[p];
     d.sent.clear();
     d.sel_cycles.clear();
+    d.sel_queues.clear();
     d.sel_wait.clear();
     d.admitted.clear();
     d.enq.clear();
@@ -551,6 +554,10 @@ void Env::core_state_lost() {
   std::fill(std::begin(release_prev_count_), std::end(release_prev_count_), 0);
 #endif
   sel_enq_sc_.clear();
+  for (auto& queue : sel_queue_) queue.clear();
+  for (auto& early : sel_early_) early.clear();
+  last_dec_sc_.clear();
+  order_undefined_ = false;
   std::fill(idle_voq_.begin(), idle_voq_.end(), 0);
   for (auto& held : idle_held_) held = {0, 0};
   idle_have_prev_ = false;
@@ -1062,6 +1069,26 @@ void Env::frame_done(int port, std::vector<Beat>& beats, std::vector<int>& tuser
   }
   last_serial_[key] = serial;
 
+  // Order of copy decisions per (input, output, class). One decision takes at
+  // most one cell of an input, so the SC counts of its cells never repeat.
+  // Between a fatal event and the core reset the order is undefined.
+#ifndef JX_TB_PORT_ONLY
+  if (!order_undefined_) {
+    if (cell->dec_sc < 0) {
+      error(id + "delivered before its copy decision was seen");
+    } else {
+      auto dec_key = std::make_tuple(input, port, cell->cls);
+      auto dec_last = last_dec_sc_.find(dec_key);
+      if (dec_last != last_dec_sc_.end() && cell->dec_sc < dec_last->second) {
+        error(id + "decided in SC " + std::to_string(cell->dec_sc) + " but delivered after a cell of class " +
+              std::to_string(cell->cls) + " decided in SC " + std::to_string(dec_last->second));
+      }
+      last_dec_sc_[dec_key] = cell->dec_sc;
+      ++decision_order_checks;
+    }
+  }
+#endif
+
   int delay = randint(opt.credit_delay_min, opt.credit_delay_max);
   s.returns.push_back(std::make_pair(cycle_ + static_cast<uint64_t>(delay), cell->cls));
 
@@ -1199,6 +1226,8 @@ void Env::pair_enq(int port) {
     if (!d.sel_cycles.empty()) {
       cell->sel_cycle = d.sel_cycles.front();
       d.sel_cycles.pop_front();
+      sel_file(port, cell, d.sel_queues.front());
+      d.sel_queues.pop_front();
       latency_mark(cell);
     } else {
       d.sel_wait.push_back(cell);
@@ -1260,6 +1289,47 @@ void Env::pair_enq(int port) {
 }
 
 void Env::resolve_cell(Cell* cell) { (void)cell; }
+
+// ----------------------------------------------------------------------------
+// Copy decisions of the admitted cells
+// ----------------------------------------------------------------------------
+// A selector queue is FIFO, so the cells of each (input, queue) are taken by
+// the decisions of that queue in the order of their enqueue reports.
+void Env::sel_file(int port, Cell* cell, int queue) {
+  const int expected = cell->cls * kPorts + popcount(cell->fanout) - 1;
+  if (queue != expected) {
+    error("cell " + std::to_string(cell->input) + "/" + std::to_string(cell->serial) +
+          ": selector enqueue in queue " + std::to_string(queue) + ", expected " + std::to_string(expected) +
+          " for class " + std::to_string(cell->cls) + " and FCN " + std::to_string(popcount(cell->fanout)));
+  }
+  const size_t k = static_cast<size_t>(port * kQueues + queue);
+  if (!sel_early_[k].empty()) {
+    cell->dec_sc = sel_early_[k].front().first;
+    cell->dec_cycle = sel_early_[k].front().second;
+    sel_early_[k].pop_front();
+    return;
+  }
+  sel_queue_[k].push_back(cell);
+}
+
+// Decision D_(k-1) is held on dec_* in SC k. Its cells are stamped with the
+// SC count of that decision and the first cycle of its SC.
+void Env::decision_take(const ScRecord& rec) {
+  const int64_t sc = static_cast<int64_t>(sc_seen) - 1;
+  const uint64_t start = have_prev_sc_ ? prev_sc_.cycle : rec.cycle - kSc;
+  for (int i = 0; i < kPorts; ++i) {
+    if (!((rec.dec_valid >> i) & 1u)) continue;
+    const size_t k = static_cast<size_t>(i * kQueues + rec.dec_queue[i]);
+    if (sel_queue_[k].empty()) {
+      sel_early_[k].push_back(std::make_pair(sc, start));
+      continue;
+    }
+    Cell* cell = sel_queue_[k].front();
+    sel_queue_[k].pop_front();
+    cell->dec_sc = sc;
+    cell->dec_cycle = start;
+  }
+}
 
 void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::vector<EnqReport>& enq,
                    const std::vector<int>& enq_port, const std::vector<std::pair<int, int>>& sel_enq,
@@ -1366,10 +1436,12 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
     Driver& d = drivers_[s.first];
     if (!d.sel_wait.empty()) {
       d.sel_wait.front()->sel_cycle = cycle_;
+      sel_file(s.first, d.sel_wait.front(), s.second);
       latency_mark(d.sel_wait.front());
       d.sel_wait.pop_front();
     } else {
       d.sel_cycles.push_back(cycle_);
+      d.sel_queues.push_back(s.second);
     }
 #ifdef JX_HAVE_SWITCH_MODEL
     if (sw_started_) {
@@ -1475,6 +1547,7 @@ void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
 // They reach the model with the close of the SC, where the grant names the
 // output. A loss skip reaches it at once.
 void Env::on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss) {
+  if (!mon_in_reset_ && fatal != 0) order_undefined_ = true;
   for (int o = 0; o < kPorts; ++o) {
     if (!mon_in_reset_ && ((loss >> o) & 1u)) loss_skips.push_back({cycle_, o});
   }
@@ -1563,6 +1636,8 @@ void Env::on_sc(const ScRecord& rec) {
       if (start >= 0 && end >= 0 && end < start) ++pointer_wraps;
     }
   }
+
+  decision_take(rec);
 
   if (hold_this_sc_) {
     if (hold_run++ == 0) ++hold_runs;
@@ -2141,6 +2216,12 @@ void Env::final_checks() {
       error("egress port " + std::to_string(p) + " never sent the cell of its output-buffer injection");
     }
   }
+  for (size_t k = 0; k < sel_early_.size() && !order_undefined_; ++k) {
+    if (sel_early_[k].empty()) continue;
+    error("input " + std::to_string(k / kQueues) + " has " + std::to_string(sel_early_[k].size()) +
+          " copy decisions of queue " + std::to_string(k % kQueues) + " that took no admitted cell");
+  }
+  std::printf("[%s] copies checked in copy-decision order: %" PRIu64 "\n", name_.c_str(), decision_order_checks);
   if (opt.check_idle_credits) idle_check();
   age_summary();
   std::printf("[%s] EG_CREDIT loads timed from the APB launch: %" PRIu64 "\n", name_.c_str(),

@@ -145,6 +145,8 @@ struct Cell {
   uint64_t ing_cycle = 0;  // cycle of the ingress event
   uint64_t accept_cycle = 0;  // clk edge that accepted the first beat
   int accept_sc = kScUnknown;  // model SC of that edge
+  int64_t dec_sc = -1;         // SC count of the copy decision that took it, -1 before it
+  uint64_t dec_cycle = 0;      // first cycle of the SC of that decision
 };
 
 using Beat = std::array<uint32_t, kBeatWords>;
@@ -377,6 +379,7 @@ class Env {
   uint64_t drops_seen = 0;
   uint64_t pointer_wraps = 0;
   uint64_t decisions_nonempty = 0;
+  uint64_t decision_order_checks = 0;  // copies checked against the decision order of their (input, class)
   uint64_t cells_cut_by_reset = 0;
   uint64_t bad_frames = 0;        // frames with tuser after an output-buffer injection
   uint64_t credit_loads_timed = 0;  // EG_CREDIT loads whose edge was checked
@@ -474,6 +477,8 @@ class Env {
                   std::vector<int>& tlast, uint64_t first_cycle);
   void resolve_cell(Cell* cell);
   void pair_enq(int port);
+  void sel_file(int port, Cell* cell, int queue);
+  void decision_take(const ScRecord& rec);
   void check_match(const ScRecord& prev, const ScRecord& rec);
   void model_sc(const ScRecord& rec);
   void switch_model_sc(const ScRecord& rec);
@@ -542,6 +547,7 @@ class Env {
     std::deque<Cell*> admitted;     // waiting for the enqueue report
     std::deque<EnqReport> enq;      // enqueue reports not yet paired
     std::deque<uint64_t> sel_cycles;  // selector enqueue reports not yet paired
+    std::deque<int> sel_queues;       // their queues
     std::deque<Cell*> sel_wait;       // admitted cells waiting for that report
   };
   std::array<Driver, 32> drivers_;
@@ -615,6 +621,10 @@ class Env {
   std::unordered_map<uint64_t, std::unique_ptr<Cell>> cells_;
   std::array<uint32_t, 32> serial_{};
   std::map<std::tuple<int, int, int>, int64_t> last_serial_;  // (input, output, class)
+  std::map<std::tuple<int, int, int>, int64_t> last_dec_sc_;  // (input, output, class)
+  std::vector<std::deque<Cell*>> sel_queue_;    // [input * kQueues + queue], cells in selector order
+  std::vector<std::deque<std::pair<int64_t, uint64_t>>> sel_early_;  // decisions ahead of their cell
+  bool order_undefined_ = false;  // a fatal event since the last core reset
   std::map<int, uint32_t> groups_;
   uint64_t outstanding_ = 0;
   uint64_t last_progress_ = 0;
