@@ -1329,6 +1329,27 @@ void Env::decision_take(const ScRecord& rec) {
     cell->dec_sc = sc;
     cell->dec_cycle = start;
   }
+
+  // A lone broadcast cell and P - 1 unicast cells or more in consecutive
+  // decisions, and in the two decisions of one slot. D_(k-2) and D_(k-1)
+  // share a slot when SC k-1 is the second SC of its slot.
+  if (!have_prev_sc_) return;
+  auto fcn_of = [](const ScRecord& r, int i) { return (r.dec_queue[i] & (kPorts - 1)) + 1; };
+  auto lone_broadcast = [&fcn_of](const ScRecord& r) {
+    if (popcount(r.dec_valid) != 1) return false;
+    return fcn_of(r, __builtin_ctz(r.dec_valid)) == kPorts;
+  };
+  auto unicast_cells = [&fcn_of](const ScRecord& r) {
+    int n = 0;
+    for (int i = 0; i < kPorts; ++i) n += ((r.dec_valid >> i) & 1u) && fcn_of(r, i) == 1;
+    return n;
+  };
+  const bool pair = (lone_broadcast(prev_sc_) && unicast_cells(rec) >= kPorts - 1) ||
+                    (lone_broadcast(rec) && unicast_cells(prev_sc_) >= kPorts - 1);
+  if (pair) {
+    ++bcast_unicast_pairs;
+    if (prev_sc_.second) ++bcast_unicast_slots;
+  }
 }
 
 void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::vector<EnqReport>& enq,
