@@ -162,6 +162,20 @@ void check_swap(Env& env, const char* name, const std::vector<Cell*>& cells, uin
     if (is_new && (!earliest_new || cell->enq_cycle < earliest_new->enq_cycle)) earliest_new = cell;
   }
 
+  // An old-fanout cell still queued at the swap. The swap precedes the
+  // enqueue of the first new-fanout cell, and a cell stays in its queue at
+  // least until the SC of its copy decision starts.
+  int old_queued = 0;
+  for (const Cell* cell : cells) {
+    if (!earliest_new || cell->fanout != old_fanout || cell->dec_sc < 0) continue;
+    if (cell->dec_cycle >= earliest_new->enq_cycle) ++old_queued;
+  }
+  std::printf("  %s: %d cells with the old fanout decided after the first enqueue with the new one\n", name,
+              old_queued);
+  if (old_queued == 0) {
+    env.error(std::string(name) + ": no cell with the old fanout was still queued when the swap took effect");
+  }
+
   // One boundary for all ports: no old lookup after a new one
   if (last_old && earliest_new && last_old->accept_cycle >= earliest_new->enq_cycle) {
     env.error(std::string(name) + ": " + cell_name(last_old) + " took its first beat at cycle " +
