@@ -1358,7 +1358,10 @@ void Env::on_cycle(bool in_reset, int phase, bool slot, bool hold, const std::ve
                    uint32_t cr_class) {
   if (in_reset) seen_reset_ = true;
   if (!seen_reset_) return;
-  if (slot && !in_reset) last_slot_cycle_ = cycle_;
+  if (slot && !in_reset) {
+    last_slot_cycle_ = cycle_;
+    ++slots_seen;
+  }
   if (in_reset) {
     if (!mon_in_reset_) core_state_lost();
     mon_in_reset_ = true;

@@ -382,6 +382,7 @@ class Env {
   uint64_t decision_order_checks = 0;  // copies checked against the decision order of their (input, class)
   uint64_t bcast_unicast_pairs = 0;    // consecutive decisions of a lone broadcast cell and P - 1 unicast cells
   uint64_t bcast_unicast_slots = 0;    // the same, with both decisions in one slot
+  uint64_t slots_seen = 0;             // slot starts out of core reset
   uint64_t cells_cut_by_reset = 0;
   uint64_t bad_frames = 0;        // frames with tuser after an output-buffer injection
   uint64_t credit_loads_timed = 0;  // EG_CREDIT loads whose edge was checked

@@ -653,12 +653,15 @@ void test_low_share(Env& env) {
       env.run(kSlot);
     }
   };
+  uint64_t window_slots = 0;
   auto window = [&](uint64_t cycles, uint64_t* high, uint64_t* low) {
     uint64_t high_start = env.tx(output, 0);
     uint64_t low_start = env.tx(output, 1);
+    uint64_t slots_start = env.slots_seen;
     overload(cycles);
     *high = env.tx(output, 0) - high_start;
     *low = env.tx(output, 1) - low_start;
+    window_slots = env.slots_seen - slots_start;
   };
 
   // Weight 0 is strict priority
@@ -688,6 +691,21 @@ void test_low_share(Env& env) {
   env.expect(share_low * 256 + 2 * 256 >= static_cast<uint64_t>(weight) * starts,
              "weight " + std::to_string(weight) + ": low class got " + std::to_string(share_low) + " of " +
                  std::to_string(starts) + " cell starts");
+
+  // Upper bound. With high-class cells and credits at hand a low-class request
+  // needs 256 tokens and takes all 256, and the count starts the window at 512
+  // or less and gains at most the weight per slot, so G slots allow at most
+  // (512 + weight * G) / 256 requests. Cells are counted as they complete,
+  // a fixed delay after their request at tready 1 and full credits, so the
+  // request window keeps its length and may hold one more slot start.
+  const uint64_t low_most = (512 + static_cast<uint64_t>(weight) * (window_slots + 1)) / 256;
+  std::printf("  weight %u: at most %" PRIu64 " low-class cells in %" PRIu64 " slots\n", weight, low_most,
+              window_slots);
+  env.expect(window_slots > 0, "no slot seen in the share window");
+  env.expect(share_low <= low_most,
+             "weight " + std::to_string(weight) + ": low class got " + std::to_string(share_low) + " of " +
+                 std::to_string(starts) + " cell starts in " + std::to_string(window_slots) + " slots, above " +
+                 std::to_string(low_most));
 
   env.drain(200000);
   env.final_checks();
