@@ -31,6 +31,15 @@ checking that each admitted cell left every output of its fanout exactly once,
 in order per input. Port numbers are those of the 16-port build. The 4-port
 build folds them onto its ports and uses FCNs and fanouts that fit.
 
+In every build with the monitor the order is checked at every output. The
+cells of one (input, class) must leave in the order of the copy decisions
+that took them, and those of one (input, class, FCN) in the order in which
+they entered (interface section 5.1). The testbench files each admitted cell
+in its selector queue at the enqueue report and gives it the SC of the
+decision that takes it from the head of that queue. Cells lost as the
+interface allows are never delivered, so they drop out of the check, and
+the check stops from a fatal event to the next core reset.
+
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
 ports the whole suite of 54 tests took 190 s of wall clock and 705 s of run
@@ -45,7 +54,9 @@ multicast             Random FCN 2 to 15 from balanced groups, six rounds
 broadcast             FCN-16 cells from every input, so each decision takes 16 copies
 ptr_wrap              FCN 3, 5, 7 and 11 mixed (2 and 3 at 4 ports), so reservations
                       wrap past the last buffer
-bcast_vs_unicast      One broadcast cell and 15 unicast cells in each slot
+bcast_vs_unicast      One broadcast cell and 15 unicast cells in each slot. At least
+                      one slot has a decision of the broadcast cell alone and a
+                      decision of 15 unicast cells or more (3 at 4 ports)
 errors                Every header and length fault, tuser, disabled port, admission
                       and empty-group drops, drop counters and interrupt, PSLVERR
 xoff                  Queues pushed past ``cfg_xoff_on`` and drained below
@@ -160,7 +171,12 @@ reset_ports           Core reset in mid-traffic: no ``s_axis_tready``,
                       edge after the fall of ``rst_n`` included. A netlist has no
                       such probes, so the test fails there
 low_share             One output overloaded in both classes: no low-class start with
-                      ``EG_WEIGHT`` 0, at least a quarter of the starts with 64
+                      ``EG_WEIGHT`` 0, at least a quarter of the starts with 64, and
+                      at most (512 + 64 x (G + 1)) / 256 low-class cells in a window
+                      of G slots. The token count starts the window at 512 or less,
+                      gains at most the weight per slot and loses 256 at every
+                      low-class request while high-class cells wait. The extra slot
+                      covers the shift from requests to completed cells
 ecc_arrays            Single-bit errors injected again and again into the link and
                       free-list arrays of an input and a middle buffer: counted as
                       corrected, ``ECC_LOG`` and interrupt bit 0, no loss. Bursts to
@@ -301,7 +317,9 @@ group_swap            One multicast cell per input per slot to one group, at the
                       and the new one when its first beat is accepted one SC after
                       ``pready``. No input goes back to the old fanout, and no cell
                       with its first beat after the enqueue of a cell with the new
-                      fanout has the old one
+                      fanout has the old one. At least one cell with the old fanout
+                      is decided in an SC that starts after the first enqueue with
+                      the new one, so it was still queued when the swap took effect
 line_rate             Every input at one unicast cell per slot for 2,000 slots, input
                       ``i`` to output ``(i + s) mod N`` with ``s`` stepped every 100
                       slots, ``m_axis_tready`` at 1 and 255 credits: no cell waits
@@ -479,7 +497,8 @@ Resequencer and loss timeout      every test,               per-input order at e
                                   anon_trickle, ecc_kill    trickle of the same class from another input, kill
                                                             tokens counted in ``CNT_LOSS``
 Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
-                                                            weight 0, at least a quarter of the starts at 64
+                                                            weight 0, at least a quarter of the starts at 64 and
+                                                            no more than the token count allows
 Downstream credits                credit_exhaust, every     egress stops exactly at its credits, the count rule of
                                   test                      interface section 5.3 in every cycle
 Egress cell spacing               every test, line_rate     cell starts of a port at least 12 cycles apart, and
@@ -573,7 +592,8 @@ Fanouts sum to at most 16         every test                ``dec_total`` at mos
 One copy per middle buffer        every test                one copy per buffer in each record, every copy against
                                                             the switch model
 Exactly once, in input order      every test                every admitted cell at every output of its pruned
-                                                            fanout once, in order per input and class
+                                                            fanout once, in copy-decision order per input and
+                                                            class and in entry order per input, class and FCN
 Maximal match                     every test                no requesting buffer and free output left unmatched
 Throughput at 0.95 load           tput_uniform,             offered load of the switch and of each output, no drop
                                   tput_two_ports            and no pruning, delivered within 1% of offered over
@@ -600,9 +620,12 @@ Group rewritten, cells queued     group_commit,             cells admitted befor
                                   commit_lookups            later cells take the new one
 Lookup across a bank swap         group_swap                the whole old or the whole new bitmap for every cell
                                                             at the line rate, the bounds of interface section 10,
-                                                            one swap boundary for all ports, and a commit during
-                                                            the copy refused without a swap
-Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot
+                                                            one swap boundary for all ports, a commit during the
+                                                            copy refused without a swap, and an old-fanout cell
+                                                            still queued at the swap
+Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15 unicast cells in each slot, and
+                                                            a slot whose decisions are the broadcast cell alone
+                                                            and 15 unicast cells or more
 Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
                                   anon_trickle              copy lost in a later pause longer than the timeout,
                                                             the skip delayed but not restarted by cells of the
