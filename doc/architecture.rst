@@ -753,7 +753,9 @@ wait. In phase 0 of SC n the flag of a nonempty queue is 1 when ``n`` minus
 the stamp, modulo 2^16, is at least ``age_limit``. A head that arrived in any
 cycle of SC n-1, including its last, has therefore waited one SC. The flag
 stays 1 while the head stays, so a head that has waited a whole wrap of
-``sc_count`` is still aged. Every enqueue is reported once on ``sel_enq_*``.
+``sc_count`` is still aged. Every enqueue is reported once on ``sel_enq_*``,
+and a cell that enters an empty queue becomes its head in the cycle of that
+report, which can fall in the SC after its ``ib_enq_valid``.
 
 On ``dec_valid`` the buffer unlinks the head of ``dec_queue`` in SC n+1 and
 drives its pruned fanout on ``head_fanout``. It reads bank 0 of that cell in

@@ -363,8 +363,8 @@ credit, is not counted, and waits for ``tready`` like any other beat.
 -----------
 
 The switch meets the targets in the table below in locked slot operation.
-Latency is measured from the first SC boundary after a cell is enqueued to its
-first egress beat.
+Latency is measured from the first SC boundary after a cell is enqueued, that
+is linked into its queue in the input buffer, to its first egress beat.
 
 ==================================  ==============================================================
 Quantity                            Value
