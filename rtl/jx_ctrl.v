@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_reg_defs.vh"
 
 module jx_ctrl (
     // APB, pclk domain

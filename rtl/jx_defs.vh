@@ -33,8 +33,6 @@
 // Phase value of the extra cycles of a stretched scheduling cycle
 `define JX_PHASE_IDLE      3'd6
 `define JX_SC_COUNT_W      16
-// Age and hold limits, in SCs
-`define JX_AGE_W           12
 
 // ----------------------------------------------------------------------------
 // Cells, words and stores
@@ -134,12 +132,5 @@
 `define JX_MB_UNCORR_CHECKS 2
 `define JX_GT_CORR_CHECKS   3
 `define JX_GT_UNCORR_CHECKS 3
-
-// ----------------------------------------------------------------------------
-// Event counters
-// ----------------------------------------------------------------------------
-`define JX_CNT_W            32
-`define JX_PORT_CNTS        8
-`define JX_GLOBAL_CNTS      5
 
 `endif
