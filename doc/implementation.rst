@@ -537,8 +537,9 @@ The netlist tests have two parts, listed in the table below.
 A netlist has no internal signals, so the gate-level build leaves out the
 scheduling monitor and the bound SVA checkers, and the harness runs on the
 ports alone (``JX_TB_PORT_ONLY``). The decision-by-decision comparison with
-the model, the idle credit check, the XOFF timing check and the ``EG_CREDIT``
-load timing need the monitor and are not run. In the port-only runs the
+the model, the ``reserve_ok``, age-flag and decision-order checks, the corner
+case of ``bcast_vs_unicast``, the idle credit check, the XOFF timing check and
+the ``EG_CREDIT`` load timing need the monitor and are not run. In the port-only runs the
 harness places the ``EG_CREDIT`` load edge itself, so a netlist that loads at
 another edge is caught only when credits are in flight. ``make gate-rtl`` runs
 the same harness and tests on the reduced RTL, so that a failure can be placed

@@ -266,11 +266,15 @@ void test_bcast_vs_unicast(Env& env) {
     env.run(48);
   }
   finish_traffic(env);
+#ifdef JX_TB_PORT_ONLY
+  std::printf("  lone broadcast decision beside unicast cells: not checked, the decisions need the monitor\n");
+#else
   std::printf("  lone broadcast decision beside %d or more unicast cells: %" PRIu64 " consecutive decisions, %" PRIu64
               " of them in one slot\n",
               kPorts - 1, env.bcast_unicast_pairs, env.bcast_unicast_slots);
   env.expect(env.bcast_unicast_slots > 0, "no slot held a lone broadcast decision and one of " +
                                               std::to_string(kPorts - 1) + " unicast cells or more");
+#endif
   expect_traffic(env, 20 * kPorts);
   report_sched(env);
 }
