@@ -282,8 +282,8 @@ stopped at the flow's buffer limit of a fifth of the instance count, with
 
 A flop holds its output for about 50 ps after its clock at the fast corner,
 so every layout buffers its outputs for hold to reach the 90 ps, from 40 hold
-buffers in jx_cong to 6,180 in jx_ibm (section 3.2). jx_slot_timer needs the
-buffer limit of the flow lifted for this (table below). The unit runs of
+buffers in jx_cong to 6,180 in jx_ibm (section 3.2). jx_slot_timer and
+jx_alloc need the buffer limit of the flow lifted for this (table below). The unit runs of
 ``make synth`` time ideal clocks and check the 40 ps hold budget alone
 (architecture section 2.4).
 
@@ -291,13 +291,18 @@ syn/config.mk repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``) and
 gives every macro a 4 um halo, which leaves rows between neighbouring macros
 for the clock and hold buffers of their pins. A file syn/config_<unit>.mk
 holds the settings of one unit, so that changing them leaves the other rows
-standing. Two units have one:
+standing. Three units have one:
 
 ==============  ==============================================================
 Unit            Settings
 ==============  ==============================================================
-jx_alloc        15% utilization, so that the die is sized by its pins, and
-                pins on M4 and M6 across and on M5 and M7 up and down
+jx_alloc        15% utilization, so that the die is sized by its pins, pins
+                on M4 and M6 across and on M5 and M7 up and down, and hold
+                repair without the buffer limit, for its 2,400 or so output
+                bits
+jx_group_table  hold repaired with 50 ps to spare, because detailed routing
+                made the path of its output ``lk_ready[2]`` 22 ps faster than
+                global routing had estimated
 jx_slot_timer   hold repair without the buffer limit (syn/hold_repair.tcl),
                 because the hold buffers of its outputs outnumber a fifth of
                 its 330 cells. The stock repair stopped at 103 buffers with
@@ -319,31 +324,39 @@ constraints.
 -----------
 
 The units with a layout of their present sources are listed in the table
-below. ``make pnr-report`` at 9c312ac reports each of them with its
-sources unchanged since its layout and every figure met: every net routed, no
-router DRC violation, and no negative setup or hold slack at WC or BC. Slack
-is given as setup / hold, and the hold buffers are those of clock tree
-synthesis and global routing.
+below. ``make pnr-report`` reports each of them with its sources unchanged
+since its layout and every figure met: every net routed, no router DRC
+violation, and no negative setup or hold slack at WC or BC. Slack is given as
+setup / hold, and the hold buffers are those of clock tree synthesis and
+global routing.
 
 ==============  ==============  ======  ===============  ==============  ==============  ============
 Unit            Standard cells  Macros  Cell area (um2)  WC slack (ps)   BC slack (ps)   Hold buffers
 ==============  ==============  ======  ===============  ==============  ==============  ============
 jx_slot_timer   518             0       64.4             +131.1 / +64.9  +275.7 / +23.2  141
 jx_matcher      4,540           0       585.2            +132.4 / +64.0  +275.5 / +18.6  141
-jx_ctrl         12,816          0       1,871.6          +107.1 / +48.0  +261.1 / +17.0  1,180
 jx_copy_sel     4,889           0       651.4            +133.1 / +54.0  +276.0 / +16.8  172
 jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 / +23.6  40
 jx_ingress      16,843          0       2,337.5          +49.4 / +64.9   +239.7 / +22.1  1,844
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
-jx_ibm          43,902          40      19,993.0         +40.3 / +37.8   +248.8 / +5.1   6,180
+jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
-The APB paths of jx_ctrl are timed in the pclk domain and are included in its
-slack. jx_egress had two earlier attempts, stopped for memory and machine
-time. Its third, the first with the machine to itself, met every figure.
+jx_egress had two earlier attempts, stopped for memory and machine time, and
+its third, the first with the machine to itself, met every figure. jx_alloc
+had two attempts stopped for machine time on older sources. Of the two
+attempts on its present sources, the first stopped in clock tree synthesis at
+the flow's buffer limit, with 3,602 hold buffers placed and -25.0 ps left,
+because each of its 2,400 or so output bits holds for the skew margin. With
+the limit lifted (syn/hold_repair.tcl), the second met every figure. Its
+detailed router reached 0 violations in 55 minutes (12,797, 4,413, 3,755,
+400 and 37 after the first iterations, then 13 until the stubborn-tile
+iteration).
 
 The units without a passing layout of their present sources are listed in
-the table below with their last layout.
+the table below with their last layout. The sources of jx_ctrl, jx_ibm,
+jx_group_table, jx_mid_buf and jx_output changed with the fixes of the
+release review (review section 7).
 
 .. list-table::
    :header-rows: 1
@@ -352,15 +365,25 @@ the table below with their last layout.
    * - Unit
      - Commit
      - Last layout
+   * - jx_ctrl
+     - 9c312ac
+     - Met every figure before the APB request-word and reset-handshake
+       fixes (R6-5, R6-6): 12,816 cells, +107.1 / +48.0 ps at WC, +261.1 /
+       +17.0 ps at BC, 1,180 hold buffers. The APB paths are timed in the
+       pclk domain.
+   * - jx_ibm
+     - 9c312ac
+     - Met every figure before the age-flag fix (R6-2) and the bit-sliced
+       RAM wrapper (R6-7): 43,902 cells and 40 macros, +40.3 / +37.8 ps at
+       WC, +248.8 / +5.1 ps at BC, 6,180 hold buffers.
    * - jx_group_table
      - d60e50b
-     - First attempt on the present sources (8 threads, alone, 19 minutes):
-       1,970 cells and 8 macros, every net routed, no router DRC violation,
-       +117.3 / +70.0 ps at WC and +268.9 ps setup at BC, but -1.4 ps BC hold
-       at the output ``lk_ready[2]``, which holds for the skew margin. Clock
-       tree synthesis placed 145 hold buffers and global routing one more.
-       Miss. Its earlier layout (e39a133) met every figure under the earlier
-       port budgets and the 2 um halo.
+     - First attempt on the sources before the bank-swap fix (R6-3): 1,970
+       cells and 8 macros, every net routed, no router DRC violation, +117.3
+       / +70.0 ps at WC and +268.9 ps setup at BC, but -1.4 ps BC hold at the
+       output ``lk_ready[2]``, which held with 22.4 ps to spare after global
+       routing. Its settings file now repairs hold with 50 ps to spare. Its
+       second attempt has not been run.
    * - jx_mid_buf
      - fcefb63
      - Met every figure with the 4 um halo (17,630 cells and 39 macros,
@@ -373,17 +396,9 @@ the table below with their last layout.
        -16.1 ps WC setup after global routing on one endpoint
        (``evt_ecc_corr`` from ``rd_pipe_bank_reg``, since registered), and
        8,099 router violations after the first iteration (83 minutes,
-       17.6 GB). Two more attempts under the conditions of section 3.3.
-   * - jx_alloc
-     - cd2349d
-     - Two attempts, stopped at pin placement and after 47 minutes of
-       detailed routing with 11,177 violations after the first iteration,
-       at 9.7 GB. Two more attempts under the conditions of section 3.3,
-       with the pins on two layers each way.
-
-Each of the four needs the machine to itself (section 3.3), so none was
-started beside the CI run of section 5. jx_alloc, with 4,759 pins at 4 ports,
-has not been laid out with the clock skew margin.
+       17.6 GB). A third attempt on newer sources was stopped in placement,
+       because the loss timer is to change (R6-1). Two attempts remain under
+       the conditions of section 3.3.
 
 3.3 Run time and memory
 -----------------------
@@ -394,7 +409,8 @@ otherwise free and as many threads as its 8 cores allow (``PNR_CORES=8``). Two
 small units may run side by side with 4 threads each. jx_ingress was taken
 for a small unit and came to 16,843 cells, so it ran beside jx_ctrl. The peak
 memory is the resident size of the detailed routing step. The runs of the
-present rows are listed in the table below.
+present rows, and of the last layouts of jx_ctrl and jx_ibm, are listed in the
+table below.
 
 ==============  =====================  ============  ==================
 Unit            Threads, beside        Whole flow    Router peak memory
@@ -408,6 +424,8 @@ jx_cong         4, beside one failed   6 min         3.3 GB
                 jx_slot_timer run
 jx_slot_timer   8, alone               2.4 min       1.5 GB
 jx_ibm          8, alone               63 min        22.6 GB
+jx_alloc        6, beside 4-port       90 min        13.3 GB
+                builds and tests
 ==============  =====================  ============  ==================
 
 The detailed router of jx_egress reached 0 violations in its fourth
@@ -418,7 +436,8 @@ of the machine, so jx_ibm and jx_output, which peaked at 17.6 GB in its first
 iteration with three threads, cannot run beside anything. With
 three threads on a shared machine its first attempts had run out of memory at
 6.9 GB and then out of time. The die of jx_alloc is sized for its 4,759 pins
-rather than for its 2,200 um2 or so of cells.
+rather than for its 3,400 um2 of cells, and its settings file lifts the hold
+buffer limit as that of jx_slot_timer does.
 
 3.4 Buffers with RAM macros
 ---------------------------
