@@ -348,7 +348,7 @@ class_map             ``PORT_CFG.class_map`` 0xA5 on the odd ports under random
                       and two credits per class, so the class of every enqueue,
                       credit and counter follows the map of its ingress port, then
                       the reset map back after a core reset
-class_limit           High-class broadcast cells at every other port keep the cells
+class_limit           High-class broadcast cells at three other ports keep the cells
                       of one port in its input buffer: with class limits of 4 and 2
                       the first four high and the first two low cells are admitted
                       and the later ones dropped as ADMIT, then a port limit of 3,

@@ -2,6 +2,7 @@
 // jx_tb_test_regs.cpp : register map, class map and class limit tests
 // ============================================================================
 
+#include <algorithm>
 #include <array>
 #include <cinttypes>
 #include <cstdint>
@@ -487,10 +488,15 @@ void test_class_limit(Env& env) {
     const uint32_t drop_h = env.apb_read(port_reg(port, kCntDropH));
     const uint32_t drop_l = env.apb_read(port_reg(port, kCntDropL));
 
-    // Broadcast backlog at every other port
+    // Broadcast backlog at three other ports. Two broadcast cells take every
+    // decision of a slot, and a third keeps a backlog. More ports would fill
+    // the congestion counts of the test port's output within a few slots at
+    // 16 ports, and its unicast cells would then be pruned.
     auto top_up = [&env, port] {
-      for (int i = 0; i < kPorts; ++i) {
-        if (i != port && env.queued(i) < 2) env.send(env.new_cell(i, kPrioHigh, true, kGroupAll));
+      const int senders = std::min(3, kPorts - 1);
+      for (int k = 1; k <= senders; ++k) {
+        const int i = (port + k) % kPorts;
+        if (env.queued(i) < 2) env.send(env.new_cell(i, kPrioHigh, true, kGroupAll));
       }
     };
     for (int slot = 0; slot < 10; ++slot) {

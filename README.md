@@ -82,15 +82,15 @@ unless a row says otherwise. The targets are the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 59 of 59 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 68 of 70 pass, `anon_trickle` a listed known failure, `class_limit` failed (since changed) | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 69 of 70 pass, `anon_trickle` a listed known failure | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_group_table misses BC hold by 1.4 ps, jx_mid_buf, jx_output and jx_alloc not laid out again) | `make pnr-report` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 7 of 12 on their present sources (jx_ctrl, jx_ibm, jx_group_table, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 98.9% (2,349 of 2,375) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.4% (926 of 941) | `make coverage` |
-| test plan cover points hit | all 25 | 25 | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,389 of 2,409) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 99.2% (954 of 962) | `make coverage` |
+| test plan cover points hit | all 26 | 26 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
@@ -103,24 +103,34 @@ commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
 ## 4. Known issues
 
 Each item is a failing test, a missed target or a part not yet built, with its
-reason. The known-failure lists `TB_KNOWN_FAIL_16` and `TB_KNOWN_FAIL_4` of
-dv/tb/tb.mk are empty. The block is not ready for release, because four units
-lack a passing layout of their present sources and the whole-design timing and
-netlist runs predate them.
+reason. A test that fails on a known issue is listed in `TB_KNOWN_FAIL_16` and
+`TB_KNOWN_FAIL_4` of dv/tb/tb.mk, so that `make test` reports it without
+failing. The block is not ready for release, because of the first two items and
+because the whole-design timing and netlist runs are older than the present RTL.
 
-- `make pnr-report` fails on jx_group_table (1.4 ps short of BC hold) and on
-  jx_mid_buf, jx_output and jx_alloc, last laid out on older sources, because
-  each needs the machine to itself (doc/implementation.rst section 3.2).
+- The loss timer of an output restarts on every arrival of its class, so after
+  a destroyed middle-buffer descriptor the held copies of the losing (input,
+  class) pair wait as long as other inputs keep sending that class to the
+  output more often than once per `LOSS_TIMEOUT` cycles. `anon_trickle` fails on
+  it and is listed as a known failure. Holding the count instead is not safe,
+  and the proposed fix waits for the copies that were in the middle buffers to
+  drain (doc/design_review.rst, R6-1).
+- `make pnr-report` passes 7 of the 12 units. The sources of jx_ctrl, jx_ibm,
+  jx_group_table and jx_mid_buf changed with the release-review fixes after
+  their layouts, and jx_output has no finished layout and waits for the
+  loss-timer fix (doc/implementation.rst section 3.2).
 - The clock skew margin makes unit outputs hold for 90 ps, about 40 ps more than
-  a flop gives at the fast corner, so every layout buffers them for hold, and
-  jx_alloc is not laid out with it yet (doc/implementation.rst section 3.1).
+  a flop gives at the fast corner, so every layout buffers them for hold (5,617
+  hold buffers in jx_alloc), and jx_slot_timer and jx_alloc need the flow's
+  buffer limit lifted (doc/implementation.rst section 3.1).
 - The margin does not cover the words written straight into the RAM macros of
   the middle and output buffers (74 ps macro clock spread), nor the skew between
   the clock trees of two units (doc/implementation.rst section 3.4).
 - The full-size jx_top is timed whole only with ideal clocks and no wires, by a
   run older than the phase registers, ECC flags and reset stage (release timed
-  at 4 ports only). Its reset gates add a one-cycle path into every ingress and
-  egress and 25.8 ps to two outputs (doc/implementation.rst section 2).
+  at 4 ports only). The two-cycle exception for the paths through its reset
+  gates (R5-14) has not been run yet, and the gates add 25.8 ps to two outputs
+  (doc/implementation.rst section 2).
 - A flat or hierarchical synthesis of the reduced jx_top does not finish, so it
   is synthesized unit by unit and timed whole with ideal clocks and no wires
   (doc/implementation.rst section 4.1).
@@ -162,3 +172,18 @@ netlist runs predate them.
   expected-number broadcast (doc/architecture.rst section 17), and one
   planted-fault run (a freed slot returned to the shared pool before the
   reserve) gave a liveness violation not confirmed by hand.
+- Literal widths remain in jx_ingress, jx_copy_sel, jx_matcher, jx_egress and
+  jx_cong, and registers without a reset, each read only behind a valid that
+  is reset, remain in jx_ingress and jx_alloc. They were left so that the
+  layouts of those units stand (doc/design_review.rst, R6-11).
+- Checks that the release audit asked for and that are not built: throughput
+  runs with the independent Bernoulli arrivals of the reference paper beside the
+  shuffled decks, the XOFF pins and the input-buffer counts compared with the
+  switch model, and the reset-handshake sweep of `core_reset_response` at a
+  `pclk` other than the testbench's 10 ns.
+- Copies removed by congestion pruning are not counted by any register, so
+  software sees a pruned multicast copy only as a missing cell downstream.
+- The specification does not yet say whether raising `AGE.age_limit` clears a
+  head that is already aged (it does not), what XOFF does when its on threshold
+  is at or below its off threshold, or how long after a broadcast of expected
+  numbers `reserve_ok` follows it.
