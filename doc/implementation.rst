@@ -340,6 +340,7 @@ jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 
 jx_ingress      16,843          0       2,337.5          +49.4 / +64.9   +239.7 / +22.1  1,844
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
+jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -351,12 +352,17 @@ because each of its 2,400 or so output bits holds for the skew margin. With
 the limit lifted (syn/hold_repair.tcl), the second met every figure. Its
 detailed router reached 0 violations in 55 minutes (12,797, 4,413, 3,755,
 400 and 37 after the first iterations, then 13 until the stubborn-tile
-iteration).
+iteration). jx_group_table missed BC hold by 1.4 ps in its first attempt on
+the sources before the bank-swap fix (R6-3), at the output ``lk_ready[2]``,
+which held with 22.4 ps to spare after global routing. With hold repaired to
+50 ps above zero in its settings file, its second attempt met every figure.
+``make pnr-report`` at ff097df reports the eight rows above with their sources
+unchanged and fails the other four.
 
 The units without a passing layout of their present sources are listed in
 the table below with their last layout. The sources of jx_ctrl, jx_ibm,
-jx_group_table, jx_mid_buf and jx_output changed with the fixes of the
-release review (review section 7).
+jx_mid_buf and jx_output changed with the fixes of the release review (review
+section 7).
 
 .. list-table::
    :header-rows: 1
@@ -376,14 +382,6 @@ release review (review section 7).
      - Met every figure before the age-flag fix (R6-2) and the bit-sliced
        RAM wrapper (R6-7): 43,902 cells and 40 macros, +40.3 / +37.8 ps at
        WC, +248.8 / +5.1 ps at BC, 6,180 hold buffers.
-   * - jx_group_table
-     - d60e50b
-     - First attempt on the sources before the bank-swap fix (R6-3): 1,970
-       cells and 8 macros, every net routed, no router DRC violation, +117.3
-       / +70.0 ps at WC and +268.9 ps setup at BC, but -1.4 ps BC hold at the
-       output ``lk_ready[2]``, which held with 22.4 ps to spare after global
-       routing. Its settings file now repairs hold with 50 ps to spare. Its
-       second attempt has not been run.
    * - jx_mid_buf
      - fcefb63
      - Met every figure with the 4 um halo (17,630 cells and 39 macros,
@@ -426,6 +424,7 @@ jx_slot_timer   8, alone               2.4 min       1.5 GB
 jx_ibm          8, alone               63 min        22.6 GB
 jx_alloc        6, beside 4-port       90 min        13.3 GB
                 builds and tests
+jx_group_table  2, beside the CI run   62 min        9.5 GB
 ==============  =====================  ============  ==================
 
 The detailed router of jx_egress reached 0 violations in its fourth

@@ -85,7 +85,7 @@ unless a row says otherwise. The targets are the customer's.
 | top-level tests, 16 ports | all pass | 68 of 70 pass, `anon_trickle` a listed known failure, `class_limit` failed (since changed) | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 69 of 70 pass, `anon_trickle` a listed known failure | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 7 of 12 on their present sources (jx_ctrl, jx_ibm, jx_group_table, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_ctrl, jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,389 of 2,409) | `make coverage` |
@@ -115,10 +115,10 @@ because the whole-design timing and netlist runs are older than the present RTL.
   it and is listed as a known failure. Holding the count instead is not safe,
   and the proposed fix waits for the copies that were in the middle buffers to
   drain (doc/design_review.rst, R6-1).
-- `make pnr-report` passes 7 of the 12 units. The sources of jx_ctrl, jx_ibm,
-  jx_group_table and jx_mid_buf changed with the release-review fixes after
-  their layouts, and jx_output has no finished layout and waits for the
-  loss-timer fix (doc/implementation.rst section 3.2).
+- `make pnr-report` passes 8 of the 12 units. The sources of jx_ctrl, jx_ibm
+  and jx_mid_buf changed with the release-review fixes after their layouts, and
+  jx_output has no finished layout and waits for the loss-timer fix
+  (doc/implementation.rst section 3.2).
 - The clock skew margin makes unit outputs hold for 90 ps, about 40 ps more than
   a flop gives at the fast corner, so every layout buffers them for hold (5,617
   hold buffers in jx_alloc), and jx_slot_timer and jx_alloc need the flow's
