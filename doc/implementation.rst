@@ -706,18 +706,18 @@ passing each named test) from the coverage runs, which are the same tests on
 the same seeds, and waits for them at its end.
 
 The clean-clone run of 9c312ac (empty HOME) passed all six targets in
-1,304 s on the 8-core machine with nothing else running. The run of 3effc1a
-took 1,841 s while the netlist builds and runs of ``make gate-tb`` and ``make
-gate-fault`` ran beside it. The time of each target is listed in the table
-below.
+1,304 s on the 8-core machine with nothing else running. The run of ff097df,
+with 10 more top-level tests and the new checks of every test, passed in
+2,154 s, with the layout of jx_group_table on two threads beside it for its
+first 8 minutes. The time of each target is listed in the table below.
 
 ==================  ===================  =========================
-Target              9c312ac, idle (s)    3effc1a, beside gate (s)
+Target              9c312ac, idle (s)    ff097df (s)
 ==================  ===================  =========================
-``make lint``       91                   132
-``make elab``       209                  341
-``make test``       1,304                1,764
+``make lint``       91                   164
+``make elab``       209                  343
+``make test``       1,304                2,154
 ``make formal``     363                  615
-``make coverage``   838                  1,510
-``make mutants``    1,034                1,500
+``make coverage``   838                  1,457
+``make mutants``    1,034                1,564
 ==================  ===================  =========================

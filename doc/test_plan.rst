@@ -42,9 +42,9 @@ the check stops from a fatal event to the next core reset.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 54 tests took 190 s of wall clock and 705 s of run
-time inside ``make test`` of the CI run of commit f95e8f7. At 16 ports the
-same run took 781 s of wall clock and 2,812 s of run time.
+ports the whole suite of 69 tests took 249 s of wall clock and 984 s of run
+time inside ``make test`` of the CI run of commit ff097df. At 16 ports the
+same run took 1,431 s of wall clock and 5,637 s of run time.
 
 ====================  ===============================================================
 Test                  What it covers

@@ -82,8 +82,8 @@ unless a row says otherwise. The targets are the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 68 of 70 pass, `anon_trickle` a listed known failure, `class_limit` failed (since changed) | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 69 of 70 pass, `anon_trickle` a listed known failure | `make tb-test TB_SIZES=4` |
+| top-level tests, 16 ports | all pass | 68 of 69 pass, `anon_trickle` fails (known issue, R6-1) | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 68 of 69 pass, `anon_trickle` fails (known issue, R6-1) | `make tb-test TB_SIZES=4` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, where only jx_ibm, jx_output and jx_ctrl are on the present RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_ctrl, jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints | `make synth-top` |
@@ -95,7 +95,8 @@ unless a row says otherwise. The targets are the customer's.
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure except the synthesis and layout rows comes from the
-clean-clone CI run of commit 9c312ac, which passed all six targets in 1,304 s.
+clean-clone CI run of commit ff097df, which passed all six targets in 2,154 s
+with the layout of jx_group_table running beside it for the first 8 minutes.
 
 The specification is in doc/, the implementation results, each with its
 commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
