@@ -87,7 +87,7 @@ unless a row says otherwise. The targets are the customer's.
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, every unit on RTL older than the present | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_ctrl, jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
-| worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints | `make synth-top SYN_SIZE=reduced` |
+| worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,389 of 2,409) | `make coverage` |
 | branch coverage, the same runs | at least 90% | 99.2% (954 of 962) | `make coverage` |
 | test plan cover points hit | all 26 | 26 | `make coverage` |
