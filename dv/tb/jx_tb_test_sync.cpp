@@ -139,11 +139,11 @@ void expect_sc0(Env& env, const GridLog& grid, uint64_t origin, const char* what
 
 // Drives the pin after the edge N that puts the detection cycle at slot
 // position p, no earlier than kSyncLead cycles from now. Returns N.
-uint64_t rise_at(Env& env, uint64_t origin, int p) {
+uint64_t rise_at(Env& env, uint64_t origin, int p, int width = kSyncWidth) {
   uint64_t edge = env.cycle() + kSyncLead;
   while (slot_position(origin, edge + kDetectEdges) != p) ++edge;
   run_to(env, edge);
-  env.pulse_slot_sync(kSyncWidth);
+  env.pulse_slot_sync(width);
   return edge;
 }
 
@@ -591,14 +591,6 @@ namespace {
 constexpr uint32_t kSlotAutoRealign = 1u << 1;
 constexpr uint32_t kSlotRealignOne  = 1u << 4;
 
-uint64_t rise_narrow_at(Env& env, uint64_t origin, int p) {
-  uint64_t edge = env.cycle() + kSyncLead;
-  while (slot_position(origin, edge + kDetectEdges) != p) ++edge;
-  run_to(env, edge);
-  env.pulse_slot_sync(1);
-  return edge;
-}
-
 }  // namespace
 
 void test_sync_pending(Env& env) {
@@ -628,7 +620,7 @@ void test_sync_pending(Env& env) {
     const uint32_t stretches = env.apb_read(kRegCntStretch);
     const uint64_t stretched = env.sc_stretched;
 
-    const uint64_t rise = rise_narrow_at(env, origin, c.p);
+    const uint64_t rise = rise_at(env, origin, c.p, 1);
     const uint64_t detect = rise + kDetectEdges;
     run_to(env, rise + c.gap);
     env.pulse_slot_sync(1);
