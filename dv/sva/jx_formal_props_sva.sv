@@ -246,10 +246,13 @@ module jx_matcher_props_sva (
       a_total_pool :
       assert property (@(posedge clk) disable iff (rst) total_out[go] <= 8'(POOL + 2));
 
+      // A lowered limit can leave a class above it until it drains, so the
+      // bound is checked only while the limit is the one taken at reset
       for (genvar gc = 0; gc < 2; gc++) begin : g_class
         a_class_limit :
         assert property (@(posedge clk) disable iff (rst)
-            limit_fixed && cfg_class_limit[gc*LIMIT_W+:LIMIT_W] <= LIMIT_W'(POOL) |->
+            limit_fixed && cfg_class_limit == limit_first &&
+                cfg_class_limit[gc*LIMIT_W+:LIMIT_W] <= LIMIT_W'(POOL) |->
                 shared_view[gc*NP+go] <= cfg_class_limit[gc*LIMIT_W+:LIMIT_W]);
       end
     end
