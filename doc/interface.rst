@@ -269,8 +269,10 @@ the outputs can carry, no output is pruned.
 ``xoff[p*2+c]`` asks the line card to stop sending class ``c`` to ingress port
 ``p``. It rises when the cells of that class held in the input buffer of port
 ``p`` reach the on threshold of ``XOFF_THRESH`` and falls when they drop to the
-off threshold. Either edge appears within two slots (24 cycles) of the
-admission or departure that crosses the threshold. XOFF is advisory, so cells
+off threshold. When the on threshold is at or below the off threshold, XOFF
+is high while the count is at or above the on threshold. Either edge appears
+within two slots (24 cycles) of the admission or departure that crosses the
+threshold. XOFF is advisory, so cells
 that arrive while it is high are still admitted under the rules of section
 4.2. ``PORT_STATUS[1:0]`` shows the two bits.
 
@@ -314,7 +316,9 @@ ready. The token count gains ``EG_WEIGHT`` in the first cycle of every slot
 of the slot grid (section 7), is capped at 512, and loses 256 (not below 0)
 whenever a low-class cell is requested from the output buffer. With a weight
 ``w`` the low class gets at least ``w/256`` of the cell starts while it has
-cells and credits. A weight of 0 gives strict priority.
+cells and credits. A weight of 0 gives strict priority once the tokens held
+at the write are spent, so after a write of 0 the low class can still go
+first on those tokens, for at most two cells.
 
 5.3 Downstream credits
 ----------------------
@@ -490,9 +494,9 @@ wait states measured with a 600 MHz ``clk`` are listed in the table below.
 ===========  =============
 pclk period  Wait states
 ===========  =============
-10 ns        4
-5 ns         5
-3.6 ns       6
+10 ns        3
+5 ns         4
+3.6 ns       4
 ===========  =============
 
 An access is launched at the ``pclk`` edge that ends its setup cycle, or, when
@@ -663,6 +667,9 @@ Array  Name            Targets                 Code word
                                                buffer), data bits first
 =====  ==============  ======================  ===============================================
 
+A second copy is checked only when its descriptor is uncorrectable, so an
+error in the second copy alone is never reported.
+
 A write of ``ECC_INJECT`` arms one array of one target. The next write of that
 array stores its code word with the bits of ``pattern`` inverted in code bits
 7:0, and the arm is then used up. When ``pattern`` is 0, bit 0 is inverted, or
@@ -716,7 +723,9 @@ Address  Register            Bits   Access  Reset  Counts
 The group table and every input or middle buffer add one for every error
 that they find, also when they find several in the same cycle. The group
 table can find up to three in a cycle, in two lookups and a software read.
-The uncorrectable and fatal errors of a buffer are separate errors. An
+An uncorrectable link or free-list entry of an input or middle buffer is one
+fatal error and adds one. A descriptor that is lost with its second copy adds
+two, one for the uncorrectable descriptor and one for the fatal event. An
 output buffer adds at most one per cycle to ``CNT_ECC_CORR``. An
 uncorrectable list entry of an output buffer raises both its uncorrectable and
 its fatal event, and it adds one. A broken output list (section 9.2) adds one
@@ -746,7 +755,10 @@ Offset  Register           Bits   Field            Access  Reset       Descripti
 0x14    ``PORT_STATUS``    1:0    xoff             RO      0           XOFF per class, bit 0 high, bit 1 low
 ======  =================  =====  ===============  ======  ==========  ================================================
 
-One write of ``EG_CREDIT`` loads both credit counts of the port.
+One write of ``EG_CREDIT`` loads both credit counts of the port. A cell whose
+first beat is accepted before a write of ``PORT_CFG`` takes effect may take
+the old or the new class map and enable bit, and every later cell takes the
+new ones.
 
 9.6 Per-port counters
 ---------------------
@@ -772,7 +784,9 @@ Offset  Register           Bits   Access  Reset  Counts
 
 All counters are 32 bits, wrap, and are cleared by a core reset only. A read
 does not clear them. A counter or status bit follows its event after the lag
-given in the table below.
+given in the table below. A read whose execute cycle (section 8.1) is the
+event cycle plus the lag, or later, sees the change, and ``irq`` changes in
+the event cycle plus its lag.
 
 =========  ==========================================================================
 Lag (clk)  Register
@@ -911,7 +925,9 @@ to their reset values. After the reset the following holds.
 
 The APB side follows the core reset through a two-flop synchronizer and a
 four-phase handshake that holds the core in its reset state until the APB side
-has seen it. The reset level sent to the APB side rises only after the echo of
+has seen it. The core domain therefore leaves a reset only after the APB side
+has seen it, so ``pclk`` must run and ``presetn`` must be high for the core to
+leave reset. The reset level sent to the APB side rises only after the echo of
 the previous core reset has fallen, so every core reset is seen there on its
 own. The edges that bound the failing window are given in the table below.
 Edges are rising edges, and each is counted strictly after the event before
