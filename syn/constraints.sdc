@@ -6,11 +6,11 @@
 # Clocks (ps)
 # ----------------------------------------------------------------------------
 set clk_period   1667
-set apb_period   10000
+set apb_period   3600
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The APB clock exists only at the top level, not in unit runs
+# The APB clock exists only in the runs of jx_ctrl and jx_top
 set apb_clock_port  [get_ports -quiet pclk]
 set apb_clock_group core_apb_async
 if {[llength $apb_clock_port] > 0} {
@@ -22,12 +22,20 @@ if {[llength $apb_clock_port] > 0} {
   # clocks is timed.
   set_clock_groups -name $apb_clock_group -asynchronous \
     -group [get_clocks clk] -group [get_clocks pclk]
+
+  # pclk may have a duty cycle of 40% to 60%, so a path between its rising
+  # and falling edges is timed on 40% of the period
+  set apb_duty_margin [expr {$apb_period / 10}]
+  set_clock_uncertainty -setup -rise_from [get_clocks pclk] -fall_to [get_clocks pclk] $apb_duty_margin
+  set_clock_uncertainty -setup -fall_from [get_clocks pclk] -rise_to [get_clocks pclk] $apb_duty_margin
 }
 
 # ----------------------------------------------------------------------------
 # Port groups
 # ----------------------------------------------------------------------------
-set apb_patterns   {presetn psel penable pwrite paddr* pwdata* prdata* pready pslverr}
+# prst is the synchronized APB reset at the ports of jx_ctrl, and every load
+# of it is a pclk flop, so it is an APB input like the bus
+set apb_patterns   {presetn prst psel penable pwrite paddr* pwdata* prdata* pready pslverr}
 set async_patterns {rst_n slot_sync}
 set clock_patterns {clk pclk}
 
@@ -113,9 +121,11 @@ if {[info exists ::jx_ideal_clocks] && $::jx_ideal_clocks} {
   set core_out_min [expr {-($core_in_min + $clock_skew_margin)}]
 }
 
-set apb_in_max    3000
+# Each APB budget is 30% of the pclk period (1,080 of 3,600 ps), and the
+# hold values do not scale with the period
+set apb_in_max    1080
 set apb_in_min    100
-set apb_out_max   3000
+set apb_out_max   1080
 set apb_out_min   -100
 
 proc jx_reference_pin {clock_name} {
@@ -194,8 +204,8 @@ if {[llength $apb_clock_port] > 0} {
 
   set handshake_request  [get_cells -quiet -hierarchical {*u_apb.hs_addr* *u_apb.hs_wdata* *u_apb.hs_write*}]
   set handshake_response [get_cells -quiet -hierarchical {*u_regs.hs_rdata* *u_regs.hs_err*}]
-  set core_sync_flops    [get_cells -quiet -hierarchical {*u_req_sync.chain_reg* *u_echo_sync.chain_reg*}]
-  set apb_sync_flops     [get_cells -quiet -hierarchical {*u_ack_sync.chain_reg* *u_core_rst_sync.chain_reg*}]
+  set core_sync_flops    [get_cells -quiet -hierarchical {*u_regs.u_req_sync.chain_reg* *u_regs.u_echo_sync.chain_reg*}]
+  set apb_sync_flops     [get_cells -quiet -hierarchical {*u_apb.u_ack_sync.chain_reg* *u_apb.u_core_rst_sync.chain_reg*}]
 
   set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
   set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]

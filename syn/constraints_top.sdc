@@ -6,7 +6,7 @@
 # Clocks (ps)
 # ----------------------------------------------------------------------------
 set clk_period   1667
-set apb_period   10000
+set apb_period   3600
 
 create_clock -name clk  -period $clk_period [get_ports clk]
 create_clock -name pclk -period $apb_period [get_ports pclk]
@@ -16,6 +16,12 @@ create_clock -name pclk -period $apb_period [get_ports pclk]
 # bound on the bundled words is checked in the unit run of jx_ctrl.
 set_clock_groups -name core_apb_async -asynchronous \
   -group [get_clocks clk] -group [get_clocks pclk]
+
+# pclk may have a duty cycle of 40% to 60%, so a path between its rising
+# and falling edges is timed on 40% of the period
+set apb_duty_margin [expr {$apb_period / 10}]
+set_clock_uncertainty -setup -rise_from [get_clocks pclk] -fall_to [get_clocks pclk] $apb_duty_margin
+set_clock_uncertainty -setup -fall_from [get_clocks pclk] -rise_to [get_clocks pclk] $apb_duty_margin
 
 # ----------------------------------------------------------------------------
 # Port delays (ps)
@@ -38,9 +44,9 @@ set core_in_max       500
 set core_in_min       40
 set core_out_max      [expr {$clk_period - 400}]
 set core_out_min      [expr {-($core_in_min + $clock_skew_margin)}]
-set apb_in_max        3000
+set apb_in_max        1080
 set apb_in_min        100
-set apb_out_max       3000
+set apb_out_max       1080
 set apb_out_min       -100
 
 set apb_inputs   [get_ports {psel penable pwrite paddr* pwdata*}]

@@ -8,10 +8,12 @@ source [file join [file dirname [info script]] sta_load.tcl]
 set ::jx_ideal_clocks 1
 lassign [jx_load_design] cells macros
 
-# Paths launched by a reset synchronizer inside a unit (the APB side of
-# jx_ctrl) are timed in the whole-design run of make synth-top, where the
-# clock of the synchronizer and its loads are all present.
-set reset_flops [get_cells -quiet -hierarchical *rst_sync*chain_reg*]
+# In a run of jx_top the release of the core reset synchronizer is left to
+# make synth-top, which gives its paths through the reset gates of jx_top two
+# cycles. It is picked out by its instance name in jx_top, because the
+# synchronizer of the core reset level in jx_ctrl (u_apb.u_core_rst_sync) has
+# a similar name and is an ordinary pclk flop.
+set reset_flops [get_cells -quiet {u_core_rst_sync.chain_reg*}]
 if {[llength $reset_flops] > 0} {
   set_false_path -from $reset_flops
 }
@@ -26,12 +28,31 @@ set out [open $report_dir/${tag}_slack.txt w]
 puts $out "design      $::env(JX_TOP)"
 puts $out "netlist     $::env(JX_NETLIST)"
 puts $out "corner      slow (SS libraries)"
-puts $out "clock       clk 1667 ps"
+foreach clock [all_clocks] {
+  puts $out [format "clock       %s %.0f ps" [get_full_name $clock] [get_property $clock period]]
+}
 puts $out [format "worst setup slack %.1f ps" $worst]
 puts $out [format "total negative slack %.1f ps" [sta::total_negative_slack -max]]
 puts $out [format "worst hold slack %.1f ps" $worst_hold]
 puts $out "cells       $cells"
 puts $out "macros      $macros"
+
+# Worst slack per capturing clock
+foreach clock [all_clocks] {
+  set name [get_full_name $clock]
+  foreach {check delay} {setup max hold min} {
+    set slack {}
+    foreach path [find_timing_paths -path_delay $delay -path_group $name \
+                    -group_path_count 1 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+    }
+    if {$slack eq {}} {
+      puts $out [format "%-5s worst %s slack none" $name $check]
+    } else {
+      puts $out [format "%-5s worst %s slack %.1f ps" $name $check $slack]
+    }
+  }
+}
 close $out
 puts [format "%s worst setup slack %.1f ps, worst hold slack %.1f ps, %d cells, %d macros" \
         $tag $worst $worst_hold $cells $macros]
