@@ -197,14 +197,15 @@ logic behind it, and no output may be reached from an input through logic
 alone. A value that depends on an input is registered first or computed a
 cycle earlier from registered state. The budgets of the two port groups are
 listed in the table below, in ps. The APB ports of ``jx_ctrl`` are pins of the
-switch, timed against the 10,000 ps period of ``pclk`` with 3,000 ps left
+switch, timed against the 3,600 ps period of ``pclk`` with 1,080 ps left
 outside the switch on each side, so they have no wire margin of their own.
+The synchronized APB reset ``prst`` is timed with them.
 
 =====================  ======  ============  ===========  ===========  ==============
 Port group             Driver  Output delay  Wire margin  Input delay  Receiver logic
 =====================  ======  ============  ===========  ===========  ==============
 core                   400     1,267         100          500          1,167
-APB                    7,000   3,000         none         3,000        7,000
+APB                    2,520   1,080         none         1,080        2,520
 =====================  ======  ============  ===========  ===========  ==============
 
 The timing grid never reaches a select through logic from a unit input. In

@@ -31,8 +31,9 @@ SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2``, from the syn/config.mk and
 syn/constraints.sdc that the layout uses as well. The RAM wrappers map every
 cell store and table over 4,096 bits to fakeram7 macros and every list array
 to fakeregfile_128x64 macros. Slack is taken at the slow (SS) corner with ideal
-clocks before placement. Only data paths are timed, because the reset net is
-not yet buffered.
+clocks before placement. The reset inputs of a unit (``rst``, and ``prst`` of
+jx_ctrl) are timed like its other inputs, and the release of the core reset
+inside jx_top is timed by ``make synth-top`` (section 2.3).
 
 The list arrays of the input, middle and output buffers were moved into
 two-port register files (``jx_tp_ram``), because as flops they were a large
@@ -57,6 +58,27 @@ unit output         1,267 ps output      valid 400 ps after the clock
 unit input          500 ps input         arrives 500 ps after the clock
 top-level wiring    (none)               100 ps left for the wire and the head-report OR
 ==================  ===================  ===========================================
+
+The APB ports of jx_ctrl are timed on ``pclk`` at 3,600 ps, the fastest period
+of interface section 8.1. The synchronized APB reset ``prst``, which jx_top
+drives from its APB reset synchronizer, is timed with them. The logic outside
+jx_ctrl is given 30% of the period on each side, as listed in the table below,
+and the paths between the rising and the falling edge of ``pclk`` are timed
+with 360 ps of clock uncertainty, for the duty cycle of 40% to 60% of interface
+section 2.
+
+=======================  =======================  ======================================
+Port                     Delay in the SDC         Meaning
+=======================  =======================  ======================================
+APB input, ``prst``      1,080 ps input           arrives 1,080 ps after ``pclk`` rises
+APB output               1,080 ps output          valid 1,080 ps before ``pclk`` rises
+minimum                  100 ps in, -100 ps out   held 100 ps after ``pclk`` rises
+=======================  =======================  ======================================
+
+No path between ``clk`` and ``pclk`` is timed, except the request and response
+words of the register handshake, which are bounded to one ``clk`` period from
+their launching flop. The paths into the synchronizers of the handshake are
+declared false by the instance names of jx_ctrl.
 
 Every unit output comes from a flop, including the corrected cell words of the
 three buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``), so the budgets
@@ -85,15 +107,15 @@ stays at 0 (``make tb-run-bcast_skew``).
 1.3 Budget list
 ---------------
 
-``make synth`` writes the worst setup and hold slack to
-build/syn/<unit>_full_slack.txt. It lists in build/syn/<unit>_full_budget.txt,
-with setup and hold slack, every output port that misses its budget or its
-minimum delay or is reached from an input through logic. Feed-throughs are
-found in the netlist, so one that the SDC declares false (the reset gate of
-``m_axis_tvalid`` and ``s_axis_tready``) is listed as well. It is marked
-``false`` with its slack once the exception is lifted, and is not counted. The
-target fails on negative setup slack, on a counted row and on a missing report
-line.
+``make synth`` writes the worst setup and hold slack, overall and for each
+clock, to build/syn/<unit>_full_slack.txt. It lists in
+build/syn/<unit>_full_budget.txt, with setup and hold slack, every output port
+that misses its budget or its minimum delay or is reached from an input through
+logic. Feed-throughs are found in the netlist, so one that the SDC declares
+false (the reset gate of ``m_axis_tvalid`` and ``s_axis_tready``) is listed as
+well. It is marked ``false`` with its slack once the exception is lifted, and
+is not counted. The target fails on negative setup slack, on a counted row and
+on a missing report line.
 
 1.4 Results
 -----------
@@ -114,25 +136,38 @@ jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
 jx_ingress      4944d87   +202.3       13,631        0             0
-jx_ctrl         9dd3f8e   +264.4       33,570        0             0
+jx_ctrl         02ecf68   +209.2       33,586        0             0
 jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_ibm, jx_output and jx_ctrl are on the RTL of the unit phase
-registers and the ECC check flags (architecture sections 2.4 and 14). Their
-netlists were made by ``make synth`` on commit 9dd3f8e and timed again by
-``syn/sta.tcl`` with the constraints of commit 721dc64, which leave the clock
-skew margin out of the ideal-clock runs (architecture section 2.4). The
-worst hold slack is +22.6 ps for jx_ibm, +31.7 ps for jx_output and +47.8 ps
-for jx_ctrl, whose APB outputs now have +4,992.4 ps. Under the first
-constraints with the margin, every unit output of the three missed its
-minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers
-the worst path of jx_ibm ran from the ``sc_phase`` input to the macro address
-of bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf
-is on the RTL of the ECC event counts (070ffa6), before its phase register
-and flags, and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
+The rows of jx_ibm and jx_output are on the RTL of the unit phase registers and
+the ECC check flags (architecture sections 2.4 and 14). Their netlists were
+made by ``make synth`` on commit 9dd3f8e and timed again by ``syn/sta.tcl``
+with the constraints of commit 721dc64, which leave the clock skew margin out
+of the ideal-clock runs (architecture section 2.4). The worst hold slack is
++22.6 ps for jx_ibm and +31.7 ps for jx_output. Under the first constraints
+with the margin, every unit output of jx_ibm, jx_output and jx_ctrl missed its
+minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers the
+worst path of jx_ibm ran from the ``sc_phase`` input to the macro address of
+bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf is on
+the RTL of the ECC event counts (070ffa6), before its phase register and flags,
+and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
 ``reserve_ok``. The hold slack of jx_group_table on f95e8f7 is +43.7 ps.
+
+The row of jx_ctrl times ``pclk`` at 3,600 ps with ``prst`` in the APB group
+(section 1.2). Its worst path runs from ``prst`` to a falling-edge ``prdata``
+flop, with the 360 ps of the duty cycle taken off. The worst slack of each
+clock is listed in the table below. All 71 loads of ``prst`` are timed for
+setup and hold, the worst at +209.2 ps and +117.4 ps. The reduced jx_ctrl
+(10,225 cells) has the same pclk figures and +265.9 ps setup slack on clk.
+
+=====  ========================  ==============================================
+Clock  Setup / hold slack (ps)   Worst setup path
+=====  ========================  ==============================================
+clk    +264.4 / +22.6            ``wdata_reg`` of the registers to ``gt_wdata``
+pclk   +209.2 / +73.8            ``prst`` to a falling-edge ``prdata`` flop
+=====  ========================  ==============================================
 
 Three units were also timed for hold with the setup slack and cell counts
 above. Their results, recorded in 9c0f119, are listed in the table below. The
@@ -190,7 +225,7 @@ standard cells and macros                  2,908,087, of them 1,880 RAM macros
 worst setup slack, clk                     +111.6 ps (``sc_phase`` of the slot timer to
                                            the macro address of an input buffer)
 total negative slack, failing endpoints    0.0 ps, 0
-worst setup slack, pclk                    +6,740.0 ps
+worst setup slack, pclk                    +6,740.0 ps at a 10,000 ps period
 peak memory and run time of timing         9,654 MB, 3 min 50 s
 synthesis of all 13 parts                  about 46 minutes, jx_alloc the longest
                                            (16 minutes, 1.9 GB)
@@ -264,8 +299,9 @@ do not see.
 The 4-port build is laid out unit by unit with ``make pnr``, from
 syn/config.mk and syn/constraints.sdc. The whole reduced jx_top is past
 40,000 cells, too large to lay out in one piece. The clock is 600 MHz at the
-ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain, and
-every port has separate minimum and maximum delays.
+ASAP7 WC and BC corners, the APB ports and ``prst`` are timed in their own
+pclk domain at 3,600 ps (section 1.2), and every port has separate minimum and
+maximum delays.
 
 Each port of a unit faces a flop of a neighbouring unit on the same clock
 tree, so the port delays are taken from the clock arrival at one of the unit's

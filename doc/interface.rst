@@ -47,7 +47,9 @@ The block has two clock domains. The core domain (``clk``, reset ``rst_n``)
 contains all traffic logic, the registers, the counters and the interrupt. The
 APB domain (``pclk``, reset ``presetn``) contains only the APB slave. Register
 accesses cross between the domains through a request and acknowledge
-handshake, so ``pclk`` and ``clk`` may be unrelated.
+handshake, so ``pclk`` and ``clk`` may be unrelated. ``pclk`` may have any
+period of 3.6 ns (278 MHz) or longer, with the duty cycle given in section 2.
+The APB domain is timed at 3.6 ns by ``make synth SYN_TOP=jx_ctrl``.
 
 Both resets are active low and asynchronous at the pins. Each is synchronized
 into its own domain, so assertion and release take effect a few cycles of that
