@@ -49,7 +49,8 @@ APB domain (``pclk``, reset ``presetn``) contains only the APB slave. Register
 accesses cross between the domains through a request and acknowledge
 handshake, so ``pclk`` and ``clk`` may be unrelated. ``pclk`` may have any
 period of 3.6 ns (278 MHz) or longer, with the duty cycle given in section 2.
-The APB domain is timed at 3.6 ns by ``make synth SYN_TOP=jx_ctrl``.
+The APB domain is timed at 3.6 ns by ``make synth SYN_TOP=jx_ctrl`` and in the
+layout of ``make pnr PNR_UNITS=jx_ctrl``.
 
 Both resets are active low and asynchronous at the pins. Each is synchronized
 into its own domain, so assertion and release take effect a few cycles of that
