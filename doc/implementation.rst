@@ -31,8 +31,9 @@ SYN_TOP=<unit> SYN_SIZE=full SYN_CORES=2``, from the syn/config.mk and
 syn/constraints.sdc that the layout uses as well. The RAM wrappers map every
 cell store and table over 4,096 bits to fakeram7 macros and every list array
 to fakeregfile_128x64 macros. Slack is taken at the slow (SS) corner with ideal
-clocks before placement. Only data paths are timed, because the reset net is
-not yet buffered.
+clocks before placement. The reset inputs of a unit (``rst``, and ``prst`` of
+jx_ctrl) are timed like its other inputs, and the release of the core reset
+inside jx_top is timed by ``make synth-top`` (section 2.3).
 
 The list arrays of the input, middle and output buffers were moved into
 two-port register files (``jx_tp_ram``), because as flops they were a large
@@ -57,6 +58,27 @@ unit output         1,267 ps output      valid 400 ps after the clock
 unit input          500 ps input         arrives 500 ps after the clock
 top-level wiring    (none)               100 ps left for the wire and the head-report OR
 ==================  ===================  ===========================================
+
+The APB ports of jx_ctrl are timed on ``pclk`` at 3,600 ps, the fastest period
+of interface section 8.1. The synchronized APB reset ``prst``, which jx_top
+drives from its APB reset synchronizer, is timed with them. The logic outside
+jx_ctrl is given 30% of the period on each side, as listed in the table below,
+and the paths between the rising and the falling edge of ``pclk`` are timed
+with 360 ps of clock uncertainty, for the duty cycle of 40% to 60% of interface
+section 2.
+
+=======================  =======================  ======================================
+Port                     Delay in the SDC         Meaning
+=======================  =======================  ======================================
+APB input, ``prst``      1,080 ps input           arrives 1,080 ps after ``pclk`` rises
+APB output               1,080 ps output          valid 1,080 ps before ``pclk`` rises
+minimum                  100 ps in, -100 ps out   held 100 ps after ``pclk`` rises
+=======================  =======================  ======================================
+
+No path between ``clk`` and ``pclk`` is timed, except the request and response
+words of the register handshake, which are bounded to one ``clk`` period from
+their launching flop. The paths into the synchronizers of the handshake are
+declared false by the instance names of jx_ctrl.
 
 Every unit output comes from a flop, including the corrected cell words of the
 three buffers (``rd_word*``, ``dl_word*`` and ``eg_word*``), so the budgets
@@ -85,15 +107,15 @@ stays at 0 (``make tb-run-bcast_skew``).
 1.3 Budget list
 ---------------
 
-``make synth`` writes the worst setup and hold slack to
-build/syn/<unit>_full_slack.txt. It lists in build/syn/<unit>_full_budget.txt,
-with setup and hold slack, every output port that misses its budget or its
-minimum delay or is reached from an input through logic. Feed-throughs are
-found in the netlist, so one that the SDC declares false (the reset gate of
-``m_axis_tvalid`` and ``s_axis_tready``) is listed as well. It is marked
-``false`` with its slack once the exception is lifted, and is not counted. The
-target fails on negative setup slack, on a counted row and on a missing report
-line.
+``make synth`` writes the worst setup and hold slack, overall and for each
+clock, to build/syn/<unit>_full_slack.txt. It lists in
+build/syn/<unit>_full_budget.txt, with setup and hold slack, every output port
+that misses its budget or its minimum delay or is reached from an input through
+logic. Feed-throughs are found in the netlist, so one that the SDC declares
+false (the reset gate of ``m_axis_tvalid`` and ``s_axis_tready``) is listed as
+well. It is marked ``false`` with its slack once the exception is lifted, and
+is not counted. The target fails on negative setup slack, on a counted row and
+on a missing report line.
 
 1.4 Results
 -----------
@@ -114,25 +136,38 @@ jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
 jx_ingress      4944d87   +202.3       13,631        0             0
-jx_ctrl         9dd3f8e   +264.4       33,570        0             0
+jx_ctrl         02ecf68   +209.2       33,586        0             0
 jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_ibm, jx_output and jx_ctrl are on the RTL of the unit phase
-registers and the ECC check flags (architecture sections 2.4 and 14). Their
-netlists were made by ``make synth`` on commit 9dd3f8e and timed again by
-``syn/sta.tcl`` with the constraints of commit 721dc64, which leave the clock
-skew margin out of the ideal-clock runs (architecture section 2.4). The
-worst hold slack is +22.6 ps for jx_ibm, +31.7 ps for jx_output and +47.8 ps
-for jx_ctrl, whose APB outputs now have +4,992.4 ps. Under the first
-constraints with the margin, every unit output of the three missed its
-minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers
-the worst path of jx_ibm ran from the ``sc_phase`` input to the macro address
-of bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf
-is on the RTL of the ECC event counts (070ffa6), before its phase register
-and flags, and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
+The rows of jx_ibm and jx_output are on the RTL of the unit phase registers and
+the ECC check flags (architecture sections 2.4 and 14). Their netlists were
+made by ``make synth`` on commit 9dd3f8e and timed again by ``syn/sta.tcl``
+with the constraints of commit 721dc64, which leave the clock skew margin out
+of the ideal-clock runs (architecture section 2.4). The worst hold slack is
++22.6 ps for jx_ibm and +31.7 ps for jx_output. Under the first constraints
+with the margin, every unit output of jx_ibm, jx_output and jx_ctrl missed its
+minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers the
+worst path of jx_ibm ran from the ``sc_phase`` input to the macro address of
+bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf is on
+the RTL of the ECC event counts (070ffa6), before its phase register and flags,
+and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
 ``reserve_ok``. The hold slack of jx_group_table on f95e8f7 is +43.7 ps.
+
+The row of jx_ctrl times ``pclk`` at 3,600 ps with ``prst`` in the APB group
+(section 1.2). Its worst path runs from ``prst`` to a falling-edge ``prdata``
+flop, with the 360 ps of the duty cycle taken off. The worst slack of each
+clock is listed in the table below. All 71 loads of ``prst`` are timed for
+setup and hold, the worst at +209.2 ps and +117.4 ps. The reduced jx_ctrl
+(10,225 cells) has the same pclk figures and +265.9 ps setup slack on clk.
+
+=====  ========================  ==============================================
+Clock  Setup / hold slack (ps)   Worst setup path
+=====  ========================  ==============================================
+clk    +264.4 / +22.6            ``wdata_reg`` of the registers to ``gt_wdata``
+pclk   +209.2 / +73.8            ``prst`` to a falling-edge ``prdata`` flop
+=====  ========================  ==============================================
 
 Three units were also timed for hold with the setup slack and cell counts
 above. Their results, recorded in 9c0f119, are listed in the table below. The
@@ -190,7 +225,7 @@ standard cells and macros                  2,908,087, of them 1,880 RAM macros
 worst setup slack, clk                     +111.6 ps (``sc_phase`` of the slot timer to
                                            the macro address of an input buffer)
 total negative slack, failing endpoints    0.0 ps, 0
-worst setup slack, pclk                    +6,740.0 ps
+worst setup slack, pclk                    +6,740.0 ps at a 10,000 ps period
 peak memory and run time of timing         9,654 MB, 3 min 50 s
 synthesis of all 13 parts                  about 46 minutes, jx_alloc the longest
                                            (16 minutes, 1.9 GB)
@@ -264,8 +299,9 @@ do not see.
 The 4-port build is laid out unit by unit with ``make pnr``, from
 syn/config.mk and syn/constraints.sdc. The whole reduced jx_top is past
 40,000 cells, too large to lay out in one piece. The clock is 600 MHz at the
-ASAP7 WC and BC corners, the APB ports are timed in their own pclk domain, and
-every port has separate minimum and maximum delays.
+ASAP7 WC and BC corners, the APB ports and ``prst`` are timed in their own
+pclk domain at 3,600 ps (section 1.2), and every port has separate minimum and
+maximum delays.
 
 Each port of a unit faces a flop of a neighbouring unit on the same clock
 tree, so the port delays are taken from the clock arrival at one of the unit's
@@ -323,12 +359,11 @@ constraints.
 3.2 Results
 -----------
 
-The units with a layout of their present sources are listed in the table
-below. ``make pnr-report`` reports each of them with its sources unchanged
-since its layout and every figure met: every net routed, no router DRC
-violation, and no negative setup or hold slack at WC or BC. Slack is given as
-setup / hold, and the hold buffers are those of clock tree synthesis and
-global routing.
+The units with a layout of their present sources are listed in the table below.
+``make pnr-report`` reports each of them with every figure met: every net
+routed, no router DRC violation, and no negative setup or hold slack at WC or
+BC. Slack is given as setup / hold, and the hold buffers are those of clock
+tree synthesis and global routing.
 
 ==============  ==============  ======  ===============  ==============  ==============  ============
 Unit            Standard cells  Macros  Cell area (um2)  WC slack (ps)   BC slack (ps)   Hold buffers
@@ -341,6 +376,7 @@ jx_ingress      16,843          0       2,337.5          +49.4 / +64.9   +239.7 
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
 jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
+jx_ctrl         13,054          0       1,894.0          +116.9 / +50.9  +261.1 / +17.3  1,546
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -356,13 +392,26 @@ iteration). jx_group_table missed BC hold by 1.4 ps in its first attempt on
 the sources before the bank-swap fix (R6-3), at the output ``lk_ready[2]``,
 which held with 22.4 ps to spare after global routing. With hold repaired to
 50 ps above zero in its settings file, its second attempt met every figure.
-``make pnr-report`` at ff097df reports the eight rows above with their sources
-unchanged and fails the other four.
+
+jx_ctrl was laid out on 02ecf68, with ``prst`` among the APB inputs and
+``pclk`` at 3,600 ps. Its worst WC setup path in the pclk domain runs from
+``prst`` to a falling-edge ``prdata`` flop (+157.1 ps), and its worst BC setup
+path also starts at ``prst``. All 71 loads of ``prst`` are timed at both
+corners, with hold slack of +231.8 ps at WC and +161.8 ps at BC. Clock tree
+synthesis placed 1,542 hold buffers and global routing 4, and the detailed
+router reached 0 violations in its fifth iteration (3,153, 431, 289 and 6
+before), 19 minutes after it started.
+
+The other rows were laid out before 02ecf68, which changed syn/constraints.sdc
+only in lines that act on ``pclk``, ``prst`` and the APB ports. Among the units
+only jx_ctrl has such ports, so the other rows were laid out under the
+constraints that apply to them now. The digest covers the whole file, however,
+so ``make pnr-report`` reports their sources as changed since layout and fails
+them.
 
 The units without a passing layout of their present sources are listed in
-the table below with their last layout. The sources of jx_ctrl, jx_ibm,
-jx_mid_buf and jx_output changed with the fixes of the release review (review
-section 7).
+the table below with their last layout. The sources of jx_ibm, jx_mid_buf and
+jx_output changed with the fixes of the release review (review section 7).
 
 .. list-table::
    :header-rows: 1
@@ -371,12 +420,6 @@ section 7).
    * - Unit
      - Commit
      - Last layout
-   * - jx_ctrl
-     - 9c312ac
-     - Met every figure before the APB request-word and reset-handshake
-       fixes (R6-5, R6-6): 12,816 cells, +107.1 / +48.0 ps at WC, +261.1 /
-       +17.0 ps at BC, 1,180 hold buffers. The APB paths are timed in the
-       pclk domain.
    * - jx_ibm
      - 9c312ac
      - Met every figure before the age-flag fix (R6-2) and the bit-sliced
@@ -407,15 +450,15 @@ otherwise free and as many threads as its 8 cores allow (``PNR_CORES=8``). Two
 small units may run side by side with 4 threads each. jx_ingress was taken
 for a small unit and came to 16,843 cells, so it ran beside jx_ctrl. The peak
 memory is the resident size of the detailed routing step. The runs of the
-present rows, and of the last layouts of jx_ctrl and jx_ibm, are listed in the
-table below.
+present rows, and of the last layout of jx_ibm, are listed in the table below.
 
 ==============  =====================  ============  ==================
 Unit            Threads, beside        Whole flow    Router peak memory
 ==============  =====================  ============  ==================
 jx_egress       8, alone               28 min        9.6 GB
 jx_ingress      4, beside jx_ctrl      30 min        5.7 GB
-jx_ctrl         4, beside jx_ingress   31 min        5.1 GB
+jx_ctrl         4, beside 4-port       29 min        5.0 GB
+                builds
 jx_matcher      4, beside jx_copy_sel  10 min        3.7 GB
 jx_copy_sel     4, beside jx_matcher   9 min         2.8 GB
 jx_cong         4, beside one failed   6 min         3.3 GB
