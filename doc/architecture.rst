@@ -1792,13 +1792,50 @@ that the model gives without them is a directed test of the reference model
 A second model (``dv/formal/murphi/jx_order_pipe.m``) steps the whole of stage
 two one SC at a time: the matcher's counts net of grants, the credit view with
 the returns of the previous SC, ``reserve_ok`` sampled at the start of the SC,
-delivery and filing in the next SC, and the per-pair loss timer. It checks the
-DR-01 rule that no VOQ is granted for a copy that an earlier match already
-granted, the credit balance, no overflow, order and exactly-once delivery, no
-wrong skip, and that every copy can still be delivered. Its size is 2 inputs,
-2 middle buffers, 1 output, two high-class copies and one low-class copy per
-input, and at most one destroyed copy, always on input 0. It leaves out the
-staleness of the expected-number broadcast (every head is compared every SC),
-the copy selector, egress priority and line rate, and the order of cycles
-inside an SC. A run with the commands of ``make model`` explored 328,970 states in 192 s on a
-loaded 8-core machine with no error.
+delivery and filing in the next SC, and the loss skip with the drain of the
+review record (section 8 there). The output keeps per class and middle buffer
+the copies written and not yet matched, takes the drain snapshot from them,
+counts it down on each match, clears a buffer for a covered pair by its
+snapshot or by a fresh head-ahead answer, restarts the pair's timer only on the
+pair's own step, and keeps the quiet-class timer as a second path. No skip is
+made while a copy of the pair is between its match and its filing. Its size is
+listed in the table below.
+
+===========================  =====================================================
+Item                         Size
+===========================  =====================================================
+inputs                       2
+middle buffers               2, 2 cells each, shared by the classes
+outputs                      1
+classes                      2, class limit of 1 shared slot
+output buffer                1 shared slot and 1 reserved slot per class
+input 0                      3 high-class copies and 1 low-class copy
+input 1                      1 low-class copy and an endless high-class trickle,
+                             at most 2 of its copies between write and filing
+destroyed copies             at most 1, on input 0, data or descriptor
+loss timer                   2 SCs
+===========================  =====================================================
+
+It checks the no-double-grant rule of review DR-01, the credit balance, no
+overflow, order and exactly-once delivery, that no skip takes a number whose
+copy can still arrive and that no good copy is discarded as late. Two bounded
+counters stand for the progress properties. No run of more than 3 SCs passes
+without a match, a delivery, a skip or an egress read while copies are
+outstanding, unless the egress stalls. The pair that lost a copy waits at most
+7 SCs of unbroken egress service for its expected number to step, with the
+trickle running. The bound is taken since the last egress stall because
+downstream credit timing can keep the reserved slot free only in SCs in which
+the wavefront favours another buffer (review D-5). A run with the commands of
+``make model`` explored 1,016,014 states in 46 s on a shared 8-core machine
+with no error.
+
+The model leaves out the broadcast rotation (every head is compared with the
+expected number of the SC once per SC, and an answer from before a step of its
+pair is not used), the copy selector and its lagging buffer counts (a copy may
+go to any buffer with a free cell), the order of cycles inside an SC (a chain
+release completes in the SC of its arrival), egress priority and line rate
+(any class, at most one cell per SC), class limits below the shared pool,
+sequence wrap, a descriptor destroyed after its copy was written, more than
+one destroyed copy, destroyed copies of input 1, and more than 2 trickle
+copies in flight. It cannot reach review D-4, which needs a third input and
+buffer.

@@ -1033,10 +1033,9 @@ time. The findings are listed in the table below.
        can stay out of order for up to 554 cycles while its own pair's chain
        waits in the release engine, with an in-order copy of the waiting pair
        behind it, so a count built up earlier would skip a copy still in
-       flight. The proposed fix waits until every copy of the class that was
-       in the middle buffers when the pair started to wait has arrived
-       (architecture section 10.3)
-     - ``anon_trickle``, which fails
+       flight. The drain of the proposed fix and its review are in section 8
+     - ``anon_trickle``, which fails, and the pipeline model of ``make
+       model`` (section 8)
    * - R6-2
      - With ``AGE.age_limit`` at 0 or 1, a head that changed in phase 5 of
        an SC showed aged one SC late, because the flag was forced to 0 in the
@@ -1132,3 +1131,140 @@ time. The findings are listed in the table below.
      - the table lists every such input of every unit, and the APB row is
        given
      - ``make synth``, ``make pnr``
+
+
+8. Findings on the Loss-Timer Drain
+===================================
+
+The loss timer of architecture section 10.3 is to be replaced by a drain.
+Every middle-buffer VOQ is first in, first out, and the copies of a pair are
+written in decision order, so the copy that a waiting pair expects was
+written before any later copy of the pair. Each output counts, per class and
+middle buffer, its copies written and not yet matched (``occ``). A drain of a
+class takes a snapshot ``snap`` of these counts when a pair of the class
+waits with a recorded loss and no drain of the class runs, and each match
+from a buffer counts the snapshot down. The pairs then waiting are covered
+by the drain until their expected number steps. A buffer is clear for a
+covered pair when its snapshot is 0, or when the broadcast reports its head
+as a copy of the pair ahead of the expected number (answers from before the
+pair's last step are ignored). The pair's timer restarts only on its own
+step, and the number is skipped when the timer has expired and every buffer
+is clear. The quiet-class rule of section 10.3 may remain as a second path.
+
+The cases were worked at 2 inputs, 2 middle buffers and 1 output, with the
+class limited to one shared slot, and then checked with the pipeline model of
+architecture section 17. In the cases, pair A is (input 0, high) and pair B
+is (input 1, high), ``Xk`` is copy ``k`` of pair X and ``Xk*`` has a
+destroyed descriptor. A class is stuck when its shared slots are held and no
+VOQ head of it is in order, behind or anonymous. The findings are listed in
+the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - A0 to buffer 0, A1* and A2 to buffer 1. A1* arrives and A2 is held.
+       The egress is stopped with the reserved slot of the class held, so
+       A0 waits in order at its head past the timeout, covered by a drain
+       with ``snap`` 1 in buffer 0. When the egress resumes, A0 is matched
+       in SC g, the snapshot reaches 0 and A skips number 0 in SC g+1, while
+       A0 is being read. A0 is filed as late and discarded.
+     - major
+     - no skip while a copy of the pair is between its match and its
+       filing, on either path. The output learns the input of a matched
+       copy from ``dl_input`` in the delivery SC, so a skip is decided
+       after that or held for any copy of the class in delivery
+     - ``make model``, which finds the case when the condition is left
+       to the head path. Proposed test ``anon_stalled_head``: the second
+       copy of a high-class burst from input 1 to output 0 destroyed while
+       downstream credits of output 0 are withheld for two
+       ``LOSS_TIMEOUT`` periods with the first copy at a VOQ head, then
+       returned. No ``evt_late``, one ``CNT_LOSS``
+   * - D-2
+     - A0* and A2 to buffer 0, A1 to buffer 1, then B0 to buffer 0 and B1 to
+       buffer 1. A0* arrives and A1 takes the shared slot. Buffer 0 holds
+       A2 then B0, and buffer 1 holds B1, which is ahead for B. The class
+       is stuck. Buffer 1 is never clear for A, because its head belongs to
+       B and its snapshot stays at 1, and B has lost nothing.
+     - critical
+     - the quiet-class path must stay while the drain has no other way to
+       clear a buffer whose head belongs to another waiting pair (D-4)
+     - ``make model``, which stops in this state when the quiet-class path
+       is removed
+   * - D-3
+     - B0 is delivered and B1* arrives, and buffer 0 holds B2 with A0
+       behind it. A1 takes the shared slot and A2* arrives. B2 is ahead for
+       B, so the class is stuck, and the quiet-class timers of A and B
+       expire together. A skips number 0 while A0 is intact. This is the
+       rule of section 10.3 as built. Under the drain the case needs 4
+       buffers: B0* in buffer 0, B1 then A0 in buffer 1, A1* in buffer 2
+       and A2 in buffer 3. A1* arrives and A2 is reported ahead, so A's
+       drain starts first and B, which loses B0* later, is never covered.
+     - major
+     - open, as for D-4
+     - the pipeline model with a destroyed copy on each input and a finite
+       trickle, quiet-class path alone (not the configuration of ``make
+       model``). Proposed test ``anon_cross``: the 4-buffer case at 4
+       ports, copies aimed as in ``desc_reserve``
+   * - D-4
+     - The state of D-2 at 4 ports, and input 2 sends a high-class cell to
+       output 0 every few hundred cycles whose copy goes to buffer 2 or 3.
+       Each such copy is in order at an empty VOQ, takes the reserved slot
+       and arrives, which restarts the quiet-class timer. The drain never
+       completes for A, so A and B wait as long as input 2 sends.
+     - major
+     - open. A buffer can only be cleared past another pair's head if the
+       output knows the write order across buffers, for example from a
+       stamp of the decision SC carried by each copy: a head decided no
+       earlier than the pair's oldest held or ahead copy cannot have the
+       missing copy behind it. In a stuck class the owner of the oldest
+       head then always completes its drain, and the quiet-class path can
+       go, which also removes D-3
+     - proposed test ``anon_cross_trickle``: the case above at 4 ports,
+       the trickle copies aimed from the selector model as in
+       ``desc_reserve``. The 2-buffer model cannot reach it
+   * - D-5
+     - The class is held to its reserved slot, with A0 in order at the head
+       of buffer 0 and B's trickle in order at the head of buffer 1.
+       Downstream returns credit so that the reserved slot is free only in
+       SCs in which the wavefront favours buffer 1, and A0 never moves.
+       First priority once in ``P`` SCs (architecture section 16, item 6)
+       does not help when the slot is not free in that SC.
+     - minor
+     - open. The reserved slot of an output and class could be granted
+       from a pointer that moves only on reserved grants
+     - the pipeline model, whose skip bound counts only SCs since the last
+       egress stall for this reason
+   * - D-6
+     - A0 is the only copy counted in buffer 0 and is matched in the cycle
+       in which a drain starts. The snapshot takes the count net of that
+       match and the match also counts it down, so buffer 0 shows 0 while
+       A0 is still in it, and A's number 0 is skipped.
+     - major
+     - the snapshot takes the counts after the match of its cycle, and
+       that match does not count it down
+     - ``make model``, which finds the case when the match is counted
+       twice
+
+With the conditions of D-1 and D-6 and the quiet-class path kept, the
+pipeline model (``make model``, architecture section 17) finds no fault, and
+the pair that lost a copy steps within 7 SCs of unbroken egress service while
+input 1 keeps sending. The same model was run with single changes that are
+not kept in it. With the rule of section 10.3 as built (the quiet-class path
+alone) it exceeds the bound: each trickle copy that arrives restarts the
+timer, which is R6-1. Without the quiet-class path it stops in the state of
+D-2. With the delivery condition only on the head path it gives D-1, and with
+the match of the snapshot cycle counted twice it gives D-6. Without the rule
+that ignores answers from before a step it finds no fault, because the timer
+restarts on the step and a broadcast round passes before it can expire. A
+core reset in mid-drain clears the counts, snapshots and covers together with
+the middle buffers, so no copy counted before it remains. A second loss of
+the same pair during a drain adds to ``lost`` and needs a second drain after
+the step of the first skip.
+

@@ -1,20 +1,6 @@
 -- ============================================================================
--- jx_order_pipe.m : stage-two pipeline, one rule per scheduling cycle
+-- jx_order_pipe.m : stage-two pipeline and loss skip, one rule per SC
 -- ============================================================================
--- Two inputs, two middle buffers of two cells, one output, two classes, an
--- output buffer of one shared slot and one reserved slot per class, two
--- high-class copies and one low-class copy per input, and at most one
--- destroyed copy. One rule is one SC of the whole stage two: the match M_g,
--- the read and filing of M_(g-1), the head flags, the egress, the loss timer,
--- the credit returns and the copy writes, all with their SC offsets.
---
--- Left out: the copy selector and its lagging buffer counts (a copy may go
--- to any buffer with a free cell at the start of the SC), the cycle order
--- inside an SC (a chain release completes in the SC of its arrival), the
--- egress priority and line rate (any class, at most one cell per SC), class
--- limits below the shared pool, sequence wrap, a descriptor destroyed after
--- its copy was written, more than one destroyed copy, and destroyed copies of
--- input 1 (the inputs are symmetric, so input 0 stands for both).
 
 -- ----------------------------------------------------------------------------
 -- Sizes
@@ -24,22 +10,28 @@ const
   NUM_MB      : 2;
   NUM_CLASS   : 2;
   MB_CELLS    : 2;
-  TOTAL_HIGH  : 2;
+  HIGH_0      : 3;
+  TRICKLE     : 2;
   TOTAL_LOW   : 1;
+  SEQ_TOP     : 3;
   SHARED      : 1;
   CLASS_LIMIT : 1;
   OB_SLOTS    : 3;
   LOST_MAX    : 2;
+  LOSS_SC     : 2;
+  WAIT_BOUND  : 7;
+  IDLE_BOUND  : 3;
 
 type
   in_t    : 0..NUM_IN-1;
   mb_t    : 0..NUM_MB-1;
   class_t : 0..NUM_CLASS-1;
-  seq_t   : 0..TOTAL_HIGH-1;
-  cnt_t   : 0..TOTAL_HIGH;
+  seq_t   : 0..SEQ_TOP-1;
+  cnt_t   : 0..SEQ_TOP;
   pos_t   : 0..MB_CELLS-1;
   len_t   : 0..MB_CELLS;
   slot_t  : 0..OB_SLOTS-1;
+  timer_t : 0..LOSS_SC;
 
   copy_t : record
     inp  : in_t;
@@ -48,8 +40,8 @@ type
     anon : boolean;
   end;
 
-  -- Head flags: ok is in order, behind or anonymous; fresh means compared
-  -- with the current expected number of its pair
+  -- Head flags: ok is in order, behind or anonymous, and fresh means that
+  -- the flags were compared with the current expected number of the pair
   voq_t : record
     len   : len_t;
     entry : array [pos_t] of copy_t;
@@ -85,7 +77,10 @@ var
   held         : array [slot_t] of tag_t;
   released     : array [class_t] of 0..OB_SLOTS;
   lost         : array [in_t] of array [class_t] of 0..LOST_MAX;
-  young        : array [in_t] of array [class_t] of array [mb_t] of boolean;
+  timer        : array [in_t] of array [class_t] of timer_t;
+  quiet        : array [in_t] of array [class_t] of timer_t;
+  snap         : array [class_t] of array [mb_t] of len_t;
+  covered      : array [in_t] of array [class_t] of boolean;
 
   -- Stimulus and checker
   created      : array [in_t] of array [class_t] of cnt_t;
@@ -94,14 +89,17 @@ var
   kill_class   : class_t;
   kill_seq     : seq_t;
   kill_anon    : boolean;
+  wait_sc      : 0..WAIT_BOUND+1;
+  idle_sc      : 0..IDLE_BOUND+1;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
 -- ----------------------------------------------------------------------------
-function pair_total(c : class_t) : cnt_t;
+function pair_total(i : in_t; c : class_t) : cnt_t;
 begin
-  if c = 0 then return TOTAL_HIGH; endif;
-  return TOTAL_LOW;
+  if c = 1 then return TOTAL_LOW; endif;
+  if i = 0 then return HIGH_0; endif;
+  return TRICKLE;
 end;
 
 function mb_cells(m : mb_t) : 0..MB_CELLS * NUM_CLASS;
@@ -112,6 +110,13 @@ end;
 function granted(m : mb_t; c : class_t) : boolean;
 begin
   return gnt_valid & gnt_mb = m & gnt_class = c;
+end;
+
+-- Copies of class c written into m and not yet matched
+function occ(m : mb_t; c : class_t) : len_t;
+begin
+  if granted(m, c) then return voq[m][c].len - 1; endif;
+  return voq[m][c].len;
 end;
 
 function held_tags() : 0..OB_SLOTS;
@@ -144,9 +149,23 @@ begin
   return voq[m][c].len > 0 & !granted(m, c) & voq[m][c].ok;
 end;
 
-function is_destroyed(i : in_t; c : class_t; q : seq_t) : boolean;
+function is_destroyed(i : in_t; c : class_t; q : cnt_t) : boolean;
 begin
   return killed & i = 0 & kill_class = c & kill_seq = q;
+end;
+
+function drain_on(c : class_t) : boolean;
+begin
+  for i : in_t do
+    if covered[i][c] then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- Copy of the pair read in this SC, between its match and its filing
+function in_delivery(i : in_t; c : class_t) : boolean;
+begin
+  return gnt_valid & gnt_class = c & voq[gnt_mb][c].entry[0].inp = i;
 end;
 
 -- New head after a link into an empty VOQ or an unlink
@@ -173,13 +192,13 @@ begin
   new_head(m, c);
 end;
 
--- Broadcast of one pair's expected number reaches every head of the pair
+-- Broadcast of one pair's expected number, answered by every head of the pair
 procedure compare_pair(i : in_t; c : class_t; e : cnt_t);
 begin
   for m : mb_t do
     if voq[m][c].len > 0 & !granted(m, c) then
       if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
-        if voq[m][c].entry[0].seq <= e then voq[m][c].ok := true; endif;
+        voq[m][c].ok    := voq[m][c].entry[0].seq <= e;
         voq[m][c].ahead := voq[m][c].entry[0].seq > e;
         voq[m][c].fresh := true;
       endif;
@@ -199,7 +218,7 @@ begin
 end;
 
 -- Every consumed number is the next one of its pair
-procedure consume(i : in_t; c : class_t; q : seq_t);
+procedure consume(i : in_t; c : class_t; q : cnt_t);
 begin
   assert q = last_out[i][c] "copy consumed twice or out of order";
   last_out[i][c] := q + 1;
@@ -214,7 +233,8 @@ begin
   undefine held[t].token;
 end;
 
--- Expected step and chain release of the held tags that follow
+-- Expected step and chain release of the held tags that follow. A step
+-- makes every earlier answer of the pair's heads stale.
 procedure step_expected(i : in_t; c : class_t);
 var more : boolean;
 begin
@@ -283,24 +303,21 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Loss timer
+-- Loss skip
 -- ----------------------------------------------------------------------------
-function pair_waiting(i : in_t; c : class_t) : boolean;
-var tags : boolean;
+function waiting(i : in_t; c : class_t) : boolean;
 begin
-  tags := false;
   for t : slot_t do
     if held[t].valid then
-      if held[t].inp = i & held[t].cls = c then
-        if held[t].seq = expected[i][c] then return false; endif;
-        tags := true;
+      if held[t].inp = i & held[t].cls = c & held[t].seq != expected[i][c] then
+        return true;
       endif;
     endif;
   endfor;
-  if tags then return true; endif;
   for m : mb_t do
     if voq[m][c].len > 0 & !granted(m, c) then
-      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i & voq[m][c].ahead then
+      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i &
+         voq[m][c].fresh & voq[m][c].ahead then
         return true;
       endif;
     endif;
@@ -308,27 +325,65 @@ begin
   return false;
 end;
 
--- Run condition over the SC that starts in this state
-function timer_runs(i : in_t; c : class_t) : boolean;
+-- Buffer m cannot hold the expected copy of the pair
+function clear_for(i : in_t; c : class_t; m : mb_t) : boolean;
 begin
-  if lost[i][c] = 0 then return false; endif;
+  if snap[c][m] = 0 then return true; endif;
+  if voq[m][c].len > 0 & !granted(m, c) then
+    if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i &
+       voq[m][c].fresh & voq[m][c].ahead then
+      return true;
+    endif;
+  endif;
+  return false;
+end;
+
+function drain_done(i : in_t; c : class_t) : boolean;
+begin
+  if !covered[i][c] then return false; endif;
+  for m : mb_t do
+    if !clear_for(i, c, m) then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- Quiet-class run condition over the SC that starts in this state
+function quiet_runs(i : in_t; c : class_t) : boolean;
+begin
+  if lost[i][c] = 0 | !waiting(i, c) then return false; endif;
   if gnt_valid & gnt_class = c then return false; endif;
   for m : mb_t do
     if reserve_ok(m, c) then return false; endif;
   endfor;
-  return pair_waiting(i, c);
+  return true;
 end;
 
--- The timeout spans four broadcast rounds after its last restart, so every
--- head that was present at the restart has been compared. A head linked into
--- an empty VOQ since then may still be stale.
-function timer_expires(i : in_t; c : class_t) : boolean;
+-- Every head of the class has been compared with its current number
+function heads_fresh(c : class_t) : boolean;
 begin
-  if !timer_runs(i, c) then return false; endif;
   for m : mb_t do
-    if voq[m][c].len > 0 & !granted(m, c) then
-      if !voq[m][c].fresh & !young[i][c][m] then return false; endif;
+    if voq[m][c].len > 0 & !granted(m, c) & !voq[m][c].fresh then
+      return false;
     endif;
+  endfor;
+  return true;
+end;
+
+function skip_due(i : in_t; c : class_t) : boolean;
+begin
+  if lost[i][c] = 0 | !waiting(i, c) | in_delivery(i, c) then return false; endif;
+  if timer[i][c] = LOSS_SC & drain_done(i, c) then return true; endif;
+  return quiet[i][c] = LOSS_SC & quiet_runs(i, c) & heads_fresh(c);
+end;
+
+-- Nothing left that the stage could move
+function quiescent() : boolean;
+begin
+  if gnt_valid | occupied() != 0 then return false; endif;
+  for m : mb_t do
+    for c : class_t do
+      if voq[m][c].len > 0 then return false; endif;
+    endfor;
   endfor;
   return true;
 end;
@@ -344,21 +399,11 @@ begin
   if w = 0 then return true; endif;
   c := (w - 1) / 2;
   m := (w - 1) % 2;
-  return created[i][c] < pair_total(c) & mb_cells(m) < MB_CELLS;
-end;
-
-function any_expires() : boolean;
-begin
-  for i : in_t do
-    for c : class_t do
-      if timer_expires(i, c) then return true; endif;
-    endfor;
-  endfor;
-  return false;
+  return created[i][c] < pair_total(i, c) & mb_cells(m) < MB_CELLS;
 end;
 
 -- ----------------------------------------------------------------------------
--- Canonical order of the held-tag array
+-- Canonical forms
 -- ----------------------------------------------------------------------------
 function tag_key(t : tag_t) : 0..255;
 begin
@@ -378,48 +423,75 @@ begin
   endfor;
 end;
 
+-- The trickle is numbered from its expected number, so its counters stay
+-- small however long it runs
+procedure rebase();
+var shift : cnt_t;
+begin
+  shift := expected[1][0];
+  if shift > 0 then
+    assert last_out[1][0] = shift "trickle skipped a number";
+    expected[1][0] := 0;
+    last_out[1][0] := 0;
+    created[1][0]  := created[1][0] - shift;
+    for m : mb_t do
+      for k : pos_t do
+        if k < voq[m][0].len then
+          if voq[m][0].entry[k].inp = 1 then
+            voq[m][0].entry[k].seq := voq[m][0].entry[k].seq - shift;
+          endif;
+        endif;
+      endfor;
+    endfor;
+    for t : slot_t do
+      if held[t].valid then
+        if held[t].inp = 1 & held[t].cls = 0 then
+          held[t].seq := held[t].seq - shift;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
 -- ----------------------------------------------------------------------------
 -- One scheduling cycle g
 -- ----------------------------------------------------------------------------
 -- w0, w1 : copy written by input 0 and 1
 -- kl     : 0 none, 1 input 0's copy loses its data, 2 its descriptor
 -- eg     : 0 egress stalls, else it reads a cell of class eg-1
--- fire   : loss timer expires
-ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
+ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
   rule "scheduling cycle"
     write_ok(0, w0) & write_ok(1, w1) &
     (w0 = 0 | w1 = 0 | (w0 - 1) % 2 != (w1 - 1) % 2) &
     (kl = 0 | (w0 != 0 & !killed)) &
-    (eg = 0 | released[eg - 1] > 0) &
-    (fire = 0 | any_expires())
+    (eg = 0 | released[eg - 1] > 0)
   ==>
-  var runs     : array [in_t] of array [class_t] of boolean;
-  var expires  : array [in_t] of array [class_t] of boolean;
+  var skips    : array [in_t] of array [class_t] of boolean;
+  var waits    : array [in_t] of array [class_t] of boolean;
+  var qruns    : array [in_t] of array [class_t] of boolean;
   var old_exp  : array [in_t] of array [class_t] of cnt_t;
-  var linked   : array [mb_t] of array [class_t] of boolean;
   var new_req  : boolean;
   var new_mb   : mb_t;
   var new_cls  : class_t;
   var rd       : copy_t;
   var rd_cls   : class_t;
   var rd_valid : boolean;
+  var stalled  : boolean;
+  var moved    : boolean;
   var c        : class_t;
   var m        : mb_t;
-  var i        : in_t;
   var w        : 0..4;
   begin
+    -- Decisions on the state at the start of the SC
     for i2 : in_t do
       for c2 : class_t do
-        runs[i2][c2]    := timer_runs(i2, c2);
-        expires[i2][c2] := fire = 1 & timer_expires(i2, c2);
+        skips[i2][c2]    := skip_due(i2, c2);
+        waits[i2][c2]   := lost[i2][c2] > 0 & waiting(i2, c2);
+        qruns[i2][c2]   := quiet_runs(i2, c2);
         old_exp[i2][c2] := expected[i2][c2];
       endfor;
     endfor;
-    for m2 : mb_t do
-      for c2 : class_t do
-        linked[m2][c2] := false;
-      endfor;
-    endfor;
+    stalled := eg = 0 & released[0] + released[1] > 0;
 
     -- Match M_g: high class over the diagonals from diag, then low class
     new_req := false;
@@ -469,20 +541,43 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
       return_credit(eg - 1);
     endif;
 
+    -- Loss skip, never of a pair with a copy in delivery
+    for i2 : in_t do
+      for c2 : class_t do
+        if skips[i2][c2] then
+          assert is_destroyed(i2, c2, expected[i2][c2]) & kill_anon
+            "loss skip of a good copy";
+          consume(i2, c2, expected[i2][c2]);
+          lost[i2][c2] := lost[i2][c2] - 1;
+          step_expected(i2, c2);
+        endif;
+      endfor;
+    endfor;
+
     -- Filing at the end of the SC
     if rd_valid then
       file_copy(rd, rd_cls);
     endif;
 
-    -- Loss timer expiry
+    -- Timers: the loss timer restarts only on a step of its own pair, the
+    -- quiet timer also whenever its run condition drops
     for i2 : in_t do
       for c2 : class_t do
-        if expires[i2][c2] then
-          assert is_destroyed(i2, c2, expected[i2][c2]) & kill_anon
-            "loss timer skipped a good copy";
-          consume(i2, c2, expected[i2][c2]);
-          lost[i2][c2] := lost[i2][c2] - 1;
-          step_expected(i2, c2);
+        if expected[i2][c2] != old_exp[i2][c2] then
+          timer[i2][c2] := 0;
+          quiet[i2][c2] := 0;
+        else
+          if waits[i2][c2] & timer[i2][c2] < LOSS_SC then
+            timer[i2][c2] := timer[i2][c2] + 1;
+          endif;
+          if !qruns[i2][c2] then
+            quiet[i2][c2] := 0;
+          elsif quiet[i2][c2] < LOSS_SC then
+            quiet[i2][c2] := quiet[i2][c2] + 1;
+          endif;
+        endif;
+        if lost[i2][c2] = 0 then
+          timer[i2][c2] := 0;
         endif;
       endfor;
     endfor;
@@ -506,7 +601,6 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
         voq[m][c].len := voq[m][c].len + 1;
         if voq[m][c].len = 1 then
           new_head(m, c);
-          linked[m][c] := true;
         endif;
         created[i2][c] := created[i2][c] + 1;
         count[m][c] := count[m][c] + 1;
@@ -518,7 +612,6 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
     if new_req then
       gnt_mb    := new_mb;
       gnt_class := new_cls;
-      assert voq[new_mb][new_cls].len > 0 "granted cell missing";
       voq[new_mb][new_cls].ok    := false;
       voq[new_mb][new_cls].ahead := false;
       voq[new_mb][new_cls].fresh := false;
@@ -528,17 +621,35 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
     endif;
     diag := (diag + 1) % NUM_MB;
 
-    -- Timer restarts: heads linked while it runs may be stale at expiry
+    -- Drains: a step ends the pair's cover, the match M_g is a departure
     for i2 : in_t do
       for c2 : class_t do
+        if expected[i2][c2] != old_exp[i2][c2] then
+          covered[i2][c2] := false;
+        endif;
+      endfor;
+    endfor;
+    if new_req then
+      if snap[new_cls][new_mb] > 0 then
+        snap[new_cls][new_mb] := snap[new_cls][new_mb] - 1;
+      endif;
+    endif;
+    for c2 : class_t do
+      if !drain_on(c2) then
         for m2 : mb_t do
-          if !runs[i2][c2] | expected[i2][c2] != old_exp[i2][c2] then
-            young[i2][c2][m2] := false;
-          elsif linked[m2][c2] then
-            young[i2][c2][m2] := true;
+          snap[c2][m2] := 0;
+        endfor;
+        for i2 : in_t do
+          if lost[i2][c2] > 0 & waiting(i2, c2) then
+            covered[i2][c2] := true;
           endif;
         endfor;
-      endfor;
+        if drain_on(c2) then
+          for m2 : mb_t do
+            snap[c2][m2] := occ(m2, c2);
+          endfor;
+        endif;
+      endif;
     endfor;
 
     -- Idle flags of empty VOQs
@@ -552,6 +663,32 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2; fire : 0..1 do
       endfor;
     endfor;
 
+    -- SCs that the destroyed copy's pair has waited since the last egress
+    -- stall. A stall can hold the reserved slot until the wavefront favours
+    -- another buffer, so the bound is taken over unbroken egress service.
+    if killed & kill_anon then
+      c := kill_class;
+      if expected[0][c] != old_exp[0][c] | lost[0][c] = 0 | stalled then
+        wait_sc := 0;
+      elsif waits[0][c] & wait_sc <= WAIT_BOUND then
+        wait_sc := wait_sc + 1;
+      endif;
+    endif;
+
+    -- SCs in which nothing moved although something is outstanding
+    moved := new_req | rd_valid | eg != 0;
+    for i2 : in_t do
+      for c2 : class_t do
+        if skips[i2][c2] then moved := true; endif;
+      endfor;
+    endfor;
+    if moved | stalled | quiescent() then
+      idle_sc := 0;
+    elsif idle_sc <= IDLE_BOUND then
+      idle_sc := idle_sc + 1;
+    endif;
+
+    rebase();
     canon();
   end;
 endruleset;
@@ -569,6 +706,7 @@ begin
       voq[m][c].ahead := false;
       voq[m][c].fresh := false;
       count[m][c] := 0;
+      snap[c][m]  := 0;
     endfor;
   endfor;
   diag := 0;
@@ -585,11 +723,11 @@ begin
     for c : class_t do
       expected[i][c] := 0;
       lost[i][c]     := 0;
+      timer[i][c]    := 0;
+      quiet[i][c]    := 0;
+      covered[i][c]    := false;
       created[i][c]  := 0;
       last_out[i][c] := 0;
-      for m : mb_t do
-        young[i][c][m] := false;
-      endfor;
     endfor;
   endfor;
   for s : slot_t do
@@ -599,6 +737,8 @@ begin
   undefine kill_class;
   undefine kill_seq;
   undefine kill_anon;
+  wait_sc := 0;
+  idle_sc := 0;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -610,22 +750,8 @@ invariant "credits equal occupied slots plus copies in flight"
 invariant "output buffer never overflows"
   occupied() + (gnt_valid ? 1 : 0) <= OB_SLOTS;
 
--- A destroyed last copy leaves nothing waiting, so its loss stays recorded
-function all_done() : boolean;
-begin
-  if gnt_valid | occupied() != 0 then return false; endif;
-  for i : in_t do
-    for c : class_t do
-      if created[i][c] < pair_total(c) then return false; endif;
-      if last_out[i][c] < pair_total(c) &
-         !(last_out[i][c] = pair_total(c) - 1 & is_destroyed(i, c, last_out[i][c]) &
-           kill_anon & lost[i][c] > 0) then
-        return false;
-      endif;
-    endfor;
-  endfor;
-  return true;
-end;
+invariant "loss skip within its bound while the egress runs"
+  wait_sc <= WAIT_BOUND;
 
-liveness "every copy can still be delivered"
-  all_done();
+invariant "no SC run without progress while copies are outstanding"
+  idle_sc <= IDLE_BOUND;
