@@ -84,6 +84,12 @@ module jx_ingress (
   localparam integer RSP_DEPTH = 3;
   localparam integer CREDIT_W = 2;
   localparam integer CELLQ_DEPTH = 2;
+  // Cells that hold a slot before their verdict: the one at the beat FIFO,
+  // one in each word stage, the cell queue and the verdict stage
+  localparam integer HOLDERS = CELLQ_DEPTH + 4;
+  localparam integer HOLDER_W = $clog2(HOLDERS + 1);
+  // Cycles from ib_rel_valid to the offer of that slot by an empty free list
+  localparam integer RETURN_CYCLES = 3;
   // Cycles between an enqueue and the next admission decision, so that the
   // input buffer count seen by that decision includes the enqueue
   localparam integer GAP_W = 2;
@@ -169,29 +175,37 @@ module jx_ingress (
 
   wire             w1_ready;
   wire             lookup_ok;
+  reg              take_reg;
+  reg              spare_valid_reg;
+  reg  [   CW-1:0] spare_cell_reg;
+  wire             slot_due;
+
+  // The take of a free slot is registered, so the buffer still offers that
+  // slot in the next cycle, where it is not taken again. A first beat that
+  // finds no slot waits while a slot of an earlier cell can still come back.
+  wire             slot_offer = spare_valid_reg || (ib_free_valid && !take_reg);
+  wire [   CW-1:0] offer_cell = spare_valid_reg ? spare_cell_reg : ib_free_cell;
 
   wire             first = (beat_idx_reg == 3'd0) && !discard_reg;
   wire             cell_end = !discard_reg && (beat_last || (beat_idx_reg == LAST_BEAT));
   wire             odd = beat_idx_reg[0];
-  wire             first_slot = cfg_enable && ib_free_valid;
+  wire             first_slot = cfg_enable && slot_offer;
+  wire             slot_wait = first && cfg_enable && !slot_offer && slot_due;
   wire             first_lookup = first_slot && beat_data[`JX_HDR_MCAST_BIT];
   wire             first_class = cfg_class_map[beat_data[`JX_HDR_PRIO_MSB:`JX_HDR_PRIO_LSB]];
   wire             cur_slot = first ? first_slot : cur_slot_reg;
-  wire [   CW-1:0] cur_cell = first ? ib_free_cell : cur_cell_reg;
+  wire [   CW-1:0] cur_cell = first ? offer_cell : cur_cell_reg;
   wire             emit = !discard_reg && (odd || cell_end) && (cur_slot || cell_end);
   wire             need_lookup = first && first_lookup;
 
-  // The take of a free slot is registered, so the buffer still offers that
-  // slot in the next cycle. A first beat right behind it waits a cycle
-  // rather than take the same slot again.
-  reg take_reg;
+  assign pop = fifo_m_valid && (!emit || w1_ready) && (!need_lookup || lookup_ok) && !slot_wait;
 
-  assign pop = fifo_m_valid && (!emit || w1_ready) && (!need_lookup || lookup_ok)
-      && !(first && take_reg);
+  wire slot_taken = pop && first && first_slot;
+  wire spare_take = slot_taken && spare_valid_reg;
 
   always @(posedge clk) begin
     if (rst) take_reg <= 1'b0;
-    else take_reg <= pop && first && first_slot;
+    else take_reg <= slot_taken && !spare_valid_reg;
   end
 
   assign ib_free_take = take_reg;
@@ -224,7 +238,7 @@ module jx_ingress (
 
   always @(posedge clk) begin
     if (pop && first) begin
-      cur_cell_reg   <= ib_free_cell;
+      cur_cell_reg   <= offer_cell;
       cur_enable_reg <= cfg_enable;
       cur_class_reg  <= first_class;
       hdr_reg        <= beat_data[HDR_W-1:0];
@@ -560,6 +574,11 @@ module jx_ingress (
   reg [`JX_DROP_W-1:0] evt_reason_reg;
   reg                  evt_pruned_reg;
 
+  // A dropped cell leaves its slot in the spare for the next first beat. The
+  // slot goes back to the buffer only when the spare already holds one.
+  wire freed = d1_valid_reg && drop && d1_slot_reg;
+  wire spare_load = freed && (!spare_valid_reg || spare_take);
+
   always @(posedge clk) begin
     if (rst) begin
       enq_valid_reg <= 1'b0;
@@ -568,7 +587,7 @@ module jx_ingress (
       gap_reg       <= {GAP_W{1'b0}};
     end else begin
       enq_valid_reg <= d1_valid_reg && !drop;
-      rel_valid_reg <= d1_valid_reg && drop && d1_slot_reg;
+      rel_valid_reg <= freed && !spare_load;
       evt_valid_reg <= d1_valid_reg;
       if (d1_valid_reg && !drop) gap_reg <= ENQ_GAP;
       else if (gap_reg != {GAP_W{1'b0}}) gap_reg <= gap_reg - 1'b1;
@@ -599,6 +618,36 @@ module jx_ingress (
   assign evt_drop      = evt_drop_reg;
   assign evt_reason    = evt_reason_reg;
   assign evt_pruned    = evt_pruned_reg;
+
+  // ==========================================================================
+  // Slots that can come back
+  // ==========================================================================
+  // Cells that took a slot and have no verdict yet, and slots released to
+  // the buffer in the last RETURN_CYCLES cycles. The buffer offers a slot
+  // RETURN_CYCLES cycles after a release, even from an empty free list.
+  reg [HOLDER_W-1:0] holders_reg;
+  reg [RETURN_CYCLES-2:0] return_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      holders_reg     <= {HOLDER_W{1'b0}};
+      return_reg      <= {(RETURN_CYCLES - 1) {1'b0}};
+      spare_valid_reg <= 1'b0;
+    end else begin
+      holders_reg <= holders_reg + {{(HOLDER_W - 1) {1'b0}}, slot_taken}
+          - {{(HOLDER_W - 1) {1'b0}}, d1_valid_reg && d1_slot_reg};
+      return_reg <= {return_reg[RETURN_CYCLES-3:0], rel_valid_reg};
+      if (spare_load) spare_valid_reg <= 1'b1;
+      else if (spare_take) spare_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spare_load) spare_cell_reg <= d1_cell_reg;
+  end
+
+  assign slot_due = (holders_reg != {HOLDER_W{1'b0}}) || rel_valid_reg
+      || (return_reg != {(RETURN_CYCLES - 1) {1'b0}});
 
   // ==========================================================================
   // XOFF per class

@@ -16,6 +16,7 @@ module jx_ingress_sva #(
     input wire                      s_axis_tlast,
     input wire                      s_axis_tuser,
     input wire                      init_busy,
+    input wire                      cfg_enable,
     input wire                      m_lookup_valid,
     input wire                      m_lookup_ready,
     input wire [   `JX_GROUP_W-1:0] m_lookup_group,
@@ -31,6 +32,7 @@ module jx_ingress_sva #(
     input wire [     `JX_FCN_W-1:0] ib_enq_fcn,
     input wire [             P-1:0] ib_enq_fanout,
     input wire                      ib_rel_valid,
+    input wire [    `JX_CELL_W-1:0] ib_rel_cell,
     input wire                      evt_valid,
     input wire                      evt_drop,
     input wire                      evt_pruned,
@@ -49,11 +51,20 @@ module jx_ingress_sva #(
     input wire                      cellq_push,
     input wire                      cellq_s_ready,
     input wire                      cellq_m_valid,
-    input wire                      d0_go
+    input wire                      d0_go,
+    input wire                      first_slot,
+    input wire                      slot_taken,
+    input wire [               2:0] holders,
+    input wire                      spare_valid,
+    input wire [    `JX_CELL_W-1:0] spare_cell,
+    input wire                      freed,
+    input wire [    `JX_CELL_W-1:0] freed_cell
 );
 
   localparam int BEAT_DEPTH = 4;
   localparam int RSP_DEPTH = 3;
+  localparam int HOLDERS = 6;
+  localparam int RETURN_CYCLES = 3;
 
   // ==========================================================================
   // AXI4-Stream sink
@@ -103,7 +114,32 @@ module jx_ingress_sva #(
   assert property (@(posedge clk) disable iff (rst) ib_free_take |-> $past(pop && first_beat));
 
   a_take_not_reused :
-  assert property (@(posedge clk) disable iff (rst) ib_free_take |-> !(pop && first_beat));
+  assert property (@(posedge clk) disable iff (rst) ib_free_take |-> !(slot_taken && !spare_valid));
+
+  // ==========================================================================
+  // Slots of dropped cells
+  // ==========================================================================
+  // A cell goes without a slot only when none is offered and no earlier
+  // cell of the port holds one that can still come back
+  a_no_slot_none_due :
+  assert property (@(posedge clk) disable iff (rst)
+      pop && first_beat && cfg_enable && !first_slot |-> !spare_valid && holders == 0
+      && !ib_rel_valid && !$past(ib_rel_valid) && !$past(ib_rel_valid, 2));
+
+  a_freed_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      freed |=> (ib_rel_valid && (ib_rel_cell == $past(freed_cell)))
+      || (spare_valid && (spare_cell == $past(freed_cell))));
+
+  a_spare_not_released :
+  assert property (@(posedge clk) disable iff (rst)
+      ib_rel_valid |-> spare_valid && (spare_cell != ib_rel_cell));
+
+  a_release_offered :
+  assert property (@(posedge clk) disable iff (rst) ib_rel_valid |-> ##RETURN_CYCLES ib_free_valid);
+
+  a_holders_bound :
+  assert property (@(posedge clk) disable iff (rst) holders <= 3'(HOLDERS));
 
   // ==========================================================================
   // FIFOs
@@ -164,6 +200,7 @@ bind jx_ingress jx_ingress_sva u_sva (
     .s_axis_tlast      (s_axis_tlast),
     .s_axis_tuser      (s_axis_tuser),
     .init_busy         (init_busy),
+    .cfg_enable        (cfg_enable),
     .m_lookup_valid    (m_lookup_valid),
     .m_lookup_ready    (m_lookup_ready),
     .m_lookup_group    (m_lookup_group),
@@ -179,6 +216,7 @@ bind jx_ingress jx_ingress_sva u_sva (
     .ib_enq_fcn        (ib_enq_fcn),
     .ib_enq_fanout     (ib_enq_fanout),
     .ib_rel_valid      (ib_rel_valid),
+    .ib_rel_cell       (ib_rel_cell),
     .evt_valid         (evt_valid),
     .evt_drop          (evt_drop),
     .evt_pruned        (evt_pruned),
@@ -196,5 +234,12 @@ bind jx_ingress jx_ingress_sva u_sva (
     .cellq_push        (cellq_push),
     .cellq_s_ready     (cellq_s_ready),
     .cellq_m_valid     (cellq_m_valid),
-    .d0_go             (d0_go)
+    .d0_go             (d0_go),
+    .first_slot        (first_slot),
+    .slot_taken        (slot_taken),
+    .holders           (holders_reg),
+    .spare_valid       (spare_valid_reg),
+    .spare_cell        (spare_cell_reg),
+    .freed             (freed),
+    .freed_cell        (d1_cell_reg)
 );
