@@ -713,13 +713,25 @@ Signal                                             Width        Meaning
 
 The ingress port takes beats into a small FIFO, takes an input-buffer slot at
 the first beat and writes the cell as four encoded words while the header is
-checked and the fanout resolved. At the last beat the port either enqueues the
-cell (``ib_enq_*``) or frees its slot (``ib_rel_*``) and reports the drop
-reason.
+checked and the fanout resolved. In its verdict cycle (interface section 4.4)
+the port either enqueues the cell (``ib_enq_*``) or drops it and reports the
+drop reason.
 The enqueue carries the FCN of the unpruned fanout and the pruned fanout, so
 the selector reserves buffers for the whole fanout and the allocator copies
 only to the remaining outputs (section 7). XOFF is computed from
 ``ib_count``.
+
+A dropped cell leaves its slot in a spare register of the port, and the next
+first beat takes the spare before a slot offered by the buffer. The slot goes
+back to the buffer (``ib_rel_*``) only when the spare already holds one, and
+three cycles after such a release the buffer offers a slot. A first beat
+that finds no slot waits in the FIFO while a cell of the port holds a slot
+and has no verdict yet, or while a release is less than three cycles old.
+When neither holds, the cell goes on without a slot and is dropped as
+NO_SLOT. The verdict of a unicast cell sent
+at one cell per slot comes in the cycle before the first beat of the next
+cell can leave the FIFO, so the spare is filled in time and that beat does
+not wait.
 
 4.2 Group table
 ---------------
@@ -812,7 +824,7 @@ head of the ring whenever the stage is empty or is being emptied, and the
 output stage behind it drives ``ib_free_valid`` and ``ib_free_cell`` from
 flops. The ingress registers ``ib_free_take``, so it reaches the buffer in
 the cycle after the first beat of the cell. The buffer still offers the taken
-slot in that cycle, and the ingress starts no cell in it. A taken slot is
+slot in that cycle, and the ingress does not take it again. A taken slot is
 replaced in the next cycle whenever the fetch stage holds a cell. A ring position is never read and
 written in one cycle, because the ring and the two stages together never
 hold more than 128 cells.

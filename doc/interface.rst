@@ -167,6 +167,13 @@ while the group table is being initialized after a core reset
 sends faster can see ``tready`` low until the port has caught up. A disabled
 port keeps accepting beats and drops the cells.
 
+When the input buffer has no free slot, the first beat of a cell waits in the
+FIFO while an earlier cell of the port that holds a slot has no verdict yet
+(section 4.4), because a cell that is not admitted frees its slot for it
+(section 4.3). At one cell per slot this wait does not fill the FIFO unless a
+cell of the port is decided more than 7 cycles after its last beat, as a
+multicast cell can be.
+
 4.2 Fanout and admission
 ------------------------
 
@@ -236,7 +243,14 @@ together at its dequeue.
 The verdict of a cell is taken in one cycle, its decision cycle ``D``. It
 follows the last beat after the beat FIFO and, for a multicast cell, the
 group lookup, and it is the cycle before the admission is reported to the
-input buffer (``ib_enq_valid`` in the Jiuhua-XBAR Microarchitecture). The
+input buffer (``ib_enq_valid`` in the Jiuhua-XBAR Microarchitecture). At one
+cell per slot, while no first beat of the port waits for a slot (section
+4.1), ``D`` of a unicast cell is 5 cycles after the cycle in which its last
+beat is accepted. ``D`` of a multicast cell is up to 15 cycles after that beat
+when its lookup waits for the lookups of the other ports of its group-table
+replica (``NUM_PORTS - 1``, and 5 at 4 ports), and a unicast cell right behind
+such a cell that is admitted is decided up to 7 cycles after its own last
+beat. The
 pruning mask is recomputed once per SC, as listed in the table below, where
 SC ``k`` is the SC that contains ``D``, counting the idle cycles of a
 stretch with the SC they follow.
