@@ -63,6 +63,7 @@ void SwitchModel::reset() {
   admitted_.assign(ports_, {});
   queues_.assign(ports_, std::vector<std::deque<uint64_t>>(2 * ports_));
   in_flight_.assign(ports_, {});
+  freed_sc_.assign(ports_, {});
   enq_pending_.clear();
   unread_.clear();
   unread_count_.assign(ports_, {0, 0});
@@ -191,11 +192,18 @@ IngressVerdict SwitchModel::classify(const CellIn& cell, const uint32_t* bitmap)
 
   if (!config_.port_enable[p]) return drop(kDropDisabled);
 
-  // Input buffer slot at the first beat
+  // Input buffer slot at the first beat. A dropped cell frees its slot at its
+  // last beat, so only admitted cells hold slots. A cell read out by decision
+  // n frees its slot in SC n+2, and the offer may take until SC n+3, so it may
+  // have held the slot at a first beat up to then.
   int stored_lo = queued_[p][0] + queued_[p][1];
   int stored_hi = stored_lo + static_cast<int>(in_flight_[p].size()) + unread_count_[p][0] + unread_count_[p][1];
+  int slots_hi = stored_hi;
+  for (int dequeue_sc : freed_sc_[p]) {
+    if (cell.first_beat_sc == kMaskScUnknown || dequeue_sc + 3 >= cell.first_beat_sc) slots_hi++;
+  }
   if (stored_lo >= kCellsPerStore) return drop(kDropNoSlot);
-  if (stored_hi >= kCellsPerStore - 2) {
+  if (slots_hi >= kCellsPerStore) {
     v.exact = false;
     if (cell.no_slot_seen) return drop(kDropNoSlot);
   }
@@ -727,7 +735,11 @@ ScResult SwitchModel::end_sc() {
 
   // Cells whose input-buffer slot is certainly free from SC j+1
   for (int p = 0; p < P; p++) {
-    while (!in_flight_[p].empty() && cells_[in_flight_[p].front() - 1].dequeue_sc <= j - 2) in_flight_[p].pop_front();
+    while (!in_flight_[p].empty() && cells_[in_flight_[p].front() - 1].dequeue_sc <= j - 2) {
+      freed_sc_[p].push_back(cells_[in_flight_[p].front() - 1].dequeue_sc);
+      in_flight_[p].pop_front();
+    }
+    while (!freed_sc_[p].empty() && freed_sc_[p].front() < j - kFreedWindow) freed_sc_[p].pop_front();
     update_xoff(p);
   }
 

@@ -37,6 +37,7 @@ constexpr int kCongCap         = 128;
 constexpr int kGroups          = 4096;
 constexpr int kMaskScUnknown   = -1000000;
 constexpr int kCongShiftMax    = 5;
+constexpr int kFreedWindow     = 64;   // SCs a freed input-buffer slot is kept for the NO_SLOT bound
 
 // Congestion threshold of interface section 4.4 for A_total copies, a budget
 // of budget_total cells and CTRL.cong_shift
@@ -340,6 +341,7 @@ class SwitchModel {
   std::vector<std::deque<uint64_t>> admitted_;             // per port, awaiting enqueue_seen
   std::vector<std::vector<std::deque<uint64_t>>> queues_;  // per input and queue index
   std::vector<std::deque<uint64_t>> in_flight_;            // per port, dequeued, release time unknown
+  std::vector<std::deque<int>> freed_sc_;                  // per port, decisions of cells freed lately
   std::vector<std::pair<int, int>> enq_pending_;           // (input, queue) seen in this SC
 
   // Port-level bookkeeping, kept across reset()

@@ -274,6 +274,47 @@ void test_observed() {
   check_eq(m.stored(1, 0), 2, "adopted cell stored");
 }
 
+// A dropped cell frees its input-buffer slot for the cell behind it, and a
+// slot freed by a read-out counts as held until the offer can have followed
+void test_freed_slot() {
+  jx::SwitchModel m(4);
+  m.config().class_limit[0] = {100, 128};
+  uint64_t tag = 1;
+  auto fill = [&](int cells, int priority) {
+    for (int k = 0; k < cells; k++) {
+      jx::IngressVerdict v = m.ingress(make_cell(0, false, 1 + k % 3, priority, tag++));
+      m.enqueue_seen(0, v.cls * 4 + v.fcn - 1);
+    }
+  };
+  fill(100, 7);
+  fill(27, 0);
+  jx::IngressVerdict limited = m.ingress(make_cell(0, false, 1, 7, tag++));
+  check(limited.drop && limited.exact && limited.reason == jx::kDropAdmit, "class limit drop with 127 held");
+  jx::IngressVerdict no_slot;
+  no_slot.drop = true;
+  no_slot.reason = jx::kDropNoSlot;
+  no_slot.cls = 1;
+  jx::IngressVerdict behind = m.ingress(make_cell(0, false, 2, 0, tag++), &no_slot);
+  check(behind.exact && !behind.drop && behind.mismatch, "cell behind the drop takes the freed slot, exactly");
+  check_eq(m.stored(0, 0) + m.stored(0, 1), 128, "128 held");
+  jx::IngressVerdict full = m.ingress(make_cell(0, false, 3, 7, tag++));
+  check(full.exact && full.drop && full.reason == jx::kDropNoSlot, "then no slot");
+
+  // D_1 to D_3 read out one cell each. The slot of D_1 is free in SC 3 and
+  // offered by SC 4 at the latest, and the other two are still held.
+  for (int sc = 0; sc <= 3; sc++) m.end_sc();
+  check_eq(m.stored(0, 0) + m.stored(0, 1), 127, "first read-out cell left the counts");
+  jx::CellIn early = make_cell(0, false, 1, 0, tag++);
+  early.first_beat_sc = 4;
+  jx::IngressVerdict at_offer = m.ingress(early, &no_slot);
+  check(!at_offer.exact && at_offer.drop, "first beat in the SC of the offer is left to timing");
+  m.end_sc();
+  jx::CellIn late = make_cell(0, false, 1, 0, tag++);
+  late.first_beat_sc = 5;
+  jx::IngressVerdict after = m.ingress(late);
+  check(after.exact && !after.drop, "first beat after the offer finds the slot");
+}
+
 // Port level: no enqueue report or decision, departures from the egress
 void test_port_level() {
   // The same cells with enqueue reports and no decision fill the input buffer
@@ -297,7 +338,7 @@ void test_port_level() {
     if (v.exact && !v.drop) exact_admits++;
   }
   check_eq(exact_drops, 0, "no exact drop while cells may have been read");
-  check_eq(exact_admits, 126, "admissions exact below the NO_SLOT band");
+  check_eq(exact_admits, 128, "admissions exact while a slot is certainly free");
   check_eq(m.stored(0, 0), 200, "every cell that may be held counted");
 
   // Every cell read and every copy out of the masks: exact again
@@ -833,6 +874,7 @@ int main() {
   test_latency();
   test_drops();
   test_observed();
+  test_freed_slot();
   test_port_level();
   test_xoff();
   test_group_rewrite();
