@@ -230,6 +230,12 @@ void Env::pclk_rise() {
 
     // A write of EG_CREDIT launched on an idle handshake has a known load edge
     const uint64_t idle_after = last_pready_ps_ + 3 * 2 * kPclkHalf + 4 * 2 * kClkHalf;
+    if (limit_timed_ && apb_req_write_ && apb_req_addr_ == kRegOutLimit) {
+      if (time_ps_ < idle_after) error("timed OUT_LIMIT write launched before the handshake was idle");
+      limit_pending_ = true;
+      limit_value_ = apb_req_data_;
+      limit_effect_ = cycle_ + 4;
+    }
     uint32_t offset = (apb_req_addr_ - kPortBase) % kPortStride;
     if (apb_req_write_ && apb_req_addr_ >= kPortBase && apb_req_addr_ < port_reg(kPorts, 0) &&
         offset == kPortCredit && time_ps_ >= idle_after && rst_n_ && !mon_in_reset_) {
@@ -330,6 +336,7 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
     error(os.str());
   }
   if (apb_err_) return;
+  if (addr == kRegOutLimit && limit_timed_) return;
   model_config_write(addr, data);
   track_class_map(addr, data);
   if (addr == kRegOutLimit) {
@@ -502,6 +509,7 @@ void Env::power_on_reset() {
 // and the scheduling state start again.
 void Env::core_state_lost() {
   drivers_abort();
+  limit_pending_ = false;
   for (auto& entry : cells_) {
     Cell* cell = entry.second.get();
     if (cell->state == CellState::kSent || cell->state == CellState::kAdmitted) {
@@ -564,6 +572,62 @@ void Env::core_state_lost() {
   class_map_ = reset_class_maps();
   age_->reset();
   switch_model_reset();
+}
+
+// ----------------------------------------------------------------------------
+// Timed OUT_LIMIT writes
+// ----------------------------------------------------------------------------
+// The write takes effect at the fourth clk edge after its launch (interface
+// 8.1), and the matcher samples the limits at sc_start. The launch is put
+// where that edge falls in phases 2 to 4, so a cycle more or less on either
+// side cannot move the write to another match. The pclk period is an integer
+// 6.006 clk periods, so the phase drifts slowly and the wait can reach a few
+// thousand cycles.
+void Env::out_limit_write(uint32_t data) {
+  const uint64_t pclk_period = 2 * kPclkHalf;
+  const uint64_t clk_period = 2 * kClkHalf;
+  const uint64_t idle_after = last_pready_ps_ + 3 * pclk_period + 4 * clk_period;
+  const uint64_t limit = cycle_ + 20000;
+  for (;;) {
+    const uint64_t pcycle = pcycle_;
+    while (pcycle_ == pcycle) step_edge();
+    if (cycle_ > limit) throw TestFail("no launch of the OUT_LIMIT write in the middle of an SC");
+    const uint64_t setup_ps = time_ps_ + pclk_period;
+    const uint64_t launch_ps = setup_ps + pclk_period;
+    if (setup_ps < idle_after || mon_in_reset_) continue;
+    const uint64_t next_rise = clk_level_ ? next_clk_ + kClkHalf : next_clk_;
+    const uint64_t rises = launch_ps >= next_rise ? (launch_ps - next_rise) / clk_period + 1 : 0;
+    const uint64_t effect = cycle_ + rises + 4;
+    const uint64_t sc_first = last_sc_cycle_ - 1;
+    const uint64_t phase = (effect - sc_first) % kSc;
+    if (phase >= 2 && phase <= 4) break;
+  }
+  limit_timed_ = true;
+  apb_write(kRegOutLimit, data);
+  limit_timed_ = false;
+  if (!limit_pending_) return;
+
+  // The checks have not yet seen the match after the write
+  run_until([this] { return !limit_pending_; }, 4 * kSc, "the match after the OUT_LIMIT write");
+}
+
+// Match M_(k-1), held in SC k, took the limits of the sc_start cycle of SC
+// k-1, which is the cycle before prev_sc_.cycle.
+void Env::limit_take() {
+  if (!limit_pending_ || !have_prev_sc_ || prev_sc_.cycle < limit_effect_ + 1) return;
+  limit_pending_ = false;
+  ++out_limit_timed;
+  out_limit_cycle = limit_effect_;
+  const int high = static_cast<int>(limit_value_ & 0x7Fu);
+  const int low = static_cast<int>((limit_value_ >> 8) & 0x7Fu);
+  for (int c = 0; c < 2; ++c) {
+    int held = 0;
+    for (int o = 0; o < kPorts; ++o) held = std::max(held, credit_shared_[o][c]);
+    if ((c == 0 ? high : low) < held) ++out_limit_below[c];
+  }
+  cfg_out_limit_h = high;
+  cfg_out_limit_l = low;
+  model_config_write(kRegOutLimit, limit_value_);
 }
 
 // ----------------------------------------------------------------------------
@@ -1672,6 +1736,7 @@ void Env::on_sc(const ScRecord& rec) {
   hold_this_sc_ = false;
 
   age_sc(rec);
+  limit_take();
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);

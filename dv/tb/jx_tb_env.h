@@ -308,6 +308,11 @@ class Env {
   int apb_last_cycles() const { return apb_cycles_; }
   void apb_wait(uint64_t limit_pclk, const char* what);
 
+  // OUT_LIMIT write launched on an idle handshake with its execute cycle in
+  // the middle of an SC. The match checks and the switch model take the new
+  // limits from the first match after that cycle.
+  void out_limit_write(uint32_t data);
+
   // Configuration
   void configure();
   void set_group(int group, uint32_t fanout) { groups_[group] = fanout; }
@@ -411,6 +416,9 @@ class Env {
   int cfg_hold_limit = 64;
   int cfg_out_limit_h = 126;
   int cfg_out_limit_l = 126;
+  uint64_t out_limit_timed = 0;                 // timed OUT_LIMIT writes taken by the checks
+  uint64_t out_limit_cycle = 0;                 // first cycle that held the last of them
+  std::array<uint64_t, 2> out_limit_below{};    // of those, per class, below the shared slots held at an output
   bool model_linked() const;
 #ifdef JX_HAVE_SEL_MODEL
   // Selector model after the last SC record, for stimulus that follows the
@@ -608,6 +616,13 @@ class Env {
 
   // Slot sync
   int slot_sync_left_ = 0;
+
+  // Timed OUT_LIMIT write: launched, then taken by the checks
+  bool limit_timed_ = false;
+  bool limit_pending_ = false;
+  uint32_t limit_value_ = 0;
+  uint64_t limit_effect_ = 0;  // first cycle that holds the new value
+  void limit_take();
 
   // APB
   int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
