@@ -380,6 +380,32 @@ age_starve            Twelve bursts of 100 slots of broadcast cells of both clas
                       within ``age_limit + P - 1`` SCs of becoming head, with at least
                       three quarters of them waiting the age limit and a middle
                       buffer available in every decision
+slot_reuse            Input 0 at line rate (8 beats and 4 idle cycles per cell)
+                      while broadcast cells of inputs 1 and 2 take every decision,
+                      so its cells stay in its input buffer. Each round holds 127
+                      cells and then drops one, whose slot the cell right behind
+                      it must take. At a high limit of 100, after 100 high and 27
+                      low cells, six cells of both classes in turn give one ADMIT
+                      drop in ``CNT_DROP_H``, one admission in ``CNT_ADMIT_L`` and
+                      four NO_SLOT drops in ``CNT_DROP_ERR``. At a port limit of
+                      127, thirteen cells of both classes in turn are all ADMIT
+                      drops in ``CNT_DROP_H`` and ``CNT_DROP_L``. At the reset
+                      limits a cell with a header error, an early ``tlast``,
+                      ``tuser`` or an empty group is dropped with its reason, the
+                      next cell is admitted and the one after it is NO_SLOT. The
+                      switch model checks every verdict as well
+limit_lower           Output 0 stopped with ``EG_CREDIT`` at 0 while it holds 30
+                      low-class cells, then ``OUT_LIMIT`` written to 0x057E: the
+                      low class takes no shared slot while 10 low and 10 high
+                      cells more arrive, the high class takes 10, and every cell
+                      leaves once and in order after the credits are loaded
+                      again. Then random unicast and multicast traffic with
+                      ``m_axis_tready`` low 40% of the time, outputs stopped in
+                      turn and 12 ``OUT_LIMIT`` writes above and below the shared
+                      slots that each class holds. Every write is launched on an
+                      idle handshake with its execute cycle in phases 2 to 4 of
+                      an SC, so the match checks and the switch model take the
+                      new limits from the same match as the design
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -418,8 +444,9 @@ egress port            output-test       Strict priority and low-class share, cr
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
                                          port-level bounds of the switch model, the
-                                         worked example decision for decision, and the
-                                         addresses, fields and reset values of
+                                         input-buffer slots of a dropped and a read-out
+                                         cell, the worked example decision for decision,
+                                         and the addresses, fields and reset values of
                                          ``sw/jx_regs.h`` against the testbench map
 =====================  ================  ====================================================
 
@@ -458,6 +485,9 @@ Port and class admission limits   errors                    port limit 0 and low
 Full input buffer                 no_slot                   a cell arriving at 128 held cells dropped as NO_SLOT
                                                             ahead of the admission limit, ``CNT_DROP_ERR``,
                                                             interrupt bit 9, the held cells delivered
+Slot of a dropped cell            slot_reuse                the slot of a cell dropped at 127 held cells taken by
+                                                            the next cell at line rate, for ADMIT, HEADER, LENGTH,
+                                                            TUSER and EMPTY drops, with the counters of each round
                                                             against the switch model at its enqueue, with the
                                                             class map of each ingress port
 Port and class admission limits   errors, class_limit       port limit 0 and low-class limit 0 drop with ADMIT,
@@ -492,6 +522,10 @@ Middle buffers                    mid_buf_full,             one write and one re
 Maximal match with credits        every test,               maximality, class priority through the model, one
                                   credit_exhaust,           grant per output, output-buffer credits and the
                                   reserve_return            reserved slot in every SC
+Output limit written in traffic   limit_lower               a class above a lowered ``OUT_LIMIT`` takes no shared
+                                                            slot until it drains below it, every match and copy
+                                                            against the switch model across each write, every
+                                                            cell delivered once and in order
 Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
                                   anon_timeout,             descriptor skipped after the timeout, also under a
                                   anon_trickle, ecc_kill    trickle of the same class from another input, kill

@@ -102,6 +102,12 @@ void test_line_rate(Env& env);
 void test_no_slot(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_limits.cpp
+namespace tb {
+void test_slot_reuse(Env& env);
+void test_limit_lower(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_regs.cpp, jx_tb_test_ecc.cpp and jx_tb_test_sync.cpp
 namespace tb {
 void test_reg_map(Env& env);
@@ -1126,6 +1132,8 @@ const TestEntry kTests[] = {
     {"ecc_sources", tb::test_ecc_sources, 156},
     {"sync_pending", tb::test_sync_pending, 157},
     {"age_starve", tb::test_age_starve, 160},
+    {"slot_reuse", tb::test_slot_reuse, 162},
+    {"limit_lower", tb::test_limit_lower, 163},
 };
 
 }  // namespace

@@ -31,6 +31,7 @@ TB_SRCS      += dv/tb/jx_tb_test_rate.cpp
 TB_SRCS      += dv/tb/jx_tb_test_regs.cpp
 TB_SRCS      += dv/tb/jx_tb_age.cpp dv/tb/jx_tb_test_age.cpp
 TB_SRCS      += dv/tb/jx_tb_reserve.cpp
+TB_SRCS      += dv/tb/jx_tb_test_limits.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -58,6 +59,7 @@ TB_TESTS     += line_rate no_slot
 TB_TESTS     += reg_map class_map class_limit w1c_event ecc_sources sync_pending
 TB_TESTS     += age_starve
 TB_TESTS     += anon_trickle
+TB_TESTS     += slot_reuse limit_lower
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
