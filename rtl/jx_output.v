@@ -39,9 +39,13 @@ module jx_output #(
     output wire                  bc_class,
     output wire [ `JX_SEQ_W-1:0] bc_expected,
 
-    // Head reports gathered over the middle buffers
-    input wire       head_ahead_any,
-    input wire [1:0] head_ok_any,
+    // Copies written into the middle buffers for this output, bit per buffer
+    input wire [`JX_NUM_PORTS-1:0] mb_cp_valid,
+    input wire [`JX_NUM_PORTS-1:0] mb_cp_class,
+
+    // Head reports, ahead per middle buffer and in order over all of them
+    input wire [`JX_NUM_PORTS-1:0] head_ahead,
+    input wire [              1:0] head_ok_any,
 
     // Credit return to the matcher
     output wire cr_valid,
@@ -131,7 +135,6 @@ module jx_output #(
   reg                  desc_anon_reg;
   reg                  kill_reg;
   reg     [ARRAYS-1:0] inj_armed_reg;
-  integer              fi;
 
   wire                 alloc = sc_start && in_valid;
   wire                 alloc_ready;
@@ -421,86 +424,60 @@ module jx_output #(
   end
 
   // ==========================================================================
-  // Loss timers
+  // Loss timers and drains
   // ==========================================================================
-  reg [NW-1:0] lost_reg[0:PAIRS-1];
-  reg [TIMER_W-1:0] timer_limit_reg;
-  reg [TIMER_W-1:0] timer_reg[0:PAIRS-1];
-  reg [PAIRS-1:0] expire_reg;
-  reg [PAIRS-1:0] ahead_reg;
-  reg [PAIRS-1:0] timer_run;
-  reg [PAIRS-1:0] step;
-  reg [PAIRS-1:0] fire_hot;
-  reg [PAIRS-1:0] fire_cand;
-  reg [PAIRS-1:0] fire_below;
-  reg fire_any;
-  // The timeout covers at least four broadcast rounds, so every VOQ head of
-  // the class has been compared with the current expected number.
-  localparam integer TIMEOUT_MIN_INT = 8 * P;
-  localparam [TIMER_W-1:0] TIMEOUT_MIN = TIMEOUT_MIN_INT[TIMER_W-1:0];
-  always @(posedge clk) begin
-    if (rst) timer_limit_reg <= {TIMER_W{1'b1}};
-    else if (cfg_loss_timeout < TIMEOUT_MIN) timer_limit_reg <= TIMEOUT_MIN - 1'b1;
-    else timer_limit_reg <= cfg_loss_timeout - 1'b1;
-  end
-  // The match of the next SC shows on in_valid in the idle cycles of a
-  // stretch, so the arrival of this SC is kept from its sc_start
-  reg  arrive_valid_reg;
-  reg  arrive_class_reg;
-  wire arrive_valid = sc_start ? in_valid : arrive_valid_reg;
-  wire arrive_class = sc_start ? in_class : arrive_class_reg;
+  reg  [ PAIRS-1:0] step_in;
+  reg  [ PAIRS-1:0] held_any;
+  wire [ PAIRS-1:0] fire_hot;
+  wire              fire_any;
+  wire              skip_hold = in_valid && (sc_phase == PHASE_SORT || sc_phase == PHASE_FILE);
+  reg               bc_valid_reg;
+  reg  [PAIR_W-1:0] bc_pair_reg;
+  reg  [PAIR_W-1:0] bc_out_pair_reg;
+  reg               bc_prev_valid_reg;
+  reg  [PAIR_W-1:0] bc_prev_pair_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      arrive_valid_reg <= 1'b0;
-      arrive_class_reg <= 1'b0;
-    end else if (sc_start) begin
-      arrive_valid_reg <= in_valid;
-      arrive_class_reg <= in_class;
-    end
-  end
-
-  integer li;
+  integer           li;
   always @(*) begin
     for (li = 0; li < PAIRS; li = li + 1) begin
-      timer_run[li] = (lost_reg[li] != {NW{1'b0}}) &&
-          ((held_count_reg[li] != {NW{1'b0}}) || ahead_reg[li]) && !head_ok_any[(li >= P) ? 1 : 0] &&
-          !(arrive_valid && arrive_class == (li >= P)) && !pend_reg[li] &&
-          !(s1_valid_reg && s1_pair_reg == li[PAIR_W-1:0]) &&
-          !(s2_valid_reg && s2_pair_reg == li[PAIR_W-1:0]);
-    end
-    // One expiry per cycle, lowest pair first
-    fire_cand  = expire_reg & timer_run;
-    fire_below = fire_cand << 1;
-    for (fi = 1; fi < PAIRS; fi = fi * 2) fire_below = fire_below | (fire_below << fi);
-    fire_hot = fire_cand & ~fire_below;
-    fire_any = |fire_cand;
-    for (li = 0; li < PAIRS; li = li + 1) begin
-      step[li] = fire_hot[li] ||
-          (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||
+      step_in[li] = (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||
           (file_inorder && arr_pair == li[PAIR_W-1:0]);
+      held_any[li] = (held_count_reg[li] != {NW{1'b0}});
     end
   end
 
-  integer tr;
-  always @(posedge clk) begin
-    if (rst) begin
-      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
-        timer_reg[tr]  <= {TIMER_W{1'b0}};
-        expire_reg[tr] <= 1'b0;
-      end
-    end else begin
-      for (tr = 0; tr < PAIRS; tr = tr + 1) begin
-        if (!timer_run[tr] || step[tr]) begin
-          timer_reg[tr]  <= {TIMER_W{1'b0}};
-          expire_reg[tr] <= 1'b0;
-        end else begin
-          if (timer_reg[tr] != timer_limit_reg) timer_reg[tr] <= timer_reg[tr] + 1'b1;
-          expire_reg[tr] <= (timer_reg[tr] >= timer_limit_reg);
-        end
-      end
-    end
-  end
+  jx_output_loss #(
+      .TIMER_W(TIMER_W)
+  ) u_loss (
+      .clk             (clk),
+      .rst             (rst),
+      .sc_start        (sc_start),
+      .cfg_loss_timeout(cfg_loss_timeout),
+      .in_valid        (in_valid),
+      .in_src          (in_src),
+      .in_class        (in_class),
+      .file            (file),
+      .skip_hold       (skip_hold),
+      .mb_cp_valid     (mb_cp_valid),
+      .mb_cp_class     (mb_cp_class),
+      .bc_issue_pair   (bc_pair_reg),
+      .bc_out_pair     (bc_out_pair_reg),
+      .bc_answer_valid (bc_prev_valid_reg),
+      .bc_answer_pair  (bc_prev_pair_reg),
+      .head_ahead      (head_ahead),
+      .head_ok         (head_ok_any),
+      .step_in         (step_in),
+      .held_any        (held_any),
+      .pend            (pend_reg),
+      .s1_valid        (s1_valid_reg),
+      .s1_pair         (s1_pair_reg),
+      .s2_valid        (s2_valid_reg),
+      .s2_pair         (s2_pair_reg),
+      .lost_add        (file_lost),
+      .lost_pair       (arr_pair),
+      .fire_hot        (fire_hot),
+      .fire_any        (fire_any)
+  );
 
   // ==========================================================================
   // Resequencer state
@@ -519,7 +496,6 @@ module jx_output #(
       for (ei = 0; ei < PAIRS; ei = ei + 1) begin
         expected_reg[ei]   <= {SW{1'b0}};
         held_count_reg[ei] <= {NW{1'b0}};
-        lost_reg[ei]       <= {NW{1'b0}};
       end
       pend_reg      <= {PAIRS{1'b0}};
       tag_valid_reg <= {CELLS{1'b0}};
@@ -537,14 +513,10 @@ module jx_output #(
       if (file_hold) held_count_reg[arr_pair] <= held_count_reg[arr_pair] + 1'b1;
       if (release_fire) held_count_reg[s2_pair_reg] <= held_count_reg[s2_pair_reg] - 1'b1;
 
-      // Lost-copy counts per pair, an anonymous token still names its input
-      if (file_lost) lost_reg[arr_pair] <= lost_reg[arr_pair] + 1'b1;
-
-      // Loss expiry
+      // Loss skip
       for (ei = 0; ei < PAIRS; ei = ei + 1) begin
         if (fire_hot[ei]) begin
           expected_reg[ei] <= expected_reg[ei] + 1'b1;
-          lost_reg[ei]     <= lost_reg[ei] - 1'b1;
           pend_reg[ei]     <= 1'b1;
         end
       end
@@ -560,19 +532,13 @@ module jx_output #(
   end
 
   // Head reports answer the broadcast of the previous cycle
-  reg              bc_valid_reg;
-  reg [PAIR_W-1:0] bc_pair_reg;
-  reg [PAIR_W-1:0] bc_out_pair_reg;
-  reg [    SW-1:0] bc_out_seq_reg;
-  reg              bc_prev_valid_reg;
-  reg [PAIR_W-1:0] bc_prev_pair_reg;
+  reg [SW-1:0] bc_out_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       bc_valid_reg      <= 1'b0;
       bc_pair_reg       <= {PAIR_W{1'b0}};
       bc_prev_valid_reg <= 1'b0;
-      ahead_reg         <= {PAIRS{1'b0}};
       bc_out_pair_reg   <= {PAIR_W{1'b0}};
       bc_out_seq_reg    <= {SW{1'b0}};
       bc_prev_pair_reg  <= {PAIR_W{1'b0}};
@@ -580,7 +546,6 @@ module jx_output #(
       bc_valid_reg      <= 1'b1;
       bc_pair_reg       <= bc_pair_reg + 1'b1;
       bc_prev_valid_reg <= bc_valid_reg;
-      if (bc_prev_valid_reg) ahead_reg[bc_prev_pair_reg] <= head_ahead_any;
       bc_out_pair_reg  <= bc_pair_reg;
       bc_out_seq_reg   <= expected_reg[bc_pair_reg];
       bc_prev_pair_reg <= bc_out_pair_reg;

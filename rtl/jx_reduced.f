@@ -27,6 +27,7 @@ rtl/jx_alloc.v
 rtl/jx_mid_buf.v
 rtl/jx_matcher.v
 rtl/jx_output_list.v
+rtl/jx_output_loss.v
 rtl/jx_output.v
 rtl/jx_egress.v
 rtl/jx_top.v

@@ -268,7 +268,6 @@ module jx_top (
   wire [            P*SW-1:0] bc_expected;
   wire [            P*NQ-1:0] reserve_ok;
   wire [             P*P-1:0] head_ahead;
-  wire [               P-1:0] head_ahead_any;
   wire [              NQ-1:0] head_ok_any;
   wire [               P-1:0] cr_valid;
   wire [               P-1:0] cr_class;
@@ -673,21 +672,24 @@ module jx_top (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Head reports gathered per output
+  // Head reports and copy writes gathered per output
   // --------------------------------------------------------------------------
-  reg     [ P-1:0] head_ahead_or;
   reg     [NQ-1:0] head_ok_or;
+  reg     [ P*P-1:0] head_ahead_out;
+  reg     [ P*P-1:0] cp_here;
   integer          mi;
+  integer          oi;
   always @* begin
-    head_ahead_or = {P{1'b0}};
-    head_ok_or    = {NQ{1'b0}};
+    head_ok_or = {NQ{1'b0}};
     for (mi = 0; mi < P; mi = mi + 1) begin
-      head_ahead_or = head_ahead_or | head_ahead[mi*P+:P];
-      head_ok_or    = head_ok_or | reserve_ok[mi*NQ+:NQ];
+      head_ok_or = head_ok_or | reserve_ok[mi*NQ+:NQ];
+      for (oi = 0; oi < P; oi = oi + 1) begin
+        head_ahead_out[oi*P+mi] = head_ahead[mi*P+oi];
+        cp_here[oi*P+mi] = cp_valid[mi] && (cp_output[mi*PW+:PW] == oi[PW-1:0]);
+      end
     end
   end
-  assign head_ahead_any = head_ahead_or;
-  assign head_ok_any    = head_ok_or;
+  assign head_ok_any = head_ok_or;
 
   // ==========================================================================
   // Output side
@@ -724,7 +726,9 @@ module jx_top (
           .bc_input        (bc_input[go*PW+:PW]),
           .bc_class        (bc_class[go]),
           .bc_expected     (bc_expected[go*SW+:SW]),
-          .head_ahead_any  (head_ahead_any[go]),
+          .mb_cp_valid     (cp_here[go*P+:P]),
+          .mb_cp_class     (cp_class),
+          .head_ahead      (head_ahead_out[go*P+:P]),
           .head_ok_any     ({head_ok_any[P+go], head_ok_any[go]}),
           .cr_valid        (cr_valid[go]),
           .cr_class        (cr_class[go]),
