@@ -18,6 +18,8 @@ void ReseqModel::reset() {
     freed_[c] = 0;
     released_cells_[c] = 0;
   }
+  voq_.assign(ports_ * 2, {});
+  in_flight_ = false;
   late_count_ = 0;
   kill_count_ = 0;
   loss_count_ = 0;
@@ -77,6 +79,42 @@ bool ReseqModel::loss_possible(int input, int cls, bool head_ahead) const {
 }
 
 // ----------------------------------------------------------------------------
+// Middle buffers
+// ----------------------------------------------------------------------------
+void ReseqModel::buffer_write(int mb, int input, int cls, int seq) { voq_[mb * 2 + cls].push_back({input, seq}); }
+
+void ReseqModel::buffer_take(int mb, int input, int cls, int seq) {
+  std::deque<Queued>& q = voq_[mb * 2 + cls];
+  bool found = false;
+  for (std::size_t k = 0; k < q.size() && !found; k++) {
+    if (q[k].input == input && q[k].seq == seq) {
+      q.erase(q.begin() + static_cast<long>(k));
+      found = true;
+    }
+  }
+  if (!found) errors_++;
+  in_flight_ = true;
+  flight_input_ = input;
+  flight_cls_ = cls;
+  flight_seq_ = seq;
+}
+
+bool ReseqModel::queued(int input, int cls, int seq) const {
+  if (in_flight_ && flight_input_ == input && flight_cls_ == cls && flight_seq_ == seq) return true;
+  for (int mb = 0; mb < ports_; mb++)
+    for (const Queued& q : voq_[mb * 2 + cls])
+      if (q.input == input && q.seq == seq) return true;
+  return false;
+}
+
+bool ReseqModel::skip_allowed(int input, int cls) const {
+  if (!queued(input, cls, expected_[pair(input, cls)])) return true;
+  int lossy = 0;
+  for (int i = 0; i < ports_; i++) lossy += lost_[pair(i, cls)] > 0 ? 1 : 0;
+  return lossy > 1;
+}
+
+// ----------------------------------------------------------------------------
 // Release
 // ----------------------------------------------------------------------------
 void ReseqModel::account(const std::vector<ReseqOut>& out, std::size_t from) {
@@ -127,6 +165,7 @@ std::vector<ReseqOut> ReseqModel::chain_step() {
 // ----------------------------------------------------------------------------
 std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill, bool anon) {
   std::vector<ReseqOut> out;
+  in_flight_ = false;
 
   // Anonymous token, a loss of the named pair
   if (anon) {
@@ -170,7 +209,7 @@ std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill,
 std::vector<ReseqOut> ReseqModel::loss_timeout(int input, int cls) {
   std::vector<ReseqOut> out;
   int& lost = lost_[pair(input, cls)];
-  if (lost == 0 || chain_pending(input, cls)) errors_++;
+  if (lost == 0 || chain_pending(input, cls) || !skip_allowed(input, cls)) errors_++;
   if (lost > 0) lost--;
   loss_count_++;
   step(input, cls, out);

@@ -6,6 +6,7 @@
 #define JX_RESEQ_MODEL_H
 
 #include <cstddef>
+#include <deque>
 #include <vector>
 
 namespace jx {
@@ -53,11 +54,23 @@ class ReseqModel {
   // ahead of expected (head_ahead, seen only by the caller).
   bool waiting(int input, int cls, bool head_ahead = false) const;
 
-  // Whether the loss timer of the pair may run: a loss is recorded for the
-  // pair and it waits. head_ok_any and arrivals of the class also stop the
-  // timer and are left to the caller.
+  // Whether the pair may be skipped as far as the resequencer knows: a loss
+  // is recorded for the pair and it waits. Other arrivals of the class never
+  // stop the loss timer.
   bool loss_possible(int input, int cls) const;
   bool loss_possible(int input, int cls, bool head_ahead) const;
+
+  // Middle-buffer view of this output, kept only when the caller reports the
+  // copies. A copy joins the VOQ (buffer, class) when it is written and
+  // leaves it when its delivery starts, and it is in delivery until filed.
+  void buffer_write(int mb, int input, int cls, int seq);
+  void buffer_take(int mb, int input, int cls, int seq);
+  bool queued(int input, int cls, int seq) const;
+
+  // A skip may not step over a number whose copy is still in a middle buffer
+  // or in delivery. The exception is a class with a recorded loss on more
+  // than one pair, where the quiet-class rule may skip such a copy.
+  bool skip_allowed(int input, int cls) const;
   int loss_timer_cycles(int cfg_loss_timeout) const { return jx::loss_timer_cycles(cfg_loss_timeout, ports_); }
 
   int expected(int input, int cls) const;
@@ -93,8 +106,17 @@ class ReseqModel {
   bool release_next(int input, int cls, std::vector<ReseqOut>& out);
   void account(const std::vector<ReseqOut>& out, std::size_t from);
 
+  struct Queued {
+    int input, seq;
+  };
+
   int ports_;
   bool chain_per_step_ = false;
+  std::vector<std::deque<Queued>> voq_;  // (buffer, class)
+  bool in_flight_ = false;
+  int flight_input_ = 0;
+  int flight_cls_ = 0;
+  int flight_seq_ = 0;
   std::vector<int> expected_;            // (input, class)
   std::vector<std::vector<Tag>> held_;   // (input, class)
   std::vector<int> lost_;                // (input, class)

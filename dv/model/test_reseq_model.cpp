@@ -34,6 +34,34 @@ void test_order_and_chain() {
   check_eq(r.held(), 0, "nothing held");
 }
 
+void test_skip_allowed() {
+  jx::ReseqModel r(4);
+  r.buffer_write(0, 1, 0, 0);
+  r.buffer_write(1, 1, 0, 1);
+  r.buffer_write(2, 1, 0, 2);
+  r.buffer_take(1, 1, 0, 1);
+  r.arrive(1, 0, 1, false, true);
+  r.buffer_take(2, 1, 0, 2);
+  r.arrive(1, 0, 2, false, false);
+  check(r.loss_possible(1, 0), "loss possible with number 0 queued");
+  check(!r.skip_allowed(1, 0), "no skip while number 0 is queued");
+  r.buffer_take(0, 1, 0, 0);
+  check(!r.skip_allowed(1, 0), "no skip while number 0 is in delivery");
+  check(seqs(r.arrive(1, 0, 0, false, false)) == std::vector<int>{0}, "number 0 in order");
+  check(r.skip_allowed(1, 0), "skip of the lost number 1");
+  check(seqs(r.loss_timeout(1, 0)) == std::vector<int>{2}, "skip releases number 2");
+  check_eq(r.errors(), 0, "no model error");
+
+  // With a second pair of the class holding a loss the quiet rule may skip
+  jx::ReseqModel q(4);
+  q.buffer_write(0, 0, 0, 0);
+  q.buffer_write(1, 0, 0, 1);
+  q.buffer_take(1, 0, 0, 1);
+  q.arrive(0, 0, 1, false, true);
+  q.arrive(2, 0, 0, false, true);
+  check(q.skip_allowed(0, 0), "queued copy may be skipped with two lossy pairs");
+}
+
 void test_kill_tokens() {
   jx::ReseqModel r(4);
   check(seqs(r.arrive(0, 1, 0, true, false)) == std::vector<int>{-1}, "kill token in order");
@@ -267,6 +295,7 @@ void test_random() {
 int main() {
   test_order_and_chain();
   test_kill_tokens();
+  test_skip_allowed();
   test_anon_and_timeout();
   test_wrap();
   test_anon_per_pair();

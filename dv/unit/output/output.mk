@@ -7,8 +7,8 @@ OUTPUT_BUILD    := build/output
 OUTPUT_SEED     ?= 7
 OUTPUT_TB_SEED  ?= 1
 OUTPUT_RTL      := rtl/jx_secded_enc.v rtl/jx_secded_dec.v rtl/jx_word_enc.v rtl/jx_word_dec.v \
-                   rtl/jx_sp_ram.v rtl/jx_tp_ram.v rtl/jx_sc_grid.v rtl/jx_output_list.v rtl/jx_output.v
-OUTPUT_SVA      := dv/sva/jx_output_sva.sv dv/sva/jx_output_list_sva.sv dv/sva/jx_reseq_fair_sva.sv \
+                   rtl/jx_sp_ram.v rtl/jx_tp_ram.v rtl/jx_sc_grid.v rtl/jx_output_list.v rtl/jx_output_loss.v rtl/jx_output.v
+OUTPUT_SVA      := dv/sva/jx_output_sva.sv dv/sva/jx_output_loss_sva.sv dv/sva/jx_output_list_sva.sv dv/sva/jx_reseq_fair_sva.sv \
                    dv/sva/jx_tp_ram_sva.sv dv/sva/jx_sp_ram_sva.sv
 OUTPUT_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique \
                    --public-flat-rw -Wno-fatal -Irtl -I$(OUTPUT_TB_DIR) \

@@ -59,9 +59,12 @@ struct Copy {
   uint32_t uid = 0;
   bool inj_single = false;
   bool inj_double = false;
+  int mb = -1;             // middle buffer, chosen when written
+  bool queued = false;     // in the write queue or a buffer
+  uint64_t written_sc = 0;
 };
 
-enum class StepKind { kDeliver, kWait, kReads, kQuiet, kRandom, kReset };
+enum class StepKind { kDeliver, kWrite, kWait, kReads, kQuiet, kRandom, kReset, kMark };
 
 struct Step {
   StepKind kind;
@@ -96,6 +99,13 @@ class Bench {
     return s;
   }
 
+  // A copy issued in random traffic is written at once into a random buffer
+  void issue_written(int input, int cls) {
+    Copy c = take(input, cls, issue(input, cls));
+    c.mb = static_cast<int>(rng_() % kPorts);
+    write_copy(c);
+  }
+
   Copy take(int input, int cls, int seq) {
     auto& pend = pending_[pair(input, cls)];
     for (size_t k = 0; k < pend.size(); k++) {
@@ -113,6 +123,11 @@ class Bench {
   }
 
   void script_deliver(const Copy& c) { script_.push_back({StepKind::kDeliver, c, 0}); }
+  void script_write(Copy& c, int mb) {
+    c.mb = mb % kPorts;
+    script_.push_back({StepKind::kWrite, c, 0});
+  }
+  void script_mark() { script_.push_back({StepKind::kMark, Copy(), 0}); }
   void script_wait(int sc) { script_.push_back({StepKind::kWait, Copy(), sc}); }
   void script_reads(int on) { script_.push_back({StepKind::kReads, Copy(), on}); }
   void script_quiet(const char* name) { script_.push_back({StepKind::kQuiet, Copy(), 0, name}); }
@@ -122,6 +137,14 @@ class Bench {
 
   void build_script();
   bool pick_random(Copy& out);
+  bool pick_head(Copy& out, bool reserve_only);
+  void write_copy(Copy& c);
+  void write_sc();
+  bool visible(const Copy& c) const { return c.queued && c.written_sc + 2 <= sc_count_ && c.written_sc != 0; }
+  bool find_buffered(uint32_t uid, int* mb, size_t* pos) const;
+  void head_answer();
+  int head_ok() const;
+  bool buffers_empty() const;
   bool credit_allows(const Copy& c) const;
   void cycle();
   void drive_delivery();
@@ -132,7 +155,7 @@ class Bench {
 
   int lost_sum(int cls) {
     int n = 0;
-    for (int i = 0; i < kPorts; i++) n += top_->rootp->tb_output_top__DOT__u_dut__DOT__lost_reg[pair(i, cls)];
+    for (int i = 0; i < kPorts; i++) n += top_->rootp->tb_output_top__DOT__u_dut__DOT__u_loss__DOT__lost_reg[pair(i, cls)];
     return n;
   }
 
@@ -143,7 +166,25 @@ class Bench {
 
   std::vector<int> next_issue_;
   std::vector<std::vector<int>> pending_;
+
+  // Middle buffers of this output: one VOQ per (buffer, class), filled in
+  // write order from one queue, at most one copy per buffer and SC
+  std::vector<std::deque<Copy>> voq_ = std::vector<std::deque<Copy>>(kPorts * 2);
+  std::deque<Copy> write_q_;
+  uint64_t sc_count_ = 0;
+  uint32_t cp_valid_ = 0;
+  uint32_t cp_class_ = 0;
+  uint32_t ahead_next_ = 0;
+  bool draining_ = false;
+
+  // Trickle case: pair under test, the cycle its last held copy was filed
+  // and the cycle of its skip
+  int mark_pair_ = -1;
+  uint64_t mark_cycle_ = 0;
+  uint64_t mark_skip_ = 0;
   std::vector<std::deque<jx::ReseqOut>> released_;
+  std::vector<int> outstanding_pair_ = std::vector<int>(kPorts * 2, 0);
+  int lazy_mb_ = 0;
   std::map<uint32_t, Copy> delivered_;
   std::deque<Step> script_;
   uint32_t uid_ = 0;
@@ -274,28 +315,60 @@ void Bench::build_script() {
     int lost = issue(i, 0);
     int a = issue(i, 0);
     int b = issue(i, 0);
-    Copy c = take(i, 0, lost);
-    c.anon = true;
-    script_deliver(c);
-    script_deliver(take(i, 0, b));
-    script_deliver(take(i, 0, a));
+    Copy cl = take(i, 0, lost);
+    cl.anon = true;
+    Copy ca = take(i, 0, a);
+    Copy cb = take(i, 0, b);
+    script_write(cl, 0);
+    script_write(ca, 1);
+    script_write(cb, 2);
+    script_deliver(cl);
+    script_deliver(cb);
+    script_deliver(ca);
     script_quiet("anon-loss");
   }
 
-  // Without a head report the timer skips a slow copy, which then arrives
-  // late, and the next expiry skips the number that was really lost.
+  // A copy that waits long in its middle buffer is not skipped. The number
+  // that was really lost is skipped once that copy has arrived.
   {
     int i = 4 % kPorts;
     int slow = issue(i, 0);
     int lost = issue(i, 0);
     int held = issue(i, 0);
-    Copy c = take(i, 0, lost);
-    c.anon = true;
-    script_deliver(c);
-    script_deliver(take(i, 0, held));
+    Copy cs = take(i, 0, slow);
+    Copy cl = take(i, 0, lost);
+    cl.anon = true;
+    Copy ch = take(i, 0, held);
+    script_write(cs, 0);
+    script_write(cl, 1);
+    script_write(ch, 2);
+    script_deliver(cl);
+    script_deliver(ch);
     script_wait(40);
-    script_deliver(take(i, 0, slow));
-    script_quiet("late");
+    script_deliver(cs);
+    script_quiet("slow");
+  }
+
+  // A trickle of the same class from another input, one copy every 10 SCs,
+  // does not put the skip off. It comes within the timer of the last copy
+  // held back for the lost number.
+  {
+    int a = 5 % kPorts;
+    int t = 8 % kPorts;
+    std::vector<Copy> burst;
+    for (int k = 0; k < 7; k++) {
+      Copy c = take(a, 0, issue(a, 0));
+      c.anon = (k == 0);
+      script_write(c, 3 + k);
+      burst.push_back(c);
+    }
+    for (const Copy& c : burst) script_deliver(c);
+    script_mark();
+    for (int k = 0; k < 40; k++) {
+      script_deliver(take(t, 0, issue(t, 0)));
+      script_wait(9);
+    }
+    script_quiet("trickle");
   }
 
   // Full output buffer with the reserve in use
@@ -351,41 +424,134 @@ bool Bench::pick_random(Copy& out) {
   std::uniform_int_distribution<int> pct(0, 99);
   // Busy and sparse stretches, so loss timers get room to run
   if (random_left_ % 300 == 0) deliver_pct_ = (deliver_pct_ == 85) ? 15 : 85;
-  if (pct(rng_) >= deliver_pct_) return false;
 
-  // Near the credit limit only copies that may use the reserve are sent
-  if (credits_ <= 2) {
-    std::vector<std::pair<int, int>> ok;
-    for (int p = 0; p < kPorts * 2; p++)
-      for (int s : pending_[p]) {
-        int input = p % kPorts;
-        int cls = p / kPorts;
-        int ahead = (s - model_.expected(input, cls)) & kSeqMask;
-        if (ahead == 0 || ahead >= 2048) ok.push_back({p, s});
-      }
-    if (ok.empty() || credits_ <= 0) return false;
-    auto pk = ok[std::uniform_int_distribution<size_t>(0, ok.size() - 1)(rng_)];
-    out = take(pk.first % kPorts, pk.first / kPorts, pk.second);
-    return true;
-  }
-
+  // Every pair keeps a few copies written ahead of its deliveries
   int p = std::uniform_int_distribution<int>(0, kPorts * 2 - 1)(rng_);
-  int input = p % kPorts;
-  int cls = p / kPorts;
-  while (pending_[p].size() < static_cast<size_t>(kAheadWindow / 3)) issue(input, cls);
+  while (outstanding_pair_[p] < kAheadWindow / 3) issue_written(p % kPorts, p / kPorts);
 
-  // Mostly the oldest, sometimes one further ahead
-  size_t idx = 0;
-  int r = pct(rng_);
-  if (r >= 55) idx = std::uniform_int_distribution<size_t>(0, pending_[p].size() - 1)(rng_);
-  out = take(input, cls, pending_[p][idx]);
-  if (pct(rng_) < kill_pct_) {
-    out.kill = true;
-    out.kill_word = std::uniform_int_distribution<int>(0, 3)(rng_);
-  } else if (pct(rng_) < anon_pct_) {
-    out.anon = true;
+  if (pct(rng_) >= deliver_pct_) return false;
+  return pick_head(out, credits_ <= 2);
+}
+
+// ----------------------------------------------------------------------------
+// Middle buffers
+// ----------------------------------------------------------------------------
+void Bench::write_copy(Copy& c) {
+  std::uniform_int_distribution<int> pct(0, 99);
+  if (random_left_ > 0) {
+    if (pct(rng_) < kill_pct_) {
+      c.kill = true;
+      c.kill_word = std::uniform_int_distribution<int>(0, 3)(rng_);
+    } else if (pct(rng_) < anon_pct_) {
+      c.anon = true;
+    }
   }
+  outstanding_pair_[pair(c.input, c.cls)]++;
+  write_q_.push_back(c);
+}
+
+// Copies leave the write queue in its order, one per buffer and SC
+void Bench::write_sc() {
+  cp_valid_ = 0;
+  cp_class_ = 0;
+  uint32_t used = 0;
+  while (!write_q_.empty()) {
+    Copy c = write_q_.front();
+    if ((used >> c.mb) & 1u) break;
+    if (voq_[c.mb * 2].size() + voq_[c.mb * 2 + 1].size() >= static_cast<size_t>(kCells - 1)) break;
+    used |= 1u << c.mb;
+    c.queued = true;
+    c.written_sc = sc_count_;
+    cp_valid_ |= 1u << c.mb;
+    if (c.cls) cp_class_ |= 1u << c.mb;
+    model_.buffer_write(c.mb, c.input, c.cls, c.seq);
+    voq_[c.mb * 2 + c.cls].push_back(c);
+    write_q_.pop_front();
+  }
+}
+
+bool Bench::find_buffered(uint32_t uid, int* mb, size_t* pos) const {
+  for (int v = 0; v < kPorts * 2; v++)
+    for (size_t k = 0; k < voq_[v].size(); k++)
+      if (voq_[v][k].uid == uid) {
+        *mb = v / 2;
+        *pos = k;
+        return true;
+      }
+  return false;
+}
+
+bool Bench::buffers_empty() const {
+  if (!write_q_.empty()) return false;
+  for (const auto& q : voq_)
+    if (!q.empty()) return false;
   return true;
+}
+
+// A head that can be delivered now, from a random buffer. Near the credit
+// limit only a head in order or behind, which may use the reserve.
+bool Bench::pick_head(Copy& out, bool reserve_only) {
+  std::vector<int> ok;
+  for (int v = 0; v < kPorts * 2; v++) {
+    if (voq_[v].empty() || !visible(voq_[v].front())) continue;
+    const Copy& h = voq_[v].front();
+    if (reserve_only && credits_ > 0 && !h.anon) {
+      int ahead = (h.seq - model_.expected(h.input, h.cls)) & kSeqMask;
+      if (ahead != 0 && ahead < 2048) continue;
+    }
+    if (!credit_allows(h)) continue;
+    ok.push_back(v);
+  }
+  if (ok.empty()) return false;
+  int v = ok[std::uniform_int_distribution<size_t>(0, ok.size() - 1)(rng_)];
+  out = voq_[v].front();
+  voq_[v].pop_front();
+  return true;
+}
+
+// The VOQ head of (buffer, class) as the middle buffer compares it: the
+// granted head in phase 0 of its delivery SC, none in phases 1 to 4, and a
+// copy only from the SC after its write, when it is linked.
+namespace {
+const Copy* head_of(const std::deque<Copy>& q, bool dl_here, const Copy& dl_copy, int phase, uint64_t sc) {
+  if (dl_here) {
+    if (phase == 0) return &dl_copy;
+    if (phase <= 4) return nullptr;
+  }
+  if (q.empty() || q.front().written_sc >= sc) return nullptr;
+  return &q.front();
+}
+}  // namespace
+
+// Answer to the broadcast on the bus in this cycle, driven in the next
+void Bench::head_answer() {
+  auto* t = top_.get();
+  ahead_next_ = 0;
+  if (!t->bc_valid) return;
+  int input = t->bc_input;
+  int cls = t->bc_class;
+  int exp = t->bc_expected;
+  for (int m = 0; m < kPorts; m++) {
+    bool dl_here = dl_active_ && dl_src_ == m && dl_copy_.cls == cls;
+    const Copy* h = head_of(voq_[m * 2 + cls], dl_here, dl_copy_, phase_, sc_count_);
+    if (!h || h->anon || h->input != input) continue;
+    int d = (h->seq - exp) & kSeqMask;
+    if (d >= 1 && d < 2048) ahead_next_ |= 1u << m;
+  }
+}
+
+// A head that is in order, behind or anonymous, per class
+int Bench::head_ok() const {
+  int ok = 0;
+  for (int m = 0; m < kPorts; m++)
+    for (int cls = 0; cls < 2; cls++) {
+      bool dl_here = dl_active_ && dl_src_ == m && dl_copy_.cls == cls;
+      const Copy* h = head_of(voq_[m * 2 + cls], dl_here, dl_copy_, phase_, sc_count_);
+      if (!h) continue;
+      int d = (h->seq - model_.expected(h->input, cls)) & kSeqMask;
+      if (h->anon || d == 0 || d >= 2048) ok |= 1 << cls;
+    }
+  return ok;
 }
 
 // ----------------------------------------------------------------------------
@@ -481,6 +647,14 @@ void Bench::cycle() {
   returns_this_sc_ += returns_next_cycle_;
   returns_next_cycle_ = 0;
 
+  // Writes into the middle buffers, held for the SC
+  if (sc_start) {
+    sc_count_++;
+    if (!in_reset_) write_sc();
+  }
+  t->mb_cp_valid = cp_valid_;
+  t->mb_cp_class = cp_class_;
+
   // New delivery at the start of an SC
   if (sc_start) {
     dl_active_ = false;
@@ -489,8 +663,17 @@ void Bench::cycle() {
     } else if (wait_left_ > 0) {
       wait_left_--;
     } else {
-      while (!script_.empty() && script_.front().kind == StepKind::kReads) {
-        reads_on_ = script_.front().count != 0;
+      while (!script_.empty() && (script_.front().kind == StepKind::kReads ||
+                                  script_.front().kind == StepKind::kWrite ||
+                                  script_.front().kind == StepKind::kMark)) {
+        Step& st = script_.front();
+        if (st.kind == StepKind::kReads) reads_on_ = st.count != 0;
+        if (st.kind == StepKind::kWrite) write_copy(st.copy);
+        if (st.kind == StepKind::kMark) {
+          mark_pair_ = pair(last_.input, last_.cls);
+          mark_cycle_ = cycle_count_;
+          mark_skip_ = 0;
+        }
         script_.pop_front();
       }
       Copy c;
@@ -498,13 +681,41 @@ void Bench::cycle() {
       if (random_left_ > 0) {
         random_left_--;
         have = pick_random(c);
+      } else if (draining_) {
+        have = pick_head(c, credits_ <= 2);
       } else if (!script_.empty()) {
         Step& st = script_.front();
         if (st.kind == StepKind::kDeliver) {
-          if (credit_allows(st.copy)) {
-            c = st.copy;
-            have = true;
-            script_.pop_front();
+          // Scripted copies are written in script order a few deliveries
+          // ahead, unless the script wrote them already, and each is
+          // delivered from its buffer once visible
+          int ahead = 0;
+          for (size_t k = 0; k < script_.size() && ahead < 4; k++) {
+            const Step& next = script_[k];
+            if (next.kind == StepKind::kWait) continue;
+            if (next.kind != StepKind::kDeliver) break;
+            ahead++;
+            int wmb = 0;
+            size_t wpos = 0;
+            bool known = find_buffered(next.copy.uid, &wmb, &wpos);
+            for (const Copy& w : write_q_)
+              if (w.uid == next.copy.uid) known = true;
+            if (!known) {
+              Copy w = next.copy;
+              if (w.mb < 0) w.mb = lazy_mb_++ % kPorts;
+              write_copy(w);
+            }
+          }
+          int mb = 0;
+          size_t pos = 0;
+          if (find_buffered(st.copy.uid, &mb, &pos)) {
+            Copy& live = voq_[mb * 2 + st.copy.cls][pos];
+            if (visible(live) && credit_allows(live)) {
+              c = live;
+              voq_[mb * 2 + st.copy.cls].erase(voq_[mb * 2 + st.copy.cls].begin() + static_cast<long>(pos));
+              have = true;
+              script_.pop_front();
+            }
           }
         } else if (st.kind == StepKind::kWait) {
           wait_left_ = st.count;
@@ -520,12 +731,14 @@ void Bench::cycle() {
         if (!credit_allows(c)) fail("testbench picked a copy without credit");
         credits_--;
         outstanding_cls_[c.cls]++;
+        outstanding_pair_[pair(c.input, c.cls)]--;
         if (inj_pending_ == 1) c.inj_single = true;
         if (inj_pending_ == 2) c.inj_double = true;
         inj_pending_ = 0;
         dl_active_ = true;
         dl_copy_ = c;
-        dl_src_ = static_cast<int>(rng_() % kPorts);
+        dl_src_ = c.mb;
+        model_.buffer_take(c.mb, c.input, c.cls, c.seq);
       }
     }
   }
@@ -545,31 +758,11 @@ void Bench::cycle() {
     t->inj_pattern = (1u << first) | (inj_pending_ == 2 ? (1u << second) : 0u);
   }
 
-  // Head report for the broadcast of the previous cycle: in random traffic a
-  // pending copy ahead of expected stands for a middle-buffer head
-  t->head_ahead_any = 0;
-  if (random_left_ > 0 && bc_prev_valid_) {
-    int p = pair(bc_prev_input_, bc_prev_class_);
-    bool ahead = false;
-    for (int sq : pending_[p]) {
-      int d = (sq - bc_prev_expected_) & kSeqMask;
-      if (d >= 1 && d < 2048) ahead = true;
-    }
-    t->head_ahead_any = ahead;
-    ahead_seen_[p] = ahead;
-  }
-  // In random traffic after the reset a pending copy at the expected number
-  // stands for an in-order middle-buffer head of its class. Before it, the
-  // report is rare noise, so the timer also skips slow copies that then
-  // arrive late.
-  int ok = 0;
-  if (random_left_ > 0 && resets_ < 2)
-    ok = std::uniform_int_distribution<int>(0, 999)(rng_) < 2 ? 1 : 0;
-  if (random_left_ > 0 && resets_ >= 2)
-    for (int p = 0; p < kPorts * 2; p++)
-      for (int sq : pending_[p])
-        if (sq == model_.expected(p % kPorts, p / kPorts)) ok |= 1 << (p / kPorts);
-  t->head_ok_any = ok;
+  // Head reports: ahead per buffer for the broadcast of the previous cycle,
+  // and in order per class from the heads of this cycle
+  t->head_ahead = ahead_next_;
+  if (bc_prev_valid_) ahead_seen_[pair(bc_prev_input_, bc_prev_class_)] = ahead_next_ != 0;
+  t->head_ok_any = head_ok();
   t->cfg_loss_timeout = kLossTimeout;
 
   // Egress read request in phase 5
@@ -597,6 +790,7 @@ void Bench::cycle() {
   t->clk = 0;
   t->eval();
   if (!in_reset_) observe();
+  head_answer();
   bc_prev_valid_ = t->bc_valid;
   bc_prev_input_ = t->bc_input;
   bc_prev_class_ = t->bc_class;
@@ -616,7 +810,7 @@ void Bench::observe() {
 
   // Lost-copy counts follow the model cycle by cycle
   for (int p = 0; p < kPorts * 2 && !lost_diverged_; p++) {
-    int lost = root->tb_output_top__DOT__u_dut__DOT__lost_reg[p];
+    int lost = root->tb_output_top__DOT__u_dut__DOT__u_loss__DOT__lost_reg[p];
     if (lost != model_.lost_count(p % kPorts, p / kPorts)) {
       lost_diverged_ = true;
       char buf[200];
@@ -672,6 +866,13 @@ void Bench::observe() {
       fail(buf);
     }
     if (!model_.loss_possible(input, cls)) ahead_fires_++;
+    if (!model_.skip_allowed(input, cls)) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "loss skip of input %d class %d number %d, whose copy is still queued", input,
+                    cls, model_.expected(input, cls));
+      fail(buf);
+    }
+    if (pair(input, cls) == mark_pair_ && mark_skip_ == 0) mark_skip_ = cycle_count_;
     auto out = model_.loss_timeout(input, cls);
     for (const auto& o : out)
       if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
@@ -786,6 +987,23 @@ void Bench::check_quiet(const char* where) {
   }
   if (model_.errors() != 0) fail(std::string(where) + ": model reports a duplicate or an unexpected loss");
 
+  // The trickle does not put the skip off: it comes within the timer and
+  // four broadcast rounds of the last copy held back for the lost number
+  if (std::strcmp(where, "trickle") == 0) {
+    uint64_t bound = static_cast<uint64_t>(model_.loss_timer_cycles(kLossTimeout) + 8 * kPorts);
+    if (mark_skip_ != 0)
+      std::printf("trickle    skip %llu cycles after the last held copy\n",
+                  static_cast<unsigned long long>(mark_skip_ - mark_cycle_));
+    if (mark_skip_ == 0) {
+      fail("trickle: the lost number was never skipped");
+    } else if (mark_skip_ > mark_cycle_ + bound) {
+      std::snprintf(buf, sizeof buf, "trickle: skip %llu cycles after the last held copy, bound %llu",
+                    static_cast<unsigned long long>(mark_skip_ - mark_cycle_), static_cast<unsigned long long>(bound));
+      fail(buf);
+    }
+    mark_pair_ = -1;
+  }
+
   // Held cells and held kill tokens keep their slots, everything else is free
   if (kCells - credits_ - returns_pending() != model_.held()) {
     std::snprintf(buf, sizeof buf, "%s: %d slots in use, model holds %d", where, kCells - credits_ - returns_pending(),
@@ -850,6 +1068,13 @@ void Bench::reset_all(int cycles) {
   lost_diverged_ = false;
   bc_prev_valid_ = false;
   ahead_seen_.assign(kPorts * 2, false);
+  voq_.assign(kPorts * 2, {});
+  write_q_.clear();
+  outstanding_pair_.assign(kPorts * 2, 0);
+  cp_valid_ = 0;
+  cp_class_ = 0;
+  ahead_next_ = 0;
+  draining_ = false;
 }
 
 int Bench::run() {
@@ -868,19 +1093,13 @@ int Bench::run() {
       continue;
     }
     if (script_.front().kind == StepKind::kQuiet && random_left_ == 0 && wait_left_ == 0) {
-      // Deliver the remaining random pending copies before the quiet point
-      bool left = false;
-      for (auto& pend : pending_)
-        if (!pend.empty()) left = true;
-      if (left && std::strcmp(script_.front().name, "random") == 0) {
-        int p = 0;
-        while (p < kPorts * 2 && pending_[p].empty()) p++;
-        if (p < kPorts * 2) {
-          Copy c = take(p % kPorts, p / kPorts, pending_[p].front());
-          script_.push_front({StepKind::kDeliver, c, 0});
-          continue;
-        }
+      // Deliver the copies left in the middle buffers before the quiet point
+      if (!buffers_empty()) {
+        draining_ = true;
+        cycle();
+        continue;
       }
+      draining_ = false;
       // Let chains, timers and reads settle
       hold_ = true;
       for (int k = 0; k < 120 * 6; k++) cycle();
