@@ -288,8 +288,9 @@ jx_output        ``in_valid``, ``in_class``            slot allocation, sorting 
                                                        held and lost counts, loss timers
 jx_output        ``in_src``, ``mb_dl_*``               16:1 delivery leg into the bank write     each word is written into its bank in the phase
                                                        word, descriptor and kill registers       it arrives (section 2.3)
-jx_output        ``head_ok_any``                       loss timers                               a timer follows the run condition of the current
+jx_output        ``head_ok_any``, ``head_ahead``       quiet counts, report and drain flags      a count follows the quiet condition of the current
                                                                                                  cycle (section 10.3)
+jx_output        ``mb_cp_valid``, ``mb_cp_class``      write flags at ``sc_start``               the occupancy counts take them in phase 1
 jx_output        ``eg_req``, ``eg_req_class``          class-queue pop, link read, read slot     the request of phase 5 is read from phase 0 of the
                                                                                                  next SC (section 2.2)
 jx_output        ``cfg_loss_timeout``                  timer limit                               a 16-bit compare and decrement
@@ -593,6 +594,11 @@ Signal                 Width        From, to            Meaning
 ``cp_word_poison``     P            alloc, MB           the cell was poisoned at the input buffer read
 =====================  ===========  ==================  ==========================================================
 
+``jx_top`` also decodes ``cp_valid`` and ``cp_output`` into ``mb_cp_valid`` of
+each output, one bit per middle buffer, which the output samples at
+``sc_start`` with ``cp_class`` to count the copies written for it (section
+10.3).
+
 3.8 Match
 ---------
 
@@ -638,8 +644,9 @@ Signal                 Width        From, to            Meaning
 -------------------------
 
 The signals of the in-order check and the credit loop are listed in the table
-below. ``head_ok_any`` and ``head_ahead_any`` are ORs over all middle
-buffers, formed in ``jx_top``.
+below. ``head_ok_any`` is an OR over all middle buffers, formed in
+``jx_top``, and each output takes its column of ``head_ahead``, one bit per
+middle buffer.
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning
@@ -649,8 +656,8 @@ Signal                 Width        From, to            Meaning
 ``bc_class``           P            outputs, MB         class of the broadcast pair
 ``bc_expected``        P x SW       outputs, MB         expected number of that pair
 ``reserve_ok``         P x NQ       MB, matcher         VOQ head may use the reserved slot
-``head_ahead``         P x P        MB, outputs         VOQ head of the last broadcast pair is ahead, registered
-``head_ahead_any``     P            top, outputs        OR of ``head_ahead`` per output
+``head_ahead``         P x P        MB, outputs         VOQ head of the last broadcast pair is ahead, registered,
+                                                        bit ``m * P + o``
 ``head_ok_any``        NQ           top, outputs        OR of ``reserve_ok`` per (output, class)
 ``cr_valid``           P            outputs, matcher    one output-buffer slot freed
 ``cr_class``           P            outputs, matcher    class of the freed slot
@@ -1109,10 +1116,10 @@ descriptor. ``reserve_ok`` is driven from flops. The grant of an SC reaches
 the buffer only in phase 0 of that SC, so in phase 0 the head granted for the
 SC still shows as ungranted, and from phase 1 on it does not. The matcher
 therefore masks the VOQ it granted itself (section 9.1). The outputs read the
-same flags through ``head_ok_any``, but a grant for output ``o`` and class
-``c`` also delivers a copy of class ``c`` to ``o`` in that SC, which stops its
-loss timers for the whole SC (section 10.3), so the phase-0 value changes
-nothing there.
+same flags through ``head_ok_any``, where a grant of the class is also an
+arrival that keeps the class from being quiet for that SC (section 10.3). An
+output drops the ahead report of the cycle after a delivery start for that
+buffer and class, which answers a compare with the granted head.
 
 8.3 Delivery and errors
 -----------------------
@@ -1278,41 +1285,115 @@ A copy with ``dl_anon`` is an anonymous token. Its slot is freed and
 10.3 Loss timer
 ---------------
 
-Each (input, class) pair of an output has a lost-copy count ``lost[i][c]``
-and a loss timer. The pair is waiting when it holds a tag and none of its held
-tags carries the expected number, or when ``head_ahead_any`` reported a head
-of the pair ahead of the expected number. The timer of pair (i, c) runs only
-while all of the following hold.
+Each (input, class) pair of an output has a lost-copy count ``lost[i][c]``, a
+loss timer and a drain state, kept in ``jx_output_loss``. A pair holds
+evidence of a later copy when it holds a tag, or when a head report answered
+against its present expected number showed a copy of the pair ahead of that
+number at a VOQ head. A report is dropped if the pair's expected number
+stepped after it was read for the broadcast, and the evidence from reports
+clears whenever the number steps. A pair is settled when the release engine
+neither holds it pending nor searches for it, so none of its tags carries the
+expected number, and it is waiting when it is settled and holds evidence.
 
-- ``lost[i][c]`` is above 0.
-- The pair is waiting.
-- ``head_ok_any[c*P + o]`` is 0, so no VOQ head of this output and class can
-  move on the reserved slot.
-- No copy of class ``c`` arrives at this output in the current SC.
+The timer of a pair counts the cycles in which ``lost[i][c]`` is above 0 and
+the pair holds evidence. It restarts only when the pair's expected number
+steps, so arrivals of other pairs never clear it. It expires after
+``LOSS_TIMEOUT`` cycles, or after ``8 * P`` cycles if the register is
+smaller, which covers four broadcast rounds.
 
-The timer restarts whenever the expected number of the pair steps and
-whenever the run condition drops. It expires after ``LOSS_TIMEOUT`` cycles, or
-after ``8 * P`` cycles if the register is smaller. The minimum is four
-broadcast rounds, so every VOQ head has been compared with the current
-expected number before a skip. On expiry the expected number steps by one,
-``lost[i][c]`` drops by one, ``evt_loss`` is raised, and held tags chain out
-as after an in-order arrival. A late copy always adds one back to
-``lost[i][c]``, without a cap, because the real loss is still outstanding.
-Without a recorded loss the timer never runs, so ordinary reordering, however
-slow, never causes a skip.
+A skip also needs proof that the copy of the expected number has left the
+middle buffers. Every copy of a pair is written in decision order, one per SC
+and middle buffer, and every VOQ is first in, first out. When a pair holds
+evidence of a later copy, the copy of its expected number was written in an
+earlier SC, so it is in a middle buffer, in delivery or lost. The output
+therefore counts, per class ``c`` and middle buffer ``m``, the copies written
+for it that are not yet filed. The count ``occ[c][m]`` gains one in phase 1
+of the SC in which ``cp_valid[m]`` carries a copy for this output, and loses
+one when a copy from ``m`` of class ``c`` is filed in phase 5, also as a kill
+token, an anonymous token or a late copy. A copy in delivery is still
+counted. A buffer holds 128 cells, so each count has 8 bits. The drain
+registers of an output are listed in the table below.
 
-The restart on every arrival of the class does not meet the last sentence of
-interface section 6.2. A copy of the class from another input that reaches
-the output more often than once per ``LOSS_TIMEOUT`` cycles keeps the timer
-from expiring, and the held copies of the pair wait until that traffic stops
-or their tags fill the shared slots of the output and congestion pruning
-stops the class. Holding the count instead of restarting it is not enough,
-because a head can stay out of order while its own pair's chain waits in the
-release engine (section 10.5), longer than ``8 * P`` cycles, with an in-order
-copy of the waiting pair behind it. A correct skip needs proof that the
-missing copy is no longer in any middle buffer, for example by waiting until
-every copy of the class that was in the middle buffers when the pair started
-to wait has arrived (review R6-1).
+=====================  =======  ==============================================================
+Register               Bits     Content
+=====================  =======  ==============================================================
+``occ_reg[c][m]``      8        copies of class ``c`` written into buffer ``m`` and not filed
+``snap_reg[c][m]``     8        copies of the drain snapshot still in buffer ``m`` or delivery
+``own_seen_reg[p]``    P        buffers whose head was a later copy of pair ``p``
+``fgn_valid_reg``      2P       head of (``m``, ``c``) reported ahead for another pair
+``fgn_input_reg``      2P x PW  input of that pair
+``cover_reg``          2P       pair covered by the drain of its class
+``done_reg``           2P       pair drained for its present expected number
+=====================  =======  ==============================================================
+
+A drain of class ``c`` starts when no drain of that class runs and some pair
+of the class has ``lost`` above 0, holds evidence and is not drained. It loads
+``snap[c][m]`` with ``occ[c][m]`` for every buffer and covers every such pair.
+A snapshot count loses one with each filing from its buffer and class until
+it reaches 0, so at 0 every copy that the buffer held at the start has been
+filed. Buffer ``m`` is clear for a covered pair (``i``, ``c``) in a cycle in
+which one of the following holds.
+
+- ``snap[c][m]`` is 0.
+- Since the pair's expected number last stepped, a report showed a copy of
+  the pair ahead at the head of VOQ (``m``, ``c``). The missing copy was
+  written earlier, so it was not behind that head and cannot join the buffer
+  later.
+- The head of VOQ (``m``, ``c``) is ahead for another pair (``j``, ``c``)
+  that has ``lost`` at 0 and is settled. The flag is set by a report for
+  (``j``, ``c``) and clears when ``j`` steps or a delivery from ``m`` of
+  class ``c`` starts. The report of the cycle after that start is not taken,
+  because a compare in phase 0 still sees the granted head.
+
+A covered pair for which every buffer is clear in one cycle is drained, and
+it stays drained until its expected number steps. The drain of a class runs
+while it covers a pair that is neither drained nor stepped. The pair is
+skipped when its timer has expired, it is waiting and it is drained, outside
+phases 4 and 5 of an SC with a delivery, in which the arrival is sorted and
+filed. On a skip the expected number steps by one, ``lost[i][c]`` drops by
+one, ``evt_loss`` is raised and held tags chain out as after an in-order
+arrival. One pair is skipped per cycle, the lowest first.
+
+The third case needs the age order of the buffers. Suppose the copy of the
+expected number were still queued or in delivery when the pair drains. The
+oldest copy of the class for this output that is queued or in delivery was
+then written before the snapshot, so its buffer has a snapshot count above 0
+and is clear by the second or the third case. The second case cannot hold,
+because the pair's later copy is younger and was reported at that head only
+after the oldest copy had been filed. In the third case the oldest copy is the
+head and is ahead for a settled pair with ``lost`` at 0. Every earlier copy
+of that pair is older still, so it has been filed. The copy with that pair's
+expected number was not filed in order and is not held, because the pair is
+settled, so it can only have been anonymous, which contradicts ``lost`` at 0.
+A copy in delivery is covered by its count until it is filed, and the flag of
+its buffer is cleared at the start of its delivery, so it never makes a
+buffer clear.
+
+The third case also keeps the class live. When the shared slots of the class
+are full of held tags and no head is in order, the oldest copy is an ahead
+head of a pair whose missing copy was lost. If that pair is the only one of
+the class with ``lost`` above 0, every other stuck head is ahead for a pair
+without a loss, so the pair drains and skips whatever the other inputs send.
+
+Two pairs of one class that both have ``lost`` above 0 can each hold an ahead
+copy at the head of the buffer that the other needs cleared, while the shared
+slots of the class are full of held tags. Neither drains. For this case the
+quiet-class rule remains. A class is quiet in a cycle without an arrival of
+the class, with ``head_ok_any[c*P + o]`` at 0 and with every pair of the
+class settled. When two or more pairs of the class have ``lost`` above 0 and
+none is drained, a pair whose timer has expired and which has been waiting
+through the last ``LOSS_TIMEOUT`` quiet cycles of the class is skipped. A
+drained pair is always skipped first. The quiet rule cannot tell which of the
+pairs lost the copy that blocks the other, so it can step over a copy that is
+still queued, which then arrives late.
+
+A late copy always adds one back to ``lost[i][c]``, without a cap, because
+the real loss is still outstanding, and it is discarded. Without a recorded
+loss the timer never runs, so ordinary reordering, however slow, never causes
+a skip. The checker ``dv/sva/jx_drain_sva.sv`` follows every VOQ at the top
+level and asserts in every top-level test that each count equals the copies
+of its VOQ and delivery, and that no skip of a drained pair steps over a copy
+that is queued, in delivery or not yet written.
 
 10.4 Slots and credits
 ----------------------
@@ -1572,6 +1653,8 @@ VOQ counts (matcher)                         16 x 16 x 2 x 8 = 4,096 bits   all 
 output credits (matcher)                     16 outputs                     all read every SC
 congestion counters                          16 x 2 x 12 = 384 bits         up to 16 updates per cycle
 VOQ head descriptors (middle buffers)        16 x 32 entries                compared with the broadcast every cycle
+drain counts (outputs)                       16 x 2 x 32 x 8 = 8,192 bits   one write and one filing per cycle, all compared with 0
+own-ahead flags (outputs)                    16 x 32 x 16 = 8,192 bits      all read for the drain of every pair
 ===========================================  =============================  =====================================================
 
 
@@ -1587,10 +1670,12 @@ The switch cannot deadlock, for the reasons below.
    its (input, output, class) is older and so has already arrived, as a cell
    or as a kill token that keeps its number.
 3. The only exception follows a destroyed descriptor. The anonymous token
-   names its input, so ``lost[i][c]`` of the right pair is set, and the loss
-   timer of that pair skips the missing number once no head of the class can
-   move (section 10.3). A copy that a wrong skip made late is behind, may use
-   the reserved slot and is discarded on arrival.
+   names its input, so ``lost[i][c]`` of the right pair is set, and that pair
+   skips the missing number once its timer has expired and its drain shows
+   the copy gone from the middle buffers (section 10.3). With a loss on one
+   pair of the class the oldest head then always drains. A copy that a
+   quiet-class skip made late is behind, may use the reserved slot and is
+   discarded on arrival.
 4. The in-order head may use the reserved slot of its class. That slot is
    held only by a copy that was in order, behind or anonymous when granted,
    and such a copy leaves the output buffer or is freed on arrival, so the
@@ -1784,10 +1869,12 @@ states in 69 s with no error.
 The model leaves out the timing inside an SC (its interleavings cover every
 order of the messages), more than one destroyed copy, sequence-number wrap
 (numbers run from 0 to 2), more than three copies per (input, class), the
-copy selector, admission and congestion. The rules of sections 8.2, 8.3, 10.2
-and 10.3 are those under which the model passes, and each counterexample
-that the model gives without them is a directed test of the reference model
-(``dv/model``).
+copy selector, admission and congestion. The rules of sections 8.2, 8.3 and
+10.2 are those under which the model passes, and each counterexample that the
+model gives without them is a directed test of the reference model
+(``dv/model``). The loss rule of the model is the quiet-class condition of
+section 10.3 with one destroyed copy. The drain of that section is not
+modelled, and ``dv/sva/jx_drain_sva.sv`` checks it in the top-level tests.
 
 A second model (``dv/formal/murphi/jx_order_pipe.m``) steps the whole of stage
 two one SC at a time: the matcher's counts net of grants, the credit view with

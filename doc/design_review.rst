@@ -1029,14 +1029,12 @@ time. The findings are listed in the table below.
        so with ``LOSS_TIMEOUT`` at 4,096 the number is never skipped and the
        held copies wait as long as input 2 keeps sending.
      - major
-     - open. Holding the count instead of restarting it is not safe: a head
-       can stay out of order for up to 554 cycles while its own pair's chain
-       waits in the release engine, with an in-order copy of the waiting pair
-       behind it, so a count built up earlier would skip a copy still in
-       flight. The proposed fix waits until every copy of the class that was
-       in the middle buffers when the pair started to wait has arrived
-       (architecture section 10.3)
-     - ``anon_trickle``, which fails
+     - fixed. The timer restarts only when the pair's own expected number
+       steps, and the skip waits until a drain shows the missing copy gone
+       from the middle buffers (architecture section 10.3). The quiet-class
+       rule remains only for a class with a loss on two or more pairs
+     - ``anon_trickle``, the trickle case of ``make output-test``, the
+       checker ``jx_drain_sva``
    * - R6-2
      - With ``AGE.age_limit`` at 0 or 1, a head that changed in phase 5 of
        an SC showed aged one SC late, because the flag was forced to 0 in the

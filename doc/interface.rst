@@ -401,11 +401,40 @@ Bit numbers are interrupt causes (section 9.3). Ingress drops are listed in
 section 4.3.
 
 An output learns which (input, class) pair lost a copy, but not its number.
-The loss timer of that pair skips the missing number after ``LOSS_TIMEOUT``
-cycles in which the pair has held copies back for it and no copy of its class
-could move to that output (architecture section 10.3). Traffic of the same
-class from other inputs to that output may delay the skip, but must not put
-it off indefinitely. An uncorrectable link-array or free-list entry, or a descriptor
+The pair starts to wait for that number in the first cycle in which the
+output has counted the loss and a later copy of the pair has been delivered
+to it (at the end of its delivery SC), or has been at the head of a VOQ for
+``2 * NUM_PORTS + 3`` cycles. The number is skipped only when its copy has
+left every middle buffer, which the output follows from the copies written
+and delivered for it (architecture section 10.3). Copies of other inputs
+written after the pair started to wait never delay the skip. When the pair is
+the only one of its class at that output with a counted loss, the skip
+(interrupt bit 4) comes at most 8 cycles after the latest of the following.
+
+- The cycle in which the pair has waited ``LOSS_TIMEOUT`` cycles, or
+  ``8 * NUM_PORTS`` if the register is smaller, counting the cycles in which
+  it holds a later copy or has one at a VOQ head. The count restarts only
+  when the pair's expected number steps.
+- ``2 * NUM_PORTS`` cycles after every copy of the class for that output that
+  the middle buffers held when the pair started to wait has been delivered,
+  or stands behind a VOQ head that is either a later copy of the pair or a
+  copy ahead of the expected number of another pair of the class. That other
+  pair has no counted loss, and none of its copies has been delivered in the
+  last 554 cycles (381 at 4 ports).
+- 554 cycles (381 at 4 ports) after the last delivery of a copy of the pair,
+  the release bound of architecture section 10.5.
+
+With counted losses on two or more pairs of a class at one output, a pair
+that starts to wait while another pair of the class still waits for its
+copies to leave takes the copies held when that earlier wait ends, in place
+of those held when it started. If each of two such pairs holds a later copy
+at the head of the VOQ that the other waits on, while the shared slots of the
+class are full of held copies, a quiet-class rule skips the lower pair once
+no copy of the class has moved to the output for ``LOSS_TIMEOUT`` cycles.
+That skip can step over a copy that is still queued, which is then discarded
+(bit 5).
+
+An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
 buffer) is also uncorrectable, is fatal (interrupt bit 2), and the switch then
 needs a core reset. After a fatal input-buffer descriptor the counts of
@@ -551,7 +580,7 @@ Address  Register          Bits   Field            Access  Reset       Descripti
 0x00C    ``OUT_LIMIT``     6:0    high             RW      126         shared output-buffer slots the high class may hold
 0x00C    ``OUT_LIMIT``     14:8   low              RW      126         shared output-buffer slots the low class may hold
 0x010    ``LOSS_TIMEOUT``  15:0   cycles           RW      4096        loss timer, values below 8 x ``NUM_PORTS`` act as
-                                                                       8 x ``NUM_PORTS``
+                                                                       8 x ``NUM_PORTS`` (section 6.2)
 =======  ================  =====  ===============  ======  ==========  ==================================================
 
 9.2 Slot and status
