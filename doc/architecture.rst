@@ -1320,8 +1320,8 @@ Register               Bits     Content
 ``occ_reg[c][m]``      8        copies of class ``c`` written into buffer ``m`` and not filed
 ``snap_reg[c][m]``     8        copies of the drain snapshot still in buffer ``m`` or delivery
 ``own_seen_reg[p]``    P        buffers whose head was a later copy of pair ``p``
-``fgn_valid_reg``      2P       head of (``m``, ``c``) reported ahead for another pair
-``fgn_input_reg``      2P x PW  input of that pair
+``other_valid_reg``    2P       head of (``m``, ``c``) reported ahead for another pair
+``other_input_reg``    2P x PW  input of that pair
 ``cover_reg``          2P       pair covered by the drain of its class
 ``done_reg``           2P       pair drained for its present expected number
 =====================  =======  ==============================================================

@@ -121,24 +121,24 @@ module jx_output #(
   // ==========================================================================
   // Delivery leg
   // ==========================================================================
-  wire                 dl_valid_sel = mb_dl_valid[in_src];
-  wire    [    PW-1:0] dl_input_sel = mb_dl_input[in_src*PW+:PW];
-  wire    [    SW-1:0] dl_seq_sel = mb_dl_seq[in_src*SW+:SW];
-  wire                 dl_anon_sel = mb_dl_anon[in_src];
-  wire                 dl_word_valid_sel = mb_dl_word_valid[in_src];
-  wire    [    WW-1:0] dl_word_sel = mb_dl_word[in_src*WW+:WW];
-  wire                 dl_kill_sel = mb_dl_word_kill[in_src];
+  wire              dl_valid_sel = mb_dl_valid[in_src];
+  wire [    PW-1:0] dl_input_sel = mb_dl_input[in_src*PW+:PW];
+  wire [    SW-1:0] dl_seq_sel = mb_dl_seq[in_src*SW+:SW];
+  wire              dl_anon_sel = mb_dl_anon[in_src];
+  wire              dl_word_valid_sel = mb_dl_word_valid[in_src];
+  wire [    WW-1:0] dl_word_sel = mb_dl_word[in_src*WW+:WW];
+  wire              dl_kill_sel = mb_dl_word_kill[in_src];
 
-  reg     [    CW-1:0] slot_cur_reg;
-  reg     [    PW-1:0] desc_input_reg;
-  reg     [    SW-1:0] desc_seq_reg;
-  reg                  desc_anon_reg;
-  reg                  kill_reg;
-  reg     [ARRAYS-1:0] inj_armed_reg;
+  reg  [    CW-1:0] slot_cur_reg;
+  reg  [    PW-1:0] desc_input_reg;
+  reg  [    SW-1:0] desc_seq_reg;
+  reg               desc_anon_reg;
+  reg               kill_reg;
+  reg  [ARRAYS-1:0] inj_armed_reg;
 
-  wire                 alloc = sc_start && in_valid;
-  wire                 alloc_ready;
-  wire    [    CW-1:0] alloc_slot;
+  wire              alloc = sc_start && in_valid;
+  wire              alloc_ready;
+  wire [    CW-1:0] alloc_slot;
 
   // Words of the copy arrive in phases 2 to 5. The kill of word 3 comes in
   // the filing phase, so the filing takes it straight from the bus.
@@ -426,18 +426,18 @@ module jx_output #(
   // ==========================================================================
   // Loss timers and drains
   // ==========================================================================
-  reg  [ PAIRS-1:0] step_in;
-  reg  [ PAIRS-1:0] held_any;
-  wire [ PAIRS-1:0] fire_hot;
-  wire              fire_any;
-  wire              skip_hold = in_valid && (sc_phase == PHASE_SORT || sc_phase == PHASE_FILE);
-  reg               bc_valid_reg;
-  reg  [PAIR_W-1:0] bc_pair_reg;
-  reg  [PAIR_W-1:0] bc_out_pair_reg;
-  reg               bc_prev_valid_reg;
-  reg  [PAIR_W-1:0] bc_prev_pair_reg;
+  reg     [ PAIRS-1:0] step_in;
+  reg     [ PAIRS-1:0] held_any;
+  wire    [ PAIRS-1:0] fire_hot;
+  wire                 fire_any;
+  wire                 skip_hold = in_valid && (sc_phase == PHASE_SORT || sc_phase == PHASE_FILE);
+  reg                  bc_valid_reg;
+  reg     [PAIR_W-1:0] bc_pair_reg;
+  reg     [PAIR_W-1:0] bc_out_pair_reg;
+  reg                  bc_prev_valid_reg;
+  reg     [PAIR_W-1:0] bc_prev_pair_reg;
 
-  integer           li;
+  integer              li;
   always @(*) begin
     for (li = 0; li < PAIRS; li = li + 1) begin
       step_in[li] = (release_fire && s2_pair_reg == li[PAIR_W-1:0]) ||

@@ -26,21 +26,21 @@ module jx_output_loss #(
     input wire [`JX_NUM_PORTS-1:0] mb_cp_class,
 
     // Broadcast pair when read, on the bus and answered
-    input wire [          `JX_PORT_W:0] bc_issue_pair,
-    input wire [          `JX_PORT_W:0] bc_out_pair,
-    input wire                          bc_answer_valid,
-    input wire [          `JX_PORT_W:0] bc_answer_pair,
-    input wire [       `JX_NUM_PORTS-1:0] head_ahead,
-    input wire [                     1:0] head_ok,
+    input wire [     `JX_PORT_W:0] bc_issue_pair,
+    input wire [     `JX_PORT_W:0] bc_out_pair,
+    input wire                     bc_answer_valid,
+    input wire [     `JX_PORT_W:0] bc_answer_pair,
+    input wire [`JX_NUM_PORTS-1:0] head_ahead,
+    input wire [              1:0] head_ok,
 
     // Resequencer state, bit per pair
     input wire [2*`JX_NUM_PORTS-1:0] step_in,
     input wire [2*`JX_NUM_PORTS-1:0] held_any,
     input wire [2*`JX_NUM_PORTS-1:0] pend,
     input wire                       s1_valid,
-    input wire [      `JX_PORT_W:0] s1_pair,
+    input wire [       `JX_PORT_W:0] s1_pair,
     input wire                       s2_valid,
-    input wire [      `JX_PORT_W:0] s2_pair,
+    input wire [       `JX_PORT_W:0] s2_pair,
 
     // Lost copies, from anonymous tokens and late copies
     input wire                lost_add,
@@ -71,17 +71,17 @@ module jx_output_loss #(
   // ==========================================================================
   // Pair status
   // ==========================================================================
-  reg  [     NW-1:0] lost_reg        [0:PAIRS-1];
-  reg  [  PAIRS-1:0] ahead_reg;
-  reg  [  PAIRS-1:0] settled;
-  reg  [  PAIRS-1:0] lossy;
-  reg  [  PAIRS-1:0] evidence;
-  reg  [  PAIRS-1:0] waiting;
-  wire [  PAIRS-1:0] step = step_in | fire_hot;
+  reg     [   NW-1:0] lost_reg                  [0:PAIRS-1];
+  reg     [PAIRS-1:0] ahead_reg;
+  reg     [PAIRS-1:0] settled;
+  reg     [PAIRS-1:0] lossy;
+  reg     [PAIRS-1:0] evidence;
+  reg     [PAIRS-1:0] waiting;
+  wire    [PAIRS-1:0] step = step_in | fire_hot;
 
   // A pair is settled when the release engine neither holds it pending nor
   // searches for it, so none of its held tags carries the expected number.
-  integer sp;
+  integer             sp;
   always @(*) begin
     for (sp = 0; sp < PAIRS; sp = sp + 1) begin
       settled[sp] = !pend[sp] && !(s1_valid && s1_pair == sp[PAIR_W-1:0]) &&
@@ -110,18 +110,18 @@ module jx_output_loss #(
     end
   end
 
-  wire              answer_fresh = bc_answer_valid && !stale_answer_reg && !step[bc_answer_pair];
-  wire              answer_class = bc_answer_pair[PAIR_W-1];
-  wire [    PW-1:0] answer_input = bc_answer_pair[PW-1:0];
+  wire answer_fresh = bc_answer_valid && !stale_answer_reg && !step[bc_answer_pair];
+  wire answer_class = bc_answer_pair[PAIR_W-1];
+  wire [PW-1:0] answer_input = bc_answer_pair[PW-1:0];
 
   // Buffers whose head was once a copy of the pair ahead of its expected
   // number. The missing copy was written before that head, so it can no
   // longer be in those buffers.
-  reg  [     P-1:0] own_seen_reg[0:PAIRS-1];
-  reg  [     P-1:0] own_seen_next[0:PAIRS-1];
-  reg  [ PAIRS-1:0] ahead_next;
-  integer           ha;
-  integer           hr;
+  reg [P-1:0] own_seen_reg[0:PAIRS-1];
+  reg [P-1:0] own_seen_next[0:PAIRS-1];
+  reg [PAIRS-1:0] ahead_next;
+  integer ha;
+  integer hr;
 
   always @(*) begin
     for (ha = 0; ha < PAIRS; ha = ha + 1) begin
@@ -169,46 +169,46 @@ module jx_output_loss #(
     end
   end
 
-  reg [  SETS-1:0] fgn_valid_reg;
-  reg [    PW-1:0] fgn_input_reg [0:SETS-1];
-  reg [  SETS-1:0] fgn_valid_next;
-  reg [    PW-1:0] fgn_input_next[0:SETS-1];
-  reg [  SETS-1:0] fgn_ok;
-  reg [PAIR_W-1:0] fgn_pair;
-  reg              fgn_class;
-  reg [    PW-1:0] fgn_buf;
-  integer          fg;
-  integer          fr;
+  reg     [  SETS-1:0] other_valid_reg;
+  reg     [    PW-1:0] other_input_reg  [0:SETS-1];
+  reg     [  SETS-1:0] other_valid_next;
+  reg     [    PW-1:0] other_input_next [0:SETS-1];
+  reg     [  SETS-1:0] other_ok;
+  reg     [PAIR_W-1:0] other_pair;
+  reg                  other_class;
+  reg     [    PW-1:0] other_buf;
+  integer              fg;
+  integer              fr;
 
   always @(*) begin
     for (fg = 0; fg < SETS; fg = fg + 1) begin
-      fgn_class = (fg >= P);
-      fgn_buf = fg[PW-1:0];
-      fgn_pair = {fgn_class, fgn_input_reg[fg]};
-      fgn_valid_next[fg] = fgn_valid_reg[fg];
-      fgn_input_next[fg] = fgn_input_reg[fg];
-      if (sc_start && in_valid && in_src == fgn_buf && in_class == fgn_class) begin
-        fgn_valid_next[fg] = 1'b0;
-      end else if (answer_fresh && answer_class == fgn_class && head_ahead[fgn_buf] &&
-                   !(drop_valid_reg && drop_src_reg == fgn_buf && drop_class_reg == fgn_class)) begin
-        fgn_valid_next[fg] = 1'b1;
-        fgn_input_next[fg] = answer_input;
-      end else if (step[fgn_pair] || (answer_fresh && answer_class == fgn_class &&
-                                      answer_input == fgn_input_reg[fg] && !head_ahead[fgn_buf])) begin
-        fgn_valid_next[fg] = 1'b0;
+      other_class = (fg >= P);
+      other_buf = fg[PW-1:0];
+      other_pair = {other_class, other_input_reg[fg]};
+      other_valid_next[fg] = other_valid_reg[fg];
+      other_input_next[fg] = other_input_reg[fg];
+      if (sc_start && in_valid && in_src == other_buf && in_class == other_class) begin
+        other_valid_next[fg] = 1'b0;
+      end else if (answer_fresh && answer_class == other_class && head_ahead[other_buf] &&
+                   !(drop_valid_reg && drop_src_reg == other_buf && drop_class_reg == other_class)) begin
+        other_valid_next[fg] = 1'b1;
+        other_input_next[fg] = answer_input;
+      end else if (step[other_pair] || (answer_fresh && answer_class == other_class &&
+                                      answer_input == other_input_reg[fg] && !head_ahead[other_buf])) begin
+        other_valid_next[fg] = 1'b0;
       end
       // The head is ahead for a settled pair without a recorded loss
-      fgn_ok[fg] = fgn_valid_reg[fg] && !lossy[fgn_pair] && settled[fgn_pair];
+      other_ok[fg] = other_valid_reg[fg] && !lossy[other_pair] && settled[other_pair];
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      fgn_valid_reg <= {SETS{1'b0}};
-      for (fr = 0; fr < SETS; fr = fr + 1) fgn_input_reg[fr] <= {PW{1'b0}};
+      other_valid_reg <= {SETS{1'b0}};
+      for (fr = 0; fr < SETS; fr = fr + 1) other_input_reg[fr] <= {PW{1'b0}};
     end else begin
-      fgn_valid_reg <= fgn_valid_next;
-      for (fr = 0; fr < SETS; fr = fr + 1) fgn_input_reg[fr] <= fgn_input_next[fr];
+      other_valid_reg <= other_valid_next;
+      for (fr = 0; fr < SETS; fr = fr + 1) other_input_reg[fr] <= other_input_next[fr];
     end
   end
 
@@ -218,9 +218,9 @@ module jx_output_loss #(
   // A copy counts from the SC in which it is written into its middle buffer
   // until it is filed here. Writes are taken in phase 1 and filings in
   // phase 5, so a count never moves both ways in one cycle.
-  reg  [     P-1:0] wr_valid_reg;
-  reg  [     P-1:0] wr_class_reg;
-  reg               wr_go_reg;
+  reg [P-1:0] wr_valid_reg;
+  reg [P-1:0] wr_class_reg;
+  reg         wr_go_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -236,7 +236,7 @@ module jx_output_loss #(
     end
   end
 
-  reg [NW-1:0] occ_reg [0:SETS-1];
+  reg [NW-1:0] occ_reg[0:SETS-1];
   reg [NW-1:0] occ_next[0:SETS-1];
   reg [NW-1:0] snap_reg[0:SETS-1];
   reg [SETS-1:0] occ_inc;
@@ -278,7 +278,7 @@ module jx_output_loss #(
     for (op = 0; op < PAIRS; op = op + 1) begin
       for (ob = 0; ob < P; ob = ob + 1) begin
         clear_buf[ob] = snap_zero[(op >= P) ? ob + P : ob] || own_seen_reg[op][ob] ||
-            fgn_ok[(op >= P) ? ob + P : ob];
+            other_ok[(op >= P) ? ob + P : ob];
       end
       done_set[op] = cover_reg[op] && (&clear_buf);
     end
@@ -295,12 +295,12 @@ module jx_output_loss #(
     end else begin
       for (orr = 0; orr < SETS; orr = orr + 1) begin
         occ_reg[orr] <= occ_next[orr];
-        if (drain_start[(orr >= P) ? 1 : 0]) snap_reg[orr] <= occ_next[orr];
+        if (drain_start[(orr>=P)?1 : 0]) snap_reg[orr] <= occ_next[orr];
         else if (occ_dec[orr] && !snap_zero[orr]) snap_reg[orr] <= snap_reg[orr] - 1'b1;
       end
       for (orr = 0; orr < PAIRS; orr = orr + 1) begin
         if (step[orr] || done_set[orr]) cover_reg[orr] <= 1'b0;
-        else if (drain_start[(orr >= P) ? 1 : 0]) cover_reg[orr] <= need[orr];
+        else if (drain_start[(orr>=P)?1 : 0]) cover_reg[orr] <= need[orr];
         if (step[orr]) done_reg[orr] <= 1'b0;
         else if (done_set[orr]) done_reg[orr] <= 1'b1;
       end
@@ -349,10 +349,10 @@ module jx_output_loss #(
   // has drained, and it can step over a copy that is still queued.
   // The match of the next SC shows on in_valid in the idle cycles of a
   // stretch, so the arrival of this SC is kept from its sc_start
-  reg            arrive_valid_reg;
-  reg            arrive_class_reg;
-  wire           arrive_valid = sc_start ? in_valid : arrive_valid_reg;
-  wire           arrive_class = sc_start ? in_class : arrive_class_reg;
+  reg  arrive_valid_reg;
+  reg  arrive_class_reg;
+  wire arrive_valid = sc_start ? in_valid : arrive_valid_reg;
+  wire arrive_class = sc_start ? in_class : arrive_class_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -364,7 +364,7 @@ module jx_output_loss #(
     end
   end
 
-  reg [TIMER_W-1:0] quiet_reg [0:1];
+  reg [TIMER_W-1:0] quiet_reg[0:1];
   reg [PAIRS-1:0] quiet_wait_reg;
   reg [1:0] quiet_now;
   reg [1:0] quiet_full;

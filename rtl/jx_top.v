@@ -674,11 +674,11 @@ module jx_top (
   // --------------------------------------------------------------------------
   // Head reports and copy writes gathered per output
   // --------------------------------------------------------------------------
-  reg     [NQ-1:0] head_ok_or;
-  reg     [ P*P-1:0] head_ahead_out;
-  reg     [ P*P-1:0] cp_here;
-  integer          mi;
-  integer          oi;
+  reg     [ NQ-1:0] head_ok_or;
+  reg     [P*P-1:0] head_ahead_out;
+  reg     [P*P-1:0] cp_here;
+  integer           mi;
+  integer           oi;
   always @* begin
     head_ok_or = {NQ{1'b0}};
     for (mi = 0; mi < P; mi = mi + 1) begin

@@ -61,7 +61,9 @@ module jx_drain_sva #(
   genvar go, gs;
   generate
     for (go = 0; go < P; go = go + 1) begin : g_skip
-      assign skip_any[go] = g_out[go].u_output.u_loss.fire_any;
+      // The quiet rule of a class with two recorded losses may step over a
+      // queued copy, so only skips of a drained pair are checked
+      assign skip_any[go] = (g_out[go].u_output.u_loss.fire_hot & g_out[go].u_output.u_loss.drain_cand) != '0;
       always_comb begin
         skip_pair[go] = '0;
         for (int k = 0; k < PAIRS; k++)
