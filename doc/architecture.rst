@@ -1326,9 +1326,12 @@ Register               Bits     Content
 ``done_reg``           2P       pair drained for its present expected number
 =====================  =======  ==============================================================
 
-A drain of class ``c`` starts when no drain of that class runs and some pair
-of the class has ``lost`` above 0, holds evidence and is not drained. It loads
-``snap[c][m]`` with ``occ[c][m]`` for every buffer and covers every such pair.
+A drain of class ``c`` starts when some pair of the class has ``lost`` above
+0, holds evidence and is neither drained nor covered. It loads ``snap[c][m]``
+with ``occ[c][m]`` for every buffer and covers every such pair. Pairs that
+an earlier drain covered stay covered and take the new snapshot, which is
+safe because their missing copies were written earlier still. A pair that
+starts to wait therefore never waits for another pair's drain to end.
 A snapshot count loses one with each filing from its buffer and class until
 it reaches 0, so at 0 every copy that the buffer held at the start has been
 filed. Buffer ``m`` is clear for a covered pair (``i``, ``c``) in a cycle in
@@ -1346,9 +1349,8 @@ which one of the following holds.
   because a compare in phase 0 still sees the granted head.
 
 A covered pair for which every buffer is clear in one cycle is drained, and
-it stays drained until its expected number steps. The drain of a class runs
-while it covers a pair that is neither drained nor stepped. The pair is
-skipped when its timer has expired, it is waiting and it is drained, outside
+it stays drained until its expected number steps, which also ends its cover.
+The pair is skipped when its timer has expired, it is waiting and it is drained, outside
 phases 4 and 5 of an SC with a delivery, in which the arrival is sorted and
 filed. On a skip the expected number steps by one, ``lost[i][c]`` drops by
 one, ``evt_loss`` is raised and held tags chain out as after an in-order

@@ -424,10 +424,10 @@ the only one of its class at that output with a counted loss, the skip
 - 554 cycles (381 at 4 ports) after the last delivery of a copy of the pair,
   the release bound of architecture section 10.5.
 
-With counted losses on two or more pairs of a class at one output, a pair
-that starts to wait while another pair of the class still waits for its
-copies to leave takes the copies held when that earlier wait ends, in place
-of those held when it started. If each of two such pairs holds a later copy
+With counted losses on two or more pairs of a class at one output, each pair
+that starts to wait makes every pair of the class still waiting for its copy
+to leave take the copies held at that start, in place of those held when it
+started itself. If each of two such pairs holds a later copy
 at the head of the VOQ that the other waits on, while the shared slots of the
 class are full of held copies, a quiet-class rule skips the lower pair once
 no copy of the class has moved to the output for ``LOSS_TIMEOUT`` cycles.

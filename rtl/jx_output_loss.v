@@ -246,7 +246,6 @@ module jx_output_loss #(
   reg [PAIRS-1:0] done_reg;
   reg [PAIRS-1:0] need;
   reg [PAIRS-1:0] done_set;
-  reg [1:0] drain_run;
   reg [1:0] drain_start;
   reg [P-1:0] clear_buf;
   reg occ_class;
@@ -266,11 +265,12 @@ module jx_output_loss #(
       snap_zero[oc] = (snap_reg[oc] == {NW{1'b0}});
     end
 
-    // A drain of a class starts when none runs and a pair with a recorded
-    // loss holds or sees a later copy of its own and is not yet drained.
+    // A drain of a class starts when a pair with a recorded loss holds or
+    // sees a later copy of its own and is neither drained nor covered. The
+    // new snapshot also covers the pairs of the drain before, whose missing
+    // copies were written earlier still.
     for (op = 0; op < PAIRS; op = op + 1) need[op] = lossy[op] && evidence[op] && !done_reg[op];
-    drain_run   = {|cover_reg[PAIRS-1:P], |cover_reg[P-1:0]};
-    drain_start = {|need[PAIRS-1:P], |need[P-1:0]} & ~drain_run;
+    drain_start = {|(need[PAIRS-1:P] & ~cover_reg[PAIRS-1:P]), |(need[P-1:0] & ~cover_reg[P-1:0])};
 
     // A buffer is clear for a pair when its copies of the snapshot have all
     // been filed, when its head was a later copy of the pair, or when its
@@ -300,7 +300,7 @@ module jx_output_loss #(
       end
       for (orr = 0; orr < PAIRS; orr = orr + 1) begin
         if (step[orr] || done_set[orr]) cover_reg[orr] <= 1'b0;
-        else if (drain_start[(orr>=P)?1 : 0]) cover_reg[orr] <= need[orr];
+        else if (drain_start[(orr>=P)?1 : 0]) cover_reg[orr] <= need[orr] || cover_reg[orr];
         if (step[orr]) done_reg[orr] <= 1'b0;
         else if (done_set[orr]) done_reg[orr] <= 1'b1;
       end

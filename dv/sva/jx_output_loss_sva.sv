@@ -19,9 +19,7 @@ module jx_output_loss_sva (
     input wire [2*`JX_NUM_PORTS-1:0]    done_reg,
     input wire [2*`JX_NUM_PORTS-1:0]    multi_pair,
     input wire [2*`JX_NUM_PORTS-1:0]    occ_inc,
-    input wire [2*`JX_NUM_PORTS-1:0]    occ_dec,
-    input wire [                   1:0] drain_run,
-    input wire [                   1:0] drain_start
+    input wire [2*`JX_NUM_PORTS-1:0]    occ_dec
 );
 
   // ==========================================================================
@@ -60,9 +58,6 @@ module jx_output_loss_sva (
   a_cover_undrained :
   assert property (@(posedge clk) disable iff (rst) (cover_reg & done_reg) == '0);
 
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (rst) (drain_start & drain_run) == '0);
-
   // Writes are taken in phase 1 and filings in phase 5
   a_occ_one_way :
   assert property (@(posedge clk) disable iff (rst) (occ_inc & occ_dec) == '0);
@@ -90,7 +85,5 @@ bind jx_output_loss jx_output_loss_sva u_loss_sva (
     .done_reg   (done_reg),
     .multi_pair ({{`JX_NUM_PORTS{multi[1]}}, {`JX_NUM_PORTS{multi[0]}}}),
     .occ_inc    (occ_inc),
-    .occ_dec    (occ_dec),
-    .drain_run  (drain_run),
-    .drain_start(drain_start)
+    .occ_dec    (occ_dec)
 );
