@@ -401,6 +401,9 @@ The unit testbenches are listed below. The copy selector testbench runs at 16
 and at 4 ports and compares every decision, pointer and count with the model.
 The resequencer testbench drives ``jx_output`` with deliveries from a scripted
 middle-buffer stand-in and compares every release with the resequencer model.
+The stand-in keeps one first-in, first-out VOQ per (buffer, class), writes
+the copies in decision order with ``mb_cp_valid`` and answers each broadcast
+per buffer, so the model can refuse a skip of a copy that is still queued.
 
 =====================  ================  ====================================================
 Testbench              Make target       What it covers
@@ -410,10 +413,11 @@ copy selector          copy-sel-check    Random and sparse traffic with and with
                                          held at 126 and 127, the worked example at 4 ports
 resequencer            output-test       In-order traffic, a chain of 30 held cells
                                          released in reverse, kill tokens in order and
-                                         early, anonymous token with loss timeout, late
-                                         copy after a skip, full buffer with the reserve
-                                         in use, both ends of the sequence window, random
-                                         traffic with a reset in the middle
+                                         early, anonymous token with loss timeout, a slow
+                                         copy that is not skipped, a skip under a trickle
+                                         of the class from another input, full buffer with
+                                         the reserve in use, both ends of the sequence
+                                         window, random traffic with a reset in the middle
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
