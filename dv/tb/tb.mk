@@ -63,8 +63,8 @@ TB_TESTS     += anon_trickle
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= anon_trickle
-TB_KNOWN_FAIL_4  ?= anon_trickle
+TB_KNOWN_FAIL_16 ?=
+TB_KNOWN_FAIL_4  ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on
