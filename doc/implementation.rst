@@ -372,7 +372,7 @@ jx_slot_timer   518             0       64.4             +131.1 / +64.9  +275.7 
 jx_matcher      4,540           0       585.2            +132.4 / +64.0  +275.5 / +18.6  141
 jx_copy_sel     4,889           0       651.4            +133.1 / +54.0  +276.0 / +16.8  172
 jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 / +23.6  40
-jx_ingress      16,843          0       2,337.5          +49.4 / +64.9   +239.7 / +22.1  1,844
+jx_ingress      16,738          0       2,340.6          +24.9 / +52.1   +228.1 / +15.9  2,955
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
 jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
@@ -402,12 +402,21 @@ synthesis placed 1,542 hold buffers and global routing 4, and the detailed
 router reached 0 violations in its fifth iteration (3,153, 431, 289 and 6
 before), 19 minutes after it started.
 
-The other rows were laid out before 02ecf68, which changed syn/constraints.sdc
-only in lines that act on ``pclk``, ``prst`` and the APB ports. Among the units
-only jx_ctrl has such ports, so the other rows were laid out under the
-constraints that apply to them now. The digest covers the whole file, however,
-so ``make pnr-report`` reports their sources as changed since layout and fails
-them.
+jx_ingress was laid out with the slot hand-over of its dropped cells
+(7398fe0). The first attempt stopped in clock tree synthesis at the flow's
+buffer limit, with 2,914 hold buffers on the input-buffer word outputs and
+the worst hold slack at +17.6 ps, short of the 20 ps repair margin. Its
+settings file now lifts the limit (syn/config_jx_ingress.mk), and the second
+attempt met every figure. Clock tree synthesis placed 2,941 hold buffers and
+global routing 14, and the detailed router reached 0 violations in its sixth
+iteration (2,769, 264, 100, 5 and 5 before) in 13 minutes.
+
+The rows other than jx_ctrl and jx_ingress were laid out before 02ecf68,
+which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
+and the APB ports. Among the units only jx_ctrl has such ports, so those rows
+were laid out under the constraints that apply to them now. The digest covers
+the whole file, however, so ``make pnr-report`` reports their sources as
+changed since layout and fails them.
 
 The units without a passing layout of their present sources are listed in
 the table below with their last layout. The sources of jx_ibm, jx_mid_buf and
@@ -448,7 +457,7 @@ The router's memory and times are taken from the step logs of the flow. A
 large layout (more than about 15,000 cells, or macros) runs with the machine
 otherwise free and as many threads as its 8 cores allow (``PNR_CORES=8``). Two
 small units may run side by side with 4 threads each. jx_ingress was taken
-for a small unit and came to 16,843 cells, so it ran beside jx_ctrl. The peak
+for a small unit and came to about 16,800 cells. The peak
 memory is the resident size of the detailed routing step. The runs of the
 present rows, and of the last layout of jx_ibm, are listed in the table below.
 
@@ -456,7 +465,8 @@ present rows, and of the last layout of jx_ibm, are listed in the table below.
 Unit            Threads, beside        Whole flow    Router peak memory
 ==============  =====================  ============  ==================
 jx_egress       8, alone               28 min        9.6 GB
-jx_ingress      4, beside jx_ctrl      30 min        5.7 GB
+jx_ingress      4, beside 4-port       21 min        6.9 GB
+                builds and a Murphi run
 jx_ctrl         4, beside 4-port       29 min        5.0 GB
                 builds
 jx_matcher      4, beside jx_copy_sel  10 min        3.7 GB
