@@ -131,22 +131,24 @@ jx_copy_sel     4944d87   +241.2       76,735        0             0
 jx_matcher      4944d87   +291.4       58,246        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
 jx_mid_buf      9c0f119   +41.1        not recorded  not recorded  not recorded
-jx_output       9dd3f8e   +115.4       55,858        38            0
+jx_output       95c8df1   +87.5        64,535        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
-jx_ingress      4944d87   +202.3       13,631        0             0
+jx_ingress      7398fe0   +156.7       13,767        0             0
 jx_ctrl         02ecf68   +209.2       33,586        0             0
 jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_ibm and jx_output are on the RTL of the unit phase registers and
-the ECC check flags (architecture sections 2.4 and 14). Their netlists were
-made by ``make synth`` on commit 9dd3f8e and timed again by ``syn/sta.tcl``
-with the constraints of commit 721dc64, which leave the clock skew margin out
-of the ideal-clock runs (architecture section 2.4). The worst hold slack is
-+22.6 ps for jx_ibm and +31.7 ps for jx_output. Under the first constraints
+The row of jx_output is on the RTL of the drain of architecture section 10.3,
+with a worst hold slack of +47.8 ps, and the row of jx_ingress on the RTL of
+the slot hand-over, with +38.3 ps. The row of jx_ibm is on the RTL of the
+unit phase registers and the ECC check flags (architecture sections 2.4 and
+14). Its netlist was made by ``make synth`` on commit 9dd3f8e and timed again
+by ``syn/sta.tcl`` with the constraints of commit 721dc64, which leave the
+clock skew margin out of the ideal-clock runs (architecture section 2.4), and
+its worst hold slack is +22.6 ps. Under the first constraints
 with the margin, every unit output of jx_ibm, jx_output and jx_ctrl missed its
 minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers the
 worst path of jx_ibm ran from the ``sc_phase`` input to the macro address of
