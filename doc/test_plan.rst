@@ -40,6 +40,12 @@ decision that takes it from the head of that queue. Cells lost as the
 interface allows are never delivered, so they drop out of the check, and
 the check stops from a fatal event to the next core reset.
 
+An ``OUT_LIMIT`` write takes effect before its ``pready``, and the interface
+does not say which match first uses the new limit. From the setup cycle of
+the write to two SCs after its ``pready``, the match checks and the switch model
+keep the old limit until a match comes out as only the new limit gives it,
+and use the new limit from that match on.
+
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
 ports the whole suite of 69 tests took 249 s of wall clock and 984 s of run

@@ -320,6 +320,12 @@ uint32_t Env::apb_read(uint32_t addr, bool* err) {
 }
 
 void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
+  const bool limit = addr == kRegOutLimit;
+  if (limit) {
+    limit_next_ = {static_cast<int>(data & 0x7Fu), static_cast<int>((data >> 8) & 0x7Fu)};
+    limit_pending_ = true;
+    limit_until_ = 0;
+  }
   apb_start(true, addr, data);
   apb_wait(400, "write");
   if (err) {
@@ -329,12 +335,16 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
     os << "APB write of 0x" << std::hex << addr << " returned PSLVERR";
     error(os.str());
   }
-  if (apb_err_) return;
-  model_config_write(addr, data);
+  if (apb_err_) {
+    if (limit) limit_pending_ = false;
+    return;
+  }
   track_class_map(addr, data);
-  if (addr == kRegOutLimit) {
-    cfg_out_limit_h = static_cast<int>(data & 0x7Fu);
-    cfg_out_limit_l = static_cast<int>((data >> 8) & 0x7Fu);
+  if (limit && limit_pending_ && limit_followed()) {
+    limit_until_ = cycle_ + kLimitFollow;
+  } else {
+    model_config_write(addr, data);
+    if (limit) limit_apply();
   }
 
   // A two-bit injection into the data array of an output buffer marks the
@@ -347,6 +357,56 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
       target < kEccTargetOutput + kPorts) {
     sinks_[target - kEccTargetOutput].bad_armed = 1;
   }
+}
+
+// ----------------------------------------------------------------------------
+// OUT_LIMIT writes under traffic
+// ----------------------------------------------------------------------------
+// The interface fixes the edge at which a write takes effect, not the first
+// match that uses the new limit. From the launch of the write until
+// kLimitFollow cycles after its PREADY, the checker and the switch model keep
+// the old limit until a match comes out as the new limit gives it and not as
+// the old one does, and take the new limit from that match on.
+bool Env::limit_followed() const {
+#if defined(JX_HAVE_SWITCH_MODEL) && !defined(JX_TB_PORT_ONLY)
+  return sw_started_ && opt.check_model && !mon_in_reset_;
+#else
+  return false;
+#endif
+}
+
+void Env::limit_apply() {
+  limit_pending_ = false;
+  cfg_out_limit_h = limit_next_[0];
+  cfg_out_limit_l = limit_next_[1];
+#ifdef JX_HAVE_SWITCH_MODEL
+  sw_model_->config().out_class_limit = limit_next_;
+#endif
+}
+
+void Env::limit_follow(const ScRecord& rec) {
+  if (!limit_pending_) return;
+  bool take = limit_until_ != 0 && rec.cycle >= limit_until_;
+#if defined(JX_HAVE_SWITCH_MODEL) && !defined(JX_TB_PORT_ONLY)
+  if (!take && limit_followed()) {
+    auto same = [&rec](const jx::ScResult& t) {
+      for (int m = 0; m < kPorts; ++m) {
+        bool v = (rec.gnt_valid >> m) & 1u;
+        if (v != t.match.gnt_valid[static_cast<size_t>(m)]) return false;
+        if (v && (t.match.gnt_output[static_cast<size_t>(m)] != rec.gnt_output[m] ||
+                  t.match.gnt_class[static_cast<size_t>(m)] != rec.gnt_class[m])) {
+          return false;
+        }
+      }
+      return true;
+    };
+    jx::SwitchModel old_limit(*sw_model_);
+    jx::SwitchModel new_limit(*sw_model_);
+    new_limit.config().out_class_limit = limit_next_;
+    take = same(new_limit.end_sc()) && !same(old_limit.end_sc());
+  }
+#endif
+  if (take) limit_apply();
 }
 
 // Accepted configuration writes reach the whole-switch model as well
@@ -1672,6 +1732,7 @@ void Env::on_sc(const ScRecord& rec) {
   hold_this_sc_ = false;
 
   age_sc(rec);
+  limit_follow(rec);
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
@@ -1967,6 +2028,7 @@ void Env::model_case(const std::string& what) {
 }
 
 void Env::switch_model_reset() {
+  limit_pending_ = false;
 #ifdef JX_HAVE_SWITCH_MODEL
   sw_model_->reset();
   sw_model_->reset_config();

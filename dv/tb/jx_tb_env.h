@@ -483,6 +483,9 @@ class Env {
   void sel_file(int port, Cell* cell, int queue);
   void decision_take(const ScRecord& rec);
   void check_match(const ScRecord& prev, const ScRecord& rec);
+  bool limit_followed() const;
+  void limit_apply();
+  void limit_follow(const ScRecord& rec);
   void model_sc(const ScRecord& rec);
   void switch_model_sc(const ScRecord& rec);
   void switch_model_reset();
@@ -605,6 +608,12 @@ class Env {
   int load_check_port_ = -1;               // EG_CREDIT write whose load edge is checked
   int load_check_edges_ = 0;
   uint64_t last_pready_ps_ = 0;
+
+  // OUT_LIMIT write whose first match is not yet known
+  static constexpr uint64_t kLimitFollow = 2 * kSc;
+  bool limit_pending_ = false;
+  std::array<int, 2> limit_next_{};
+  uint64_t limit_until_ = 0;  // 0 while the write is in flight
 
   // Slot sync
   int slot_sync_left_ = 0;
