@@ -126,6 +126,22 @@ anon_trickle          One high-class descriptor of a burst from input 1 to outpu
                       in order within the issue bound of the release engine + 6 +
                       96 x (held copies + 2) cycles of that bound, and every
                       trickle cell is delivered
+loss_bound            A burst of 35 high-class unicast cells from input 0 to output
+                      3, one per slot, held by an ``OUT_LIMIT`` of 0x7E02 and no
+                      downstream credits, with the descriptor array of a middle
+                      buffer that holds a waiting copy armed with a two-bit pattern.
+                      After the release (``OUT_LIMIT`` 0x7E7E, credits loaded) input
+                      1 sends one high-class cell to output 3 every 200 cycles, 20 in
+                      all, with a ``LOSS_TIMEOUT`` of 400. The lost copy is the one
+                      the arm names, and its number is skipped once, with interrupt
+                      bit 4 and one ``CNT_LOSS`` at output 3 and without bit 5,
+                      within ``LOSS_TIMEOUT`` + 24 cycles + 6 cycles for every copy
+                      in the middle buffers at the release and every trickle cell
+                      sent by then. ``CNT_LOSS`` is read back to back to see the skip
+                      at the APB. The copy behind the lost number starts egress
+                      within the issue bound of the release engine + 6 + 48 cycles of
+                      that bound, plus 12 cycles for every cell that can be ahead of
+                      it, and the held copies leave in order
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -500,8 +516,8 @@ Maximal match with credits        every test,               maximality, class pr
                                   reserve_return            reserved slot in every SC
 Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
                                   anon_timeout,             descriptor skipped after the timeout, also under a
-                                  anon_trickle, ecc_kill    trickle of the same class from another input, kill
-                                                            tokens counted in ``CNT_LOSS``
+                                  anon_trickle,             trickle of the same class from another input, kill
+                                  loss_bound, ecc_kill      tokens counted in ``CNT_LOSS``
 Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
                                                             weight 0, at least a quarter of the starts at 64 and
                                                             no more than the token count allows
@@ -633,9 +649,10 @@ Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15
                                                             a slot whose decisions are the broadcast cell alone
                                                             and 15 unicast cells or more
 Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
-                                  anon_trickle              copy lost in a later pause longer than the timeout,
+                                  anon_trickle, loss_bound  copy lost in a later pause longer than the timeout,
                                                             the skip delayed but not restarted by cells of the
-                                                            class from another input
+                                                            class from another input, and due within
+                                                            ``LOSS_TIMEOUT`` of the drain of the middle buffers
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window

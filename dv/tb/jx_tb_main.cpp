@@ -20,6 +20,7 @@ void test_group_commit(Env& env);
 void test_ecc_kill(Env& env);
 void test_anon_timeout(Env& env);
 void test_anon_trickle(Env& env);
+void test_loss_bound(Env& env);
 void test_stall_output(Env& env);
 void test_bcast_stall(Env& env);
 void test_bcast_stall_pinned(Env& env);
@@ -1083,6 +1084,7 @@ const TestEntry kTests[] = {
     {"ecc_kill", tb::test_ecc_kill, 118},
     {"anon_timeout", tb::test_anon_timeout, 119},
     {"anon_trickle", tb::test_anon_trickle, 161},
+    {"loss_bound", tb::test_loss_bound, 162},
     {"stall_output", tb::test_stall_output, 120},
     {"prune_order", tb::test_prune_order, 121},
     {"reserve_return", test_reserve_return, 122},

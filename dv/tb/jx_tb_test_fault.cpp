@@ -217,6 +217,10 @@ struct VoqTracker {
   VoqCopy destroyed;
   std::function<void(int, const VoqCopy&, const ScRecord&)> on_grant;
 
+  // Every copy linked behind a head in the watched buffer
+  int watched_mid = -1;
+  std::vector<VoqCopy> behind;
+
   std::deque<VoqCopy>& at(int mid, int cls, int output) {
     return voq[static_cast<size_t>(mid * kQueues + cls * kPorts + output)];
   }
@@ -245,6 +249,7 @@ struct VoqTracker {
       copy.seq = rec.cp_seq[m];
       copy.cycle = rec.cycle;
       copy.destroyed = m == armed_mid && !fired && !queue.empty();
+      if (m == watched_mid && !queue.empty()) behind.push_back(copy);
       if (copy.destroyed) {
         fired = true;
         armed_mid = -1;
@@ -909,6 +914,251 @@ void test_anon_trickle(Env& env) {
     if (c->state == CellState::kDone) slowest = std::max(slowest, c->first_beat[output] - trickle_sent[k]);
   }
   std::printf("  trickle cells from send to first beat in at most %" PRIu64 " cycles\n", slowest);
+  write_off_lost(env, tracker);
+  env.final_checks();
+  env.check_counters();
+}
+
+// ----------------------------------------------------------------------------
+// Loss skip bound under a slow trickle of the same class
+// ----------------------------------------------------------------------------
+// Bound on the skip, from the release of the output. Once OUT_LIMIT is back
+// at 126, output 3 takes one copy in every SC while a middle buffer holds one
+// for it, because the high-class pass of the match is maximal and no other
+// output has traffic. Counting an SC for the limit to reach the match, the
+// match SC, the delivery SC and the filing, every copy held in the middle
+// buffers at the release has left them within 24 + 6 x (queued copies +
+// trickle cells sent by then) cycles. The pair begins to wait no later than
+// that, and the skip is due LOSS_TIMEOUT cycles after it.
+// At the pins the skip shows as the first beat of the copy behind the missing
+// number. The release engine issues the pair within
+// floor(12 x (6P + 132) / 5) + 1 cycles and frees its in-order tag 6 cycles
+// later. Every cell that can be ahead of it in the class queue (the burst
+// copies before the lost one and the trickle cells sent) leaves at the line
+// rate of one per slot, and the copy itself is given the 48-cycle latency.
+void test_loss_bound(Env& env) {
+  const int prio_high = 7;
+  const int input = 0;
+  const int output = 3;
+  const int trickler = 1;
+  const uint64_t timeout = 400;
+  const uint64_t period = 200;
+  const size_t trickle_count = 20;
+  const size_t burst_count = 35;
+  const int stored = 3;
+  env.opt.watchdog = kNoWatchdog;
+  env.cfg_out_limit_h = 2;
+  start(env);
+  env.apb_write(kRegLossTimeout, static_cast<uint32_t>(timeout));
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  Tracker tracker;
+  VoqTracker voqs;
+  std::vector<int> numbers;
+  uint64_t token_cycle = 0;
+  voqs.on_grant = [&](int, const VoqCopy& copy, const ScRecord& rec) {
+    if (copy.destroyed) token_cycle = rec.cycle;
+  };
+  env.sc_hook = [&](const ScRecord& rec) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_input[m] == input && rec.cp_output[m] == output) {
+        numbers.push_back(rec.cp_seq[m]);
+      }
+    }
+    voqs.on_sc(rec);
+  };
+
+  // Burst behind the stopped output. Its two shared high-class slots and the
+  // reserved one take the first three copies, and the rest queue in the
+  // middle buffers. The first buffer seen holding one is armed, so one of
+  // its later copies, linked behind that head, loses its descriptor.
+  stall_output(env, output);
+  std::vector<Cell*> burst;
+  const uint64_t burst_start = env.cycle();
+  int mid = -1;
+  uint64_t arm_start = 0;
+  uint64_t arm_end = 0;
+  while (burst.size() < burst_count) {
+    if (mid < 0) {
+      for (int m = 0; m < kPorts && mid < 0; ++m) {
+        const auto& queue = voqs.at(m, 0, output);
+        if (!queue.empty() && queue.front().seq >= stored) mid = m;
+      }
+      if (mid >= 0) {
+        arm_start = env.cycle();
+        voqs.watched_mid = mid;
+        voqs.arm(mid);
+        env.apb_write(kRegEccInject, destroy_descriptor(mid));
+        arm_end = env.cycle();
+      }
+    }
+    burst.push_back(tracker.send(env, env.new_cell(input, prio_high, false, output)));
+    env.run(kSlot);
+  }
+  env.run(8 * kSlot);
+  env.expect(mid >= 0, "no copy of the burst queued in a middle buffer behind the stopped output");
+  if (mid < 0) return;
+
+  // The descriptor write that the arm takes is the first behind a head from
+  // its execute cycle, which lies inside the APB write
+  std::vector<int> allowed;
+  for (const VoqCopy& copy : voqs.behind) {
+    if (copy.cycle < arm_start) continue;
+    allowed.push_back(copy.seq);
+    if (copy.cycle > arm_end + 1) break;
+  }
+
+  // Release: shared limit back to 126, then credits
+  uint64_t queued = 0;
+  for (int m = 0; m < kPorts; ++m) queued += voqs.at(m, 0, output).size();
+  env.expect(queued == burst_count - stored, std::to_string(queued) + " copies queued in the middle buffers, expected " +
+                                                 std::to_string(burst_count - stored));
+  env.apb_write(kRegOutLimit, 0x7E7Eu);
+  const uint64_t released = env.cycle();
+  release_output(env, output, 64);
+
+  // One cell of input 1 every 200 cycles while CNT_LOSS of the output is read
+  // back to back
+  struct Poll {
+    uint64_t start;
+    uint64_t end;
+    uint32_t value;
+  };
+  std::vector<Poll> polls;
+  std::vector<Cell*> trickle;
+  std::vector<uint64_t> trickle_sent;
+  const uint64_t poll_end = released + period * trickle_count + 2 * timeout;
+  while (env.cycle() < poll_end) {
+    if (trickle.size() < trickle_count && env.cycle() >= released + period * trickle.size()) {
+      trickle.push_back(tracker.send(env, env.new_cell(trickler, prio_high, false, output)));
+      trickle_sent.push_back(env.cycle());
+    }
+    Poll poll;
+    poll.start = env.cycle();
+    poll.value = env.apb_read(port_reg(output, kCntLoss)) - loss_base[output];
+    poll.end = env.cycle();
+    polls.push_back(poll);
+  }
+  settle(env, tracker, 4 * timeout + 3000, 100000);
+  env.sc_hook = nullptr;
+
+  // The lost copy and the copies held behind it
+  uint32_t status = int_take(env);
+  uint32_t log = env.apb_read(kRegEccLog);
+  int lost = tracker.missing();
+  size_t lost_index = burst.size();
+  for (size_t k = 0; k < burst.size(); ++k) {
+    if (missing_of(burst[k]) != 0 && lost_index == burst.size()) lost_index = k;
+  }
+  const Cell* lost_cell = lost_index < burst.size() ? burst[lost_index] : nullptr;
+  const int lost_number = lost_cell && lost_index < numbers.size() ? numbers[lost_index] : -1;
+  std::vector<const Cell*> held;
+  for (size_t k = lost_index + 1; k < burst.size(); ++k) held.push_back(burst[k]);
+  const Cell* first_held = held.empty() ? nullptr : held.front();
+
+  // Bounds from the trickle cells actually sent
+  auto sent_by = [&](uint64_t cycle) {
+    uint64_t count = 0;
+    for (uint64_t sent : trickle_sent) count += sent <= cycle ? 1 : 0;
+    return count;
+  };
+  auto skip_due = [&](uint64_t trickle_cells) { return released + 24 + 6 * (queued + trickle_cells) + timeout; };
+  const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
+  auto egress_due = [&](uint64_t skip, uint64_t trickle_cells) {
+    return skip + issue + 6 + kSlot * (lost_index + trickle_cells) + 48;
+  };
+  uint64_t due = skip_due(0);
+  while (skip_due(sent_by(due)) != due) due = skip_due(sent_by(due));
+  uint64_t first_due = egress_due(due, 0);
+  while (egress_due(due, sent_by(first_due)) != first_due) first_due = egress_due(due, sent_by(first_due));
+
+  // Skips seen by the monitor and by the counter reads
+  std::vector<uint64_t> skips;
+  for (const auto& skip : env.loss_skips) {
+    env.expect(skip.second == output, "loss timer skip at output " + std::to_string(skip.second));
+    if (skip.second == output) skips.push_back(skip.first);
+  }
+  uint64_t counted_at = 0;
+  const Poll* unseen = nullptr;
+  const Poll* early = nullptr;
+  const Poll* over = nullptr;
+  for (const Poll& poll : polls) {
+    if (poll.value != 0 && !counted_at) counted_at = poll.end;
+    if (poll.value > 1 && !over) over = &poll;
+    if (poll.start >= due + 2 && poll.value != 1 && !unseen) unseen = &poll;
+    if (token_cycle && poll.end < token_cycle + timeout && poll.value != 0 && !early) early = &poll;
+  }
+  uint64_t first_beat = first_held && ((first_held->delivered >> output) & 1u) ? first_held->first_beat[output] : 0;
+
+  std::printf("  burst from cycle %" PRIu64 ", copies linked behind a head of middle buffer %d (number@cycle):",
+              burst_start, mid);
+  for (const VoqCopy& copy : voqs.behind) std::printf(" %d@%" PRIu64, copy.seq, copy.cycle);
+  std::printf("\n");
+  std::printf("  burst of %zu cells, descriptor of middle buffer %d armed from cycle %" PRIu64 " to %" PRIu64
+              ", copy %d lost, token granted at cycle %" PRIu64 "\n",
+              burst.size(), mid, arm_start, arm_end, lost_number, token_cycle);
+  std::printf("  output released at cycle %" PRIu64 " with %" PRIu64 " copies queued, %zu trickle cells, "
+              "%zu copies held behind the lost one\n",
+              released, queued, trickle.size(), held.size());
+  std::printf("  skips at cycle");
+  for (uint64_t skip : skips) std::printf(" %" PRIu64 " (+%" PRIu64 ")", skip, skip - released);
+  std::printf(", CNT_LOSS seen at cycle %" PRIu64 ", skip due by cycle %" PRIu64 " (+%" PRIu64 ")\n", counted_at,
+              due, due - released);
+  std::printf("  first held copy leaves at cycle %" PRIu64 " (+%" PRIu64 "), due by cycle %" PRIu64 " (+%" PRIu64
+              "), copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
+              first_beat, first_beat ? first_beat - released : 0, first_due, first_due - released, lost,
+              hex(log).c_str(), hex(status).c_str());
+
+  // One loss, the armed copy, skipped once within the bound
+  env.expect(lost == 1 && lost_cell && missing_of(lost_cell) == (1u << output),
+             std::to_string(lost) + " copies lost, expected one copy of the burst");
+  env.expect(lost_number >= 0 && std::find(allowed.begin(), allowed.end(), lost_number) != allowed.end(),
+             "lost copy " + std::to_string(lost_number) + " is not the first copy linked behind a head of middle buffer " +
+                 std::to_string(mid) + " after the arm");
+  env.expect(!held.empty(), "no copy of the burst followed the lost one");
+  env.expect(skips.size() == 1, std::to_string(skips.size()) + " loss timer skips at output " + std::to_string(output));
+  env.expect(!skips.empty() && skips[0] <= due, "skip at cycle " + std::to_string(skips.empty() ? 0 : skips[0]) +
+                                                    ", due by cycle " + std::to_string(due));
+  env.expect(!skips.empty() && token_cycle && skips[0] >= token_cycle + timeout,
+             "skip before LOSS_TIMEOUT had passed since the token was granted");
+  env.expect(counted_at != 0, "CNT_LOSS of output " + std::to_string(output) + " never rose");
+  if (unseen) {
+    env.error("CNT_LOSS of output " + std::to_string(output) + " read from cycle " + std::to_string(unseen->start) +
+              " shows no skip, due by cycle " + std::to_string(due));
+  }
+  if (early) {
+    env.error("CNT_LOSS of output " + std::to_string(output) + " rose by cycle " + std::to_string(early->end) +
+              ", before LOSS_TIMEOUT had passed since the token at cycle " + std::to_string(token_cycle));
+  }
+  if (over) {
+    env.error("CNT_LOSS of output " + std::to_string(output) + " rose by " + std::to_string(over->value) +
+              " by cycle " + std::to_string(over->end));
+  }
+  env.expect((log & (kEccLogValid | kEccLogSource | kEccLogUncorr)) ==
+                 (kEccLogValid | kEccLogUncorr | (kEccTargetMid + static_cast<uint32_t>(mid))),
+             "ECC_LOG reads " + hex(log) + " after the descriptor error");
+  env.expect((status & kIntLossTimeout) != 0, "loss timeout cause (bit 4) not raised");
+  env.expect((status & kIntLate) == 0, "a copy was discarded late (bit 5)");
+  env.expect((status & kIntFatal) == 0, "fatal cause (bit 2) raised");
+  check_loss_counts(env, tracker, loss_base, "destroyed descriptor");
+
+  // Held copies in order after the skip, every trickle cell delivered
+  env.expect(first_beat != 0 && first_beat <= first_due,
+             "first copy behind the lost number left at cycle " + std::to_string(first_beat) + ", due by cycle " +
+                 std::to_string(first_due));
+  env.expect(first_beat == 0 || skips.empty() || first_beat > skips[0],
+             "first copy behind the lost number left before the skip");
+  uint64_t previous = 0;
+  for (const Cell* c : held) {
+    bool sent = (c->delivered >> output) & 1u;
+    env.expect(sent, cell_name(c) + " held behind the lost number was never delivered");
+    if (!sent) continue;
+    env.expect(c->first_beat[output] > previous, cell_name(c) + " left out of order behind the skipped number");
+    previous = c->first_beat[output];
+  }
+  for (const Cell* c : trickle) {
+    env.expect(c->state == CellState::kDone, cell_name(c) + " of the trickle was not delivered");
+  }
   write_off_lost(env, tracker);
   env.final_checks();
   env.check_counters();

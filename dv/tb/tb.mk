@@ -57,14 +57,14 @@ TB_TESTS     += group_swap
 TB_TESTS     += line_rate no_slot
 TB_TESTS     += reg_map class_map class_limit w1c_event ecc_sources sync_pending
 TB_TESTS     += age_starve
-TB_TESTS     += anon_trickle
+TB_TESTS     += anon_trickle loss_bound
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 
 # Tests whose failure is a known issue, per size: reported, not failing the target
-TB_KNOWN_FAIL_16 ?= anon_trickle
-TB_KNOWN_FAIL_4  ?= anon_trickle
+TB_KNOWN_FAIL_16 ?= anon_trickle loss_bound
+TB_KNOWN_FAIL_4  ?= anon_trickle loss_bound
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on

@@ -112,8 +112,8 @@ because the whole-design timing and netlist runs are older than the present RTL.
 - The loss timer of an output restarts on every arrival of its class, so after
   a destroyed middle-buffer descriptor the held copies of the losing (input,
   class) pair wait as long as other inputs keep sending that class to the
-  output more often than once per `LOSS_TIMEOUT` cycles. `anon_trickle` fails on
-  it and is listed as a known failure. Holding the count instead is not safe,
+  output more often than once per `LOSS_TIMEOUT` cycles. `anon_trickle` and
+  `loss_bound` fail on it and are listed as known failures. Holding the count instead is not safe,
   and the proposed fix waits for the copies that were in the middle buffers to
   drain (doc/design_review.rst, R6-1).
 - `make pnr-report` passes 8 of the 12 units. The sources of jx_ctrl, jx_ibm
