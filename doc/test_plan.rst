@@ -134,14 +134,18 @@ loss_bound            A burst of 35 high-class unicast cells from input 0 to out
                       1 sends one high-class cell to output 3 every 200 cycles, 20 in
                       all, with a ``LOSS_TIMEOUT`` of 400. The lost copy is the one
                       the arm names, and its number is skipped once, with interrupt
-                      bit 4 and one ``CNT_LOSS`` at output 3 and without bit 5,
-                      within ``LOSS_TIMEOUT`` + 24 cycles + 6 cycles for every copy
-                      in the middle buffers at the release and every trickle cell
-                      sent by then. ``CNT_LOSS`` is read back to back to see the skip
-                      at the APB. The copy behind the lost number starts egress
-                      within the issue bound of the release engine + 6 + 48 cycles of
-                      that bound, plus 12 cycles for every cell that can be ahead of
-                      it, and the held copies leave in order
+                      bit 4 and one ``CNT_LOSS`` at output 3 and without bit 5. The
+                      middle buffers drain within 24 cycles + 6 cycles for every copy
+                      queued there at the release and every trickle cell sent by
+                      then, and the skip is due 8 cycles after the largest of
+                      ``LOSS_TIMEOUT``, 2 x ``NUM_PORTS`` and the release bound (554
+                      cycles, 381 at 4 ports) past that drain. The rule of interface
+                      section 6.2 is also checked from the deliveries that the
+                      monitor sees, and ``CNT_LOSS`` is read back to back to see the
+                      skip at the APB. The copy behind the lost number starts egress
+                      within the release bound of the skip + 48 cycles, plus 12
+                      cycles for every cell that can be ahead of it, and the held
+                      copies leave in order
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -651,8 +655,9 @@ Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15
 Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
                                   anon_trickle, loss_bound  copy lost in a later pause longer than the timeout,
                                                             the skip delayed but not restarted by cells of the
-                                                            class from another input, and due within
-                                                            ``LOSS_TIMEOUT`` of the drain of the middle buffers
+                                                            class from another input, and due within the bound
+                                                            of interface section 6.2 after the middle buffers
+                                                            drain
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window

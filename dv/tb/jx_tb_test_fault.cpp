@@ -922,20 +922,27 @@ void test_anon_trickle(Env& env) {
 // ----------------------------------------------------------------------------
 // Loss skip bound under a slow trickle of the same class
 // ----------------------------------------------------------------------------
-// Bound on the skip, from the release of the output. Once OUT_LIMIT is back
-// at 126, output 3 takes one copy in every SC while a middle buffer holds one
-// for it, because the high-class pass of the match is maximal and no other
-// output has traffic. Counting an SC for the limit to reach the match, the
-// match SC, the delivery SC and the filing, every copy held in the middle
-// buffers at the release has left them within 24 + 6 x (queued copies +
-// trickle cells sent by then) cycles. The pair begins to wait no later than
-// that, and the skip is due LOSS_TIMEOUT cycles after it.
+// Bound on the skip. With a loss on one pair of the class, the skip comes at
+// most 8 cycles after the latest of three events: the pair has waited
+// LOSS_TIMEOUT cycles, 2P cycles have passed since the last copy of the class
+// that the middle buffers held at the start of the wait was delivered, and
+// the release bound (554 cycles at 16 ports, 381 at 4) has passed since the
+// last delivery of a copy of the pair. The pair starts to wait once the token
+// and a later copy of the pair have been delivered.
+// From the release, output 3 takes one copy in every SC while a middle buffer
+// holds one for it, because the high-class pass of the match is maximal and
+// no other output has traffic. Counting an SC for the limit to reach the
+// match, the match SC, the delivery SC and the filing, every copy held in the
+// middle buffers at the release, the token and every copy of the pair among
+// them, has been delivered within 24 + 6 x (queued copies + trickle cells
+// sent by then) cycles. All three events follow that drain by at most
+// max(LOSS_TIMEOUT, 2P, release bound) cycles.
+// The same rule is also checked with the deliveries that the monitor sees.
 // At the pins the skip shows as the first beat of the copy behind the missing
-// number. The release engine issues the pair within
-// floor(12 x (6P + 132) / 5) + 1 cycles and frees its in-order tag 6 cycles
-// later. Every cell that can be ahead of it in the class queue (the burst
-// copies before the lost one and the trickle cells sent) leaves at the line
-// rate of one per slot, and the copy itself is given the 48-cycle latency.
+// number. Its tag is freed within the release bound of the skip. Every cell
+// that can be ahead of it in the class queue (the burst copies before the
+// lost one and the trickle cells sent) leaves at the line rate of one per
+// slot, and the copy itself is given the 48-cycle latency.
 void test_loss_bound(Env& env) {
   const int prio_high = 7;
   const int input = 0;
@@ -956,8 +963,16 @@ void test_loss_bound(Env& env) {
   VoqTracker voqs;
   std::vector<int> numbers;
   uint64_t token_cycle = 0;
+
+  // Every high-class copy for the output, with the end of its delivery SC
+  struct Delivery {
+    VoqCopy copy;
+    uint64_t end;
+  };
+  std::vector<Delivery> deliveries;
   voqs.on_grant = [&](int, const VoqCopy& copy, const ScRecord& rec) {
     if (copy.destroyed) token_cycle = rec.cycle;
+    if (copy.output == output && copy.cls == 0) deliveries.push_back({copy, rec.cycle + kSc});
   };
   env.sc_hook = [&](const ScRecord& rec) {
     for (int m = 0; m < kPorts; ++m) {
@@ -1011,8 +1026,8 @@ void test_loss_bound(Env& env) {
   // Release: shared limit back to 126, then credits
   uint64_t queued = 0;
   for (int m = 0; m < kPorts; ++m) queued += voqs.at(m, 0, output).size();
-  env.expect(queued == burst_count - stored, std::to_string(queued) + " copies queued in the middle buffers, expected " +
-                                                 std::to_string(burst_count - stored));
+  env.expect(queued == burst_count - stored, std::to_string(queued) + " copies queued in the middle buffers, " +
+                                                 "expected " + std::to_string(burst_count - stored));
   env.apb_write(kRegOutLimit, 0x7E7Eu);
   const uint64_t released = env.cycle();
   release_output(env, output, 64);
@@ -1062,15 +1077,43 @@ void test_loss_bound(Env& env) {
     for (uint64_t sent : trickle_sent) count += sent <= cycle ? 1 : 0;
     return count;
   };
-  auto skip_due = [&](uint64_t trickle_cells) { return released + 24 + 6 * (queued + trickle_cells) + timeout; };
-  const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
+  const uint64_t wait_cycles = std::max<uint64_t>(timeout, 8 * kPorts);
+  const uint64_t release_bound = (12 * (6 * kPorts + 132)) / 5 + 1 + 6;
+  const uint64_t drain_gap = 2 * kPorts;
+  auto skip_due = [&](uint64_t trickle_cells) {
+    uint64_t drained = released + 24 + 6 * (queued + trickle_cells);
+    return drained + std::max({wait_cycles, drain_gap, release_bound}) + 8;
+  };
   auto egress_due = [&](uint64_t skip, uint64_t trickle_cells) {
-    return skip + issue + 6 + kSlot * (lost_index + trickle_cells) + 48;
+    return skip + release_bound + kSlot * (lost_index + trickle_cells) + 48;
   };
   uint64_t due = skip_due(0);
   while (skip_due(sent_by(due)) != due) due = skip_due(sent_by(due));
   uint64_t first_due = egress_due(due, 0);
   while (egress_due(due, sent_by(first_due)) != first_due) first_due = egress_due(due, sent_by(first_due));
+
+  // The same rule from the deliveries. The wait starts once the token and a
+  // later copy of the pair are in. A copy counts as held at that start when
+  // its record came no later than one SC after it, and as drained at the end
+  // of its delivery SC, which leaves out the copies that stand behind a head
+  // and only widens the bound.
+  uint64_t wait_start = 0;
+  uint64_t pair_last = 0;
+  for (const Delivery& d : deliveries) {
+    if (d.copy.input != input || d.copy.destroyed) continue;
+    pair_last = std::max(pair_last, d.end);
+    if (lost_number >= 0 && ((d.copy.seq - lost_number) & 0xFFF) < 0x800 && d.copy.seq != lost_number &&
+        (!wait_start || d.end < wait_start)) {
+      wait_start = d.end;
+    }
+  }
+  if (token_cycle) wait_start = std::max(wait_start, token_cycle + kSc);
+  uint64_t drained_at = wait_start;
+  for (const Delivery& d : deliveries) {
+    if (d.copy.cycle <= wait_start + kSc && d.end > wait_start) drained_at = std::max(drained_at, d.end);
+  }
+  const uint64_t rule_due =
+      std::max({wait_start + wait_cycles, drained_at + drain_gap, pair_last + release_bound}) + 8;
 
   // Skips seen by the monitor and by the counter reads
   std::vector<uint64_t> skips;
@@ -1100,10 +1143,14 @@ void test_loss_bound(Env& env) {
   std::printf("  output released at cycle %" PRIu64 " with %" PRIu64 " copies queued, %zu trickle cells, "
               "%zu copies held behind the lost one\n",
               released, queued, trickle.size(), held.size());
+  std::printf("  wait from cycle %" PRIu64 ", copies held then delivered by cycle %" PRIu64
+              ", last copy of the pair delivered at cycle %" PRIu64 "\n",
+              wait_start, drained_at, pair_last);
   std::printf("  skips at cycle");
   for (uint64_t skip : skips) std::printf(" %" PRIu64 " (+%" PRIu64 ")", skip, skip - released);
-  std::printf(", CNT_LOSS seen at cycle %" PRIu64 ", skip due by cycle %" PRIu64 " (+%" PRIu64 ")\n", counted_at,
-              due, due - released);
+  std::printf(", CNT_LOSS seen at cycle %" PRIu64 ", skip due by cycle %" PRIu64 " (+%" PRIu64
+              ") from the release and by cycle %" PRIu64 " from the deliveries\n",
+              counted_at, due, due - released, rule_due);
   std::printf("  first held copy leaves at cycle %" PRIu64 " (+%" PRIu64 "), due by cycle %" PRIu64 " (+%" PRIu64
               "), copies lost %d, ECC_LOG %s, INT_STATUS %s\n",
               first_beat, first_beat ? first_beat - released : 0, first_due, first_due - released, lost,
@@ -1113,12 +1160,15 @@ void test_loss_bound(Env& env) {
   env.expect(lost == 1 && lost_cell && missing_of(lost_cell) == (1u << output),
              std::to_string(lost) + " copies lost, expected one copy of the burst");
   env.expect(lost_number >= 0 && std::find(allowed.begin(), allowed.end(), lost_number) != allowed.end(),
-             "lost copy " + std::to_string(lost_number) + " is not the first copy linked behind a head of middle buffer " +
-                 std::to_string(mid) + " after the arm");
+             "lost copy " + std::to_string(lost_number) + " is not the first copy linked behind a head of " +
+                 "middle buffer " + std::to_string(mid) + " after the arm");
   env.expect(!held.empty(), "no copy of the burst followed the lost one");
   env.expect(skips.size() == 1, std::to_string(skips.size()) + " loss timer skips at output " + std::to_string(output));
   env.expect(!skips.empty() && skips[0] <= due, "skip at cycle " + std::to_string(skips.empty() ? 0 : skips[0]) +
-                                                    ", due by cycle " + std::to_string(due));
+                                                    ", due by cycle " + std::to_string(due) + " from the release");
+  env.expect(!skips.empty() && wait_start && skips[0] <= rule_due,
+             "skip at cycle " + std::to_string(skips.empty() ? 0 : skips[0]) + ", due by cycle " +
+                 std::to_string(rule_due) + " from the deliveries");
   env.expect(!skips.empty() && token_cycle && skips[0] >= token_cycle + timeout,
              "skip before LOSS_TIMEOUT had passed since the token was granted");
   env.expect(counted_at != 0, "CNT_LOSS of output " + std::to_string(output) + " never rose");
