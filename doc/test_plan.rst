@@ -117,15 +117,17 @@ anon_trickle          One high-class descriptor of a burst from input 1 to outpu
                       destroyed through ``ECC_INJECT`` while the output is stopped at
                       a shared limit of 2 x ``NUM_PORTS`` + 8, then one high-class
                       cell from input 2 to output 0 about every 1,000 cycles until
-                      two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound.
-                      The number is skipped once, with interrupt bit 4 and one
-                      ``CNT_LOSS`` at output 0, within 12 cycles per cell stored at
-                      the output, plus 48 + ``LOSS_TIMEOUT``, plus 96 cycles for
-                      every copy still in a middle buffer at the release and every
-                      trickle cell sent by then. The copies held behind it leave
-                      in order within the issue bound of the release engine + 6 +
-                      96 x (held copies + 2) cycles of that bound, and every
-                      trickle cell is delivered
+                      two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound. The
+                      number is skipped once, with interrupt bit 4 and one
+                      ``CNT_LOSS`` at output 0. The middle buffers drain within 12
+                      cycles per cell stored at the output, plus 48, plus 96 cycles
+                      for every copy still in a middle buffer at the release and
+                      every trickle cell sent by then, and the skip is due 8 cycles
+                      after the largest of ``LOSS_TIMEOUT``, 2 x ``NUM_PORTS`` and
+                      the release bound past that drain (interface section 6.2). The
+                      copies held behind it leave in order within the issue bound of
+                      the release engine + 6 + 96 x (held copies + 2) cycles of that
+                      bound, and every trickle cell is delivered
 loss_bound            A burst of 35 high-class unicast cells from input 0 to output
                       3, one per slot, held by an ``OUT_LIMIT`` of 0x7E02 and no
                       downstream credits, with the descriptor array of a middle

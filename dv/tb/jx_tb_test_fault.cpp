@@ -713,19 +713,22 @@ void test_anon_timeout(Env& env) {
 // ----------------------------------------------------------------------------
 // Loss timer under a trickle of the same class
 // ----------------------------------------------------------------------------
-// Bound on the skip. The number is skipped after LOSS_TIMEOUT cycles in which
-// the pair has held copies back for it and no high-class copy could move to
-// the output, whatever the other inputs send. After the release the output
-// first sends the cells it stored while stopped, one per 12 cycles, which
-// frees the slots of the queued copies. From then on a cycle in which the
-// pair does not yet hold copies back for the missing number still has a copy
-// of the burst in a middle buffer that can move. A copy can move only from
-// its link into a middle buffer (SC n+2 of its decision) until it is filed at
-// the end of its delivery SC (n+4), 18 cycles when uncontended. Every copy of
-// the burst still in a middle buffer at the release and every trickle cell
-// sent is given twice the 48-cycle latency limit of the interface. The skip
-// is then due within 12 x (stored cells) + 48 + LOSS_TIMEOUT + 96 x (queued
-// copies + trickle cells sent by then) cycles of the release.
+// Bound on the skip. With a loss on one pair of the class, the skip comes at
+// most 8 cycles after the latest of three events: the pair has waited
+// LOSS_TIMEOUT cycles, 2P cycles have passed since the last copy of the class
+// that the middle buffers held at the start of the wait was delivered, and
+// the release bound has passed since the last delivery of a copy of the
+// pair. Each event follows the drain of the middle buffers by at most
+// max(LOSS_TIMEOUT, 2P, release bound) cycles, because the wait starts with
+// the delivery of the token and a later copy of the pair.
+// After the release the output first sends the cells it stored while
+// stopped, one per 12 cycles, which frees the slots of the queued copies. The
+// shared limit leaves room for every copy behind the lost number, so from
+// then on a copy can wait in a middle buffer only behind other copies for the
+// output. Every copy of the burst still in a middle buffer at the release and
+// every trickle cell sent is given twice the 48-cycle latency limit, so the
+// drain ends within 12 x (stored cells) + 48 + 96 x (queued copies + trickle
+// cells sent by then) cycles of the release.
 // The release engine issues the pair within
 // floor(12 x (6P + 132) / 5) + 1 cycles and frees an in-order tag 6 cycles
 // later, and each of the k copies behind the lost number, and up to two
@@ -807,8 +810,10 @@ void test_anon_trickle(Env& env) {
   release_output(env, output, 64);
   const uint64_t released = env.cycle();
   const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
+  const uint64_t after_drain =
+      std::max({std::max<uint64_t>(timeout, 8 * kPorts), static_cast<uint64_t>(2 * kPorts), issue + 6}) + 8;
   auto skip_due = [&](uint64_t trickle_cells) {
-    return released + 12 * stored + 48 + timeout + window * (queued + trickle_cells);
+    return released + 12 * stored + 48 + window * (queued + trickle_cells) + after_drain;
   };
   auto deadline_for = [&](uint64_t trickle_cells, uint64_t held_count) {
     return skip_due(trickle_cells) + issue + 6 + window * (held_count + 2);
