@@ -599,7 +599,8 @@ void test_wait_counterexample() {
   check_eq(m.reseq(1).lost_count(0, 0), 1, "anonymous token counted for input 0");
   check_eq(m.reseq(1).lost_count(1, 0), 0, "not for input 1");
   check(r.freed.size() == 1 && r.freed[0].output == 1 && r.freed[0].cls == 0, "anonymous slot freed");
-  check(m.loss_possible(1, 0, 0) && m.reserve_expected(0, 0, 1), "pair waits, copy 0 an in-order head holds the timer");
+  check(m.loss_possible(1, 0, 0) && m.reserve_expected(0, 0, 1),
+        "pair waits while copy 0, an in-order head, is still queued");
   jx::SwitchModel early = m;
   early.loss_timeout(1, 0, 0);
   check(has_error(early.end_sc(), "skips good copy 0"), "timeout before copy 0 arrives flagged");
