@@ -44,7 +44,9 @@ An ``OUT_LIMIT`` write takes effect before its ``pready``, and the interface
 does not say which match first uses the new limit. From the setup cycle of
 the write to two SCs after its ``pready``, the match checks and the switch model
 keep the old limit until a match comes out as only the new limit gives it,
-and use the new limit from that match on.
+and use the new limit from that match on. A match that grants the same copies
+under both limits but on different slots cannot show the limit in use, and
+it fails the test.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4

@@ -403,7 +403,23 @@ void Env::limit_follow(const ScRecord& rec) {
     jx::SwitchModel old_limit(*sw_model_);
     jx::SwitchModel new_limit(*sw_model_);
     new_limit.config().out_class_limit = limit_next_;
-    take = same(new_limit.end_sc()) && !same(old_limit.end_sc());
+    bool new_same = same(new_limit.end_sc());
+    bool old_same = same(old_limit.end_sc());
+    take = new_same && !old_same;
+
+    // The same grants on different slots leave the limit in use unknown
+    bool slots_differ = false;
+    for (int o = 0; o < kPorts; ++o) {
+      for (int c = 0; c < 2; ++c) {
+        slots_differ = slots_differ || old_limit.shared_held(o, c) != new_limit.shared_held(o, c) ||
+                       old_limit.reserve_used(o, c) != new_limit.reserve_used(o, c);
+      }
+    }
+    if (new_same && old_same && slots_differ) {
+      model_case("SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(rec.cycle) +
+                 "): the match is the same under the old and the new OUT_LIMIT but takes different slots, so the "
+                 "limit in use cannot be told");
+    }
   }
 #endif
   if (take) limit_apply();
