@@ -40,6 +40,14 @@ decision that takes it from the head of that queue. Cells lost as the
 interface allows are never delivered, so they drop out of the check, and
 the check stops from a fatal event to the next core reset.
 
+An ``OUT_LIMIT`` write takes effect before its ``pready``, and the interface
+does not say which match first uses the new limit. From the setup cycle of
+the write to two SCs after its ``pready``, the match checks and the switch model
+keep the old limit until a match comes out as only the new limit gives it,
+and use the new limit from that match on. A match that grants the same copies
+under both limits but on different slots cannot show the limit in use, and
+it fails the test.
+
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
 ports the whole suite of 69 tests took 249 s of wall clock and 984 s of run
@@ -111,15 +119,37 @@ anon_trickle          One high-class descriptor of a burst from input 1 to outpu
                       destroyed through ``ECC_INJECT`` while the output is stopped at
                       a shared limit of 2 x ``NUM_PORTS`` + 8, then one high-class
                       cell from input 2 to output 0 about every 1,000 cycles until
-                      two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound.
-                      The number is skipped once, with interrupt bit 4 and one
-                      ``CNT_LOSS`` at output 0, within 12 cycles per cell stored at
-                      the output, plus 48 + ``LOSS_TIMEOUT``, plus 96 cycles for
-                      every copy still in a middle buffer at the release and every
-                      trickle cell sent by then. The copies held behind it leave
-                      in order within the issue bound of the release engine + 6 +
-                      96 x (held copies + 2) cycles of that bound, and every
-                      trickle cell is delivered
+                      two ``LOSS_TIMEOUT`` periods (2,048 cycles) past the bound. The
+                      number is skipped once, with interrupt bit 4 and one
+                      ``CNT_LOSS`` at output 0. The middle buffers drain within 12
+                      cycles per cell stored at the output, plus 48, plus 96 cycles
+                      for every copy still in a middle buffer at the release and
+                      every trickle cell sent by then, and the skip is due 8 cycles
+                      after the largest of ``LOSS_TIMEOUT``, 2 x ``NUM_PORTS`` and
+                      the release bound past that drain (interface section 6.2). The
+                      copies held behind it leave in order within the issue bound of
+                      the release engine + 6 + 96 x (held copies + 2) cycles of that
+                      bound, and every trickle cell is delivered
+loss_bound            A burst of 35 high-class unicast cells from input 0 to output
+                      3, one per slot, held by an ``OUT_LIMIT`` of 0x7E02 and no
+                      downstream credits, with the descriptor array of a middle
+                      buffer that holds a waiting copy armed with a two-bit pattern.
+                      After the release (``OUT_LIMIT`` 0x7E7E, credits loaded) input
+                      1 sends one high-class cell to output 3 every 200 cycles, 20 in
+                      all, with a ``LOSS_TIMEOUT`` of 400. The lost copy is the one
+                      the arm names, and its number is skipped once, with interrupt
+                      bit 4 and one ``CNT_LOSS`` at output 3 and without bit 5. The
+                      middle buffers drain within 24 cycles + 6 cycles for every copy
+                      queued there at the release and every trickle cell sent by
+                      then, and the skip is due 8 cycles after the largest of
+                      ``LOSS_TIMEOUT``, 2 x ``NUM_PORTS`` and the release bound (554
+                      cycles, 381 at 4 ports) past that drain. The rule of interface
+                      section 6.2 is also checked from the deliveries that the
+                      monitor sees, and ``CNT_LOSS`` is read back to back to see the
+                      skip at the APB. The copy behind the lost number starts egress
+                      within the release bound of the skip + 48 cycles, plus 12
+                      cycles for every cell that can be ahead of it, and the held
+                      copies leave in order
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -532,8 +562,8 @@ Output limit written in traffic   limit_lower               a class above a lowe
                                                             cell delivered once and in order
 Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
                                   anon_timeout,             descriptor skipped after the timeout, also under a
-                                  anon_trickle, ecc_kill    trickle of the same class from another input, kill
-                                                            tokens counted in ``CNT_LOSS``
+                                  anon_trickle,             trickle of the same class from another input, kill
+                                  loss_bound, ecc_kill      tokens counted in ``CNT_LOSS``
 Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
                                                             weight 0, at least a quarter of the starts at 64 and
                                                             no more than the token count allows
@@ -665,9 +695,11 @@ Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15
                                                             a slot whose decisions are the broadcast cell alone
                                                             and 15 unicast cells or more
 Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
-                                  anon_trickle              copy lost in a later pause longer than the timeout,
+                                  anon_trickle, loss_bound  copy lost in a later pause longer than the timeout,
                                                             the skip delayed but not restarted by cells of the
-                                                            class from another input
+                                                            class from another input, and due within the bound
+                                                            of interface section 6.2 after the middle buffers
+                                                            drain
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window

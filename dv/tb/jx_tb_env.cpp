@@ -232,9 +232,9 @@ void Env::pclk_rise() {
     const uint64_t idle_after = last_pready_ps_ + 3 * 2 * kPclkHalf + 4 * 2 * kClkHalf;
     if (limit_timed_ && apb_req_write_ && apb_req_addr_ == kRegOutLimit) {
       if (time_ps_ < idle_after) error("timed OUT_LIMIT write launched before the handshake was idle");
-      limit_pending_ = true;
-      limit_value_ = apb_req_data_;
-      limit_effect_ = cycle_ + 4;
+      timed_pending_ = true;
+      timed_value_ = apb_req_data_;
+      timed_effect_ = cycle_ + 4;
     }
     uint32_t offset = (apb_req_addr_ - kPortBase) % kPortStride;
     if (apb_req_write_ && apb_req_addr_ >= kPortBase && apb_req_addr_ < port_reg(kPorts, 0) &&
@@ -326,6 +326,12 @@ uint32_t Env::apb_read(uint32_t addr, bool* err) {
 }
 
 void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
+  const bool limit = addr == kRegOutLimit && !limit_timed_;
+  if (limit) {
+    limit_next_ = {static_cast<int>(data & 0x7Fu), static_cast<int>((data >> 8) & 0x7Fu)};
+    limit_pending_ = true;
+    limit_until_ = 0;
+  }
   apb_start(true, addr, data);
   apb_wait(400, "write");
   if (err) {
@@ -335,13 +341,17 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
     os << "APB write of 0x" << std::hex << addr << " returned PSLVERR";
     error(os.str());
   }
-  if (apb_err_) return;
+  if (apb_err_) {
+    if (limit) limit_pending_ = false;
+    return;
+  }
   if (addr == kRegOutLimit && limit_timed_) return;
-  model_config_write(addr, data);
   track_class_map(addr, data);
-  if (addr == kRegOutLimit) {
-    cfg_out_limit_h = static_cast<int>(data & 0x7Fu);
-    cfg_out_limit_l = static_cast<int>((data >> 8) & 0x7Fu);
+  if (limit && limit_pending_ && limit_followed()) {
+    limit_until_ = cycle_ + kLimitFollow;
+  } else {
+    model_config_write(addr, data);
+    if (limit) limit_apply();
   }
 
   // A two-bit injection into the data array of an output buffer marks the
@@ -354,6 +364,72 @@ void Env::apb_write(uint32_t addr, uint32_t data, bool* err) {
       target < kEccTargetOutput + kPorts) {
     sinks_[target - kEccTargetOutput].bad_armed = 1;
   }
+}
+
+// ----------------------------------------------------------------------------
+// OUT_LIMIT writes under traffic
+// ----------------------------------------------------------------------------
+// The interface fixes the edge at which a write takes effect, not the first
+// match that uses the new limit. From the launch of the write until
+// kLimitFollow cycles after its PREADY, the checker and the switch model keep
+// the old limit until a match comes out as the new limit gives it and not as
+// the old one does, and take the new limit from that match on.
+bool Env::limit_followed() const {
+#if defined(JX_HAVE_SWITCH_MODEL) && !defined(JX_TB_PORT_ONLY)
+  return sw_started_ && opt.check_model && !mon_in_reset_;
+#else
+  return false;
+#endif
+}
+
+void Env::limit_apply() {
+  limit_pending_ = false;
+  cfg_out_limit_h = limit_next_[0];
+  cfg_out_limit_l = limit_next_[1];
+#ifdef JX_HAVE_SWITCH_MODEL
+  sw_model_->config().out_class_limit = limit_next_;
+#endif
+}
+
+void Env::limit_follow(const ScRecord& rec) {
+  if (!limit_pending_) return;
+  bool take = limit_until_ != 0 && rec.cycle >= limit_until_;
+#if defined(JX_HAVE_SWITCH_MODEL) && !defined(JX_TB_PORT_ONLY)
+  if (!take && limit_followed()) {
+    auto same = [&rec](const jx::ScResult& t) {
+      for (int m = 0; m < kPorts; ++m) {
+        bool v = (rec.gnt_valid >> m) & 1u;
+        if (v != t.match.gnt_valid[static_cast<size_t>(m)]) return false;
+        if (v && (t.match.gnt_output[static_cast<size_t>(m)] != rec.gnt_output[m] ||
+                  t.match.gnt_class[static_cast<size_t>(m)] != rec.gnt_class[m])) {
+          return false;
+        }
+      }
+      return true;
+    };
+    jx::SwitchModel old_limit(*sw_model_);
+    jx::SwitchModel new_limit(*sw_model_);
+    new_limit.config().out_class_limit = limit_next_;
+    bool new_same = same(new_limit.end_sc());
+    bool old_same = same(old_limit.end_sc());
+    take = new_same && !old_same;
+
+    // The same grants on different slots leave the limit in use unknown
+    bool slots_differ = false;
+    for (int o = 0; o < kPorts; ++o) {
+      for (int c = 0; c < 2; ++c) {
+        slots_differ = slots_differ || old_limit.shared_held(o, c) != new_limit.shared_held(o, c) ||
+                       old_limit.reserve_used(o, c) != new_limit.reserve_used(o, c);
+      }
+    }
+    if (new_same && old_same && slots_differ) {
+      model_case("SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(rec.cycle) +
+                 "): the match is the same under the old and the new OUT_LIMIT but takes different slots, so the "
+                 "limit in use cannot be told");
+    }
+  }
+#endif
+  if (take) limit_apply();
 }
 
 // Accepted configuration writes reach the whole-switch model as well
@@ -509,7 +585,7 @@ void Env::power_on_reset() {
 // and the scheduling state start again.
 void Env::core_state_lost() {
   drivers_abort();
-  limit_pending_ = false;
+  timed_pending_ = false;
   for (auto& entry : cells_) {
     Cell* cell = entry.second.get();
     if (cell->state == CellState::kSent || cell->state == CellState::kAdmitted) {
@@ -605,21 +681,21 @@ void Env::out_limit_write(uint32_t data) {
   limit_timed_ = true;
   apb_write(kRegOutLimit, data);
   limit_timed_ = false;
-  if (!limit_pending_) return;
+  if (!timed_pending_) return;
 
   // The checks have not yet seen the match after the write
-  run_until([this] { return !limit_pending_; }, 4 * kSc, "the match after the OUT_LIMIT write");
+  run_until([this] { return !timed_pending_; }, 4 * kSc, "the match after the OUT_LIMIT write");
 }
 
 // Match M_(k-1), held in SC k, took the limits of the sc_start cycle of SC
 // k-1, which is the cycle before prev_sc_.cycle.
-void Env::limit_take() {
-  if (!limit_pending_ || !have_prev_sc_ || prev_sc_.cycle < limit_effect_ + 1) return;
-  limit_pending_ = false;
+void Env::timed_take() {
+  if (!timed_pending_ || !have_prev_sc_ || prev_sc_.cycle < timed_effect_ + 1) return;
+  timed_pending_ = false;
   ++out_limit_timed;
-  out_limit_cycle = limit_effect_;
-  const int high = static_cast<int>(limit_value_ & 0x7Fu);
-  const int low = static_cast<int>((limit_value_ >> 8) & 0x7Fu);
+  out_limit_cycle = timed_effect_;
+  const int high = static_cast<int>(timed_value_ & 0x7Fu);
+  const int low = static_cast<int>((timed_value_ >> 8) & 0x7Fu);
   for (int c = 0; c < 2; ++c) {
     int held = 0;
     for (int o = 0; o < kPorts; ++o) held = std::max(held, credit_shared_[o][c]);
@@ -627,7 +703,7 @@ void Env::limit_take() {
   }
   cfg_out_limit_h = high;
   cfg_out_limit_l = low;
-  model_config_write(kRegOutLimit, limit_value_);
+  model_config_write(kRegOutLimit, timed_value_);
 }
 
 // ----------------------------------------------------------------------------
@@ -1736,7 +1812,8 @@ void Env::on_sc(const ScRecord& rec) {
   hold_this_sc_ = false;
 
   age_sc(rec);
-  limit_take();
+  timed_take();
+  limit_follow(rec);
   if (have_prev_sc_ && opt.check_match) check_match(prev_sc_, rec);
   if (opt.check_decisions) model_sc(rec);
   idle_sc(rec);
@@ -2032,6 +2109,7 @@ void Env::model_case(const std::string& what) {
 }
 
 void Env::switch_model_reset() {
+  limit_pending_ = false;
 #ifdef JX_HAVE_SWITCH_MODEL
   sw_model_->reset();
   sw_model_->reset_config();

@@ -491,6 +491,9 @@ class Env {
   void sel_file(int port, Cell* cell, int queue);
   void decision_take(const ScRecord& rec);
   void check_match(const ScRecord& prev, const ScRecord& rec);
+  bool limit_followed() const;
+  void limit_apply();
+  void limit_follow(const ScRecord& rec);
   void model_sc(const ScRecord& rec);
   void switch_model_sc(const ScRecord& rec);
   void switch_model_reset();
@@ -614,15 +617,21 @@ class Env {
   int load_check_edges_ = 0;
   uint64_t last_pready_ps_ = 0;
 
+  // OUT_LIMIT write whose first match is not yet known
+  static constexpr uint64_t kLimitFollow = 2 * kSc;
+  bool limit_pending_ = false;
+  std::array<int, 2> limit_next_{};
+  uint64_t limit_until_ = 0;  // 0 while the write is in flight
+
   // Slot sync
   int slot_sync_left_ = 0;
 
   // Timed OUT_LIMIT write: launched, then taken by the checks
   bool limit_timed_ = false;
-  bool limit_pending_ = false;
-  uint32_t limit_value_ = 0;
-  uint64_t limit_effect_ = 0;  // first cycle that holds the new value
-  void limit_take();
+  bool timed_pending_ = false;
+  uint32_t timed_value_ = 0;
+  uint64_t timed_effect_ = 0;  // first cycle that holds the new value
+  void timed_take();
 
   // APB
   int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
