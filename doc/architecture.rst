@@ -1879,7 +1879,7 @@ is delivered twice or out of order, that the loss timer never skips a good
 copy, that no good copy is discarded as late, that every credit returned was
 taken, and that from every state all copies can be delivered or accounted for
 (no deadlock). A run with the commands of ``make model`` on an 8-core machine explored 950,748
-states in 69 s with no error.
+states in 34 s with no error.
 
 The model leaves out the timing inside an SC (its interleavings cover every
 order of the messages), more than one destroyed copy, sequence-number wrap
@@ -1887,21 +1887,25 @@ order of the messages), more than one destroyed copy, sequence-number wrap
 copy selector, admission and congestion. The rules of sections 8.2, 8.3 and
 10.2 are those under which the model passes, and each counterexample that the
 model gives without them is a directed test of the reference model
-(``dv/model``). The loss rule of the model is the quiet-class condition of
-section 10.3 with one destroyed copy. The drain of that section is not
-modelled, and ``dv/sva/jx_drain_sva.sv`` checks it in the top-level tests.
+(``dv/model``). The loss rule of this model is the quiet-class condition of
+section 10.3 alone, with one destroyed copy. The drain is checked by the
+second model below and by ``dv/sva/jx_drain_sva.sv`` in the top-level tests.
 
 A second model (``dv/formal/murphi/jx_order_pipe.m``) steps the whole of stage
 two one SC at a time: the matcher's counts net of grants, the credit view with
 the returns of the previous SC, ``reserve_ok`` sampled at the start of the SC,
-delivery and filing in the next SC, and the loss skip with the drain of the
-review record (section 8 there). The output keeps per class and middle buffer
-the copies written and not yet matched, takes the drain snapshot from them,
-counts it down on each match, clears a buffer for a covered pair by its
-snapshot or by a fresh head-ahead answer, restarts the pair's timer only on the
-pair's own step, and keeps the quiet-class timer as a second path. No skip is
-made while a copy of the pair is between its match and its filing. Its size is
-listed in the table below.
+delivery and filing in the next SC, and the loss skip with the drain of
+section 10.3. The output counts per class and middle buffer the copies written
+and not yet filed, so a granted copy counts until the end of its delivery SC.
+A drain starts whenever a pair with a loss and evidence is neither drained nor
+covered, takes the snapshot from these counts and keeps earlier covers, and
+each filing counts the snapshot down. A buffer is clear for a covered pair by
+its snapshot, by a copy of the pair reported ahead at its head since the
+pair's last step, or by a head that is ahead for another pair without a loss.
+The skip is decided on the state at the start of the SC and taken ahead of
+the filing of that SC, which stands for phases 0 to 3. The quiet-class rule
+takes part only while both pairs of the class have ``lost`` above 0 and
+neither is drained. Its size is listed in the table below.
 
 ===========================  =====================================================
 Item                         Size
@@ -1919,25 +1923,42 @@ loss timer                   2 SCs
 ===========================  =====================================================
 
 It checks the no-double-grant rule of review DR-01, the credit balance, no
-overflow, order and exactly-once delivery, that no skip takes a number whose
-copy can still arrive and that no good copy is discarded as late. Two bounded
-counters stand for the progress properties. No run of more than 3 SCs passes
-without a match, a delivery, a skip or an egress read while copies are
-outstanding, unless the egress stalls. The pair that lost a copy waits at most
-7 SCs of unbroken egress service for its expected number to step, with the
-trickle running. The bound is taken since the last egress stall because
-downstream credit timing can keep the reserved slot free only in SCs in which
-the wavefront favours another buffer (review D-5). A run with the commands of
-``make model`` explored 1,016,014 states in 46 s on a shared 8-core machine
-with no error.
+overflow, order and exactly-once delivery, and that no skip takes a number
+whose copy can still arrive. The only skip excused from that check is one by
+the quiet-class rule while two pairs of the class have ``lost`` above 0. The
+copy it steps over is marked, and only a marked copy may be filed as late.
+Two bounded counters stand for the progress properties. No run of more than
+3 SCs passes without a match, a delivery, a skip or an egress read while
+copies are outstanding, unless the egress stalls. The pair that lost a copy
+waits at most 8 SCs of unbroken egress service for its expected number to
+step, with the trickle running. The bound is taken since the last egress stall
+because downstream credit timing can keep the reserved slot free only in SCs
+in which the wavefront favours another buffer (review D-5). The wait is one SC
+longer than under the drain of the review record, because a buffer whose
+snapshot holds two trickle copies now clears one SC after the second is
+matched. A run with the commands of ``make model`` explored 1,090,600 states
+in 80 s on a shared 8-core machine with no error.
+
+With a destroyed copy allowed on input 1 as well (``LOSSY_IN`` of 2, two
+lossy pairs) the model does not complete within 5 minutes and is not part of
+``make model``. A run of 264 s explored 4,556,405 states with no error of
+safety, order, credits or deadlock, and then exceeded the wait bound of 8 SCs
+for input 0. There both pairs of the high class lose a copy, and the later
+copy of input 1 heads the buffer that input 0 needs cleared. That head does
+not clear the buffer while input 1 has a loss, and the quiet-class rule is
+barred once input 1 is drained. Input 0 is drained only after input 1 has
+skipped and that head has been filed, in its 9th SC of waiting, and skips in
+the 10th. No bound is established for this configuration.
 
 The model leaves out the broadcast rotation (every head is compared with the
 expected number of the SC once per SC, and an answer from before a step of its
 pair is not used), the copy selector and its lagging buffer counts (a copy may
 go to any buffer with a free cell), the order of cycles inside an SC (a chain
-release completes in the SC of its arrival), egress priority and line rate
-(any class, at most one cell per SC), class limits below the shared pool,
-sequence wrap, a descriptor destroyed after its copy was written, more than
-one destroyed copy, destroyed copies of input 1, and more than 2 trickle
-copies in flight. It cannot reach review D-4, which needs a third input and
-buffer.
+release completes in the SC of its arrival, so every pair is settled between
+SCs, and the new head of a granted VOQ is first compared in the SC after its
+delivery), egress priority and line rate (any class, at most one cell per
+SC), class limits below the shared pool, sequence wrap, a descriptor destroyed
+after its copy was written, more than one destroyed copy in the configuration
+of ``make model``, and more than 2 trickle copies in flight. It cannot reach
+review D-4, which needs a third input and buffer, nor the 4-buffer form of
+review D-3.

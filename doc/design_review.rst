@@ -1269,3 +1269,38 @@ the middle buffers, so no copy counted before it remains. A second loss of
 the same pair during a drain adds to ``lost`` and needs a second drain after
 the step of the first skip.
 
+The pipeline model was then brought to the rule as built (architecture
+section 10.3). The counts and snapshots keep a copy until it is filed, a new
+drain starts for any waiting pair with a loss that is neither drained nor
+covered, a head ahead for a settled pair without a loss clears its buffer,
+the delivery condition of D-1 is replaced by the count, and the quiet-class
+rule applies only with two pairs of the class short of a copy. With one
+destroyed copy, on input 0, the model finds no fault of safety, order,
+exactly-once delivery, credits or deadlock, and no late copy. The lossy pair
+then steps within 8 SCs of unbroken egress service rather than 7. At 7 the
+bound fails when the snapshot of the buffer that the pair needs cleared holds
+two trickle copies, each filed one SC after its match. With the snapshot
+counted down at the match and the counts net of the match, and no delivery
+condition, the model skips a copy between its match and its filing, which is
+D-1 again. The results are listed in the table below.
+
+==========================================================  ===========  ========  ==============================
+Configuration                                               States       Time      Result
+==========================================================  ===========  ========  ==============================
+one lossy input, wait bound 7                               787,869      41 s      wait bound exceeded (8 SCs)
+one lossy input, wait bound 8 (``make model``)              1,090,600    80 s      no error
+one lossy input, count-down at the match                    817,978      43 s      skip of a copy in delivery
+two lossy inputs, wait bound 8                              4,556,405    264 s     wait bound exceeded (9 SCs)
+==========================================================  ===========  ========  ==============================
+
+With a destroyed copy on each input the model does not complete within 5
+minutes. In the states it explored before the bound failed there was no fault
+of safety, order, credits or deadlock, and no late copy outside the excused
+quiet-class skips. The failing case has both pairs of the high class short of
+a copy, with the later copy of input 1 at the head of the buffer that input 0
+needs cleared. The third case of the rule does not take that head while input
+1 has a loss, and the quiet-class rule is barred once input 1 is drained, so
+input 0 waits for input 1 to skip and for that head to be filed. It drains in
+its 9th SC of waiting and skips in the 10th. Whether the wait is bounded in
+general with two losses is not established by the model.
+

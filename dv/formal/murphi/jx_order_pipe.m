@@ -19,8 +19,9 @@ const
   OB_SLOTS    : 3;
   LOST_MAX    : 2;
   LOSS_SC     : 2;
-  WAIT_BOUND  : 7;
+  WAIT_BOUND  : 8;
   IDLE_BOUND  : 3;
+  LOSSY_IN    : 1;   -- inputs that may lose a copy, 1 or 2
 
 type
   in_t    : 0..NUM_IN-1;
@@ -36,8 +37,9 @@ type
   copy_t : record
     inp  : in_t;
     seq  : seq_t;
-    kill : boolean;
-    anon : boolean;
+    kill    : boolean;
+    anon    : boolean;
+    excused : boolean;
   end;
 
   -- Head flags: ok is in order, behind or anonymous, and fresh means that
@@ -81,15 +83,18 @@ var
   quiet        : array [in_t] of array [class_t] of timer_t;
   snap         : array [class_t] of array [mb_t] of len_t;
   covered      : array [in_t] of array [class_t] of boolean;
+  drained      : array [in_t] of array [class_t] of boolean;
+  own_seen     : array [in_t] of array [class_t] of array [mb_t] of boolean;
 
   -- Stimulus and checker
   created      : array [in_t] of array [class_t] of cnt_t;
   last_out     : array [in_t] of array [class_t] of cnt_t;
-  killed       : boolean;
-  kill_class   : class_t;
-  kill_seq     : seq_t;
-  kill_anon    : boolean;
-  wait_sc      : 0..WAIT_BOUND+1;
+  killed       : array [in_t] of boolean;
+  kill_live    : array [in_t] of boolean;
+  kill_class   : array [in_t] of class_t;
+  kill_seq     : array [in_t] of seq_t;
+  kill_anon    : array [in_t] of boolean;
+  wait_sc      : array [in_t] of 0..WAIT_BOUND+1;
   idle_sc      : 0..IDLE_BOUND+1;
 
 -- ----------------------------------------------------------------------------
@@ -112,10 +117,10 @@ begin
   return gnt_valid & gnt_mb = m & gnt_class = c;
 end;
 
--- Copies of class c written into m and not yet matched
+-- Copies of class c written into m and not yet filed. Between SCs a granted
+-- copy is still the head of its VOQ.
 function occ(m : mb_t; c : class_t) : len_t;
 begin
-  if granted(m, c) then return voq[m][c].len - 1; endif;
   return voq[m][c].len;
 end;
 
@@ -151,21 +156,25 @@ end;
 
 function is_destroyed(i : in_t; c : class_t; q : cnt_t) : boolean;
 begin
-  return killed & i = 0 & kill_class = c & kill_seq = q;
+  return kill_live[i] & kill_class[i] = c & kill_seq[i] = q;
 end;
 
-function drain_on(c : class_t) : boolean;
+function lossy_pairs(c : class_t) : 0..NUM_IN;
+var n : 0..NUM_IN;
+begin
+  n := 0;
+  for i : in_t do
+    if lost[i][c] > 0 then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function any_drained(c : class_t) : boolean;
 begin
   for i : in_t do
-    if covered[i][c] then return true; endif;
+    if drained[i][c] then return true; endif;
   endfor;
   return false;
-end;
-
--- Copy of the pair read in this SC, between its match and its filing
-function in_delivery(i : in_t; c : class_t) : boolean;
-begin
-  return gnt_valid & gnt_class = c & voq[gnt_mb][c].entry[0].inp = i;
 end;
 
 -- New head after a link into an empty VOQ or an unlink
@@ -201,6 +210,9 @@ begin
         voq[m][c].ok    := voq[m][c].entry[0].seq <= e;
         voq[m][c].ahead := voq[m][c].entry[0].seq > e;
         voq[m][c].fresh := true;
+        if voq[m][c].entry[0].seq > e then
+          own_seen[i][c][m] := true;
+        endif;
       endif;
     endif;
   endfor;
@@ -241,6 +253,9 @@ begin
   more := true;
   while more do
     expected[i][c] := expected[i][c] + 1;
+    for m : mb_t do
+      own_seen[i][c][m] := false;
+    endfor;
     for m : mb_t do
       if voq[m][c].len > 0 then
         if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
@@ -298,39 +313,64 @@ begin
     endfor;
     assert placed "held-tag array overflow";
   else
-    error "good copy discarded as late";
+    -- Late: only a copy stepped over by the quiet-class rule
+    assert cp.excused "good copy discarded as late";
+    assert lost[i][c] < LOST_MAX "lost-copy count overflow";
+    lost[i][c] := lost[i][c] + 1;
+    return_credit(c);
   endif;
+end;
+
+-- A quiet-class skip stepped over a copy that is still queued
+procedure excuse(i : in_t; c : class_t; q : cnt_t);
+var found : boolean;
+begin
+  found := false;
+  for m : mb_t do
+    for k : pos_t do
+      if k < voq[m][c].len then
+        if !voq[m][c].entry[k].anon & voq[m][c].entry[k].inp = i &
+           voq[m][c].entry[k].seq = q then
+          voq[m][c].entry[k].excused := true;
+          found := true;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  assert found "skipped number neither destroyed nor queued";
 end;
 
 -- ----------------------------------------------------------------------------
 -- Loss skip
 -- ----------------------------------------------------------------------------
+-- Evidence of a later copy: a held tag, or a head reported ahead since the
+-- last step. The chain release ends within its SC, so every pair is settled
+-- between SCs.
 function waiting(i : in_t; c : class_t) : boolean;
 begin
   for t : slot_t do
     if held[t].valid then
-      if held[t].inp = i & held[t].cls = c & held[t].seq != expected[i][c] then
+      if held[t].inp = i & held[t].cls = c then
         return true;
       endif;
     endif;
   endfor;
   for m : mb_t do
-    if voq[m][c].len > 0 & !granted(m, c) then
-      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i &
-         voq[m][c].fresh & voq[m][c].ahead then
-        return true;
-      endif;
-    endif;
+    if own_seen[i][c][m] then return true; endif;
   endfor;
   return false;
 end;
 
--- Buffer m cannot hold the expected copy of the pair
+-- Buffer m cannot hold the expected copy of the pair: snapshot filed, an
+-- own copy seen ahead at its head, or its head ahead for a settled pair
+-- without a loss
 function clear_for(i : in_t; c : class_t; m : mb_t) : boolean;
+var j : in_t;
 begin
-  if snap[c][m] = 0 then return true; endif;
+  if snap[c][m] = 0 | own_seen[i][c][m] then return true; endif;
   if voq[m][c].len > 0 & !granted(m, c) then
-    if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i &
+    j := voq[m][c].entry[0].inp;
+    if !voq[m][c].entry[0].anon & j != i & lost[j][c] = 0 &
        voq[m][c].fresh & voq[m][c].ahead then
       return true;
     endif;
@@ -338,9 +378,8 @@ begin
   return false;
 end;
 
-function drain_done(i : in_t; c : class_t) : boolean;
+function all_clear(i : in_t; c : class_t) : boolean;
 begin
-  if !covered[i][c] then return false; endif;
   for m : mb_t do
     if !clear_for(i, c, m) then return false; endif;
   endfor;
@@ -369,11 +408,18 @@ begin
   return true;
 end;
 
-function skip_due(i : in_t; c : class_t) : boolean;
+-- Decided on the state at the start of the SC, so ahead of its filing
+function drain_skip(i : in_t; c : class_t) : boolean;
 begin
-  if lost[i][c] = 0 | !waiting(i, c) | in_delivery(i, c) then return false; endif;
-  if timer[i][c] = LOSS_SC & drain_done(i, c) then return true; endif;
-  return quiet[i][c] = LOSS_SC & quiet_runs(i, c) & heads_fresh(c);
+  return lost[i][c] > 0 & waiting(i, c) & timer[i][c] = LOSS_SC &
+         drained[i][c];
+end;
+
+function quiet_skip(i : in_t; c : class_t) : boolean;
+begin
+  return lost[i][c] > 0 & waiting(i, c) & timer[i][c] = LOSS_SC &
+         lossy_pairs(c) >= 2 & !any_drained(c) &
+         quiet[i][c] = LOSS_SC & quiet_runs(i, c) & heads_fresh(c);
 end;
 
 -- Nothing left that the stage could move
@@ -450,6 +496,16 @@ begin
         endif;
       endif;
     endfor;
+    if kill_live[1] & kill_class[1] = 0 then
+      if kill_seq[1] < shift then
+        kill_live[1] := false;
+        undefine kill_class[1];
+        undefine kill_seq[1];
+        undefine kill_anon[1];
+      else
+        kill_seq[1] := kill_seq[1] - shift;
+      endif;
+    endif;
   endif;
 end;
 
@@ -457,16 +513,18 @@ end;
 -- One scheduling cycle g
 -- ----------------------------------------------------------------------------
 -- w0, w1 : copy written by input 0 and 1
--- kl     : 0 none, 1 input 0's copy loses its data, 2 its descriptor
+-- k0, k1 : 0 none, 1 the input's copy loses its data, 2 its descriptor
 -- eg     : 0 egress stalls, else it reads a cell of class eg-1
-ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
+ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
   rule "scheduling cycle"
     write_ok(0, w0) & write_ok(1, w1) &
     (w0 = 0 | w1 = 0 | (w0 - 1) % 2 != (w1 - 1) % 2) &
-    (kl = 0 | (w0 != 0 & !killed)) &
+    (k0 = 0 | (w0 != 0 & !killed[0])) &
+    (k1 = 0 | (LOSSY_IN = 2 & w1 != 0 & !killed[1])) &
     (eg = 0 | released[eg - 1] > 0)
   ==>
   var skips    : array [in_t] of array [class_t] of boolean;
+  var qskips   : array [in_t] of array [class_t] of boolean;
   var waits    : array [in_t] of array [class_t] of boolean;
   var qruns    : array [in_t] of array [class_t] of boolean;
   var old_exp  : array [in_t] of array [class_t] of cnt_t;
@@ -475,17 +533,22 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
   var new_cls  : class_t;
   var rd       : copy_t;
   var rd_cls   : class_t;
+  var rd_mb    : mb_t;
   var rd_valid : boolean;
   var stalled  : boolean;
   var moved    : boolean;
+  var start    : boolean;
   var c        : class_t;
   var m        : mb_t;
   var w        : 0..4;
+  var kl       : 0..2;
+  var q        : cnt_t;
   begin
     -- Decisions on the state at the start of the SC
     for i2 : in_t do
       for c2 : class_t do
-        skips[i2][c2]    := skip_due(i2, c2);
+        qskips[i2][c2]  := quiet_skip(i2, c2);
+        skips[i2][c2]   := drain_skip(i2, c2) | qskips[i2][c2];
         waits[i2][c2]   := lost[i2][c2] > 0 & waiting(i2, c2);
         qruns[i2][c2]   := quiet_runs(i2, c2);
         old_exp[i2][c2] := expected[i2][c2];
@@ -525,6 +588,7 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
       assert voq[gnt_mb][gnt_class].len > 0 "grant of an empty VOQ";
       rd     := voq[gnt_mb][gnt_class].entry[0];
       rd_cls := gnt_class;
+      rd_mb  := gnt_mb;
       unlink(gnt_mb, gnt_class);
     endif;
 
@@ -541,22 +605,31 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
       return_credit(eg - 1);
     endif;
 
-    -- Loss skip, never of a pair with a copy in delivery
+    -- Loss skip in phases 0 to 3, ahead of the filing. Only the quiet-class
+    -- rule, with two pairs of the class short of a copy, may step over a
+    -- copy that is still queued.
     for i2 : in_t do
       for c2 : class_t do
         if skips[i2][c2] then
-          assert is_destroyed(i2, c2, expected[i2][c2]) & kill_anon
-            "loss skip of a good copy";
-          consume(i2, c2, expected[i2][c2]);
+          q := expected[i2][c2];
+          if !(is_destroyed(i2, c2, q) & kill_anon[i2]) then
+            assert qskips[i2][c2] & lossy_pairs(c2) >= 2
+              "loss skip of a number whose copy can still arrive";
+            excuse(i2, c2, q);
+          endif;
+          consume(i2, c2, q);
           lost[i2][c2] := lost[i2][c2] - 1;
           step_expected(i2, c2);
         endif;
       endfor;
     endfor;
 
-    -- Filing at the end of the SC
+    -- Filing at the end of the SC, which counts the snapshot down
     if rd_valid then
       file_copy(rd, rd_cls);
+      if snap[rd_cls][rd_mb] > 0 then
+        snap[rd_cls][rd_mb] := snap[rd_cls][rd_mb] - 1;
+      endif;
     endif;
 
     -- Timers: the loss timer restarts only on a step of its own pair, the
@@ -584,19 +657,22 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
 
     -- Copy writes, linked by the end of the SC
     for i2 : in_t do
-      w := (i2 = 0 ? w0 : w1);
+      w  := (i2 = 0 ? w0 : w1);
+      kl := (i2 = 0 ? k0 : k1);
       if w != 0 then
         c := (w - 1) / 2;
         m := (w - 1) % 2;
-        voq[m][c].entry[voq[m][c].len].inp  := i2;
-        voq[m][c].entry[voq[m][c].len].seq  := created[i2][c];
-        voq[m][c].entry[voq[m][c].len].kill := (i2 = 0 & kl != 0);
-        voq[m][c].entry[voq[m][c].len].anon := (i2 = 0 & kl = 2);
-        if i2 = 0 & kl != 0 then
-          killed     := true;
-          kill_class := c;
-          kill_seq   := created[i2][c];
-          kill_anon  := (kl = 2);
+        voq[m][c].entry[voq[m][c].len].inp     := i2;
+        voq[m][c].entry[voq[m][c].len].seq     := created[i2][c];
+        voq[m][c].entry[voq[m][c].len].kill    := kl != 0;
+        voq[m][c].entry[voq[m][c].len].anon    := kl = 2;
+        voq[m][c].entry[voq[m][c].len].excused := false;
+        if kl != 0 then
+          killed[i2]     := true;
+          kill_live[i2]  := true;
+          kill_class[i2] := c;
+          kill_seq[i2]   := created[i2][c];
+          kill_anon[i2]  := kl = 2;
         endif;
         voq[m][c].len := voq[m][c].len + 1;
         if voq[m][c].len = 1 then
@@ -621,34 +697,36 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
     endif;
     diag := (diag + 1) % NUM_MB;
 
-    -- Drains: a step ends the pair's cover, the match M_g is a departure
+    -- Drains: a step ends the pair's cover, a covered pair with every buffer
+    -- clear is drained, and a new drain starts for any pair that waits with
+    -- a loss and is neither drained nor covered. Earlier covers stay and take
+    -- the new snapshot.
     for i2 : in_t do
       for c2 : class_t do
         if expected[i2][c2] != old_exp[i2][c2] then
           covered[i2][c2] := false;
+          drained[i2][c2] := false;
         endif;
       endfor;
     endfor;
-    if new_req then
-      if snap[new_cls][new_mb] > 0 then
-        snap[new_cls][new_mb] := snap[new_cls][new_mb] - 1;
-      endif;
-    endif;
     for c2 : class_t do
-      if !drain_on(c2) then
-        for m2 : mb_t do
-          snap[c2][m2] := 0;
-        endfor;
-        for i2 : in_t do
-          if lost[i2][c2] > 0 & waiting(i2, c2) then
-            covered[i2][c2] := true;
-          endif;
-        endfor;
-        if drain_on(c2) then
-          for m2 : mb_t do
-            snap[c2][m2] := occ(m2, c2);
-          endfor;
+      for i2 : in_t do
+        if covered[i2][c2] & !drained[i2][c2] & all_clear(i2, c2) then
+          drained[i2][c2] := true;
         endif;
+      endfor;
+      start := false;
+      for i2 : in_t do
+        if lost[i2][c2] > 0 & waiting(i2, c2) &
+           !drained[i2][c2] & !covered[i2][c2] then
+          covered[i2][c2] := true;
+          start := true;
+        endif;
+      endfor;
+      if start then
+        for m2 : mb_t do
+          snap[c2][m2] := occ(m2, c2);
+        endfor;
       endif;
     endfor;
 
@@ -663,17 +741,35 @@ ruleset w0 : 0..4; w1 : 0..4; kl : 0..2; eg : 0..2 do
       endfor;
     endfor;
 
-    -- SCs that the destroyed copy's pair has waited since the last egress
-    -- stall. A stall can hold the reserved slot until the wavefront favours
-    -- another buffer, so the bound is taken over unbroken egress service.
-    if killed & kill_anon then
-      c := kill_class;
-      if expected[0][c] != old_exp[0][c] | lost[0][c] = 0 | stalled then
-        wait_sc := 0;
-      elsif waits[0][c] & wait_sc <= WAIT_BOUND then
-        wait_sc := wait_sc + 1;
+    -- Snapshots of a class without a cover are idle
+    for c2 : class_t do
+      start := false;
+      for i2 : in_t do
+        if covered[i2][c2] then start := true; endif;
+      endfor;
+      if !start then
+        for m2 : mb_t do
+          snap[c2][m2] := 0;
+        endfor;
       endif;
-    endif;
+    endfor;
+
+    -- SCs that a pair with a destroyed descriptor has waited since the last
+    -- egress stall. A stall can hold the reserved slot until the wavefront
+    -- favours another buffer, so the bound is taken over unbroken egress
+    -- service.
+    for i2 : in_t do
+      if kill_live[i2] & kill_anon[i2] then
+        c := kill_class[i2];
+        if expected[i2][c] != old_exp[i2][c] | lost[i2][c] = 0 | stalled then
+          wait_sc[i2] := 0;
+        elsif waits[i2][c] & wait_sc[i2] <= WAIT_BOUND then
+          wait_sc[i2] := wait_sc[i2] + 1;
+        endif;
+      else
+        wait_sc[i2] := 0;
+      endif;
+    endfor;
 
     -- SCs in which nothing moved although something is outstanding
     moved := new_req | rd_valid | eg != 0;
@@ -725,19 +821,24 @@ begin
       lost[i][c]     := 0;
       timer[i][c]    := 0;
       quiet[i][c]    := 0;
-      covered[i][c]    := false;
+      covered[i][c]  := false;
+      drained[i][c]  := false;
       created[i][c]  := 0;
       last_out[i][c] := 0;
+      for m : mb_t do
+        own_seen[i][c][m] := false;
+      endfor;
     endfor;
+    killed[i]    := false;
+    kill_live[i] := false;
+    undefine kill_class[i];
+    undefine kill_seq[i];
+    undefine kill_anon[i];
+    wait_sc[i] := 0;
   endfor;
   for s : slot_t do
     clear_tag(s);
   endfor;
-  killed := false;
-  undefine kill_class;
-  undefine kill_seq;
-  undefine kill_anon;
-  wait_sc := 0;
   idle_sc := 0;
 end;
 
@@ -751,7 +852,7 @@ invariant "output buffer never overflows"
   occupied() + (gnt_valid ? 1 : 0) <= OB_SLOTS;
 
 invariant "loss skip within its bound while the egress runs"
-  wait_sc <= WAIT_BOUND;
+  forall i : in_t do wait_sc[i] <= WAIT_BOUND endforall;
 
 invariant "no SC run without progress while copies are outstanding"
   idle_sc <= IDLE_BOUND;
