@@ -1304,3 +1304,121 @@ input 0 waits for input 1 to skip and for that head to be filed. It drains in
 its 9th SC of waiting and skips in the 10th. Whether the wait is bounded in
 general with two losses is not established by the model.
 
+
+9. Findings on the Ingress Slot Hand-Over
+=========================================
+
+The ingress port keeps the slot of a dropped cell in a spare register and
+gives it to the next first beat of the port, and a first beat that finds no
+slot waits for the verdict of an earlier cell of the port (architecture
+section 4.1). The hand-over was worked cycle by cycle from architecture
+sections 4.1 and 5 and interface sections 4.1 to 4.5, 9 and 12, with the
+verdict of a unicast cell 11 cycles after its first beat leaves the beat FIFO
+and the verdict of a multicast cell up to 10 cycles later at 16 ports. Two
+drops in a row in a full buffer, a drop while the spare is full, a drop in the
+cycle in which a first beat takes the spare, a core reset with the spare held,
+a disabled port whose buffer has a free slot, and ``PORT_LIMIT`` writes
+between cells all gave the outcome that the plan states. The spare holds no
+cell, so the XOFF, port, class and congestion counts are right without it. The
+wait on a release less than three cycles old never decides a case alone,
+because the first beat that emptied the spare holds a slot without a verdict
+until the released slot is offered. The findings are listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H-1
+     - At 16 ports, broadcast cells of inputs 8 to 15 take every decision,
+       input 0 holds 127 cells and ``PORT_LIMIT.port`` of port 0 is 127.
+       Port 0 receives multicast cells at one cell per slot while ports 1 to
+       7, which share its group-table replica, send multicast cells at
+       random times. Every cell of port 0 takes the spare, is dropped as
+       ADMIT and returns its slot to the spare, and the next first beat
+       leaves the FIFO in the cycle after that verdict. Verdicts are then
+       exactly 12 cycles apart for a lookup that does not wait, and up to 10
+       cycles more when it waits for the other seven ports (15 instead of 5
+       cycles after the last beat, interface section 4.4). No later cell
+       takes a wait back while every cell drops. With every second lookup
+       waiting 10 cycles, the port takes one cell per 17 cycles, ``tready``
+       is low once the FIFO fills and the source falls behind without bound,
+       against the sustained rate of one cell per slot of interface section
+       4.1. The same holds at a disabled port with a full buffer, which
+       section 4.1 says keeps accepting beats. The 4-port build does not
+       show it, because a multicast cell is decided within 5 cycles there.
+     - major
+     - bound the wait by the age of the first beat. A first beat accepted
+       ``W`` cycles ago or more goes on without a slot and is dropped as
+       NO_SLOT, with ``W`` set by the FIFO depth so that a source at one
+       cell per slot never sees ``tready`` low. A NO_SLOT cell holds no
+       slot, so the next first beat does not wait for it and a backlog
+       drains. Interface section 4.1 then states ``W`` and keeps the
+       sustained rate without exception
+     - none. Proposed test ``slot_wait_rate`` at 16 ports: the case above
+       for 1,000 slots, every cell accepted within ``W`` cycles of its slot
+       and no ``tready`` low
+   * - H-2
+     - At 16 ports, input 0 holds 127 cells at the reset limits while
+       broadcast cells of inputs 8 to 15 take every decision. A multicast
+       cell M to an empty group, last beat accepted in cycle ``L``, waits
+       the full time for its lookup and is dropped as EMPTY in cycle
+       ``L+15``. The unicast cell U right behind it has its first beat
+       accepted in ``L+5``. That beat waits in the FIFO, takes the spare in
+       ``L+16``, and U is admitted in ``L+27``, 15 cycles after its last
+       beat and 12 after the verdict of M. Interface section 4.4 gives
+       ``D`` only while no first beat waits, and up to 7 cycles for a
+       unicast cell right behind a slow multicast cell. ``D`` of U lies 8
+       cycles past that bound, in a later SC, so the mask and the counts
+       that decide its pruned fanout are not given, and a model written
+       from the interface cannot check the verdict.
+     - minor
+     - interface section 4.4 states that a first beat that waited leaves
+       the FIFO in the cycle after the verdict it waited for, and that a
+       unicast cell so delayed is decided 12 cycles after that verdict (a
+       multicast cell no earlier). The sentence on 7 cycles names an
+       admitted multicast cell
+     - none. ``slot_reuse`` covers the EMPTY drop at lookup waits of a few
+       cycles only
+   * - H-3
+     - After a core reset, the free list of input buffer 3 is armed with a
+       two-bit pattern (array 3 of interface section 9.3), and port 3
+       receives 200 cells with a header error at one cell per slot. That
+       section names the release of a cell number as a free-list write, and
+       section 4.3 frees the slot of a dropped cell, so a model arms the
+       write of the first slot and expects the fatal event and interrupt bit
+       2 when that entry is offered again after the other 127. The first slot
+       goes to the spare instead, every later cell takes the spare and gives
+       it back, the ring is neither written nor read, and no event comes.
+     - minor
+     - interface section 9.3 names the read-out of a cell and the slot of a
+       dropped cell while the port still holds the slot of an earlier dropped
+       cell that no first beat has taken. Any other dropped slot goes to the
+       next cell of the port without a free-list write
+     - none. ``ib_free_fatal`` writes its entry with a read-out
+   * - H-4
+     - Input 0 holds 128 cells at limits of 255, as in ``no_slot``, so
+       later cells are dropped as NO_SLOT and none holds a slot. A cell of
+       input 0 read in SC ``n+2`` leaves the counts from phase 4 (interface
+       section 4.4), and its slot is pushed on the empty ring in phase 3
+       (architecture section 5) and offered three cycles later, in phase 0
+       of SC ``n+3``. A cell whose first beat leaves the FIFO in phase 4 or
+       5 of SC ``n+2`` finds no spare and no offer, no cell of the port holds
+       a slot and no release is pending, so it is dropped as NO_SLOT while
+       127 cells are held and a slot is free (interface section 4.3). The
+       three-cycle wait covers a release, not a read-out. The gap is older
+       than the hand-over.
+     - minor
+     - interface section 4.3 states that a slot freed by a read-out in SC
+       ``n+2`` is free for a first beat from phase 0 of SC ``n+3``. Waiting
+       on a read-out less than three cycles old, as on a release, would
+       need a pulse from the buffer and is not proposed
+     - none. ``no_slot`` sends no cell while the held cells are read out.
+       Proposed test ``no_slot_readout``: first beats in every phase of the
+       SC of the first read-out
+
