@@ -735,11 +735,14 @@ back to the buffer (``ib_rel_*``) only when the spare already holds one, and
 three cycles after such a release the buffer offers a slot. A first beat
 that finds no slot waits in the FIFO while a cell of the port holds a slot
 and has no verdict yet, or while a release is less than three cycles old.
-When neither holds, the cell goes on without a slot and is dropped as
-NO_SLOT. The verdict of a unicast cell sent
-at one cell per slot comes in the cycle before the first beat of the next
-cell can leave the FIFO, so the spare is filled in time and that beat does
-not wait.
+The wait also ends when the beat FIFO is full. When neither holds, or the
+FIFO is full, the cell goes on without a slot and is dropped as NO_SLOT. A
+disabled port takes no slot and never waits. The verdict of a unicast cell
+sent at one cell per slot comes in the cycle before the first beat of the next
+cell can leave the FIFO, so the spare is filled in time and that beat does not
+wait. A later verdict can cost the next cell its slot, but the FIFO bound
+keeps a slow verdict from holding the port below one cell per slot, because a
+cell without a slot leaves nothing for the cell behind it to wait on.
 
 4.2 Group table
 ---------------

@@ -1353,16 +1353,16 @@ below.
        section 4.1 says keeps accepting beats. The 4-port build does not
        show it, because a multicast cell is decided within 5 cycles there.
      - major
-     - bound the wait by the age of the first beat. A first beat accepted
-       ``W`` cycles ago or more goes on without a slot and is dropped as
-       NO_SLOT, with ``W`` set by the FIFO depth so that a source at one
-       cell per slot never sees ``tready`` low. A NO_SLOT cell holds no
-       slot, so the next first beat does not wait for it and a backlog
-       drains. Interface section 4.1 then states ``W`` and keeps the
-       sustained rate without exception
-     - none. Proposed test ``slot_wait_rate`` at 16 ports: the case above
-       for 1,000 slots, every cell accepted within ``W`` cycles of its slot
-       and no ``tready`` low
+     - fixed. The wait ends when the beat FIFO is full, and the cell then
+       goes on without a slot and is dropped as NO_SLOT. A cell without a
+       slot leaves nothing for the next first beat to wait on, so a backlog
+       drains, and the port keeps one cell per slot (interface section 4.1).
+       A disabled port takes no slot and never waits, so the case does not
+       arise there
+     - the bound checker ``a_no_slot_none_due`` of ``jx_ingress_sva``.
+       No test drives slow lookups into a full buffer. Proposed test
+       ``slot_wait_rate`` at 16 ports: the case above for 1,000 slots, every
+       cell accepted within 4 cycles of its slot
    * - H-2
      - At 16 ports, input 0 holds 127 cells at the reset limits while
        broadcast cells of inputs 8 to 15 take every decision. A multicast

@@ -173,9 +173,11 @@ port keeps accepting beats and drops the cells.
 When the input buffer has no free slot, the first beat of a cell waits in the
 FIFO while an earlier cell of the port that holds a slot has no verdict yet
 (section 4.4), because a cell that is not admitted frees its slot for it
-(section 4.3). At one cell per slot this wait does not fill the FIFO unless a
-cell of the port is decided more than 7 cycles after its last beat, as a
-multicast cell can be.
+(section 4.3). The wait ends when the FIFO is full, and the cell is then
+dropped as NO_SLOT. At one cell per slot the FIFO fills only behind a cell of
+the port that is decided more than 7 cycles after its last beat, as a
+multicast cell can be, so a slow verdict can cost the next cell its slot but
+never holds the port below one cell per slot.
 
 4.2 Fanout and admission
 ------------------------

@@ -190,7 +190,9 @@ module jx_ingress (
   wire             cell_end = !discard_reg && (beat_last || (beat_idx_reg == LAST_BEAT));
   wire             odd = beat_idx_reg[0];
   wire             first_slot = cfg_enable && slot_offer;
-  wire             slot_wait = first && cfg_enable && !slot_offer && slot_due;
+  // The wait ends when the beat FIFO is full, so a late verdict can cost the
+  // cell behind it its slot but never holds the port below one cell per slot
+  wire             slot_wait = first && cfg_enable && !slot_offer && slot_due && (fifo_count != FIFO_FULL);
   wire             first_lookup = first_slot && beat_data[`JX_HDR_MCAST_BIT];
   wire             first_class = cfg_class_map[beat_data[`JX_HDR_PRIO_MSB:`JX_HDR_PRIO_LSB]];
   wire             cur_slot = first ? first_slot : cur_slot_reg;

@@ -119,12 +119,13 @@ module jx_ingress_sva #(
   // ==========================================================================
   // Slots of dropped cells
   // ==========================================================================
-  // A cell goes without a slot only when none is offered and no earlier
-  // cell of the port holds one that can still come back
+  // A cell goes without a slot only when none is offered and either no
+  // earlier cell of the port holds one that can still come back or the beat
+  // FIFO is full
   a_no_slot_none_due :
   assert property (@(posedge clk) disable iff (rst)
-      pop && first_beat && cfg_enable && !first_slot |-> !spare_valid && holders == 0
-      && !ib_rel_valid && !$past(ib_rel_valid) && !$past(ib_rel_valid, 2));
+      pop && first_beat && cfg_enable && !first_slot |-> !spare_valid && (fifo_count == 3'(BEAT_DEPTH)
+      || (holders == 0 && !ib_rel_valid && !$past(ib_rel_valid) && !$past(ib_rel_valid, 2))));
 
   a_freed_kept :
   assert property (@(posedge clk) disable iff (rst)
