@@ -1396,11 +1396,13 @@ below.
        goes to the spare instead, every later cell takes the spare and gives
        it back, the ring is neither written nor read, and no event comes.
      - minor
-     - interface section 9.3 names the read-out of a cell and the slot of a
-       dropped cell while the port still holds the slot of an earlier dropped
-       cell that no first beat has taken. Any other dropped slot goes to the
-       next cell of the port without a free-list write
-     - none. ``ib_free_fatal`` writes its entry with a read-out
+     - fixed in the specification. Interface section 9.3 names the read-out
+       of a cell and the slot of a dropped cell while the port still holds
+       the slot of an earlier dropped cell. Any other dropped slot goes to
+       the next cell of the port without a free-list write
+     - ``ib_free_fatal``, which failed on the hand-over while it walked the
+       free list with bad cells alone, and now walks it with pairs of a bad
+       and a good cell
    * - H-4
      - Input 0 holds 128 cells at limits of 255, as in ``no_slot``, so
        later cells are dropped as NO_SLOT and none holds a slot. A cell of

@@ -730,9 +730,12 @@ next software write of the shadow window, not the commit copy. In a middle
 buffer the descriptor and second-copy arrays fire on the next copy that is
 queued behind the head of its VOQ, because a copy that becomes the head at
 once keeps its descriptor in flops and its entry is never read. In the input
-buffer the free-list write is the release or read-out of a cell number, or the
-sweep that fills the free list after a core reset, and the entry is read when
-its cell is offered to ingress again. Its link write is an enqueue behind the
+buffer the free-list write is the read-out of a cell number, the release of
+the slot of a dropped cell while the port already holds the slot of an
+earlier dropped cell (section 4.1), or the sweep that fills the free list
+after a core reset, and the entry is read when its cell is offered to ingress
+again. Any other dropped slot goes to the next cell of the port without a
+free-list write. Its link write is an enqueue behind the
 tail of a nonempty queue, unless that tail leaves the queue in the same
 cycle. In a middle buffer the free-list write is
 the unlink of a delivered cell, and the entry is read when a copy is allocated

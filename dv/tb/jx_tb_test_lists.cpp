@@ -395,9 +395,11 @@ void test_ob_free_ecc(Env& env) {
 // ----------------------------------------------------------------------------
 // Fatal free-list entry of an input buffer
 // ----------------------------------------------------------------------------
-// One cell writes the armed entry when it is read out. Cells with a bad
-// header then take and release slots until the entry comes round, so no
-// admitted cell is given the broken slot.
+// One cell writes the armed entry when it is read out. The port then sends
+// pairs of a cell with a bad header and a good cell. The bad cell takes the
+// slot at the head of the free list and leaves it in the port's spare, and
+// the good cell takes the spare and is read out, so every pair moves the
+// list on by one entry and only a bad cell is given the broken slot.
 void test_ib_free_fatal(Env& env) {
   const int port = 3 % kPorts;
   const int other = (port + 1) % kPorts;
@@ -419,9 +421,12 @@ void test_ib_free_fatal(Env& env) {
     for (; taken < 300 && !fired; ++taken) {
       env.send(env.new_cell(port, kPrioHigh, false, other, Fault::kCrc));
       fired = wait_irq(env, kSlot);
+      if (fired) break;
+      env.send(env.new_cell(port, kPrioHigh, false, other));
+      fired = wait_irq(env, kSlot);
     }
     env.drain(20000);
-    std::printf("  fatal event at bad cell %d\n", taken);
+    std::printf("  fatal event at pair %d\n", taken);
     uint32_t log_fatal = expect_fatal(env, source, base, fired, name + ", two bits");
     if (fired) after_fatal(env, log_fatal, name);
 
