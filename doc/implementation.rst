@@ -135,7 +135,7 @@ jx_output       95c8df1   +87.5        64,535        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
-jx_ingress      7398fe0   +156.7       13,767        0             0
+jx_ingress      9fb39cc   +188.3       13,622        0             0
 jx_ctrl         02ecf68   +209.2       33,586        0             0
 jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
@@ -143,7 +143,7 @@ jx_slot_timer   4944d87   +212.0       308           0             0
 
 The row of jx_output is on the RTL of the drain of architecture section 10.3,
 with a worst hold slack of +47.8 ps, and the row of jx_ingress on the RTL of
-the slot hand-over, with +38.3 ps. The row of jx_ibm is on the RTL of the
+the slot hand-over with its bounded wait, with +47.8 ps. The row of jx_ibm is on the RTL of the
 unit phase registers and the ECC check flags (architecture sections 2.4 and
 14). Its netlist was made by ``make synth`` on commit 9dd3f8e and timed again
 by ``syn/sta.tcl`` with the constraints of commit 721dc64, which leave the
@@ -374,7 +374,7 @@ jx_slot_timer   518             0       64.4             +131.1 / +64.9  +275.7 
 jx_matcher      4,540           0       585.2            +132.4 / +64.0  +275.5 / +18.6  141
 jx_copy_sel     4,889           0       651.4            +133.1 / +54.0  +276.0 / +16.8  172
 jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 / +23.6  40
-jx_ingress      16,738          0       2,340.6          +24.9 / +52.1   +228.1 / +15.9  2,955
+jx_ingress      16,649          0       2,334.7          +29.7 / +56.0   +228.1 / +12.2  2,835
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
 jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
@@ -404,14 +404,17 @@ synthesis placed 1,542 hold buffers and global routing 4, and the detailed
 router reached 0 violations in its fifth iteration (3,153, 431, 289 and 6
 before), 19 minutes after it started.
 
-jx_ingress was laid out with the slot hand-over of its dropped cells
-(7398fe0). The first attempt stopped in clock tree synthesis at the flow's
+jx_ingress was laid out with the slot hand-over of its dropped cells and the
+wait that ends at a full beat FIFO (9fb39cc). The first attempt on the
+hand-over without that bound stopped in clock tree synthesis at the flow's
 buffer limit, with 2,914 hold buffers on the input-buffer word outputs and
 the worst hold slack at +17.6 ps, short of the 20 ps repair margin. Its
-settings file now lifts the limit (syn/config_jx_ingress.mk), and the second
-attempt met every figure. Clock tree synthesis placed 2,941 hold buffers and
-global routing 14, and the detailed router reached 0 violations in its sixth
-iteration (2,769, 264, 100, 5 and 5 before) in 13 minutes.
+settings file now lifts the limit (syn/config_jx_ingress.mk). With it, the
+second attempt met every figure on those sources, and the third met every
+figure on the present ones. In the third, clock tree synthesis placed 2,804
+hold buffers and global routing 31, and the detailed router reached 0
+violations in its sixth iteration (2,560, 236, 90, 3 and 3 before) in 11
+minutes.
 
 The rows other than jx_ctrl and jx_ingress were laid out before 02ecf68,
 which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
@@ -467,8 +470,7 @@ present rows, and of the last layout of jx_ibm, are listed in the table below.
 Unit            Threads, beside        Whole flow    Router peak memory
 ==============  =====================  ============  ==================
 jx_egress       8, alone               28 min        9.6 GB
-jx_ingress      4, beside 4-port       21 min        6.9 GB
-                builds and a Murphi run
+jx_ingress      4, beside the CI run   26 min        7.1 GB
 jx_ctrl         4, beside 4-port       29 min        5.0 GB
                 builds
 jx_matcher      4, beside jx_copy_sel  10 min        3.7 GB
@@ -764,15 +766,17 @@ The clean-clone run of 9c312ac (empty HOME) passed all six targets in
 1,304 s on the 8-core machine with nothing else running. The run of ff097df,
 with 10 more top-level tests and the new checks of every test, passed in
 2,154 s, with the layout of jx_group_table on two threads beside it for its
-first 8 minutes. The time of each target is listed in the table below.
+first 8 minutes. The run of 9fb39cc, with 72 top-level tests, passed in
+1,077 s, with the layout of jx_ingress on four threads beside it. The time of
+each target is listed in the table below.
 
-==================  ===================  =========================
-Target              9c312ac, idle (s)    ff097df (s)
-==================  ===================  =========================
-``make lint``       91                   164
-``make elab``       209                  343
-``make test``       1,304                2,154
-``make formal``     363                  615
-``make coverage``   838                  1,457
-``make mutants``    1,034                1,564
-==================  ===================  =========================
+==================  ===================  ===========  ===========
+Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)
+==================  ===================  ===========  ===========
+``make lint``       91                   164          95
+``make elab``       209                  343          202
+``make test``       1,304                2,154        1,077
+``make formal``     363                  615          353
+``make coverage``   838                  1,457        687
+``make mutants``    1,034                1,564        832
+==================  ===================  ===========  ===========

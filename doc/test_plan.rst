@@ -50,9 +50,8 @@ it fails the test.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 69 tests took 249 s of wall clock and 984 s of run
-time inside ``make test`` of the CI run of commit ff097df. At 16 ports the
-same run took 1,431 s of wall clock and 5,637 s of run time.
+ports the whole suite of 72 tests took 296 s of run time inside ``make
+test`` of the CI run of commit 9fb39cc, and at 16 ports 2,177 s.
 
 ====================  ===============================================================
 Test                  What it covers

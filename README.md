@@ -38,8 +38,9 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
 - Wrapped-wavefront matching (maximal by construction) with class priority,
   output-buffer credits and one reserved slot per class for in-order copies.
 - A resequencer per output with a 128-cell buffer, kill tokens and a loss
-  timer, and egress with strict priority, a low-class minimum share and
-  downstream credits.
+  timer that skips a lost copy once the middle buffers have drained of it,
+  and egress with strict priority, a low-class minimum share and downstream
+  credits.
 - Buffer descriptors, links and free lists in two-port register files
   (`jx_tp_ram`), and SEC-DED on every buffer, list entry and table, with error
   injection, an ECC log, interrupts and a fatal flag kept until core reset.
@@ -82,21 +83,21 @@ unless a row says otherwise. The targets are the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 68 of 69 pass, `anon_trickle` fails (known issue, R6-1) | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 68 of 69 pass, `anon_trickle` fails (known issue, R6-1) | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, every unit on RTL older than the present | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 on their present sources (jx_ctrl, jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
+| top-level tests, 16 ports | all pass | 72 of 72 pass | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 72 of 72 pass | `make tb-test TB_SIZES=4` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_ingress, jx_output and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12 on their present sources, 2 of them (jx_ctrl, jx_ingress) passing `make pnr-report` and 7 laid out before an APB constraint change that acts on no port of theirs (jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,389 of 2,409) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 99.2% (954 of 962) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,529 of 2,549) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 99.2% (999 of 1,007) | `make coverage` |
 | test plan cover points hit | all 26 | 26 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure except the synthesis and layout rows comes from the
-clean-clone CI run of commit ff097df, which passed all six targets in 2,154 s
-with the layout of jx_group_table running beside it for the first 8 minutes.
+clean-clone CI run of commit 9fb39cc, which passed all six targets in 1,077 s
+with the layout of jx_ingress running beside it.
 
 The specification is in doc/, the implementation results, each with its
 commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
@@ -106,38 +107,59 @@ commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
 Each item is a failing test, a missed target or a part not yet built, with its
 reason. A test that fails on a known issue is listed in `TB_KNOWN_FAIL_16` and
 `TB_KNOWN_FAIL_4` of dv/tb/tb.mk, so that `make test` reports it without
-failing. The block is not ready for release, because of the first two items and
-because the whole-design timing and netlist runs are older than the present RTL.
+failing. The block is not ready for release, because of the first item,
+because three units have no layout of their present sources and because the
+whole-design timing and netlist runs are older than the present RTL.
 
-- The loss timer of an output restarts on every arrival of its class, so after
-  a destroyed middle-buffer descriptor the held copies of the losing (input,
-  class) pair wait as long as other inputs keep sending that class to the
-  output more often than once per `LOSS_TIMEOUT` cycles. `anon_trickle` and
-  `loss_bound` fail on it and are listed as known failures. Holding the count instead is not safe,
-  and the proposed fix waits for the copies that were in the middle buffers to
-  drain (doc/design_review.rst, R6-1).
-- `make pnr-report` passes 8 of the 12 units. The sources of jx_ctrl, jx_ibm
-  and jx_mid_buf changed with the release-review fixes after their layouts, and
-  jx_output has no finished layout and waits for the loss-timer fix
-  (doc/implementation.rst section 3.2).
+- The loss skip is bounded only while one (input, class) pair of a class has a
+  counted loss at an output (interface section 6.2). When two such pairs each
+  hold a later copy at the head of the VOQ that the other waits on, while the
+  shared slots of the class are full of held copies, only the quiet-class rule
+  resolves it. That rule can step over a copy that is still queued, which is
+  then discarded as late, and a third input that keeps sending the class puts
+  it off (review D-3 and D-4 in doc/design_review.rst section 8). No test
+  builds the case, and the switch model of the testbench refuses any skip of a
+  queued copy. Closing it needs the decision SC stamped into each copy's
+  middle-buffer descriptor, so that an output can clear a buffer whose head
+  was decided after the missing copy.
+- The argument of architecture section 16 that an in-order head gets the
+  reserved slot within P SCs has a gap: downstream credit timing can keep it
+  off the slot in the SCs in which the wavefront favours its buffer (review
+  D-5). The pipeline model bounds the wait only from the last egress stall.
+- The pipeline model of `make model` checks the drain with one destroyed copy.
+  Its configuration with a destroyed copy on each input did not finish within
+  five minutes (4,556,405 states in 264 s, with its wait bound exceeded and no
+  safety, order, credit or deadlock error in the states explored), so it is
+  not part of `make model`. The message model still encodes the quiet-class
+  rule alone (doc/architecture.rst section 17).
+- jx_output, jx_ibm and jx_mid_buf have no layout of their present sources.
+  The earlier attempts of jx_output were stopped for machine time, the best at
+  -16.1 ps WC setup after global routing with 8,099 router violations after
+  the first iteration, and its router needs the machine to itself for longer
+  than was free (doc/implementation.rst section 3.2).
+- `make pnr-report` passes jx_ctrl and jx_ingress, which were laid out under
+  the present constraints. The other seven rows of doc/implementation.rst
+  section 3.2 were laid out before the APB constraints changed, in lines that
+  act on no port of theirs, but the layout digest covers the whole
+  constraints file, so the report fails them as changed.
 - The clock skew margin makes unit outputs hold for 90 ps, about 40 ps more than
   a flop gives at the fast corner, so every layout buffers them for hold (5,617
-  hold buffers in jx_alloc), and jx_slot_timer and jx_alloc need the flow's
-  buffer limit lifted (doc/implementation.rst section 3.1).
+  hold buffers in jx_alloc), and jx_slot_timer, jx_alloc and jx_ingress need
+  the flow's buffer limit lifted (doc/implementation.rst section 3.1).
 - The margin does not cover the words written straight into the RAM macros of
   the middle and output buffers (74 ps macro clock spread), nor the skew between
   the clock trees of two units (doc/implementation.rst section 3.4).
 - The full-size jx_top is timed whole only with ideal clocks and no wires, by a
-  run older than the phase registers, ECC flags and reset stage (release timed
-  at 4 ports only). The two-cycle exception for the paths through its reset
-  gates (R5-14) has not been run yet, and the gates add 25.8 ps to two outputs
-  (doc/implementation.rst section 2).
+  run older than the phase registers, ECC flags, reset stage, drain and APB
+  constraints (release timed at 4 ports only). The two-cycle exception for the
+  paths through its reset gates (R5-14) has not been run yet, and the gates add
+  25.8 ps to two outputs (doc/implementation.rst section 2).
 - A flat or hierarchical synthesis of the reduced jx_top does not finish, so it
   is synthesized unit by unit and timed whole with ideal clocks and no wires
   (doc/implementation.rst section 4.1).
 - `ecc_arrays` fails in `make gate-tb` and `make gate-rtl`, because its flush
-  check needs the scheduling monitor that the port-only build lacks, and every
-  other netlist check passes (doc/implementation.rst section 4.4).
+  check needs the scheduling monitor that the port-only build lacks. The
+  netlist checks were last run on RTL older than the present.
 - The netlist tests check the ports only, with no scheduling monitor, decision
   and match comparison or bound checkers, and check the fakeram7 rules only in
   the traffic-free `make gate-reset` (doc/implementation.rst section 4.2).
@@ -167,16 +189,23 @@ because the whole-design timing and netlist runs are older than the present RTL.
   - `desc_reserve` (R2-2) passes on seeds 1 to 20 at 16 ports and 1 to 100 at 4
     ports, but near its end a sweep to every output can still take the last
     shared slot and fail it on another seed.
+  - No test drives slow group-table lookups into a full input buffer, so the
+    end of an ingress slot wait at a full beat FIFO is checked only by the
+    bound checker (review H-1).
+  - An `OUT_LIMIT` write under traffic is checked from the first match that
+    only the new limit gives, because the interface does not say which match
+    first uses the write. The timed writes of `limit_lower` take it from the
+    match after the execute cycle.
 - Mutant rows whose lines are gone left dv/mutants/mutants.tsv, and new rows
   were drawn in their place (doc/test_plan.rst section 4.2).
-- The pipeline model of `make model` leaves out the staleness of the
-  expected-number broadcast (doc/architecture.rst section 17), and one
-  planted-fault run (a freed slot returned to the shared pool before the
-  reserve) gave a liveness violation not confirmed by hand.
+- One planted-fault run of an earlier pipeline model (a freed slot returned to
+  the shared pool before the reserve) gave a liveness violation not confirmed
+  by hand.
 - Literal widths remain in jx_ingress, jx_copy_sel, jx_matcher, jx_egress and
   jx_cong, and registers without a reset, each read only behind a valid that
-  is reset, remain in jx_ingress and jx_alloc. They were left so that the
-  layouts of those units stand (doc/design_review.rst, R6-11).
+  is reset, remain in jx_ingress and jx_alloc (doc/design_review.rst, R6-11).
+  They were kept out of the slot hand-over of jx_ingress, to hold that change
+  to its fault.
 - Checks that the release audit asked for and that are not built: throughput
   runs with the independent Bernoulli arrivals of the reference paper beside the
   shuffled decks, the XOFF pins and the input-buffer counts compared with the
@@ -185,6 +214,7 @@ because the whole-design timing and netlist runs are older than the present RTL.
 - Copies removed by congestion pruning are not counted by any register, so
   software sees a pruned multicast copy only as a missing cell downstream.
 - The specification does not yet say whether raising `AGE.age_limit` clears a
-  head that is already aged (it does not), what XOFF does when its on threshold
-  is at or below its off threshold, or how long after a broadcast of expected
-  numbers `reserve_ok` follows it.
+  head that is already aged (it does not), how long after a broadcast of
+  expected numbers `reserve_ok` follows it, the verdict cycle of a cell whose
+  first beat waited for a slot (review H-2), or the cycle from which a slot
+  freed by a read-out is offered again (review H-4).
