@@ -51,6 +51,31 @@ uint32_t missing_of(const Cell* cell) {
   return cell->pruned & ~cell->delivered;
 }
 
+// The first copy of a burst that never reached its output, and the copies
+// of the burst behind it
+struct BurstLoss {
+  size_t index;
+  const Cell* cell;
+  std::vector<const Cell*> held;
+};
+
+BurstLoss burst_loss(const std::vector<Cell*>& burst) {
+  BurstLoss loss{burst.size(), nullptr, {}};
+  for (size_t k = 0; k < burst.size() && loss.index == burst.size(); ++k) {
+    if (missing_of(burst[k]) != 0) loss.index = k;
+  }
+  if (loss.index < burst.size()) loss.cell = burst[loss.index];
+  for (size_t k = loss.index + 1; k < burst.size(); ++k) loss.held.push_back(burst[k]);
+  return loss;
+}
+
+// Times in a list at or before a cycle
+uint64_t count_until(const std::vector<uint64_t>& times, uint64_t cycle) {
+  uint64_t count = 0;
+  for (uint64_t time : times) count += time <= cycle ? 1 : 0;
+  return count;
+}
+
 struct Tracker {
   std::vector<Cell*> cells;
 
@@ -841,20 +866,13 @@ void test_anon_trickle(Env& env) {
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   int lost = tracker.missing();
-  size_t lost_index = burst.size();
-  for (size_t k = 0; k < burst.size(); ++k) {
-    if (missing_of(burst[k]) != 0 && lost_index == burst.size()) lost_index = k;
-  }
-  const Cell* lost_cell = lost_index < burst.size() ? burst[lost_index] : nullptr;
-  std::vector<const Cell*> held;
-  for (size_t k = lost_index + 1; k < burst.size(); ++k) held.push_back(burst[k]);
+  const BurstLoss loss = burst_loss(burst);
+  const size_t lost_index = loss.index;
+  const Cell* lost_cell = loss.cell;
+  const std::vector<const Cell*>& held = loss.held;
 
   // Bound from the trickle cells actually sent
-  auto sent_by = [&](uint64_t cycle) {
-    uint64_t count = 0;
-    for (uint64_t sent : trickle_sent) count += sent <= cycle ? 1 : 0;
-    return count;
-  };
+  auto sent_by = [&](uint64_t cycle) { return count_until(trickle_sent, cycle); };
   uint64_t due = skip_due(0);
   while (skip_due(sent_by(due)) != due) due = skip_due(sent_by(due));
   uint64_t deadline = deadline_for(0, held.size());
@@ -1066,22 +1084,15 @@ void test_loss_bound(Env& env) {
   uint32_t status = int_take(env);
   uint32_t log = env.apb_read(kRegEccLog);
   int lost = tracker.missing();
-  size_t lost_index = burst.size();
-  for (size_t k = 0; k < burst.size(); ++k) {
-    if (missing_of(burst[k]) != 0 && lost_index == burst.size()) lost_index = k;
-  }
-  const Cell* lost_cell = lost_index < burst.size() ? burst[lost_index] : nullptr;
+  const BurstLoss loss = burst_loss(burst);
+  const size_t lost_index = loss.index;
+  const Cell* lost_cell = loss.cell;
+  const std::vector<const Cell*>& held = loss.held;
   const int lost_number = lost_cell && lost_index < numbers.size() ? numbers[lost_index] : -1;
-  std::vector<const Cell*> held;
-  for (size_t k = lost_index + 1; k < burst.size(); ++k) held.push_back(burst[k]);
   const Cell* first_held = held.empty() ? nullptr : held.front();
 
   // Bounds from the trickle cells actually sent
-  auto sent_by = [&](uint64_t cycle) {
-    uint64_t count = 0;
-    for (uint64_t sent : trickle_sent) count += sent <= cycle ? 1 : 0;
-    return count;
-  };
+  auto sent_by = [&](uint64_t cycle) { return count_until(trickle_sent, cycle); };
   const uint64_t wait_cycles = std::max<uint64_t>(timeout, 8 * kPorts);
   const uint64_t release_bound = (12 * (6 * kPorts + 132)) / 5 + 1 + 6;
   const uint64_t drain_gap = 2 * kPorts;
