@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_mid_buf (
     input wire                   clk,
@@ -42,9 +43,12 @@ module jx_mid_buf (
     input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0] bc_expected,
 
     // Head flags, bit class * NUM_PORTS + output
-    output wire [`JX_NUM_QUEUES-1:0] reserve_ok,
-    output wire [ `JX_NUM_PORTS-1:0] head_ahead,
-    output wire [`JX_CELL_CNT_W-1:0] occupancy,
+    output wire [               `JX_NUM_QUEUES-1:0] reserve_ok,
+    output wire [                `JX_NUM_PORTS-1:0] head_ahead,
+    output wire [                `JX_NUM_PORTS-1:0] head_known,
+    output wire [    `JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
+    output wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
+    output wire [               `JX_CELL_CNT_W-1:0] occupancy,
 
     // Error injection and events
     input  wire [   `JX_INJ_MB_ARRAYS-1:0] inj_arm,
@@ -64,6 +68,9 @@ module jx_mid_buf (
   localparam integer NQ = `JX_NUM_QUEUES;
   localparam integer QW = `JX_QUEUE_W;
   localparam integer SW = `JX_SEQ_W;
+  localparam integer STW = `JX_STAMP_W;
+  localparam integer AW = `JX_EPOCH_AGE_W;
+  localparam integer EPOCH_W = `JX_EPOCH_W;
   localparam integer WW = `JX_WORD_W;
   localparam integer CELLS = `JX_CELLS;
   localparam integer CW = `JX_CELL_W;
@@ -73,8 +80,11 @@ module jx_mid_buf (
   localparam integer CORR_CHECKS = `JX_MB_CORR_CHECKS;
   localparam integer UNCORR_CHECKS = `JX_MB_UNCORR_CHECKS;
 
-  // Descriptor {poisoned, input, seq}
-  localparam integer DESC_W = 1 + PW + SW;
+  // Descriptor {stamp, poisoned, input, seq}
+  localparam integer DESC_INPUT = SW;
+  localparam integer DESC_POISON = SW + PW;
+  localparam integer DESC_STAMP = SW + PW + 1;
+  localparam integer DESC_W = STW + 1 + PW + SW;
   localparam integer DESC_CHECK_W = `JX_SECDED_CHECK_W(DESC_W);
   localparam integer DESC_CODE_W = DESC_W + DESC_CHECK_W;
   localparam integer LINK_CHECK_W = `JX_SECDED_CHECK_W(CW);
@@ -114,6 +124,35 @@ module jx_mid_buf (
       .slot_start    (slot_start_unused)
   );
 
+  // Saturating step of an epoch age
+  function automatic [AW-1:0] age_step;
+    input [AW-1:0] age;
+    begin
+      age_step = (&age) ? age : age + 1'b1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // SC count and epoch tick
+  // ==========================================================================
+  // The output units keep the same count from the same grid, so a stamp
+  // means the same SC on both sides. The epoch end is kept in a flop,
+  // because the tick fans out to every age.
+  reg  [STW-1:0] sc_count_reg;
+  reg            epoch_end_reg;
+  wire [STW-1:0] sc_count_next = sc_count_reg + 1'b1;
+  wire           age_tick = sc_start && epoch_end_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sc_count_reg  <= {STW{1'b0}};
+      epoch_end_reg <= 1'b0;
+    end else if (sc_start) begin
+      sc_count_reg  <= sc_count_next;
+      epoch_end_reg <= &sc_count_next[EPOCH_W-1:0];
+    end
+  end
+
   // ==========================================================================
   // Phase decode
   // ==========================================================================
@@ -144,6 +183,11 @@ module jx_mid_buf (
   reg  [          NQ-1:0] in_order_reg;
   reg  [          NQ-1:0] behind_reg;
   reg  [          NP-1:0] head_ahead_reg;
+  reg  [         STW-1:0] head_stamp_reg                                            [0:NQ-1];
+  reg  [          AW-1:0] head_age_reg                                              [0:NQ-1];
+  reg  [          NP-1:0] head_known_reg;
+  reg  [      NP*STW-1:0] head_stamp_out_reg;
+  reg  [       NP*AW-1:0] head_age_out_reg;
 
   // List RAM words, each held from its read until the next read
   wire [     ENTRY_W-1:0] entry_rdata;
@@ -216,7 +260,7 @@ module jx_mid_buf (
   wire poison_cell = poison_acc_reg || (cp_word_valid && cp_word_poison);
 
   // Descriptor of the arriving copy
-  wire [DESC_W-1:0] cp_desc = {poison_cell, cp_input, cp_seq};
+  wire [DESC_W-1:0] cp_desc = {sc_count_reg, poison_cell, cp_input, cp_seq};
   wire [DESC_CHECK_W-1:0] cp_desc_check;
 
   jx_secded_enc #(
@@ -319,7 +363,7 @@ module jx_mid_buf (
   wire input_lost = desc_check && desc_uncorr && input_uncorr;
 
   // Input of the next head: descriptor first, then its second copy
-  wire [PW-1:0] next_input = !desc_uncorr ? desc_fixed[SW+:PW] : input_uncorr ? {PW{1'b0}} : input_fixed;
+  wire [PW-1:0] next_input = !desc_uncorr ? desc_fixed[DESC_INPUT+:PW] : input_uncorr ? {PW{1'b0}} : input_fixed;
 
   wire [LINK_CHECK_W-1:0] free_check;
 
@@ -608,6 +652,22 @@ module jx_mid_buf (
   );
 
   // ==========================================================================
+  // Cell ages
+  // ==========================================================================
+  // A cell is linked in phase 5 and the tick falls in phase 0, so the two
+  // never meet.
+  reg [AW-1:0] cell_age_reg[0:CELLS-1];
+
+  integer c;
+  always @(posedge clk) begin
+    for (c = 0; c < CELLS; c = c + 1) begin
+      if (rst) cell_age_reg[c] <= {AW{1'b0}};
+      else if (link_in && alloc_cell_reg == c[CW-1:0]) cell_age_reg[c] <= {AW{1'b0}};
+      else if (age_tick) cell_age_reg[c] <= age_step(cell_age_reg[c]);
+    end
+  end
+
+  // ==========================================================================
   // VOQ heads and in-order flags
   // ==========================================================================
   wire [NQ-1:0] granted;
@@ -628,10 +688,16 @@ module jx_mid_buf (
   reg [QW-1:0] bc_voq;
   reg [SW-1:0] bc_diff;
   reg bc_hit;
+  reg [NP-1:0] bc_known;
+  reg [NP*STW-1:0] bc_stamp;
+  reg [NP*AW-1:0] bc_age;
   always @* begin
     bc_in_order = {NQ{1'b0}};
     bc_behind   = {NQ{1'b0}};
     bc_ahead    = {NP{1'b0}};
+    bc_known    = {NP{1'b0}};
+    bc_stamp    = {(NP * STW) {1'b0}};
+    bc_age      = {(NP * AW) {1'b0}};
     for (o = 0; o < NP; o = o + 1) begin
       bc_voq = {bc_class[o], o[PW-1:0]};
       bc_diff = head_seq_reg[bc_voq] - bc_expected[o*SW+:SW];
@@ -640,28 +706,46 @@ module jx_mid_buf (
       bc_in_order[bc_voq] = bc_hit && (bc_diff == {SW{1'b0}});
       bc_behind[bc_voq] = bc_hit && bc_diff[SW-1];
       bc_ahead[o] = bc_hit && (bc_diff != {SW{1'b0}}) && !bc_diff[SW-1];
+
+      // Write order of the same head, for every input
+      bc_known[o] = bc_valid[o] && head_valid_reg[bc_voq] && !head_bad_reg[bc_voq];
+      bc_stamp[o*STW+:STW] = head_stamp_reg[bc_voq];
+      bc_age[o*AW+:AW] = age_tick ? age_step(head_age_reg[bc_voq]) : head_age_reg[bc_voq];
     end
   end
 
   integer q;
   always @(posedge clk) begin
     if (rst) begin
-      head_valid_reg  <= {NQ{1'b0}};
-      head_poison_reg <= {NQ{1'b0}};
-      head_bad_reg    <= {NQ{1'b0}};
-      in_order_reg    <= {NQ{1'b0}};
-      behind_reg      <= {NQ{1'b0}};
-      head_ahead_reg  <= {NP{1'b0}};
+      head_valid_reg     <= {NQ{1'b0}};
+      head_poison_reg    <= {NQ{1'b0}};
+      head_bad_reg       <= {NQ{1'b0}};
+      in_order_reg       <= {NQ{1'b0}};
+      behind_reg         <= {NQ{1'b0}};
+      head_ahead_reg     <= {NP{1'b0}};
+      head_known_reg     <= {NP{1'b0}};
+      head_stamp_out_reg <= {(NP * STW) {1'b0}};
+      head_age_out_reg   <= {(NP * AW) {1'b0}};
       for (q = 0; q < NQ; q = q + 1) begin
         head_ptr_reg[q]   <= {CW{1'b0}};
         tail_ptr_reg[q]   <= {CW{1'b0}};
         head_input_reg[q] <= {PW{1'b0}};
         head_seq_reg[q]   <= {SW{1'b0}};
+        head_stamp_reg[q] <= {STW{1'b0}};
+        head_age_reg[q]   <= {AW{1'b0}};
       end
     end else begin
-      head_ahead_reg <= bc_ahead;
-      in_order_reg   <= (in_order_reg | bc_in_order) & ~granted;
-      behind_reg     <= (behind_reg | bc_behind) & ~granted;
+      head_ahead_reg     <= bc_ahead;
+      head_known_reg     <= bc_known;
+      head_stamp_out_reg <= bc_stamp;
+      head_age_out_reg   <= bc_age;
+      in_order_reg       <= (in_order_reg | bc_in_order) & ~granted;
+      behind_reg         <= (behind_reg | bc_behind) & ~granted;
+
+      // Head ages step with the tick
+      if (age_tick) begin
+        for (q = 0; q < NQ; q = q + 1) head_age_reg[q] <= age_step(head_age_reg[q]);
+      end
 
       // Granted head leaves in phase 4
       if (unlink) begin
@@ -671,8 +755,10 @@ module jx_mid_buf (
           head_ptr_reg[rd_voq_reg]    <= next_cell_reg;
           head_seq_reg[rd_voq_reg]    <= desc_fixed[SW-1:0];
           head_input_reg[rd_voq_reg]  <= next_input;
-          head_poison_reg[rd_voq_reg] <= desc_fixed[DESC_W-1];
+          head_poison_reg[rd_voq_reg] <= desc_fixed[DESC_POISON];
           head_bad_reg[rd_voq_reg]    <= desc_uncorr;
+          head_stamp_reg[rd_voq_reg]  <= desc_fixed[DESC_STAMP+:STW];
+          head_age_reg[rd_voq_reg]    <= cell_age_reg[next_cell_reg];
         end
         in_order_reg[rd_voq_reg] <= 1'b0;
         behind_reg[rd_voq_reg]   <= 1'b0;
@@ -688,6 +774,8 @@ module jx_mid_buf (
           head_input_reg[cp_voq]  <= cp_input;
           head_poison_reg[cp_voq] <= poison_cell;
           head_bad_reg[cp_voq]    <= 1'b0;
+          head_stamp_reg[cp_voq]  <= sc_count_reg;
+          head_age_reg[cp_voq]    <= {AW{1'b0}};
           in_order_reg[cp_voq]    <= 1'b0;
           behind_reg[cp_voq]      <= 1'b0;
         end
@@ -700,5 +788,8 @@ module jx_mid_buf (
   // has just granted itself.
   assign reserve_ok = head_valid_reg & ~granted & (in_order_reg | behind_reg | head_bad_reg);
   assign head_ahead = head_ahead_reg;
+  assign head_known = head_known_reg;
+  assign head_stamp = head_stamp_out_reg;
+  assign head_age   = head_age_out_reg;
 
 endmodule

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_output #(
     parameter integer TIMER_W = 16
@@ -43,9 +44,11 @@ module jx_output #(
     input wire [`JX_NUM_PORTS-1:0] mb_cp_valid,
     input wire [`JX_NUM_PORTS-1:0] mb_cp_class,
 
-    // Head reports, ahead per middle buffer and in order over all of them
-    input wire [`JX_NUM_PORTS-1:0] head_ahead,
-    input wire [              1:0] head_ok_any,
+    // Head reports and the write order of the heads, per middle buffer
+    input wire [                `JX_NUM_PORTS-1:0] head_ahead,
+    input wire [                `JX_NUM_PORTS-1:0] head_known,
+    input wire [    `JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
+    input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
 
     // Credit return to the matcher
     output wire cr_valid,
@@ -465,7 +468,9 @@ module jx_output #(
       .bc_answer_valid (bc_prev_valid_reg),
       .bc_answer_pair  (bc_prev_pair_reg),
       .head_ahead      (head_ahead),
-      .head_ok         (head_ok_any),
+      .head_known      (head_known),
+      .head_stamp      (head_stamp),
+      .head_age        (head_age),
       .step_in         (step_in),
       .held_any        (held_any),
       .pend            (pend_reg),

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_output_loss #(
     parameter integer TIMER_W = 16
@@ -26,12 +27,14 @@ module jx_output_loss #(
     input wire [`JX_NUM_PORTS-1:0] mb_cp_class,
 
     // Broadcast pair when read, on the bus and answered
-    input wire [     `JX_PORT_W:0] bc_issue_pair,
-    input wire [     `JX_PORT_W:0] bc_out_pair,
-    input wire                     bc_answer_valid,
-    input wire [     `JX_PORT_W:0] bc_answer_pair,
-    input wire [`JX_NUM_PORTS-1:0] head_ahead,
-    input wire [              1:0] head_ok,
+    input wire [                     `JX_PORT_W:0] bc_issue_pair,
+    input wire [                     `JX_PORT_W:0] bc_out_pair,
+    input wire                                     bc_answer_valid,
+    input wire [                     `JX_PORT_W:0] bc_answer_pair,
+    input wire [                `JX_NUM_PORTS-1:0] head_ahead,
+    input wire [                `JX_NUM_PORTS-1:0] head_known,
+    input wire [    `JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
+    input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
 
     // Resequencer state, bit per pair
     input wire [2*`JX_NUM_PORTS-1:0] step_in,
@@ -59,6 +62,16 @@ module jx_output_loss #(
   localparam integer PAIRS = 2 * P;
   localparam integer PAIR_W = PW + 1;
   localparam integer NW = `JX_CELL_CNT_W;
+  localparam integer STAMP_W = `JX_STAMP_W;
+  localparam integer AGE_W = `JX_EPOCH_AGE_W;
+  localparam integer EPOCH_W = `JX_EPOCH_W;
+  localparam [AGE_W-1:0] AGE_OLD = {AGE_W{1'b1}};
+  // Age differences of the order compare
+  localparam [AGE_W:0] AGE_GAP = 2;
+  localparam [AGE_W:0] AGE_NEAR_POS = 1;
+  localparam [AGE_W:0] AGE_NEAR_NEG = {(AGE_W + 1) {1'b1}};
+  // Candidates of the head search left after the answer cycle
+  localparam integer HALF = P / 2;
   // One set per (class, middle buffer), index class * P + buffer
   localparam integer SETS = 2 * P;
 
@@ -77,7 +90,12 @@ module jx_output_loss #(
   reg     [PAIRS-1:0] lossy;
   reg     [PAIRS-1:0] evidence;
   reg     [PAIRS-1:0] waiting;
+  reg     [PAIRS-1:0] drain_cand;
   wire    [PAIRS-1:0] step = step_in | fire_hot;
+  // Every pair that may step in this cycle. A skip candidate counts whether
+  // or not it is picked, so that the answers are judged without the pick
+  // chain, which sits behind the filing of the SC.
+  wire    [PAIRS-1:0] step_soon = step_in | drain_cand;
 
   // A pair is settled when the release engine neither holds it pending nor
   // searches for it, so none of its held tags carries the expected number.
@@ -105,12 +123,12 @@ module jx_output_loss #(
       stale_out_reg    <= 1'b0;
       stale_answer_reg <= 1'b0;
     end else begin
-      stale_out_reg    <= step[bc_issue_pair];
-      stale_answer_reg <= stale_out_reg || step[bc_out_pair];
+      stale_out_reg    <= step_soon[bc_issue_pair];
+      stale_answer_reg <= stale_out_reg || step_soon[bc_out_pair];
     end
   end
 
-  wire answer_fresh = bc_answer_valid && !stale_answer_reg && !step[bc_answer_pair];
+  wire answer_fresh = bc_answer_valid && !stale_answer_reg && !step_soon[bc_answer_pair];
   wire answer_class = bc_answer_pair[PAIR_W-1];
   wire [PW-1:0] answer_input = bc_answer_pair[PW-1:0];
 
@@ -213,6 +231,237 @@ module jx_output_loss #(
   end
 
   // ==========================================================================
+  // Write order
+  // ==========================================================================
+  // Every copy carries the SC count of its write and an epoch age that the
+  // middle buffers and the outputs step together from the same grid. The
+  // epoch end is kept in a flop, because the tick fans out to
+  // every age.
+  reg  [STAMP_W-1:0] sc_count_reg;
+  reg                epoch_end_reg;
+  wire [STAMP_W-1:0] sc_count_next = sc_count_reg + 1'b1;
+  wire               age_tick = sc_start && epoch_end_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sc_count_reg  <= {STAMP_W{1'b0}};
+      epoch_end_reg <= 1'b0;
+    end else if (sc_start) begin
+      sc_count_reg  <= sc_count_next;
+      epoch_end_reg <= &sc_count_next[EPOCH_W-1:0];
+    end
+  end
+
+  function automatic [AGE_W-1:0] age_step;
+    input [AGE_W-1:0] age;
+    input tick;
+    begin
+      age_step = (tick && age != AGE_OLD) ? age + 1'b1 : age;
+    end
+  endfunction
+
+  // Copy a was written no later than copy b, for certain. A false result
+  // means the order is not known. Ages two or more epochs apart decide
+  // alone. Ages at most one epoch apart leave less than three epochs
+  // between the writes, so the stamp difference is exact as a signed number.
+  function automatic no_later;
+    input [STAMP_W-1:0] a_stamp;
+    input [AGE_W-1:0] a_age;
+    input [STAMP_W-1:0] b_stamp;
+    input [AGE_W-1:0] b_age;
+    reg [STAMP_W-1:0] diff;
+    reg [  AGE_W:0] gap;
+    begin
+      diff = b_stamp - a_stamp;
+      gap  = {1'b0, a_age} - {1'b0, b_age};
+      if (b_age == AGE_OLD) no_later = 1'b0;
+      else if (!gap[AGE_W] && gap >= AGE_GAP) no_later = 1'b1;
+      else if (a_age == AGE_OLD) no_later = 1'b0;
+      else if (gap == {(AGE_W + 1) {1'b0}} || gap == AGE_NEAR_POS || gap == AGE_NEAR_NEG)
+        no_later = !diff[STAMP_W-1];
+      else no_later = 1'b0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Oldest ahead head of an answer
+  // --------------------------------------------------------------------------
+  // The search runs over three cycles, so that no cycle holds more than two
+  // order compares in series at 16 ports. The answer cycle halves the
+  // candidates, the next cycle leaves two, and the third merges them with
+  // the evidence copy. A result is dropped if its pair may have stepped in
+  // the second cycle, and a step in the third cycle wins over the write.
+  reg                   half_valid [0:HALF-1];
+  reg     [STAMP_W-1:0] half_stamp [0:HALF-1];
+  reg     [  AGE_W-1:0] half_age   [0:HALF-1];
+  reg                   half_right;
+  integer               hn;
+
+  always @(*) begin
+    for (hn = 0; hn < HALF; hn = hn + 1) begin
+      half_right = head_ahead[2*hn+1] && (!head_ahead[2*hn] ||
+          no_later(head_stamp[(2*hn+1)*STAMP_W+:STAMP_W], head_age[(2*hn+1)*AGE_W+:AGE_W],
+                   head_stamp[(2*hn)*STAMP_W+:STAMP_W], head_age[(2*hn)*AGE_W+:AGE_W]));
+      half_valid[hn] = head_ahead[2*hn] || head_ahead[2*hn+1];
+      half_stamp[hn] = half_right ? head_stamp[(2*hn+1)*STAMP_W+:STAMP_W] :
+          head_stamp[(2*hn)*STAMP_W+:STAMP_W];
+      half_age[hn] = half_right ? head_age[(2*hn+1)*AGE_W+:AGE_W] : head_age[(2*hn)*AGE_W+:AGE_W];
+    end
+  end
+
+  reg                   search1_valid_reg;
+  reg     [ PAIR_W-1:0] search1_pair_reg;
+  reg     [   HALF-1:0] found1_valid_reg;
+  reg     [STAMP_W-1:0] found1_stamp_reg  [0:HALF-1];
+  reg     [  AGE_W-1:0] found1_age_reg    [0:HALF-1];
+  integer               f1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      search1_valid_reg <= 1'b0;
+      search1_pair_reg  <= {PAIR_W{1'b0}};
+      found1_valid_reg  <= {HALF{1'b0}};
+    end else begin
+      search1_valid_reg <= answer_fresh;
+      search1_pair_reg  <= bc_answer_pair;
+      for (f1 = 0; f1 < HALF; f1 = f1 + 1) found1_valid_reg[f1] <= half_valid[f1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (f1 = 0; f1 < HALF; f1 = f1 + 1) begin
+      found1_stamp_reg[f1] <= half_stamp[f1];
+      found1_age_reg[f1]   <= age_step(half_age[f1], age_tick);
+    end
+  end
+
+  // Second cycle, a heap over the halves with its leaves from HALF - 1
+  reg                   tree_valid [1:2*HALF-2];
+  reg     [STAMP_W-1:0] tree_stamp [1:2*HALF-2];
+  reg     [  AGE_W-1:0] tree_age   [1:2*HALF-2];
+  reg                   tree_right;
+  integer               tn;
+
+  always @(*) begin
+    for (tn = 0; tn < HALF; tn = tn + 1) begin
+      tree_valid[HALF-1+tn] = found1_valid_reg[tn];
+      tree_stamp[HALF-1+tn] = found1_stamp_reg[tn];
+      tree_age[HALF-1+tn]   = found1_age_reg[tn];
+    end
+    for (tn = HALF - 2; tn >= 1; tn = tn - 1) begin
+      tree_right = tree_valid[2*tn+2] && (!tree_valid[2*tn+1] ||
+          no_later(tree_stamp[2*tn+2], tree_age[2*tn+2], tree_stamp[2*tn+1], tree_age[2*tn+1]));
+      tree_valid[tn] = tree_valid[2*tn+1] || tree_valid[2*tn+2];
+      tree_stamp[tn] = tree_right ? tree_stamp[2*tn+2] : tree_stamp[2*tn+1];
+      tree_age[tn] = tree_right ? tree_age[2*tn+2] : tree_age[2*tn+1];
+    end
+  end
+
+  reg                   search2_valid_reg;
+  reg     [ PAIR_W-1:0] search2_pair_reg;
+  reg     [        1:0] found2_valid_reg;
+  reg     [STAMP_W-1:0] found2_stamp_reg  [1:2];
+  reg     [  AGE_W-1:0] found2_age_reg    [1:2];
+  integer               f2;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      search2_valid_reg <= 1'b0;
+      search2_pair_reg  <= {PAIR_W{1'b0}};
+      found2_valid_reg  <= 2'b00;
+    end else begin
+      search2_valid_reg <= search1_valid_reg && !step_soon[search1_pair_reg];
+      search2_pair_reg  <= search1_pair_reg;
+      found2_valid_reg  <= {tree_valid[2], tree_valid[1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (f2 = 1; f2 <= 2; f2 = f2 + 1) begin
+      found2_stamp_reg[f2] <= tree_stamp[f2];
+      found2_age_reg[f2]   <= age_step(tree_age[f2], age_tick);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Oldest later copy per pair, and the buffers whose head is no earlier
+  // --------------------------------------------------------------------------
+  // A head written no earlier than a later copy of the pair keeps every copy
+  // behind it younger still, so the bit holds after the head has left. The
+  // heads of an answer are compared with the evidence copy held before it,
+  // so a new evidence copy sets its flags from the next round on.
+  reg     [  PAIRS-1:0] ev_valid_reg;
+  reg     [STAMP_W-1:0] ev_stamp_reg     [0:PAIRS-1];
+  reg     [  AGE_W-1:0] ev_age_reg       [0:PAIRS-1];
+  reg     [      P-1:0] newer_reg        [0:PAIRS-1];
+  reg     [      P-1:0] newer_found;
+  reg                   pick_right;
+  reg                   take_left;
+  reg                   take_right;
+  reg                   ev_take;
+  reg                   ev_new_valid;
+  reg     [STAMP_W-1:0] ev_new_stamp;
+  reg     [  AGE_W-1:0] ev_new_age;
+  integer               nb;
+  integer               er;
+  integer               es;
+
+  wire                  ev_ask_valid = ev_valid_reg[bc_answer_pair];
+  wire    [STAMP_W-1:0] ev_ask_stamp = ev_stamp_reg[bc_answer_pair];
+  wire    [  AGE_W-1:0] ev_ask_age = ev_age_reg[bc_answer_pair];
+  wire                  ev_old_valid = ev_valid_reg[search2_pair_reg];
+  wire    [STAMP_W-1:0] ev_old_stamp = ev_stamp_reg[search2_pair_reg];
+  wire    [  AGE_W-1:0] ev_old_age = ev_age_reg[search2_pair_reg];
+
+  always @(*) begin
+    for (nb = 0; nb < P; nb = nb + 1) begin
+      newer_found[nb] = ev_ask_valid && head_known[nb] &&
+          no_later(ev_ask_stamp, ev_ask_age, head_stamp[nb*STAMP_W+:STAMP_W], head_age[nb*AGE_W+:AGE_W]);
+    end
+
+    // The two candidates are compared with each other and with the evidence
+    // side by side, and the new evidence is the oldest of the three.
+    pick_right = found2_valid_reg[1] && (!found2_valid_reg[0] ||
+        no_later(found2_stamp_reg[2], found2_age_reg[2], found2_stamp_reg[1], found2_age_reg[1]));
+    take_left = found2_valid_reg[0] &&
+        (!ev_old_valid || no_later(found2_stamp_reg[1], found2_age_reg[1], ev_old_stamp, ev_old_age));
+    take_right = found2_valid_reg[1] &&
+        (!ev_old_valid || no_later(found2_stamp_reg[2], found2_age_reg[2], ev_old_stamp, ev_old_age));
+    ev_take = pick_right ? take_right : take_left;
+    ev_new_valid = ev_old_valid || (|found2_valid_reg);
+    ev_new_stamp = !ev_take ? ev_old_stamp : pick_right ? found2_stamp_reg[2] : found2_stamp_reg[1];
+    ev_new_age = !ev_take ? ev_old_age : pick_right ? found2_age_reg[2] : found2_age_reg[1];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_valid_reg <= {PAIRS{1'b0}};
+      for (er = 0; er < PAIRS; er = er + 1) newer_reg[er] <= {P{1'b0}};
+    end else begin
+      for (er = 0; er < PAIRS; er = er + 1) begin
+        if (step[er]) begin
+          ev_valid_reg[er] <= 1'b0;
+          newer_reg[er]    <= {P{1'b0}};
+        end else begin
+          if (search2_valid_reg && search2_pair_reg == er[PAIR_W-1:0]) ev_valid_reg[er] <= ev_new_valid;
+          if (answer_fresh && bc_answer_pair == er[PAIR_W-1:0]) newer_reg[er] <= newer_reg[er] | newer_found;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (es = 0; es < PAIRS; es = es + 1) begin
+      if (search2_valid_reg && search2_pair_reg == es[PAIR_W-1:0]) begin
+        ev_stamp_reg[es] <= ev_new_stamp;
+        ev_age_reg[es]   <= age_step(ev_new_age, age_tick);
+      end else begin
+        ev_age_reg[es] <= age_step(ev_age_reg[es], age_tick);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Middle-buffer occupancy and drains
   // ==========================================================================
   // A copy counts from the SC in which it is written into its middle buffer
@@ -273,12 +522,13 @@ module jx_output_loss #(
     drain_start = {|(need[PAIRS-1:P] & ~cover_reg[PAIRS-1:P]), |(need[P-1:0] & ~cover_reg[P-1:0])};
 
     // A buffer is clear for a pair when its copies of the snapshot have all
-    // been filed, when its head was a later copy of the pair, or when its
-    // head is ahead for a settled pair without a recorded loss.
+    // been filed, when its head was a later copy of the pair, when its head
+    // is ahead for a settled pair without a recorded loss, or when its head
+    // was written no earlier than the pair's oldest later copy at a head.
     for (op = 0; op < PAIRS; op = op + 1) begin
       for (ob = 0; ob < P; ob = ob + 1) begin
         clear_buf[ob] = snap_zero[(op >= P) ? ob + P : ob] || own_seen_reg[op][ob] ||
-            other_ok[(op >= P) ? ob + P : ob];
+            other_ok[(op >= P) ? ob + P : ob] || newer_reg[op][ob];
       end
       done_set[op] = cover_reg[op] && (&clear_buf);
     end
@@ -340,75 +590,9 @@ module jx_output_loss #(
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Quiet class with more than one recorded loss
-  // --------------------------------------------------------------------------
-  // Two pairs with a recorded loss can each block the other's drain with an
-  // ahead copy at a buffer head. The quiet rule then skips the lowest such
-  // pair once the class has been still for the timeout and no pair of it
-  // has drained, and it can step over a copy that is still queued.
-  // The match of the next SC shows on in_valid in the idle cycles of a
-  // stretch, so the arrival of this SC is kept from its sc_start
-  reg  arrive_valid_reg;
-  reg  arrive_class_reg;
-  wire arrive_valid = sc_start ? in_valid : arrive_valid_reg;
-  wire arrive_class = sc_start ? in_class : arrive_class_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      arrive_valid_reg <= 1'b0;
-      arrive_class_reg <= 1'b0;
-    end else if (sc_start) begin
-      arrive_valid_reg <= in_valid;
-      arrive_class_reg <= in_class;
-    end
-  end
-
-  reg [TIMER_W-1:0] quiet_reg[0:1];
-  reg [PAIRS-1:0] quiet_wait_reg;
-  reg [1:0] quiet_now;
-  reg [1:0] quiet_full;
-  reg [1:0] multi;
-  reg [1:0] class_done;
-  reg [P-1:0] class_lossy;
-  reg [P-1:0] class_settled;
-  integer ci;
-  integer cr;
-  integer qp;
-
-  always @(*) begin
-    for (ci = 0; ci < 2; ci = ci + 1) begin
-      class_lossy = lossy[ci*P+:P];
-      class_settled = settled[ci*P+:P];
-      quiet_now[ci] = !(arrive_valid && arrive_class == ci[0]) && !head_ok[ci] && (&class_settled);
-      quiet_full[ci] = quiet_now[ci] && (quiet_reg[ci] == timer_limit_reg);
-      multi[ci] = ((class_lossy & (class_lossy - 1'b1)) != {P{1'b0}});
-      class_done[ci] = |done_reg[ci*P+:P];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      quiet_reg[0]   <= {TIMER_W{1'b0}};
-      quiet_reg[1]   <= {TIMER_W{1'b0}};
-      quiet_wait_reg <= {PAIRS{1'b0}};
-    end else begin
-      for (cr = 0; cr < 2; cr = cr + 1) begin
-        if (!quiet_now[cr]) quiet_reg[cr] <= {TIMER_W{1'b0}};
-        else if (quiet_reg[cr] != timer_limit_reg) quiet_reg[cr] <= quiet_reg[cr] + 1'b1;
-      end
-      for (qp = 0; qp < PAIRS; qp = qp + 1) begin
-        quiet_wait_reg[qp] <= quiet_now[(qp >= P) ? 1 : 0] && waiting[qp] &&
-            (quiet_reg[(qp >= P) ? 1 : 0] == {TIMER_W{1'b0}} || quiet_wait_reg[qp]);
-      end
-    end
-  end
-
   // ==========================================================================
   // Skips
   // ==========================================================================
-  reg [PAIRS-1:0] drain_cand;
-  reg [PAIRS-1:0] quiet_cand;
   reg [PAIRS-1:0] fire_cand;
   reg [PAIRS-1:0] fire_below;
   reg [PAIRS-1:0] fire_hot_w;
@@ -418,12 +602,10 @@ module jx_output_loss #(
   always @(*) begin
     for (fp = 0; fp < PAIRS; fp = fp + 1) begin
       drain_cand[fp] = expire_reg[fp] && waiting[fp] && lossy[fp] && done_reg[fp];
-      quiet_cand[fp] = expire_reg[fp] && waiting[fp] && lossy[fp] && quiet_wait_reg[fp] &&
-          quiet_full[(fp >= P) ? 1 : 0] && multi[(fp >= P) ? 1 : 0] && !class_done[(fp >= P) ? 1 : 0];
     end
-    // No skip while an arrival is sorted and filed. One skip per cycle, a
-    // drained pair first, then the lowest pair.
-    fire_cand  = ((drain_cand != {PAIRS{1'b0}}) ? drain_cand : quiet_cand) & {PAIRS{!skip_hold}};
+    // No skip while an arrival is sorted and filed. One skip per cycle, the
+    // lowest pair first.
+    fire_cand  = drain_cand & {PAIRS{!skip_hold}};
     fire_below = fire_cand << 1;
     for (fp = 1; fp < PAIRS; fp = fp * 2) fire_below = fire_below | (fire_below << fp);
     fire_hot_w = fire_cand & ~fire_below;

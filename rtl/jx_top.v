@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_top (
     // Clocks and resets
@@ -54,6 +55,8 @@ module jx_top (
   localparam integer WW = `JX_WORD_W;
   localparam integer SW = `JX_SEQ_W;
   localparam integer CW = `JX_CELL_W;
+  localparam integer STW = `JX_STAMP_W;
+  localparam integer AW = `JX_EPOCH_AGE_W;
   localparam integer IB_ARRAYS = `JX_INJ_IB_ARRAYS;
   localparam integer MB_ARRAYS = `JX_INJ_MB_ARRAYS;
   localparam integer OB_ARRAYS = `JX_INJ_OB_ARRAYS;
@@ -268,7 +271,9 @@ module jx_top (
   wire [            P*SW-1:0] bc_expected;
   wire [            P*NQ-1:0] reserve_ok;
   wire [             P*P-1:0] head_ahead;
-  wire [              NQ-1:0] head_ok_any;
+  wire [             P*P-1:0] head_known;
+  wire [         P*P*STW-1:0] head_stamp;
+  wire [          P*P*AW-1:0] head_age;
   wire [               P-1:0] cr_valid;
   wire [               P-1:0] cr_class;
 
@@ -661,6 +666,9 @@ module jx_top (
           .bc_expected   (bc_expected),
           .reserve_ok    (reserve_ok[gm*NQ+:NQ]),
           .head_ahead    (head_ahead[gm*P+:P]),
+          .head_known    (head_known[gm*P+:P]),
+          .head_stamp    (head_stamp[gm*P*STW+:P*STW]),
+          .head_age      (head_age[gm*P*AW+:P*AW]),
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
           .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
           .inj_pattern   (inj_pattern),
@@ -674,22 +682,24 @@ module jx_top (
   // --------------------------------------------------------------------------
   // Head reports and copy writes gathered per output
   // --------------------------------------------------------------------------
-  reg     [ NQ-1:0] head_ok_or;
-  reg     [P*P-1:0] head_ahead_out;
-  reg     [P*P-1:0] cp_here;
-  integer           mi;
-  integer           oi;
+  reg     [    P*P-1:0] head_ahead_out;
+  reg     [    P*P-1:0] head_known_out;
+  reg     [P*P*STW-1:0] head_stamp_out;
+  reg     [ P*P*AW-1:0] head_age_out;
+  reg     [    P*P-1:0] cp_here;
+  integer               mi;
+  integer               oi;
   always @* begin
-    head_ok_or = {NQ{1'b0}};
     for (mi = 0; mi < P; mi = mi + 1) begin
-      head_ok_or = head_ok_or | reserve_ok[mi*NQ+:NQ];
       for (oi = 0; oi < P; oi = oi + 1) begin
         head_ahead_out[oi*P+mi] = head_ahead[mi*P+oi];
+        head_known_out[oi*P+mi] = head_known[mi*P+oi];
+        head_stamp_out[(oi*P+mi)*STW+:STW] = head_stamp[(mi*P+oi)*STW+:STW];
+        head_age_out[(oi*P+mi)*AW+:AW] = head_age[(mi*P+oi)*AW+:AW];
         cp_here[oi*P+mi] = cp_valid[mi] && (cp_output[mi*PW+:PW] == oi[PW-1:0]);
       end
     end
   end
-  assign head_ok_any = head_ok_or;
 
   // ==========================================================================
   // Output side
@@ -729,7 +739,9 @@ module jx_top (
           .mb_cp_valid     (cp_here[go*P+:P]),
           .mb_cp_class     (cp_class),
           .head_ahead      (head_ahead_out[go*P+:P]),
-          .head_ok_any     ({head_ok_any[P+go], head_ok_any[go]}),
+          .head_known      (head_known_out[go*P+:P]),
+          .head_stamp      (head_stamp_out[go*P*STW+:P*STW]),
+          .head_age        (head_age_out[go*P*AW+:P*AW]),
           .cr_valid        (cr_valid[go]),
           .cr_class        (cr_class[go]),
           .eg_avail        (ob_avail[go*2+:2]),

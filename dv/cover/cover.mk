@@ -82,7 +82,9 @@ $(COVER_EG_BIN): rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTP
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-# Every top-level test and unit bench runs COVER_JOBS at a time. A failing run
+# Every top-level test and unit bench runs COVER_JOBS at a time. The output
+# bench runs its directed and random cases without the epoch case, which
+# waits 12 million cycles. A failing run
 # still leaves its data and is listed in the summary. The summary appears only
 # when every run has ended, because the mutant run waits for it.
 cover-run: cover-build
@@ -93,7 +95,7 @@ cover-run: cover-build
 	   for n in 16 4; do \
 	     echo "copy_sel_np$$n $(COVER_BUILD)/copy_sel/np$$n/Vjx_copy_sel $(COVER_RUN) +scs=$(COPY_SEL_SCS)"; \
 	   done; \
-	   echo "output $(COVER_OUT_BIN) $(COVER_RUN) --seed=$(OUTPUT_TB_SEED)"; \
+	   echo "output $(COVER_OUT_BIN) $(COVER_RUN) --seed=$(OUTPUT_TB_SEED) --part=main"; \
 	   echo "egress $(COVER_EG_BIN) $(COVER_RUN) --seed=$(OUTPUT_TB_SEED)" ) | \
 	 xargs -P $(COVER_JOBS) -L 1 sh -c \
 	   'name=$$0; JX_COVER_FILE=$(COVER_BUILD)/data/$$name "$$@" > $(COVER_BUILD)/logs/$$name.log 2>&1; \

@@ -502,22 +502,31 @@ std::vector<Released> SwitchModel::loss_timeout(int output, int input, int cls) 
   return out;
 }
 
+// The output does not say which pair it skipped. Every skip must step over a
+// destroyed copy, so with several waiting pairs the lowest one whose expected
+// copy was destroyed is taken. If none was, the lowest waiting pair is taken
+// and its skip is listed as an error.
 std::vector<Released> SwitchModel::loss_timeout(int output) {
   int found = 0;
   int input = -1;
   int cls = -1;
+  bool destroyed = false;
+  const ReseqModel& r = reseq_[output];
   for (int c = 0; c < 2; c++) {
     for (int i = 0; i < ports_; i++) {
-      if (loss_possible(output, i, c)) {
-        found++;
+      if (!loss_possible(output, i, c)) continue;
+      found++;
+      bool gone = anon_keys_[output].count(seq_key(i, c, r.expected(i, c))) != 0;
+      if (input < 0 || (gone && !destroyed)) {
         input = i;
         cls = c;
+        destroyed = gone;
       }
     }
   }
-  if (found != 1) {
-    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) + " loss timeout with " +
-                      std::to_string(found) + " candidate pairs");
+  if (found == 0) {
+    errors_.push_back("SC " + std::to_string(sc_) + " output " + std::to_string(output) +
+                      " loss timeout with no candidate pair");
     return {};
   }
   return loss_timeout(output, input, cls);
@@ -600,8 +609,16 @@ ScResult SwitchModel::end_sc() {
     if (anon) anon_keys_[o].insert(seq_key(c.input, c.cls, c.seq));
     if (dl_flags_[o][2]) input_lost_seen_[o] = true;
     if (!anon) {
-      int ahead = (c.seq - reseq_[o].expected(c.input, c.cls)) & kSeqMask;
-      if (ahead < (1 << (kSeqBits - 1))) out_tags_[o][seq_key(c.input, c.cls, c.seq)] = c.tag;
+      int expected = reseq_[o].expected(c.input, c.cls);
+      int ahead = (c.seq - expected) & kSeqMask;
+      if (ahead < (1 << (kSeqBits - 1))) {
+        out_tags_[o][seq_key(c.input, c.cls, c.seq)] = c.tag;
+      } else if (!input_lost_seen_[o]) {
+        // Only a skip of a copy that can still arrive leaves one behind
+        errors_.push_back("SC " + std::to_string(j) + " output " + std::to_string(o) + " late copy " +
+                          std::to_string(c.seq) + " of input " + std::to_string(c.input) + " class " +
+                          std::to_string(c.cls) + ", expected " + std::to_string(expected));
+      }
     }
     ReseqModel& r = reseq_[o];
     std::array<int, 2> before = {r.freed_count(0), r.freed_count(1)};

@@ -193,7 +193,9 @@ struct ScResult {
 // egress). A kill token held ahead of expected keeps its slot until reached.
 //
 // A loss timeout may skip only the number of a copy that arrived as an
-// anonymous token; skipping any other number is listed as an error.
+// anonymous token; skipping any other number is listed as an error, and so is
+// a copy that arrives behind its expected number. A token that named input 0
+// for want of its input number excuses both at its output (a fatal event).
 //
 // Release order across inputs of one class may differ from the RTL when a
 // chain of held cells is still releasing (one per cycle) as the next copy
@@ -238,7 +240,7 @@ class SwitchModel {
   void delivery_flags(int output, bool kill, bool anon);
   void delivery_flags(int output, bool kill, bool anon, bool input_lost);
   std::vector<Released> loss_timeout(int output, int input, int cls);
-  std::vector<Released> loss_timeout(int output);   // picks the only waiting pair with a recorded loss
+  std::vector<Released> loss_timeout(int output);   // picks the waiting pair whose expected copy was destroyed
 
   // Close the current SC
   ScResult end_sc();

@@ -4,9 +4,24 @@
 
 #include "jx_reseq_model.h"
 
+#include <algorithm>
+#include <cstdio>
+
 #include "jx_alloc_model.h"
 
 namespace jx {
+
+// ----------------------------------------------------------------------------
+// Order compare
+// ----------------------------------------------------------------------------
+bool no_later(const Stamp& a, const Stamp& b) {
+  if (b.age < kAgeMax && a.age >= b.age + 2) return true;
+  if (a.age < kAgeMax && b.age < kAgeMax && a.age - b.age <= 1 && b.age - a.age <= 1) {
+    uint32_t diff = (b.stamp - a.stamp) & kStampMask;
+    return diff < (1u << (kStampBits - 1));
+  }
+  return false;
+}
 
 ReseqModel::ReseqModel(int ports) : ports_(ports) { reset(); }
 
@@ -17,8 +32,12 @@ void ReseqModel::reset() {
   for (int c = 0; c < 2; c++) {
     freed_[c] = 0;
     released_cells_[c] = 0;
+    snap_cycle_[c] = 0;
+    prev_snap_cycle_[c] = 0;
   }
   voq_.assign(ports_ * 2, {});
+  live_.assign(ports_ * 2, {});
+  write_cycle_.assign(ports_, 0);
   in_flight_ = false;
   late_count_ = 0;
   kill_count_ = 0;
@@ -26,6 +45,19 @@ void ReseqModel::reset() {
   anon_count_ = 0;
   errors_ = 0;
   last_arrival_ = ReseqArrival::kInOrder;
+  sc_count_ = 0;
+  ticks_ = 0;
+  tick_now_ = false;
+  cycle_ = 0;
+  drain_.assign(ports_ * 2, {});
+  for (Drain& d : drain_) {
+    d.own_seen.assign(ports_, false);
+    d.newer[0].assign(ports_, false);
+    d.newer[1].assign(ports_, false);
+  }
+  other_valid_.assign(ports_ * 2, false);
+  other_input_.assign(ports_ * 2, 0);
+  take_cycle_.assign(ports_ * 2, 0);
 }
 
 int ReseqModel::expected(int input, int cls) const { return expected_[pair(input, cls)]; }
@@ -79,39 +111,301 @@ bool ReseqModel::loss_possible(int input, int cls, bool head_ahead) const {
 }
 
 // ----------------------------------------------------------------------------
-// Middle buffers
+// Copies on their way
 // ----------------------------------------------------------------------------
-void ReseqModel::buffer_write(int mb, int input, int cls, int seq) { voq_[mb * 2 + cls].push_back({input, seq}); }
+void ReseqModel::issue(int input, int cls, int seq) { live_[pair(input, cls)].insert(seq & kSeqMask); }
 
+uint32_t ReseqModel::buffer_write(int mb, int input, int cls, int seq, bool anon) {
+  if (write_cycle_[input] == cycle_ + 1) errors_++;
+  write_cycle_[input] = cycle_ + 1;
+  Queued q{input, seq & kSeqMask, anon, sc_count_, ticks_, cycle_ + 1};
+  voq_[voq(mb, cls)].push_back(q);
+  return sc_count_;
+}
+
+// A delivery takes the head of its VOQ
 void ReseqModel::buffer_take(int mb, int input, int cls, int seq) {
-  std::deque<Queued>& q = voq_[mb * 2 + cls];
-  bool found = false;
-  for (std::size_t k = 0; k < q.size() && !found; k++) {
-    if (q[k].input == input && q[k].seq == seq) {
-      q.erase(q.begin() + static_cast<long>(k));
-      found = true;
+  std::deque<Queued>& q = voq_[voq(mb, cls)];
+  if (q.empty() || q.front().input != input || q.front().seq != (seq & kSeqMask)) {
+    errors_++;
+    for (std::size_t k = 0; k < q.size(); k++) {
+      if (q[k].input == input && q[k].seq == (seq & kSeqMask)) {
+        q.erase(q.begin() + static_cast<long>(k));
+        break;
+      }
     }
+    flight_ = {input, seq & kSeqMask, false, 0, ticks_, cycle_};
+  } else {
+    flight_ = q.front();
+    q.pop_front();
   }
-  if (!found) errors_++;
   in_flight_ = true;
-  flight_input_ = input;
+  flight_mb_ = mb;
   flight_cls_ = cls;
-  flight_seq_ = seq;
+
+  // The buffer's flag for another pair ends with the start
+  other_valid_[voq(mb, cls)] = false;
+  take_cycle_[voq(mb, cls)] = cycle_ + 1;
 }
 
 bool ReseqModel::queued(int input, int cls, int seq) const {
-  if (in_flight_ && flight_input_ == input && flight_cls_ == cls && flight_seq_ == seq) return true;
+  seq &= kSeqMask;
+  if (in_flight_ && flight_.input == input && flight_cls_ == cls && flight_.seq == seq) return true;
   for (int mb = 0; mb < ports_; mb++)
-    for (const Queued& q : voq_[mb * 2 + cls])
+    for (const Queued& q : voq_[voq(mb, cls)])
       if (q.input == input && q.seq == seq) return true;
   return false;
 }
 
-bool ReseqModel::skip_allowed(int input, int cls) const {
-  if (!queued(input, cls, expected_[pair(input, cls)])) return true;
-  int lossy = 0;
-  for (int i = 0; i < ports_; i++) lossy += lost_[pair(i, cls)] > 0 ? 1 : 0;
-  return lossy > 1;
+bool ReseqModel::live(int input, int cls, int seq) const {
+  return live_[pair(input, cls)].count(seq & kSeqMask) != 0 || queued(input, cls, seq);
+}
+
+bool ReseqModel::skip_safe(int input, int cls) const { return !live(input, cls, expected_[pair(input, cls)]); }
+
+void ReseqModel::settle_live(int input, int cls, int seq) {
+  std::multiset<int>& s = live_[pair(input, cls)];
+  auto it = s.find(seq & kSeqMask);
+  if (it != s.end()) s.erase(it);
+}
+
+// ----------------------------------------------------------------------------
+// Epoch clock
+// ----------------------------------------------------------------------------
+void ReseqModel::sc_start() {
+  tick_now_ = (sc_count_ & kEpochMask) == kEpochMask;
+  if (tick_now_) ticks_++;
+  sc_count_ = (sc_count_ + 1) & kStampMask;
+}
+
+int ReseqModel::age_since(uint64_t write_tick) const {
+  uint64_t d = ticks_ - write_tick;
+  return d >= static_cast<uint64_t>(kAgeMax) ? kAgeMax : static_cast<int>(d);
+}
+
+std::vector<HeadReport> ReseqModel::heads(int input, int cls, int expected) const {
+  std::vector<HeadReport> r(ports_);
+  for (int m = 0; m < ports_; m++) {
+    const std::deque<Queued>& q = voq_[voq(m, cls)];
+    if (q.empty()) continue;
+    const Queued& h = q.front();
+    if (h.anon) continue;
+    r[m].known = true;
+    r[m].head = {h.stamp, age_since(h.write_tick)};
+    int d = (h.seq - expected) & kSeqMask;
+    r[m].ahead = h.input == input && d >= 1 && d < (1 << (kSeqBits - 1));
+  }
+  return r;
+}
+
+Stamp ReseqModel::evidence_at(const Evidence& e, uint64_t ticks) const {
+  if (e.saturated) return {e.stamp, kAgeMax};
+  uint64_t d = ticks - e.write_tick;
+  return {e.stamp, d >= static_cast<uint64_t>(kAgeMax) ? kAgeMax : static_cast<int>(d)};
+}
+
+// ----------------------------------------------------------------------------
+// Head reports
+// ----------------------------------------------------------------------------
+// A report is driven in the cycle after its compare and carries the ages of
+// that cycle, so it is taken with the tick count of the previous cycle.
+void ReseqModel::head_report(int input, int cls, int exp, const std::vector<HeadReport>& heads) {
+  int p = pair(input, cls);
+  if ((exp & kSeqMask) != expected_[p]) return;
+  Drain& d = drain_[p];
+  uint64_t ticks_then = ticks_ - (tick_now_ ? 1 : 0);
+
+  // Ahead heads: own buffers, the evidence candidates and the flags for
+  // other pairs. The report of the cycle after a delivery start answers a
+  // compare with the granted head. A later copy of the pair there counts for
+  // its buffer and as an evidence candidate, but the head is in delivery and
+  // sets no flag for other pairs. A start also ends the flag of its buffer.
+  std::vector<Evidence> cand = d.ev;
+  for (int m = 0; m < ports_; m++) {
+    int v = voq(m, cls);
+    bool start_now = take_cycle_[v] == cycle_ + 1;
+    bool after_start = take_cycle_[v] == cycle_;
+    const HeadReport& h = heads[m];
+    if (!h.ahead) continue;
+    d.ahead_seen = true;
+    d.own_seen[m] = true;
+    if (h.head.age >= kAgeMax) {
+      cand.push_back({h.head.stamp, true, 0});
+    } else {
+      cand.push_back({h.head.stamp, false, ticks_then - static_cast<uint64_t>(h.head.age)});
+    }
+    if (!start_now && !after_start) {
+      other_valid_[v] = true;
+      other_input_[v] = input;
+    }
+  }
+
+  // The oldest candidate. With the order of two unknown the design may keep
+  // either, so every candidate that no other is certainly older than stays.
+  // Later copies of one pair are written in different SCs, and the stamp
+  // wraps every eight epochs, so a stamp and an age name one copy. The entry
+  // with its write tick is kept.
+  std::vector<Evidence> next;
+  for (std::size_t a = 0; a < cand.size(); a++) {
+    Stamp sa = evidence_at(cand[a], ticks_then);
+    bool beaten = false;
+    for (std::size_t b = 0; b < cand.size() && !beaten; b++) {
+      if (a == b) continue;
+      Stamp sb = evidence_at(cand[b], ticks_then);
+      beaten = no_later(sb, sa) && !no_later(sa, sb);
+    }
+    if (beaten) continue;
+    bool dup = false;
+    for (Evidence& e : next) {
+      if (e.stamp != cand[a].stamp || evidence_at(e, ticks_then).age != sa.age) continue;
+      dup = true;
+      if (e.saturated && !cand[a].saturated) e = cand[a];
+    }
+    if (!dup) next.push_back(cand[a]);
+  }
+  d.ev = next;
+  if (d.ev.empty()) return;
+
+  // Heads written no earlier than the evidence
+  for (int m = 0; m < ports_; m++) {
+    const HeadReport& h = heads[m];
+    if (!h.known) continue;
+    bool any = false;
+    bool all = true;
+    for (const Evidence& e : d.ev) {
+      bool nl = no_later(evidence_at(e, ticks_then), h.head);
+      any = any || nl;
+      all = all && nl;
+    }
+    if (any) d.newer[0][m] = true;
+    if (all) d.newer[1][m] = true;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Drain rules
+// ----------------------------------------------------------------------------
+bool ReseqModel::evidence(int input, int cls) const {
+  int p = pair(input, cls);
+  return !held_[p].empty() || drain_[p].ahead_seen;
+}
+
+// Buffer m still holds a copy of the last drain snapshot of the class. The
+// VOQ is first in, first out, so its oldest copy decides. The design may
+// start a drain a few cycles after the model, so loosely a pair covered
+// before the last start still holds the snapshot before it for that long.
+bool ReseqModel::snap_open(int input, int cls, int mb, bool strict) const {
+  uint64_t start = snap_cycle_[cls];
+  const Drain& d = drain_[pair(input, cls)];
+  if (!strict && cycle_ - start <= static_cast<uint64_t>(kSlack) && d.covered_at < start) start = prev_snap_cycle_[cls];
+  uint64_t cut = strict ? start + kSlack : (start > static_cast<uint64_t>(kSlack) ? start - kSlack : 0);
+  if (in_flight_ && flight_mb_ == mb && flight_cls_ == cls && flight_.write_cycle <= cut) return true;
+  const std::deque<Queued>& q = voq_[voq(mb, cls)];
+  return !q.empty() && q.front().write_cycle <= cut;
+}
+
+bool ReseqModel::other_ok(int input, int cls, int mb) const {
+  int v = voq(mb, cls);
+  if (!other_valid_[v] || other_input_[v] == input) return false;
+  int j = other_input_[v];
+  return lost_[pair(j, cls)] == 0 && !chain_pending(j, cls);
+}
+
+bool ReseqModel::buffer_clear(int input, int cls, int mb, bool strict) const {
+  const Drain& d = drain_[pair(input, cls)];
+  return !snap_open(input, cls, mb, strict) || d.own_seen[mb] || other_ok(input, cls, mb) ||
+         d.newer[strict ? 1 : 0][mb];
+}
+
+bool ReseqModel::drained(int input, int cls, bool strict) const { return drain_[pair(input, cls)].done[strict ? 1 : 0]; }
+
+void ReseqModel::end_cycle() {
+  int t = loss_timer_cycles(loss_timeout_cfg_);
+  for (int c = 0; c < 2; c++) {
+    // Timers
+    bool start = false;
+    for (int i = 0; i < ports_; i++) {
+      Drain& d = drain_[pair(i, c)];
+      bool ready = lost_[pair(i, c)] > 0 && evidence(i, c);
+      if (ready && d.timer < t + 2 * kSlack) d.timer++;
+      if (ready && !d.covered) start = true;
+    }
+
+    // A drain starts and covers every pair that is ready, and the pairs
+    // covered before take its snapshot
+    if (start) {
+      prev_snap_cycle_[c] = snap_cycle_[c];
+      snap_cycle_[c] = cycle_;
+      for (int i = 0; i < ports_; i++) {
+        Drain& d = drain_[pair(i, c)];
+        if (lost_[pair(i, c)] == 0 || !evidence(i, c) || d.covered) continue;
+        d.covered = true;
+        d.covered_at = cycle_;
+      }
+    }
+
+    // Drained when every buffer is clear in one cycle
+    for (int i = 0; i < ports_; i++) {
+      Drain& d = drain_[pair(i, c)];
+      if (!d.covered) continue;
+      for (int s = 0; s < 2; s++) {
+        if (d.done[s]) continue;
+        bool all = true;
+        for (int m = 0; m < ports_ && all; m++) all = buffer_clear(i, c, m, s != 0);
+        d.done[s] = all;
+      }
+    }
+  }
+  tick_now_ = false;
+  cycle_++;
+}
+
+bool ReseqModel::skip_permitted(int input, int cls, bool strict) const {
+  int p = pair(input, cls);
+  int t = loss_timer_cycles(loss_timeout_cfg_);
+  int need = strict ? t + kSlack : t - kSlack;
+  return lost_[p] > 0 && waiting(input, cls, drain_[p].ahead_seen) && drain_[p].done[strict ? 1 : 0] &&
+         drain_[p].timer >= need;
+}
+
+std::string ReseqModel::drain_state(int input, int cls) const {
+  int p = pair(input, cls);
+  const Drain& d = drain_[p];
+  std::string s = "lost " + std::to_string(lost_[p]) + " held " + std::to_string(held_[p].size()) + " ahead " +
+                  std::to_string(d.ahead_seen) + " pending " + std::to_string(chain_pending(input, cls)) + " timer " +
+                  std::to_string(d.timer) + " covered " + std::to_string(d.covered) + " drained " +
+                  std::to_string(d.done[0]) + "/" + std::to_string(d.done[1]) + " ev";
+  for (const Evidence& e : d.ev) {
+    Stamp st = evidence_at(e, ticks_);
+    s += " " + std::to_string(st.stamp) + "@" + std::to_string(st.age);
+  }
+  s += " buffers";
+  for (int m = 0; m < ports_; m++) {
+    s += " " + std::to_string(m) + ":";
+    if (!snap_open(input, cls, m, false)) s += "s";
+    if (d.own_seen[m]) s += "o";
+    if (other_ok(input, cls, m)) s += "x";
+    if (d.newer[0][m]) s += "n";
+    if (d.newer[1][m]) s += "N";
+    if (!buffer_clear(input, cls, m, false)) s += "-";
+  }
+  return s;
+}
+
+// Every step of the expected number ends the pair's drain state
+void ReseqModel::on_step(int input, int cls) {
+  Drain& d = drain_[pair(input, cls)];
+  d.timer = 0;
+  d.ahead_seen = false;
+  d.covered = false;
+  d.done[0] = false;
+  d.done[1] = false;
+  d.ev.clear();
+  std::fill(d.own_seen.begin(), d.own_seen.end(), false);
+  std::fill(d.newer[0].begin(), d.newer[0].end(), false);
+  std::fill(d.newer[1].begin(), d.newer[1].end(), false);
+  for (int m = 0; m < ports_; m++)
+    if (other_valid_[voq(m, cls)] && other_input_[voq(m, cls)] == input) other_valid_[voq(m, cls)] = false;
 }
 
 // ----------------------------------------------------------------------------
@@ -130,6 +424,7 @@ void ReseqModel::account(const std::vector<ReseqOut>& out, std::size_t from) {
 void ReseqModel::step(int input, int cls, std::vector<ReseqOut>& out) {
   int& exp = expected_[pair(input, cls)];
   exp = (exp + 1) & kSeqMask;
+  on_step(input, cls);
   if (!chain_per_step_) chain(input, cls, out);
 }
 
@@ -142,6 +437,7 @@ bool ReseqModel::release_next(int input, int cls, std::vector<ReseqOut>& out) {
     out.push_back({input, cls, exp, tags[k].token});
     tags.erase(tags.begin() + static_cast<long>(k));
     exp = (exp + 1) & kSeqMask;
+    on_step(input, cls);
     return true;
   }
   return false;
@@ -166,6 +462,7 @@ std::vector<ReseqOut> ReseqModel::chain_step() {
 std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill, bool anon) {
   std::vector<ReseqOut> out;
   in_flight_ = false;
+  settle_live(input, cls, seq);
 
   // Anonymous token, a loss of the named pair
   if (anon) {
@@ -209,7 +506,7 @@ std::vector<ReseqOut> ReseqModel::arrive(int input, int cls, int seq, bool kill,
 std::vector<ReseqOut> ReseqModel::loss_timeout(int input, int cls) {
   std::vector<ReseqOut> out;
   int& lost = lost_[pair(input, cls)];
-  if (lost == 0 || chain_pending(input, cls) || !skip_allowed(input, cls)) errors_++;
+  if (lost == 0 || chain_pending(input, cls) || !skip_safe(input, cls)) errors_++;
   if (lost > 0) lost--;
   loss_count_++;
   step(input, cls, out);

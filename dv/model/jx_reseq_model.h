@@ -6,7 +6,10 @@
 #define JX_RESEQ_MODEL_H
 
 #include <cstddef>
+#include <cstdint>
 #include <deque>
+#include <set>
+#include <string>
 #include <vector>
 
 namespace jx {
@@ -27,6 +30,31 @@ inline int loss_timer_min(int ports) { return kLossRoundsMin * 2 * ports; }
 inline int loss_timer_cycles(int cfg_loss_timeout, int ports) {
   return cfg_loss_timeout < loss_timer_min(ports) ? loss_timer_min(ports) : cfg_loss_timeout;
 }
+
+// ----------------------------------------------------------------------------
+// Write stamps and epoch ages
+// ----------------------------------------------------------------------------
+constexpr int kStampBits = 20;
+constexpr uint32_t kStampMask = (1u << kStampBits) - 1;
+constexpr int kEpochBits = 17;
+constexpr uint32_t kEpochMask = (1u << kEpochBits) - 1;
+constexpr int kAgeBits = 4;
+constexpr int kAgeMax = (1 << kAgeBits) - 1;
+
+struct Stamp {
+  uint32_t stamp = 0;
+  int age = 0;
+};
+
+// a was written no later than b, for certain
+bool no_later(const Stamp& a, const Stamp& b);
+
+// Report of one middle buffer for the VOQ compared with a broadcast
+struct HeadReport {
+  bool ahead = false;
+  bool known = false;
+  Stamp head;
+};
 
 class ReseqModel {
  public:
@@ -60,19 +88,6 @@ class ReseqModel {
   bool loss_possible(int input, int cls) const;
   bool loss_possible(int input, int cls, bool head_ahead) const;
 
-  // Middle-buffer view of this output, kept only when the caller reports the
-  // copies. A copy joins the VOQ (buffer, class) when it is written and
-  // leaves it when its delivery starts, and it is in delivery until filed.
-  void buffer_write(int mb, int input, int cls, int seq);
-  void buffer_take(int mb, int input, int cls, int seq);
-  bool queued(int input, int cls, int seq) const;
-
-  // A skip may not step over a number whose copy is still in a middle buffer
-  // or in delivery. The exception is a class with a recorded loss on more
-  // than one pair, where the quiet-class rule may skip such a copy.
-  bool skip_allowed(int input, int cls) const;
-  int loss_timer_cycles(int cfg_loss_timeout) const { return jx::loss_timer_cycles(cfg_loss_timeout, ports_); }
-
   int expected(int input, int cls) const;
   int held() const;
   int held(int input, int cls) const;
@@ -94,29 +109,110 @@ class ReseqModel {
   int released_cells(int cls) const { return released_cells_[cls]; }
   int credits_due(int cls) const { return freed_[cls] + released_cells_[cls]; }
 
+  // --------------------------------------------------------------------------
+  // Copies on their way to this output
+  // --------------------------------------------------------------------------
+  // A number is live from its decision (issue) until its copy is filed, also
+  // as an anonymous token. A copy joins the VOQ (buffer, class) when it is
+  // written and leaves it at the start of its delivery, from the head only,
+  // and it is in delivery until filed. The caller reports every copy.
+  void issue(int input, int cls, int seq);
+  uint32_t buffer_write(int mb, int input, int cls, int seq, bool anon = false);
+  void buffer_take(int mb, int input, int cls, int seq);
+  bool queued(int input, int cls, int seq) const;
+  bool live(int input, int cls, int seq) const;
+
+  // A skip must never step over a number that is live. This is the truth
+  // from the copies, independent of what the output can see.
+  bool skip_safe(int input, int cls) const;
+  int loss_timer_cycles(int cfg_loss_timeout) const { return jx::loss_timer_cycles(cfg_loss_timeout, ports_); }
+
+  // --------------------------------------------------------------------------
+  // SC count and epoch tick, in lockstep with both units
+  // --------------------------------------------------------------------------
+  void sc_start();
+  uint32_t sc_count() const { return sc_count_; }
+  bool age_tick() const { return tick_now_; }
+  int age_since(uint64_t write_tick) const;
+  uint64_t ticks() const { return ticks_; }
+
+  // VOQ heads as the middle buffers report them for a broadcast of (input,
+  // class, expected), without the grant and link timing of the buffers
+  std::vector<HeadReport> heads(int input, int cls, int expected) const;
+
+  // --------------------------------------------------------------------------
+  // Drain rules of the loss timer, advanced once per cycle
+  // --------------------------------------------------------------------------
+  // The caller reports each cycle's answer with the expected number that
+  // was broadcast, then ends the cycle. Where the design may take an event
+  // a few cycles earlier or later, or may pick either of two heads whose
+  // order is unknown, the rules are kept twice: loose grants everything
+  // that some allowed timing or pick grants, strict only what every one
+  // grants. A skip of the design must be permitted loosely, and a skip that
+  // is permitted strictly must come within the release bound.
+  void set_loss_timeout(int cfg_loss_timeout) { loss_timeout_cfg_ = cfg_loss_timeout; }
+  void head_report(int input, int cls, int expected, const std::vector<HeadReport>& heads);
+  void end_cycle();
+  bool skip_permitted(int input, int cls, bool strict) const;
+  bool drained(int input, int cls, bool strict) const;
+  bool evidence(int input, int cls) const;
+  int timer(int input, int cls) const { return drain_[pair(input, cls)].timer; }
+  std::string drain_state(int input, int cls) const;
+  uint64_t cycle() const { return cycle_; }
+  uint64_t drain_start(int cls) const { return snap_cycle_[cls]; }
+
+  // Cycles by which the design may take an event earlier or later
+  static constexpr int kSlack = 4;
+
  private:
   struct Tag {
     int seq;
     bool token;
   };
 
+  struct Queued {
+    int input, seq;
+    bool anon;
+    uint32_t stamp;
+    uint64_t write_tick;
+    uint64_t write_cycle;   // cycle in which the output counts it
+  };
+
+  // A possible evidence copy: the stamp and the tick count at its write,
+  // or saturated once its age is known to be at the top value
+  struct Evidence {
+    uint32_t stamp;
+    bool saturated;
+    uint64_t write_tick;
+  };
+
+  struct Drain {
+    int timer = 0;
+    bool ahead_seen = false;
+    bool covered = false;
+    uint64_t covered_at = 0;           // cycle of the drain that first covered it
+    bool done[2] = {false, false};     // loose, strict
+    std::vector<Evidence> ev;          // possible values of the evidence stamp
+    std::vector<bool> own_seen;        // per buffer
+    std::vector<bool> newer[2];        // per buffer, loose and strict
+  };
+
   int pair(int input, int cls) const { return input * 2 + cls; }
+  int voq(int mb, int cls) const { return mb * 2 + cls; }
   void step(int input, int cls, std::vector<ReseqOut>& out);
   void chain(int input, int cls, std::vector<ReseqOut>& out);
   bool release_next(int input, int cls, std::vector<ReseqOut>& out);
   void account(const std::vector<ReseqOut>& out, std::size_t from);
+  void on_step(int input, int cls);
+  void settle_live(int input, int cls, int seq);
 
-  struct Queued {
-    int input, seq;
-  };
+  Stamp evidence_at(const Evidence& e, uint64_t ticks) const;
+  bool snap_open(int input, int cls, int mb, bool strict) const;
+  bool other_ok(int input, int cls, int mb) const;
+  bool buffer_clear(int input, int cls, int mb, bool strict) const;
 
   int ports_;
   bool chain_per_step_ = false;
-  std::vector<std::deque<Queued>> voq_;  // (buffer, class)
-  bool in_flight_ = false;
-  int flight_input_ = 0;
-  int flight_cls_ = 0;
-  int flight_seq_ = 0;
   std::vector<int> expected_;            // (input, class)
   std::vector<std::vector<Tag>> held_;   // (input, class)
   std::vector<int> lost_;                // (input, class)
@@ -128,6 +224,30 @@ class ReseqModel {
   int anon_count_ = 0;
   int errors_ = 0;
   ReseqArrival last_arrival_ = ReseqArrival::kInOrder;
+
+  // Copies
+  std::vector<std::deque<Queued>> voq_;  // (buffer, class)
+  std::vector<std::multiset<int>> live_; // (input, class)
+  std::vector<uint64_t> write_cycle_;    // per input, cycle of the last write plus one
+  bool in_flight_ = false;
+  int flight_mb_ = 0;
+  Queued flight_{};
+  int flight_cls_ = 0;
+
+  // Epoch clock and cycle count
+  uint32_t sc_count_ = 0;
+  uint64_t ticks_ = 0;
+  bool tick_now_ = false;
+  uint64_t cycle_ = 0;
+
+  // Drain rules
+  int loss_timeout_cfg_ = 0;
+  std::vector<Drain> drain_;             // (input, class)
+  std::vector<bool> other_valid_;        // (buffer, class)
+  std::vector<int> other_input_;         // (buffer, class)
+  std::vector<uint64_t> take_cycle_;     // (buffer, class), cycle after the last delivery start
+  uint64_t snap_cycle_[2] = {0, 0};      // last drain start of the class
+  uint64_t prev_snap_cycle_[2] = {0, 0}; // the one before it
 };
 
 }  // namespace jx

@@ -645,6 +645,11 @@ void test_wait_counterexample() {
   jx::SwitchModel early = m;
   early.loss_timeout(1, 0, 0);
   check(has_error(early.end_sc(), "skips good copy 0"), "timeout before copy 0 arrives flagged");
+  Harness late(early);
+  late.reserve_force = h.reserve_force;
+  bool late_flagged = false;
+  for (int k = 0; k < 8 && !late_flagged; k++) late_flagged = has_error(late.step(), "late copy 0 of input 0");
+  check(late_flagged, "copy 0 arriving behind the skipped number flagged");
   h.forget(3, 1);
 
   // Copy 0 in order, once the reserve is back
@@ -732,6 +737,72 @@ void test_loss_per_pair() {
   check(h.want.empty(), "every copy but the destroyed one delivered");
   check_eq(m.reseq(1).late_count(), 0, "nothing late");
   check_eq(m.reseq(1).loss_count(), 1, "one loss");
+  check_eq(h.order_errors, 0, "order");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Two waiting pairs with a loss each: input 0's copy 0 and input 1's copy 1
+// destroyed. Input 1's copy 0 waits in buffer 0 behind input 0's copy 1, and
+// its copy 3 is at the head of buffer 1. Only input 0 may be skipped first.
+void test_two_lossy_pairs() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  m.config().out_class_limit = {0, 126};
+  for (int mb = 0; mb < 2; mb++) h.reserve_force[force_key(2, mb, 0, 1)] = false;
+  h.send(make_cell(0, false, 1, 7, 1));
+  h.step();
+  h.step();
+  h.step();
+  h.send(make_cell(0, false, 1, 7, 2));
+  h.step();
+  h.send(make_cell(1, false, 0, 7, 10));
+  h.send(make_cell(1, false, 1, 7, 11));
+  h.send(make_cell(1, false, 1, 7, 12));
+  for (int k = 0; k < 3; k++) h.step();
+  h.send(make_cell(1, false, 1, 7, 13));
+  h.step();
+  h.step();
+  h.send(make_cell(1, false, 1, 7, 14));
+  for (int k = 0; k < 6; k++) h.step();
+  bool placed = h.buffer_of.count(14) && h.buffer_of[1] == 0 && h.buffer_of[2] == 0 && h.buffer_of[11] == 0 &&
+                h.buffer_of[13] == 0 && h.buffer_of[12] == 1 && h.buffer_of[14] == 1;
+  check(placed, "input 0 copies 0, 1 and input 1 copies 0, 2 in buffer 0, input 1 copies 1, 3 in buffer 1");
+  if (!placed) return;
+
+  // Both heads go out on the reserve as anonymous tokens
+  for (int mb = 0; mb < 2; mb++) {
+    h.reserve_force[force_key(2, mb, 0, 1)] = true;
+    bool granted = false;
+    for (int k = 0; k < 4 && !granted; k++) {
+      jx::ScResult r = h.step();
+      granted = r.match.gnt_valid[mb] && r.match.gnt_output[mb] == 1;
+    }
+    check(granted, "destroyed head granted");
+    h.reserve_force[force_key(2, mb, 0, 1)] = false;
+    m.delivery_flags(1, false, true);
+    h.forget(mb == 0 ? 1 : 12, 1);
+    h.step();
+  }
+  check(m.loss_possible(1, 0, 0) && m.loss_possible(1, 1, 0), "both pairs wait with a loss");
+
+  // A skip of input 1 steps over its queued copy 0, which then arrives late
+  jx::SwitchModel wrong = m;
+  wrong.loss_timeout(1, 1, 0);
+  check(has_error(wrong.end_sc(), "skips good copy 0"), "skip of input 1 copy 0 flagged");
+
+  std::vector<jx::Released> out = m.loss_timeout(1);
+  check(out.empty() && m.reseq(1).expected(0, 0) == 1 && m.reseq(1).expected(1, 0) == 0,
+        "timeout picks input 0, whose expected copy was destroyed");
+  h.reserve_force.clear();
+  m.config().out_class_limit = {126, 126};
+  for (int k = 0; k < 30 && m.reseq(1).expected(1, 0) != 1; k++) h.step();
+  check(m.loss_possible(1, 1, 0), "input 1 waits at its destroyed copy");
+  out = m.loss_timeout(1);
+  check(m.reseq(1).expected(1, 0) == 2, "timeout skips input 1 number 1");
+  for (int k = 0; k < 30 && !h.want.empty(); k++) h.step();
+  check(h.want.empty(), "every copy but the destroyed ones delivered");
+  check_eq(m.reseq(1).late_count(), 0, "nothing late");
+  check_eq(m.reseq(1).loss_count(), 2, "two losses");
   check_eq(h.order_errors, 0, "order");
   check_eq(h.model_errors, 0, "no model errors");
 }
@@ -885,6 +956,7 @@ int main() {
   test_errors();
   test_wait_counterexample();
   test_loss_per_pair();
+  test_two_lossy_pairs();
   test_kill_slot();
   test_reserve_and_return();
   test_input_lost();

@@ -34,32 +34,44 @@ void test_order_and_chain() {
   check_eq(r.held(), 0, "nothing held");
 }
 
-void test_skip_allowed() {
+// The truth of a skip: no copy of the number may be decided, queued or in
+// delivery
+void test_skip_safe() {
   jx::ReseqModel r(4);
-  r.buffer_write(0, 1, 0, 0);
-  r.buffer_write(1, 1, 0, 1);
-  r.buffer_write(2, 1, 0, 2);
+  for (int s = 0; s < 4; s++) r.issue(1, 0, s);
+  check(!r.skip_safe(1, 0), "no skip while number 0 is not yet written");
+  for (int s = 0; s < 3; s++) {
+    r.buffer_write(s, 1, 0, s);
+    r.end_cycle();
+  }
   r.buffer_take(1, 1, 0, 1);
   r.arrive(1, 0, 1, false, true);
   r.buffer_take(2, 1, 0, 2);
   r.arrive(1, 0, 2, false, false);
   check(r.loss_possible(1, 0), "loss possible with number 0 queued");
-  check(!r.skip_allowed(1, 0), "no skip while number 0 is queued");
+  check(!r.skip_safe(1, 0), "no skip while number 0 is queued");
   r.buffer_take(0, 1, 0, 0);
-  check(!r.skip_allowed(1, 0), "no skip while number 0 is in delivery");
+  check(!r.skip_safe(1, 0), "no skip while number 0 is in delivery");
   check(seqs(r.arrive(1, 0, 0, false, false)) == std::vector<int>{0}, "number 0 in order");
-  check(r.skip_allowed(1, 0), "skip of the lost number 1");
+  check(r.skip_safe(1, 0), "skip of the lost number 1");
   check(seqs(r.loss_timeout(1, 0)) == std::vector<int>{2}, "skip releases number 2");
+  check(r.live(1, 0, 3) && !r.skip_safe(1, 0), "number 3 decided and not written");
   check_eq(r.errors(), 0, "no model error");
 
-  // With a second pair of the class holding a loss the quiet rule may skip
+  // A delivery that does not take the head of its VOQ is a caller error
   jx::ReseqModel q(4);
   q.buffer_write(0, 0, 0, 0);
-  q.buffer_write(1, 0, 0, 1);
-  q.buffer_take(1, 0, 0, 1);
-  q.arrive(0, 0, 1, false, true);
-  q.arrive(2, 0, 0, false, true);
-  check(q.skip_allowed(0, 0), "queued copy may be skipped with two lossy pairs");
+  q.buffer_write(0, 0, 0, 1);
+  check_eq(q.errors(), 1, "two writes of one input in one cycle flagged");
+  q.buffer_take(0, 0, 0, 1);
+  check_eq(q.errors(), 2, "delivery behind the head flagged");
+
+  // A skip over a live number is an error of the design
+  jx::ReseqModel u(4);
+  u.issue(0, 0, 0);
+  u.arrive(0, 0, 1, false, true);
+  u.loss_timeout(0, 0);
+  check_eq(u.errors(), 1, "skip over a number not yet written flagged");
 }
 
 void test_kill_tokens() {
@@ -290,12 +302,509 @@ void test_random() {
   check_eq(r.held(), 0, "random drained");
 }
 
+
+// ----------------------------------------------------------------------------
+// Drain rules, driven cycle by cycle
+// ----------------------------------------------------------------------------
+struct Write {
+  int mb, input, cls, seq;
+  bool anon;
+};
+
+struct Delivery {
+  int mb, input, cls, seq;
+  bool anon;
+};
+
+// SCs of six cycles and one broadcast per cycle over the 2P pairs. Each
+// answer comes from the model's VOQ heads and is taken in the next cycle.
+// As in a middle buffer, the compare in phase 0 of a delivery SC still sees
+// the granted head, and its VOQ shows no head until the next one is loaded
+// for phase 5. A pair that the rules permit strictly is skipped at once, the
+// lowest pair first, outside phases 4 and 5 of an SC with a delivery.
+class Drive {
+ public:
+  Drive(int ports, int timeout) : r(ports), ports_(ports) { r.set_loss_timeout(timeout); }
+
+  jx::ReseqModel r;
+  std::vector<int> skips;       // pair index class * P + input, in order
+  std::vector<uint64_t> skip_cycles;
+  int unsafe_permits = 0;       // cycles in which a live number was permitted
+  bool skipping = true;
+
+  void sc(const std::vector<Write>& writes = {}, const Delivery* dl = nullptr) {
+    for (int phase = 0; phase < 6; phase++) {
+      if (phase == 0) {
+        r.sc_start();
+        for (const Write& w : writes) {
+          r.issue(w.input, w.cls, w.seq);
+          r.buffer_write(w.mb, w.input, w.cls, w.seq, w.anon);
+        }
+        if (dl) {
+          granted_head_ = r.heads(dl->input, dl->cls, 0)[dl->mb];
+          r.buffer_take(dl->mb, dl->input, dl->cls, dl->seq);
+        }
+      }
+      if (phase == 5 && dl) r.arrive(dl->input, dl->cls, dl->seq, false, dl->anon);
+      cycle(dl != nullptr && phase >= 4, dl, phase);
+    }
+  }
+  void write(int mb, int input, int cls, int seq, bool anon = false) { sc({{mb, input, cls, seq, anon}}); }
+  void deliver(int mb, int input, int cls, int seq, bool anon = false) {
+    Delivery d{mb, input, cls, seq, anon};
+    sc({}, &d);
+  }
+  void idle(int scs) {
+    for (int k = 0; k < scs; k++) sc();
+  }
+  int skip_count(int input, int cls) const {
+    int n = 0;
+    for (int p : skips) n += p == cls * ports_ + input ? 1 : 0;
+    return n;
+  }
+
+ private:
+  void cycle(bool hold, const Delivery* dl, int phase) {
+    if (have_prev_) r.head_report(prev_input_, prev_cls_, prev_exp_, prev_);
+    for (int p = 0; p < 2 * ports_; p++) {
+      int i = p % ports_;
+      int c = p / ports_;
+      if (r.skip_permitted(i, c, false) && !r.skip_safe(i, c)) unsafe_permits++;
+    }
+    for (int p = 0; p < 2 * ports_ && skipping && !hold; p++) {
+      int i = p % ports_;
+      int c = p / ports_;
+      if (!r.skip_permitted(i, c, true)) continue;
+      skips.push_back(p);
+      skip_cycles.push_back(r.cycle());
+      r.loss_timeout(i, c);
+      break;
+    }
+    r.end_cycle();
+    prev_input_ = bc_ % ports_;
+    prev_cls_ = bc_ / ports_;
+    prev_exp_ = r.expected(prev_input_, prev_cls_);
+    prev_ = r.heads(prev_input_, prev_cls_, prev_exp_);
+    if (dl && dl->cls == prev_cls_ && phase <= 4) {
+      jx::HeadReport& h = prev_[dl->mb];
+      h = jx::HeadReport();
+      if (phase == 0 && granted_head_.known) {
+        int d = (dl->seq - prev_exp_) & 4095;
+        h = granted_head_;
+        h.ahead = dl->input == prev_input_ && d >= 1 && d < 2048;
+      }
+    }
+    have_prev_ = true;
+    bc_ = (bc_ + 1) % (2 * ports_);
+  }
+
+  int ports_;
+  int bc_ = 0;
+  bool have_prev_ = false;
+  int prev_input_ = 0;
+  int prev_cls_ = 0;
+  int prev_exp_ = 0;
+  std::vector<jx::HeadReport> prev_;
+  jx::HeadReport granted_head_;
+};
+
+void test_no_later() {
+  using jx::no_later;
+  using jx::Stamp;
+  check(no_later(Stamp{10, 0}, Stamp{10, 0}), "same SC");
+  check(no_later(Stamp{10, 1}, Stamp{11, 0}), "earlier, ages one apart");
+  check(!no_later(Stamp{11, 0}, Stamp{10, 1}), "later, ages one apart");
+  check(no_later(Stamp{0xFFFFE, 1}, Stamp{3, 0}), "across the stamp wrap");
+  check(!no_later(Stamp{3, 0}, Stamp{0xFFFFE, 1}), "across the stamp wrap, reversed");
+  check(no_later(Stamp{10, 3}, Stamp{11, 2}), "age 3 against age 2 by the stamps");
+  check(!no_later(Stamp{11, 3}, Stamp{10, 2}), "age 3 against age 2, later by the stamps");
+  check(no_later(Stamp{10, 14}, Stamp{11, 14}), "both age 14 by the stamps");
+  check(no_later(Stamp{10, 13}, Stamp{11, 14}), "ages 13 and 14 by the stamps");
+  check(no_later(Stamp{500, 5}, Stamp{400, 3}), "two epochs older, whatever the stamps");
+  check(!no_later(Stamp{400, 3}, Stamp{500, 5}), "two epochs younger is not known");
+  check(!no_later(Stamp{0, 0}, Stamp{10, 2}), "younger by the ages, earlier stamp");
+  check(no_later(Stamp{500, 15}, Stamp{400, 13}), "age 15 before age 13");
+  check(no_later(Stamp{500, 15}, Stamp{400, 0}), "age 15 before age 0");
+  check(!no_later(Stamp{400, 15}, Stamp{500, 14}), "age 15 against age 14 unknown");
+  check(!no_later(Stamp{400, 14}, Stamp{500, 15}), "age 14 against age 15 unknown");
+  check(!no_later(Stamp{400, 15}, Stamp{500, 15}), "both age 15 unknown");
+  check(!no_later(Stamp{400, 1}, Stamp{500, 15}), "younger against age 15 unknown");
+}
+
+void test_epoch_clock() {
+  jx::ReseqModel r(4);
+  for (int k = 0; k < 131071; k++) r.sc_start();
+  check_eq(r.ticks(), 0, "no tick before the count leaves 0x1ffff");
+  check_eq(r.sc_count(), 131071, "count at 0x1ffff");
+  r.sc_start();
+  check(r.age_tick(), "tick as the count steps from 0x1ffff");
+  check_eq(r.ticks(), 1, "one tick");
+  check_eq(r.age_since(0), 1, "age 1 after one tick");
+  for (int k = 0; k < 3 * 131072; k++) r.sc_start();
+  check_eq(r.ticks(), 4, "a tick every 2^17 SCs");
+  check_eq(r.age_since(0), 4, "age 4 after four ticks");
+  check_eq(r.age_since(3), 1, "age of a copy written before the last tick");
+  for (int k = 0; k < (1 << 20) - 4 * 131072; k++) r.sc_start();
+  check_eq(r.sc_count(), 0, "20-bit count wraps");
+  check_eq(r.ticks(), 8, "eight ticks in a stamp period");
+  for (int k = 0; k < 7 * 131072; k++) r.sc_start();
+  check_eq(r.age_since(0), 15, "age 15 after fifteen ticks");
+  for (int k = 0; k < 131072; k++) r.sc_start();
+  check_eq(r.age_since(0), 15, "age saturates at 15");
+  check_eq(r.age_since(2), 14, "age 14 below the top");
+}
+
+// One lossy pair whose later copy is at a head drains once the buffer in
+// front of its missing copy has filed it
+void test_drain_single() {
+  Drive d(4, 0);
+  d.write(0, 1, 0, 0);
+  d.write(1, 1, 0, 1, true);
+  d.write(2, 1, 0, 2);
+  d.deliver(1, 1, 0, 1, true);
+  d.idle(20);
+  check_eq(d.skip_count(1, 0), 0, "no skip while number 0 is queued");
+  check(!d.r.drained(1, 0, false), "buffer 0 is not clear");
+  d.deliver(0, 1, 0, 0);
+  d.idle(20);
+  check_eq(d.skip_count(1, 0), 1, "number 1 skipped after number 0 was filed");
+  d.deliver(2, 1, 0, 2);
+  check_eq(d.r.expected(1, 0), 3, "number 2 in order after the skip");
+  check_eq(d.unsafe_permits, 0, "no unsafe permit");
+  check_eq(d.r.errors(), 0, "no model error");
+}
+
+// D-3 layout: B0* in buffer 0, B1 then A0 in buffer 1, A1* in buffer 2 and
+// A2 in buffer 3. B owns the oldest head and skips first, A0 is never
+// stepped over, and A skips its own number 1 once A0 has been filed.
+uint64_t run_cross(bool trickle, int* trickle_copies) {
+  Drive d(4, 0);
+  const int a = 0;
+  const int b = 1;
+  const int c = 2;
+  d.write(0, b, 0, 0, true);
+  d.write(1, b, 0, 1);
+  d.write(1, a, 0, 0);
+  d.write(2, a, 0, 1, true);
+  d.write(3, a, 0, 2);
+  d.deliver(0, b, 0, 0, true);
+  d.deliver(2, a, 0, 1, true);
+
+  // Input 2 sends an in-order copy to buffer 0 or 2 every third SC, and
+  // each leaves two SCs after its write
+  int sent = 0;
+  uint64_t b_skip = 0;
+  for (int k = 0; k < 120 && b_skip == 0; k++) {
+    if (trickle && k % 3 == 0) {
+      d.write((sent % 2) * 2, c, 0, sent);
+    } else if (trickle && k % 3 == 2) {
+      d.deliver((sent % 2) * 2, c, 0, sent);
+      sent++;
+    } else {
+      d.idle(1);
+    }
+    if (d.skip_count(b, 0) > 0) b_skip = d.skip_cycles[0];
+  }
+  check(b_skip != 0, std::string(trickle ? "trickle: " : "") + "B skips");
+  check(d.skips.size() == 1 && d.skips[0] == b, "B skips first and alone");
+  check(d.r.live(a, 0, 0), "A0 still queued");
+  d.deliver(1, b, 0, 1);
+  d.deliver(1, a, 0, 0);
+  d.idle(30);
+  check_eq(d.skip_count(a, 0), 1, "A skips number 1 after A0 was filed");
+  d.deliver(3, a, 0, 2);
+  check_eq(d.r.expected(a, 0), 3, "A in order after its skip");
+  check_eq(d.r.late_count(), 0, "nothing late");
+  check_eq(d.unsafe_permits, 0, "no unsafe permit");
+  check_eq(d.r.errors(), 0, "no model error");
+  if (trickle_copies) *trickle_copies = sent;
+  return b_skip;
+}
+
+void test_cross_block() {
+  uint64_t plain = run_cross(false, nullptr);
+  int sent = 0;
+  uint64_t trickled = run_cross(true, &sent);
+  check(sent > 0, "trickle copies sent before the skip");
+  check(trickled <= plain + 2 * 2 * 4 + 12, "the trickle puts the skip off by at most a broadcast round and an SC: " +
+                                                std::to_string(trickled) + " against " + std::to_string(plain));
+}
+
+// The filing that empties A's snapshot of buffer 1 is B's anonymous token,
+// which starts a new drain. The design may judge A's buffers in that cycle
+// against the snapshot before the start, so A is drained loosely, but not
+// strictly while C0*, written after A's drain started and not ordered by
+// its stamp, is in front.
+void test_start_on_filing() {
+  Drive d(4, 0);
+  d.skipping = false;
+  const int a = 0;
+  const int b = 1;
+  const int c = 2;
+  d.write(0, a, 0, 0, true);
+  d.write(1, b, 0, 0, true);
+  d.write(3, a, 0, 1);
+  d.write(2, b, 0, 1);
+  d.deliver(0, a, 0, 0, true);
+  d.deliver(2, b, 0, 1);
+  d.idle(10);
+  d.write(1, c, 0, 0, true);
+  d.idle(20);
+  check(!d.r.drained(a, 0, false), "A waits for B0* in buffer 1");
+  d.deliver(1, b, 0, 0, true);
+  check(d.r.drained(a, 0, false), "A drained loosely on its earlier snapshot");
+  check(!d.r.drained(a, 0, true), "A not drained strictly with C0* in the new snapshot");
+  d.idle(20);
+  check(d.r.skip_permitted(a, 0, false), "A's skip permitted loosely");
+  check(!d.r.skip_permitted(a, 0, true), "A's skip not permitted strictly");
+  check_eq(d.unsafe_permits, 0, "no unsafe permit");
+}
+
+// Two lossy pairs that both wait and the old quiet rule: A0 stays queued
+// behind B's head, so no skip of A is permitted however long the class is
+// quiet
+void test_no_quiet_skip() {
+  Drive d(4, 0);
+  d.write(0, 1, 0, 0);
+  d.write(0, 0, 0, 0);
+  d.write(1, 0, 0, 1, true);
+  d.write(2, 0, 0, 2);
+  d.write(3, 1, 0, 1, true);
+  d.deliver(1, 0, 0, 1, true);
+  d.deliver(3, 1, 0, 1, true);
+  d.idle(400);
+  check_eq(d.skip_count(0, 0), 0, "no skip of A with A0 queued");
+  check_eq(d.skip_count(1, 0), 0, "no skip of B with B0 at a head");
+  check_eq(d.unsafe_permits, 0, "no unsafe permit");
+}
+
+// A report read before a step of its pair is dropped: A1 was ahead of 0 and
+// is in order once A0 has been filed
+void test_stale_report() {
+  Drive d(4, 0);
+  d.skipping = false;
+  d.write(0, 0, 0, 0);
+  d.write(1, 0, 0, 1);
+  d.write(2, 0, 0, 2, true);
+  d.write(3, 0, 0, 3);
+  d.deliver(2, 0, 0, 2, true);
+  d.deliver(3, 0, 0, 3);
+  d.idle(10);
+  d.deliver(0, 0, 0, 0);
+  std::vector<jx::HeadReport> stale = d.r.heads(0, 0, 0);
+  check(stale[1].ahead, "the report for number 0 shows A1 ahead");
+  d.r.head_report(0, 0, 0, stale);
+  d.idle(40);
+  check(!d.r.drained(0, 0, false), "A1 is queued, so A is not drained");
+  check_eq(d.unsafe_permits, 0, "no unsafe permit");
+}
+
+// The order is known within the epoch window. E1: both heads of a cross
+// block come up at age 15, so the class stays stuck, while at age 14 their
+// stamps still order them and B skips first.
+void test_epoch_stuck() {
+  const int a = 0;
+  const int b = 1;
+  const int e = 2;
+  const int f = 3;
+  for (int ticks = 14; ticks <= 15; ticks++) {
+    std::string tag = "E1 at age " + std::to_string(ticks) + ": ";
+    Drive d(4, 0);
+    d.write(0, b, 0, 0, true);
+    d.write(1, e, 0, 0);
+    d.write(1, b, 0, 1);
+    d.write(1, a, 0, 0);
+    d.write(2, a, 0, 1, true);
+    d.write(3, f, 0, 0);
+    d.write(3, a, 0, 2);
+    d.deliver(0, b, 0, 0, true);
+    d.deliver(2, a, 0, 1, true);
+    while (d.r.ticks() < static_cast<uint64_t>(ticks)) d.idle(1000);
+    d.deliver(1, e, 0, 0);
+    d.deliver(3, f, 0, 0);
+    d.idle(2000);
+    if (ticks == 15) {
+      check_eq(static_cast<long>(d.skips.size()), 0, tag + "stuck with both heads at age 15");
+      check(d.r.evidence(a, 0) && d.r.evidence(b, 0), tag + "both pairs wait");
+    } else {
+      check(d.skips.size() == 1 && d.skips[0] == b, tag + "B skips first on the stamps");
+      d.deliver(1, b, 0, 1);
+      d.deliver(1, a, 0, 0);
+      d.idle(40);
+      check_eq(d.skip_count(a, 0), 1, tag + "A follows once A0 is filed");
+    }
+    check_eq(d.unsafe_permits, 0, tag + "no unsafe permit");
+    check_eq(d.r.errors(), 0, tag + "no model error");
+  }
+}
+
+// E2: A's evidence A1 was written after E0 and F0, which hold buffers 1 and
+// 2. B1 is written behind E0 after the last tick and F1 behind F0 after an
+// earlier one. B1 comes up at age 0, which the ages order against the old
+// evidence. F1 comes up at age 2 against age 3, which the stamps order, at
+// 13 against 15, which the ages order, or at 14 against 15, which stays
+// unknown, and then A skips only once F1 is filed.
+void test_epoch_window() {
+  const int a = 0;
+  const int b = 1;
+  const int e = 2;
+  const int f = 3;
+  struct Window {
+    int ticks;
+    int f1_tick;
+    bool f1_holds;
+  };
+  for (const Window& w : {Window{3, 1, false}, Window{15, 1, true}, Window{15, 2, false}}) {
+    std::string tag = "E2 with F1 at age " + std::to_string(w.ticks - w.f1_tick) + " against " +
+                      std::to_string(w.ticks) + ": ";
+    Drive d(4, 0);
+    d.write(1, e, 0, 0);
+    d.write(2, f, 0, 0);
+    d.write(0, a, 0, 0, true);
+    d.write(3, a, 0, 1);
+    d.deliver(0, a, 0, 0, true);
+    d.idle(50);
+    check(!d.r.drained(a, 0, false), tag + "A waits for buffers 1 and 2");
+    while (d.r.ticks() < static_cast<uint64_t>(w.f1_tick)) d.idle(1000);
+    d.idle(10);
+    d.write(2, f, 0, 1);
+    while (d.r.ticks() < static_cast<uint64_t>(w.ticks)) d.idle(1000);
+    d.idle(10);
+    d.write(0, b, 0, 0, true);
+    d.write(1, b, 0, 1);
+    d.write(0, b, 0, 2);
+    d.deliver(0, b, 0, 0, true);
+    d.deliver(0, b, 0, 2);
+    d.idle(10);
+    check_eq(static_cast<long>(d.skips.size()), 0, tag + "no skip while E0 and F0 are in front");
+    d.deliver(1, e, 0, 0);
+    d.deliver(2, f, 0, 0);
+    d.idle(40);
+    if (w.f1_holds) {
+      check_eq(static_cast<long>(d.skips.size()), 0, tag + "no skip with F1 in front");
+      d.deliver(2, f, 0, 1);
+      d.idle(40);
+    } else {
+      check(d.r.queued(f, 0, 1), tag + "F1 still queued");
+    }
+    check(d.skips.size() == 1 && d.skips[0] == a, tag + "A skips on the order against B1 and F1");
+    if (!w.f1_holds) d.deliver(2, f, 0, 1);
+    d.deliver(3, a, 0, 1);
+    d.idle(40);
+    check_eq(d.skip_count(b, 0), 1, tag + "B follows");
+    check_eq(d.unsafe_permits, 0, tag + "no unsafe permit");
+    check_eq(d.r.errors(), 0, tag + "no model error");
+  }
+}
+
+// Flags of buffer m in the drain state of a pair
+std::string buffer_flags(const jx::ReseqModel& r, int input, int cls, int m) {
+  std::string s = r.drain_state(input, cls);
+  std::string key = " " + std::to_string(m) + ":";
+  std::size_t at = s.find(key, s.find(" buffers"));
+  if (at == std::string::npos) return "?";
+  at += key.size();
+  return s.substr(at, s.find(' ', at) - at);
+}
+
+// The report of the cycle after a delivery start answers a compare with the
+// granted head. A later copy of the broadcast pair there clears its buffer
+// and may become the evidence, but the head sets no flag for another pair.
+void test_granted_report() {
+  // P0* is lost and P2 held. P1 is granted from buffer 1 behind Z0, with Y0
+  // behind it, and the report after its start is the only one showing it.
+  {
+    jx::ReseqModel r(4);
+    r.set_loss_timeout(0);
+    const int p = 0;
+    const int y = 1;
+    const int z = 2;
+    auto write = [&r](int mb, int input, int seq, bool anon) {
+      r.sc_start();
+      uint32_t stamp = r.buffer_write(mb, input, 0, seq, anon);
+      r.end_cycle();
+      return stamp;
+    };
+    write(0, p, 0, true);
+    write(1, z, 0, false);
+    uint32_t s1 = write(1, p, 1, false);
+    write(1, y, 0, false);
+    write(2, p, 2, false);
+    for (int k = 0; k < 20; k++) r.end_cycle();
+    r.buffer_take(0, p, 0, 0);
+    r.arrive(p, 0, 0, false, true);
+    r.end_cycle();
+    r.buffer_take(2, p, 0, 2);
+    r.arrive(p, 0, 2, false, false);
+    r.end_cycle();
+    r.buffer_take(1, z, 0, 0);
+    r.arrive(z, 0, 0, false, false);
+    r.end_cycle();
+    check(!r.drained(p, 0, false), "granted: P waits for buffer 1");
+    r.buffer_take(1, p, 0, 1);
+    r.end_cycle();
+    std::vector<jx::HeadReport> rep(4);
+    rep[1].ahead = true;
+    rep[1].known = true;
+    rep[1].head = {s1, 0};
+    r.head_report(p, 0, 0, rep);
+    r.end_cycle();
+    check(buffer_flags(r, p, 0, 1).find('o') != std::string::npos, "granted: buffer 1 seen for P");
+    check(r.drain_state(p, 0).find(" ev " + std::to_string(s1) + "@0 ") != std::string::npos,
+          "granted: P1 is the evidence");
+    check(r.drained(p, 0, true), "granted: P drained with Y0 queued");
+    for (int k = 0; k < 40; k++) r.end_cycle();
+    check(r.skip_permitted(p, 0, true) && r.skip_safe(p, 0), "granted: P may skip its number 0");
+    check(r.queued(y, 0, 0), "granted: Y0 still queued");
+    check_eq(r.errors(), 0, "granted: no model error");
+  }
+
+  // J1 is ahead for J, which has no loss, and is granted from buffer 1 with
+  // A0 behind it. The report after the start leaves buffer 1 closed for A.
+  {
+    jx::ReseqModel r(4);
+    r.set_loss_timeout(0);
+    const int j = 2;
+    const int a = 3;
+    uint32_t s1 = 0;
+    const Write writes[] = {{0, j, 0, 0, false}, {1, j, 0, 1, false}, {1, a, 0, 0, false},
+                            {2, a, 0, 1, true},  {3, a, 0, 2, false}};
+    for (const Write& w : writes) {
+      r.sc_start();
+      uint32_t stamp = r.buffer_write(w.mb, w.input, w.cls, w.seq, w.anon);
+      if (w.input == j && w.seq == 1) s1 = stamp;
+      r.end_cycle();
+    }
+    for (int k = 0; k < 20; k++) r.end_cycle();
+    r.buffer_take(2, a, 0, 1);
+    r.arrive(a, 0, 1, false, true);
+    r.end_cycle();
+    r.buffer_take(3, a, 0, 2);
+    r.arrive(a, 0, 2, false, false);
+    r.end_cycle();
+    r.buffer_take(1, j, 0, 1);
+    r.end_cycle();
+    std::vector<jx::HeadReport> rep(4);
+    rep[1].ahead = true;
+    rep[1].known = true;
+    rep[1].head = {s1, 0};
+    r.head_report(j, 0, 0, rep);
+    r.end_cycle();
+    check(buffer_flags(r, a, 0, 1).find('x') == std::string::npos, "granted other: no flag for J after the start");
+    r.head_report(j, 0, 0, rep);
+    r.end_cycle();
+    check(buffer_flags(r, a, 0, 1).find('x') != std::string::npos, "granted other: a later report sets the flag");
+    check(!r.drained(a, 0, false), "granted other: A waits for J0 in buffer 0");
+    check_eq(r.errors(), 0, "granted other: no model error");
+  }
+}
+
 }  // namespace
 
 int main() {
   test_order_and_chain();
   test_kill_tokens();
-  test_skip_allowed();
+  test_skip_safe();
   test_anon_and_timeout();
   test_wrap();
   test_anon_per_pair();
@@ -304,5 +813,15 @@ int main() {
   test_kill_slot();
   test_loss_timer_min();
   test_random();
+  test_no_later();
+  test_epoch_clock();
+  test_drain_single();
+  test_cross_block();
+  test_no_quiet_skip();
+  test_start_on_filing();
+  test_stale_report();
+  test_granted_report();
+  test_epoch_stuck();
+  test_epoch_window();
   return jx_test::summary();
 }

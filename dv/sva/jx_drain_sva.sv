@@ -57,13 +57,12 @@ module jx_drain_sva #(
   logic [PW:0]      skip_pair[P];
   logic [SW-1:0]    skip_seq [P];
   logic [`JX_CELL_CNT_W-1:0] occ[P][PAIRS];
+  logic [P-1:0][P-1:0] count_apart;
 
-  genvar go, gs;
+  genvar go, gs, gm;
   generate
     for (go = 0; go < P; go = go + 1) begin : g_skip
-      // The quiet rule of a class with two recorded losses may step over a
-      // queued copy, so only skips of a drained pair are checked
-      assign skip_any[go] = (g_out[go].u_output.u_loss.fire_hot & g_out[go].u_output.u_loss.drain_cand) != '0;
+      assign skip_any[go] = g_out[go].u_output.u_loss.fire_hot != '0;
       always_comb begin
         skip_pair[go] = '0;
         for (int k = 0; k < PAIRS; k++)
@@ -72,6 +71,11 @@ module jx_drain_sva #(
       end
       for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_set
         assign occ[go][gs] = g_out[go].u_output.u_loss.occ_reg[gs];
+      end
+      for (gm = 0; gm < P; gm = gm + 1) begin : g_count
+        assign count_apart[go][gm] =
+            g_out[go].u_output.u_loss.sc_count_reg != g_mid[gm].u_mid_buf.sc_count_reg ||
+            g_out[go].u_output.u_loss.age_tick != g_mid[gm].u_mid_buf.age_tick;
       end
     end
   endgenerate
@@ -214,6 +218,10 @@ module jx_drain_sva #(
 
   a_occ_no_overflow :
   assert property (@(posedge clk) disable iff (rst || fatal) push_full_reg == '0);
+
+  // Stamps and epoch ages mean the same SCs in every middle buffer and output
+  a_count_lockstep :
+  assert property (@(posedge clk) disable iff (rst) count_apart == '0);
 
 endmodule
 

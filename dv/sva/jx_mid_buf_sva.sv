@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_mid_buf_sva #(
     parameter integer CORR_CHECKS   = `JX_MB_CORR_CHECKS,
@@ -62,13 +63,37 @@ module jx_mid_buf_sva #(
     input wire                       input_corr,
     input wire                       input_uncorr,
     input wire [    CORR_CHECKS-1:0] evt_corr_hit,
-    input wire [  UNCORR_CHECKS-1:0] evt_uncorr_hit
+    input wire [  UNCORR_CHECKS-1:0] evt_uncorr_hit,
+    // Write stamps and epoch ages
+    input wire [  `JX_NUM_PORTS-1:0] bc_valid,
+    input wire [  `JX_NUM_PORTS-1:0] bc_class,
+    input wire [  `JX_NUM_PORTS-1:0] head_ahead,
+    input wire [  `JX_NUM_PORTS-1:0] head_known,
+    input wire [`JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
+    input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
+    input wire [     `JX_STAMP_W-1:0] sc_count_reg,
+    input wire                       age_tick,
+    input wire [`JX_INJ_MB_ARRAYS-1:0] inj_armed_reg,
+    input wire [     `JX_CELL_W-1:0] alloc_cell_reg,
+    input wire [    `JX_QUEUE_W-1:0] rd_voq_reg,
+    input wire [     `JX_CELL_W-1:0] next_cell_reg,
+    input wire [ `JX_NUM_QUEUES-1:0] head_bad_reg,
+    input wire [     `JX_CELL_W-1:0] head_ptr_reg   [`JX_NUM_QUEUES],
+    input wire [     `JX_STAMP_W-1:0] head_stamp_reg [`JX_NUM_QUEUES],
+    input wire [`JX_EPOCH_AGE_W-1:0] head_age_reg   [`JX_NUM_QUEUES],
+    input wire [`JX_EPOCH_AGE_W-1:0] cell_age_reg   [`JX_CELLS]
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
   localparam int QW = `JX_QUEUE_W;
   localparam int CNT_W = `JX_CELL_CNT_W;
   localparam logic [CNT_W-1:0] CELLS = `JX_CELLS;
+  localparam int NP = `JX_NUM_PORTS;
+  localparam int PW = `JX_PORT_W;
+  localparam int CW = `JX_CELL_W;
+  localparam int STW = `JX_STAMP_W;
+  localparam int AW = `JX_EPOCH_AGE_W;
+  localparam int EPOCH_W = `JX_EPOCH_W;
 
   wire [QW-1:0] cp_voq = {cp_class, cp_output};
   wire [QW-1:0] gnt_voq = {gnt_class, gnt_output};
@@ -305,6 +330,159 @@ module jx_mid_buf_sva #(
       {alloc_check, link_check, desc_check}
   ));
 
+  // ==========================================================================
+  // Write stamps and epoch ages
+  // ==========================================================================
+  function automatic logic [AW-1:0] age_step(logic [AW-1:0] age);
+    return (&age) ? age : age + 1'b1;
+  endfunction
+
+  // The count steps once per SC, and the tick falls on the SC that starts an
+  // epoch
+  a_sc_count_step :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> sc_count_reg == $past(
+      sc_count_reg
+  ) + STW'($past(
+      sc_start
+  )));
+
+  a_age_tick :
+  assert property (@(posedge clk) disable iff (rst)
+      age_tick == (sc_start && (&sc_count_reg[EPOCH_W-1:0])));
+
+  // Stamp written with every cell, and whether an injection hit its
+  // descriptor, which can then decode to any value
+  logic [STW-1:0] stamp_written[`JX_CELLS];
+  logic           desc_hit     [`JX_CELLS];
+
+  always_ff @(posedge clk) begin
+    if (link_in) begin
+      stamp_written[alloc_cell_reg] <= sc_count_reg;
+      desc_hit[alloc_cell_reg]      <= inj_armed_reg[`JX_INJ_DESC] && link_write;
+    end
+  end
+
+  // On wires declared inside a generate loop, $past, $stable and |=> give
+  // wrong results in Verilator 5.052. The values of the cycle before are
+  // therefore kept in registers here and compared with |->.
+  wire [AW-1:0] next_age = cell_age_reg[next_cell_reg];
+  logic           live_q;
+  logic           age_tick_q;
+  logic [STW-1:0] sc_count_q;
+  logic [ AW-1:0] next_age_q;
+
+  always_ff @(posedge clk) begin
+    live_q     <= !rst;
+    age_tick_q <= age_tick;
+    sc_count_q <= sc_count_reg;
+    next_age_q <= next_age;
+  end
+
+  generate
+    for (genvar gc = 0; gc < `JX_CELLS; gc++) begin : g_cell_age
+      wire          linked = link_in && alloc_cell_reg == CW'(gc);
+      wire [AW-1:0] age = cell_age_reg[gc];
+      logic          linked_q;
+      logic [AW-1:0] age_q;
+
+      always_ff @(posedge clk) begin
+        linked_q <= linked;
+        age_q    <= age;
+      end
+
+      a_cell_age_link :
+      assert property (@(posedge clk) disable iff (rst) live_q && linked_q |-> age == '0);
+
+      a_cell_age_tick :
+      assert property (@(posedge clk) disable iff (rst)
+          live_q && age_tick_q && !linked_q |-> age == age_step(age_q));
+
+      a_cell_age_hold :
+      assert property (@(posedge clk) disable iff (rst)
+          live_q && !age_tick_q && !linked_q |-> age == age_q);
+    end
+
+    for (genvar gv = 0; gv < NQ; gv++) begin : g_head_age
+      wire           head_linked = link_in && cp_voq == QW'(gv) && !head_valid_reg[gv];
+      wire           head_loaded = unlink && !rd_last_reg && rd_voq_reg == QW'(gv);
+      wire [ AW-1:0] age = head_age_reg[gv];
+      wire [STW-1:0] stamp = head_stamp_reg[gv];
+      wire [ CW-1:0] head_cell = head_ptr_reg[gv];
+      logic           head_linked_q;
+      logic           head_loaded_q;
+      logic [ AW-1:0] age_q;
+      logic [STW-1:0] stamp_q;
+      wire            head_kept = live_q && !head_linked_q && !head_loaded_q;
+
+      always_ff @(posedge clk) begin
+        head_linked_q <= head_linked;
+        head_loaded_q <= head_loaded;
+        age_q         <= age;
+        stamp_q       <= stamp;
+      end
+
+      a_head_first :
+      assert property (@(posedge clk) disable iff (rst)
+          live_q && head_linked_q |-> age == '0 && stamp == sc_count_q);
+
+      a_head_next :
+      assert property (@(posedge clk) disable iff (rst)
+          live_q && head_loaded_q |-> age == next_age_q);
+
+      a_head_age_tick :
+      assert property (@(posedge clk) disable iff (rst)
+          head_kept && age_tick_q |-> age == age_step(age_q) && stamp == stamp_q);
+
+      a_head_age_hold :
+      assert property (@(posedge clk) disable iff (rst)
+          head_kept && !age_tick_q |-> age == age_q && stamp == stamp_q);
+
+      // Every head carries the age of its cell and the stamp written with it
+      a_head_age_cell :
+      assert property (@(posedge clk) disable iff (rst || fatal_seen)
+          head_valid_reg[gv] |-> age == cell_age_reg[head_cell]);
+
+      a_head_stamp_cell :
+      assert property (@(posedge clk) disable iff (rst || fatal_seen)
+          head_valid_reg[gv] && !head_bad_reg[gv] && !desc_hit[head_cell] |->
+          stamp == stamp_written[head_cell]);
+    end
+
+    // The report of output o is the head of VOQ (bc_class[o], o) one cycle
+    // before, with the age it has after that cycle's tick
+    for (genvar go = 0; go < NP; go++) begin : g_report
+      wire [ QW-1:0] voq = {bc_class[go], PW'(go)};
+      wire           known = bc_valid[go] && head_valid_reg[voq] && !head_bad_reg[voq];
+      wire [STW-1:0] stamp = head_stamp_reg[voq];
+      wire [ AW-1:0] age = age_tick ? age_step(head_age_reg[voq]) : head_age_reg[voq];
+      logic           known_q;
+      logic [STW-1:0] stamp_q;
+      logic [ AW-1:0] age_q;
+
+      always_ff @(posedge clk) begin
+        known_q <= known;
+        stamp_q <= stamp;
+        age_q   <= age;
+      end
+
+      a_known :
+      assert property (@(posedge clk) disable iff (rst) live_q |-> head_known[go] == known_q);
+
+      a_stamp :
+      assert property (@(posedge clk) disable iff (rst)
+          head_known[go] |-> head_stamp[go*STW+:STW] == stamp_q);
+
+      a_age :
+      assert property (@(posedge clk) disable iff (rst)
+          head_known[go] |-> head_age[go*AW+:AW] == age_q);
+
+      a_ahead_known :
+      assert property (@(posedge clk) disable iff (rst) head_ahead[go] |-> head_known[go]);
+    end
+  endgenerate
+
 endmodule
 
 bind jx_mid_buf jx_mid_buf_sva u_sva (
@@ -359,5 +537,22 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .input_corr    (input_corr),
     .input_uncorr  (input_uncorr),
     .evt_corr_hit  (evt_corr_hit),
-    .evt_uncorr_hit(evt_uncorr_hit)
+    .evt_uncorr_hit(evt_uncorr_hit),
+    .bc_valid      (bc_valid),
+    .bc_class      (bc_class),
+    .head_ahead    (head_ahead),
+    .head_known    (head_known),
+    .head_stamp    (head_stamp),
+    .head_age      (head_age),
+    .sc_count_reg  (sc_count_reg),
+    .age_tick      (age_tick),
+    .inj_armed_reg (inj_armed_reg),
+    .alloc_cell_reg(alloc_cell_reg),
+    .rd_voq_reg    (rd_voq_reg),
+    .next_cell_reg (next_cell_reg),
+    .head_bad_reg  (head_bad_reg),
+    .head_ptr_reg  (head_ptr_reg),
+    .head_stamp_reg(head_stamp_reg),
+    .head_age_reg  (head_age_reg),
+    .cell_age_reg  (cell_age_reg)
 );

@@ -659,7 +659,7 @@ void Env::core_state_lost() {
 // side cannot move the write to another match. The pclk period is an integer
 // 6.006 clk periods, so the phase drifts slowly and the wait can reach a few
 // thousand cycles.
-void Env::out_limit_write(uint32_t data) {
+void Env::out_limit_write(uint32_t data, const std::function<bool(int)>& first_match) {
   const uint64_t pclk_period = 2 * kPclkHalf;
   const uint64_t clk_period = 2 * kClkHalf;
   const uint64_t idle_after = last_pready_ps_ + 3 * pclk_period + 4 * clk_period;
@@ -676,7 +676,9 @@ void Env::out_limit_write(uint32_t data) {
     const uint64_t effect = cycle_ + rises + 4;
     const uint64_t sc_first = last_sc_cycle_ - 1;
     const uint64_t phase = (effect - sc_first) % kSc;
-    if (phase >= 2 && phase <= 4) break;
+    if (phase < 2 || phase > 4) continue;
+    const int match = prev_sc_.count + static_cast<int>((effect - sc_first) / kSc) + 1;
+    if (!first_match || first_match(match)) break;
   }
   limit_timed_ = true;
   apb_write(kRegOutLimit, data);

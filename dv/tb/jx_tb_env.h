@@ -310,8 +310,9 @@ class Env {
 
   // OUT_LIMIT write launched on an idle handshake with its execute cycle in
   // the middle of an SC. The match checks and the switch model take the new
-  // limits from the first match after that cycle.
-  void out_limit_write(uint32_t data);
+  // limits from the first match after that cycle. A test that needs that
+  // match to be a given one passes a check of its SC count.
+  void out_limit_write(uint32_t data, const std::function<bool(int)>& first_match = nullptr);
 
   // Configuration
   void configure();

@@ -103,6 +103,13 @@ void test_line_rate(Env& env);
 void test_no_slot(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_cross.cpp
+namespace tb {
+void test_anon_cross(Env& env);
+void test_anon_cross_trickle(Env& env);
+void test_anon_stalled_head(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_limits.cpp
 namespace tb {
 void test_slot_reuse(Env& env);
@@ -1136,6 +1143,9 @@ const TestEntry kTests[] = {
     {"age_starve", tb::test_age_starve, 160},
     {"slot_reuse", tb::test_slot_reuse, 162},
     {"limit_lower", tb::test_limit_lower, 163},
+    {"anon_cross", tb::test_anon_cross, 164},
+    {"anon_cross_trickle", tb::test_anon_cross_trickle, 165},
+    {"anon_stalled_head", tb::test_anon_stalled_head, 166},
 };
 
 }  // namespace

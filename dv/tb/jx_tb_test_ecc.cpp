@@ -359,7 +359,7 @@ void input_copy_corr(Env& env, Backdoor& backdoor) {
 // ----------------------------------------------------------------------------
 // Starts from a core reset, so every flow numbers its copies from 0 and the
 // two flows of each input below stay in step. Copies of one input with one
-// number store the same entry in every middle buffer.
+// number store the same input copy in every middle buffer.
 void mid_copy_corr(Env& env, Backdoor& backdoor) {
   Hooks hooks{env, backdoor};
   const int mid = env.randint(0, kPorts - 1);
@@ -374,7 +374,9 @@ void mid_copy_corr(Env& env, Backdoor& backdoor) {
   for (int m = 0; m < kPorts; ++m) backdoor.trace(List::kMidEntry, m, true);
 
   // Position of the input copy's code bit, from the entry of the first copy
-  // queued behind a head and an entry of the same input and number
+  // queued behind a head and an entry of the same input and number. Their
+  // descriptors differ in the write stamp, so only the input copy, the top
+  // kInputCodeW bits of the entry, is compared.
   clear_causes(env);
   View base = view(env);
   env.apb_write(kRegEccInject, ecc_inject(source, kArraySecond, 1u << code_bit));
@@ -392,10 +394,13 @@ void mid_copy_corr(Env& env, Backdoor& backdoor) {
       twin = entry_write(backdoor, c);
     }
   }
-  uint64_t diff = injected && twin ? injected->data ^ twin->data : 0;
+  const int width = backdoor.list_width(List::kMidEntry, mid);
+  const uint64_t copy_bits = ((uint64_t{1} << kInputCodeW) - 1) << (width - kInputCodeW);
+  uint64_t diff = injected && twin ? (injected->data ^ twin->data) & copy_bits : 0;
   env.expect(popcount64(diff) == 1, what + ": calibration found " + std::string(injected ? "" : "no ") +
                                         "injected entry and " + (twin ? "" : "no ") + "entry of the same input " +
-                                        "and number, differing in " + std::to_string(popcount64(diff)) + " bits");
+                                        "and number, with input copies differing in " +
+                                        std::to_string(popcount64(diff)) + " bits");
   if (popcount64(diff) != 1) return;
   bit = lowest_bit(diff);
   check_view(env, what + " input copy alone, code bit " + std::to_string(code_bit), base, view(env), Expect{});

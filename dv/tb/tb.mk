@@ -32,7 +32,8 @@ TB_SRCS      += dv/tb/jx_tb_test_regs.cpp
 TB_SRCS      += dv/tb/jx_tb_age.cpp dv/tb/jx_tb_test_age.cpp
 TB_SRCS      += dv/tb/jx_tb_reserve.cpp
 TB_SRCS      += dv/tb/jx_tb_test_limits.cpp
-TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h
+TB_SRCS      += dv/tb/jx_tb_test_cross.cpp
+TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h dv/tb/jx_tb_loss.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
 # Both models are always linked. Every source is a prerequisite of the
@@ -60,6 +61,7 @@ TB_TESTS     += reg_map class_map class_limit w1c_event ecc_sources sync_pending
 TB_TESTS     += age_starve
 TB_TESTS     += anon_trickle loss_bound
 TB_TESTS     += slot_reuse limit_lower
+TB_TESTS     += anon_cross anon_cross_trickle anon_stalled_head
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed

@@ -6,7 +6,7 @@ depth 18
 abc bmc3
 
 [script]
-read_slang -DJX_NUM_PORTS=4 -I. jx_sc_grid.v jx_sp_ram.v jx_tp_ram.v jx_secded_enc.v jx_secded_dec.v jx_word_dec.v jx_mid_buf.v jx_fv_phase.sv jx_mid_buf_fv.sv --top jx_mid_buf_fv
+read_slang -DJX_NUM_PORTS=4 -DJX_EPOCH_W=1 -I. jx_sc_grid.v jx_sp_ram.v jx_tp_ram.v jx_secded_enc.v jx_secded_dec.v jx_word_dec.v jx_mid_buf.v jx_fv_phase.sv jx_mid_buf_fv.sv --top jx_mid_buf_fv
 prep -top jx_mid_buf_fv
 cutpoint w:u_dut.bank_rdata*
 setundef -undriven -zero
@@ -16,6 +16,7 @@ opt_clean
 
 [files]
 ../../../rtl/jx_defs.vh
+../../../rtl/jx_order_defs.vh
 ../../../rtl/jx_sc_grid.v
 ../../../rtl/jx_sp_ram.v
 ../../../rtl/jx_tp_ram.v

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_mid_buf_fv (
     input wire                                 clk,
@@ -36,6 +37,11 @@ module jx_mid_buf_fv (
   localparam integer LINK_W = CW + 5;
   localparam integer TW = CNT_W;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
+  localparam integer NP = `JX_NUM_PORTS;
+  localparam integer PW = `JX_PORT_W;
+  localparam integer STW = `JX_STAMP_W;
+  localparam integer AW = `JX_EPOCH_AGE_W;
+  localparam integer EPOCH_W = `JX_EPOCH_W;
 
   // Ghost cell states
   localparam [1:0] ST_FRESH = 2'd0;
@@ -75,6 +81,9 @@ module jx_mid_buf_fv (
   wire                  dl_word_kill;
   wire [        NQ-1:0] reserve_ok;
   wire [`JX_NUM_PORTS-1:0] head_ahead;
+  wire [           NP-1:0] head_known;
+  wire [       NP*STW-1:0] head_stamp;
+  wire [        NP*AW-1:0] head_age;
   wire [     CNT_W-1:0] occupancy;
   wire [`JX_MB_CORR_CHECKS-1:0]   evt_corr_hit;
   wire [`JX_MB_UNCORR_CHECKS-1:0] evt_uncorr_hit;
@@ -110,6 +119,9 @@ module jx_mid_buf_fv (
       .bc_expected   (bc_expected),
       .reserve_ok    (reserve_ok),
       .head_ahead    (head_ahead),
+      .head_known    (head_known),
+      .head_stamp    (head_stamp),
+      .head_age      (head_age),
       .occupancy     (occupancy),
       .inj_arm    (inj_arm),
       .inj_pattern    (inj_pattern),
@@ -291,6 +303,17 @@ module jx_mid_buf_fv (
   end
 
   // --------------------------------------------------------------------------
+  // SCs since reset and the epochs they start, from the phase walk
+  // --------------------------------------------------------------------------
+  reg [STW-1:0] sc_number_reg;
+  wire epoch_start = sc_start && (&sc_number_reg[EPOCH_W-1:0]);
+
+  always @(posedge clk) begin
+    if (rst) sc_number_reg <= {STW{1'b0}};
+    else if (sc_start) sc_number_reg <= sc_number_reg + 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // One watched cell through the list RAMs
   // --------------------------------------------------------------------------
   // The solver picks the cell. Its descriptor, input copy and link are
@@ -301,12 +324,14 @@ module jx_mid_buf_fv (
   reg watch_desc_hit_reg;
   reg watch_copy_hit_reg;
   reg watch_link_hit_reg;
+  reg [STW-1:0] watch_stamp_reg;
 
   always @(posedge clk) begin
     watch_cell_reg <= watch_cell;
     if (link_event && taken_cell_reg == watch_cell) begin
       watch_seq_reg      <= cp_seq;
       watch_input_reg    <= cp_input;
+      watch_stamp_reg    <= sc_number_reg;
       watch_desc_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_DESC] && u_dut.link_write;
       watch_copy_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_COPY] && u_dut.link_write;
       watch_link_hit_reg <= 1'b0;
@@ -336,6 +361,7 @@ module jx_mid_buf_fv (
           assert (!u_dut.desc_uncorr);
           assert (u_dut.desc_fixed[`JX_SEQ_W-1:0] == watch_seq_reg);
           assert (u_dut.desc_fixed[`JX_SEQ_W+:`JX_PORT_W] == watch_input_reg);
+          assert (u_dut.desc_fixed[`JX_SEQ_W+`JX_PORT_W+1+:STW] == watch_stamp_reg);
         end
         if (!watch_copy_hit_reg) begin
           assert (!u_dut.input_uncorr);
@@ -344,6 +370,70 @@ module jx_mid_buf_fv (
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Write stamp and epoch age of the watched cell
+  // --------------------------------------------------------------------------
+  // The age of the watched cell is the number of epochs started since its
+  // link, up to 3
+  reg [AW-1:0] watch_age_reg;
+
+  always @(posedge clk) begin
+    if (link_event && taken_cell_reg == watch_cell) watch_age_reg <= {AW{1'b0}};
+    else if (epoch_start && watch_age_reg != {AW{1'b1}}) watch_age_reg <= watch_age_reg + 1'b1;
+  end
+
+  wire [QW-1:0] watch_voq = own_voq[watch_cell];
+  wire watch_queued = live && own_state[watch_cell] == ST_QUEUED;
+  wire watch_head = watch_queued && u_dut.head_valid_reg[watch_voq] &&
+      u_dut.head_ptr_reg[watch_voq] == watch_cell;
+  wire watch_clean = watch_head && !watch_desc_hit_reg;
+
+  always @(*) begin
+    if (live) begin
+      assert (u_dut.sc_count_reg == sc_number_reg);
+      assert (u_dut.age_tick == epoch_start);
+    end
+    if (watch_queued) assert (u_dut.cell_age_reg[watch_cell] == watch_age_reg);
+    if (watch_head) assert (u_dut.head_age_reg[watch_voq] == watch_age_reg);
+    if (watch_clean) begin
+      assert (!u_dut.head_bad_reg[watch_voq]);
+      assert (u_dut.head_stamp_reg[watch_voq] == watch_stamp_reg);
+    end
+  end
+
+  // The report of output o answers for VOQ (bc_class[o], o) as it was in the
+  // cycle before, with the age after that cycle's tick
+  reg [NP-1:0] report_watch_reg;
+  reg [NP-1:0] report_empty_reg;
+  reg [NP-1:0] report_valid_reg;
+  reg report_live_reg;
+  integer ro;
+  always @(posedge clk) begin
+    report_live_reg <= live;
+    for (ro = 0; ro < NP; ro = ro + 1) begin
+      report_watch_reg[ro] <= watch_clean && watch_voq == {bc_class[ro], ro[PW-1:0]};
+      report_empty_reg[ro] <= !u_dut.head_valid_reg[{bc_class[ro], ro[PW-1:0]}];
+      report_valid_reg[ro] <= bc_valid[ro];
+    end
+  end
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < NP; gr = gr + 1) begin : g_report
+      always @(*) begin
+        if (live && report_live_reg) begin
+          if (!report_valid_reg[gr] || report_empty_reg[gr]) assert (!head_known[gr]);
+          if (report_watch_reg[gr]) begin
+            assert (head_known[gr] == report_valid_reg[gr]);
+            assert (head_stamp[gr*STW+:STW] == watch_stamp_reg);
+            assert (head_age[gr*AW+:AW] == watch_age_reg);
+          end
+          if (head_ahead[gr]) assert (head_known[gr]);
+        end
+      end
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // List RAM reads

@@ -16,6 +16,7 @@ opt_clean
 
 [files]
 ../../../rtl/jx_defs.vh
+../../../rtl/jx_order_defs.vh
 ../../../rtl/jx_sc_grid.v
 ../../../rtl/jx_sp_ram.v
 ../../../rtl/jx_tp_ram.v

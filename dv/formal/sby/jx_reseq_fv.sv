@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_reseq_fv (
     input wire                                 clk,
@@ -23,7 +24,9 @@ module jx_reseq_fv (
     input wire [          `JX_NUM_PORTS-1:0]   mb_cp_valid,
     input wire [          `JX_NUM_PORTS-1:0]   mb_cp_class,
     input wire [          `JX_NUM_PORTS-1:0]   head_ahead,
-    input wire [                          1:0] head_ok_any,
+    input wire [          `JX_NUM_PORTS-1:0]   head_known,
+    input wire [`JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
+    input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
     input wire                                 eg_req,
     input wire                                 eg_req_class,
     input wire [          `JX_INJ_OB_ARRAYS-1:0] inj_arm,
@@ -109,7 +112,9 @@ module jx_reseq_fv (
       .mb_cp_valid     (mb_cp_valid),
       .mb_cp_class     (mb_cp_class),
       .head_ahead      (head_ahead),
-      .head_ok_any     (head_ok_any),
+      .head_known      (head_known),
+      .head_stamp      (head_stamp),
+      .head_age        (head_age),
       .cr_valid        (cr_valid),
       .cr_class        (cr_class),
       .eg_avail        (eg_avail),

@@ -3,6 +3,9 @@
 # ============================================================================
 
 OUTPUT_TB_DIR   := dv/unit/output
+OUTPUT_SIZES    ?= 16 4
+OUTPUT_EPOCH_SIZES ?= 4
+OUTPUT_VJOBS    ?= 4
 OUTPUT_BUILD    := build/output
 OUTPUT_SEED     ?= 7
 OUTPUT_TB_SEED  ?= 1
@@ -10,26 +13,46 @@ OUTPUT_RTL      := rtl/jx_secded_enc.v rtl/jx_secded_dec.v rtl/jx_word_enc.v rtl
                    rtl/jx_sp_ram.v rtl/jx_tp_ram.v rtl/jx_sc_grid.v rtl/jx_output_list.v rtl/jx_output_loss.v rtl/jx_output.v
 OUTPUT_SVA      := dv/sva/jx_output_sva.sv dv/sva/jx_output_loss_sva.sv dv/sva/jx_output_list_sva.sv dv/sva/jx_reseq_fair_sva.sv \
                    dv/sva/jx_tp_ram_sva.sv dv/sva/jx_sp_ram_sva.sv
-OUTPUT_VFLAGS   := --cc --exe --build -j 4 -O2 --assert --x-initial unique --x-assign unique \
+OUTPUT_MODEL    := dv/model/jx_reseq_model.cpp dv/model/jx_reseq_model.h
+OUTPUT_VFLAGS   := --cc --exe --build -j $(OUTPUT_VJOBS) -O2 --assert --x-initial unique --x-assign unique \
                    --public-flat-rw -Wno-fatal -Irtl -I$(OUTPUT_TB_DIR) \
                    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model" \
-                   --top-module tb_output_top -Mdir $(OUTPUT_BUILD)
+                   --top-module tb_output_top
+OUTPUT_BINS     := $(foreach n,$(OUTPUT_SIZES),$(OUTPUT_BUILD)/np$(n)/Vtb_output_top)
 
-.PHONY: output-tb output-test output-reseq-test output-list-test
+.PHONY: output-tb output-test output-reseq-test output-epoch-test output-list-test
 
-output-tb: $(OUTPUT_BUILD)/Vtb_output_top
+output-tb: $(OUTPUT_BINS)
 
-output-test: output-reseq-test output-list-test egress-test
+output-test: output-reseq-test output-epoch-test output-list-test egress-test
 
-$(OUTPUT_BUILD)/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
-                                $(OUTPUT_TB_DIR)/tb_output.cpp dv/model/jx_reseq_model.cpp
-	@mkdir -p $(OUTPUT_BUILD)
-	verilator $(OUTPUT_VFLAGS) $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
+# One build per port count
+$(OUTPUT_BUILD)/np%/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
+                                    $(OUTPUT_TB_DIR)/tb_output.cpp $(OUTPUT_MODEL)
+	@mkdir -p $(@D)
+	verilator $(OUTPUT_VFLAGS) +define+JX_NUM_PORTS=$* -CFLAGS -DJX_NUM_PORTS=$* -Mdir $(@D) \
+	    $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
 	    $(CURDIR)/$(OUTPUT_TB_DIR)/tb_output.cpp $(CURDIR)/dv/model/jx_reseq_model.cpp \
 	    $(CURDIR)/dv/model/jx_alloc_model.cpp
 
+# The directed and random cases, then the epoch case, which waits for 15
+# epoch ticks (about 12 million cycles) and runs on its own. The epoch case
+# runs at 4 ports by default, because at 16 ports it takes about 14 minutes.
+# The epoch logic has no port-count dependence apart from the search width,
+# which the main cases cover at both sizes.
 output-reseq-test: output-tb
-	$(OUTPUT_BUILD)/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) --seed=$(OUTPUT_TB_SEED)
+	@status=0; for n in $(OUTPUT_SIZES); do \
+	  echo "resequencer unit testbench, $$n ports"; \
+	  $(OUTPUT_BUILD)/np$$n/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) \
+	    --seed=$(OUTPUT_TB_SEED) --part=main || status=1; \
+	done; exit $$status
+
+output-epoch-test: $(foreach n,$(OUTPUT_EPOCH_SIZES),$(OUTPUT_BUILD)/np$(n)/Vtb_output_top)
+	@status=0; for n in $(OUTPUT_EPOCH_SIZES); do \
+	  echo "resequencer unit testbench, epoch case, $$n ports"; \
+	  $(OUTPUT_BUILD)/np$$n/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) \
+	    --seed=$(OUTPUT_TB_SEED) --part=epoch || status=1; \
+	done; exit $$status
 
 # Directed test of the class queues, free list and list ECC
 OUTPUT_LIST_BUILD := build/output/list

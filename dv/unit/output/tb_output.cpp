@@ -11,6 +11,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vtb_output_top.h"
@@ -31,9 +32,34 @@ constexpr int kPorts = JX_NUM_PORTS;
 constexpr int kPortBits = (kPorts <= 2) ? 1 : (kPorts <= 4) ? 2 : (kPorts <= 8) ? 3 : (kPorts <= 16) ? 4 : 5;
 constexpr int kSeqMask = 4095;
 constexpr int kCells = 128;
+constexpr int kShared = 126;
 constexpr int kDataWords32 = 16;  // 512 bits
 constexpr int kLossTimeout = 24;
 constexpr int kAheadWindow = 24;
+
+// A tag in order is released within this many cycles after its pair became
+// pending (architecture section 10.5)
+constexpr int kReleaseBound = 12 * (6 * kPorts + 132) / 5 + 1 + 6;
+
+// A skip that the rules permit strictly comes within the release bound and
+// four broadcast rounds
+constexpr int kLiveBound = kReleaseBound + 8 * kPorts;
+
+// Field of a port of any width
+template <typename T>
+void put_bits(T& port, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t mask = (width >= 64 ? ~0ull : ((1ull << width) - 1)) << lsb;
+    port = static_cast<T>((static_cast<uint64_t>(port) & ~mask) | ((value << lsb) & mask));
+  } else {
+    for (int b = 0; b < width; b++) {
+      int bit = lsb + b;
+      uint32_t one = 1u << (bit % 32);
+      if ((value >> b) & 1) port[bit / 32] |= one;
+      else port[bit / 32] &= ~one;
+    }
+  }
+}
 
 uint64_t mix64(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;
@@ -62,24 +88,65 @@ struct Copy {
   int mb = -1;             // middle buffer, chosen when written
   bool queued = false;     // in the write queue or a buffer
   uint64_t written_sc = 0;
+  uint32_t stamp = 0;      // SC count of the write
+  uint64_t write_tick = 0; // epoch ticks before the write
 };
 
-enum class StepKind { kDeliver, kWrite, kWait, kReads, kQuiet, kRandom, kReset, kMark };
+enum class StepKind {
+  kDeliver,
+  kWrite,
+  kWait,
+  kReads,
+  kSettle,
+  kRandom,
+  kReset,
+  kCase,
+  kMark,
+  kDelayMax,
+  kDelayVs,
+  kExpect,
+  kAwaitSkip,
+  kTrickle,
+  kAlign,
+  kEpochAlign,
+  kEpochRoom,
+  kWaitTicks,
+  kTicksNone,
+  kWritten,
+  kBuild
+};
 
 struct Step {
   StepKind kind;
   Copy copy;
   int count = 0;
-  const char* name = "";
+  std::string name;
+  int pair = 0;
+  std::vector<int> list;
+  uint64_t start = 0;
+  std::vector<Copy> copies;
 };
+
+// Background sender of in-order copies, delivered whenever the script waits
+struct Trickle {
+  std::deque<Copy> copies;
+  int input = 0;
+  int cls = 0;
+  int period = 1;
+  uint64_t next_sc = 0;
+  std::vector<int> buffers;
+  int sent = 0;
+};
+
+// Parts of the script: the directed and random cases, the epoch case, or both
+enum class Part { kMain, kEpoch, kAll };
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed), model_(kPorts) {
+  Bench(uint32_t seed, Part part) : rng_(seed), model_(kPorts), part_(part) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb_output_top>(ctx_.get());
     next_issue_.assign(kPorts * 2, 0);
-    pending_.assign(kPorts * 2, {});
     released_.assign(kPorts * 2, {});
   }
 
@@ -87,33 +154,23 @@ class Bench {
 
  private:
   // --------------------------------------------------------------------------
-  // Pair bookkeeping
+  // Pair bookkeeping, pair index class * P + input as the unit orders them
   // --------------------------------------------------------------------------
   static int pair(int input, int cls) { return cls * kPorts + input; }
+  static std::string pair_name(int p) {
+    return "(" + std::to_string(p % kPorts) + ", " + std::to_string(p / kPorts) + ")";
+  }
 
+  // A number is decided when issued, and written later
   int issue(int input, int cls) {
     int p = pair(input, cls);
     int s = next_issue_[p];
     next_issue_[p] = (s + 1) & kSeqMask;
-    pending_[p].push_back(s);
+    model_.issue(input, cls, s);
     return s;
   }
 
-  // A copy issued in random traffic is written at once into a random buffer
-  void issue_written(int input, int cls) {
-    Copy c = take(input, cls, issue(input, cls));
-    c.mb = static_cast<int>(rng_() % kPorts);
-    write_copy(c);
-  }
-
   Copy take(int input, int cls, int seq) {
-    auto& pend = pending_[pair(input, cls)];
-    for (size_t k = 0; k < pend.size(); k++) {
-      if (pend[k] == seq) {
-        pend.erase(pend.begin() + static_cast<long>(k));
-        break;
-      }
-    }
     Copy c;
     c.input = input;
     c.cls = cls;
@@ -122,36 +179,82 @@ class Bench {
     return c;
   }
 
-  void script_deliver(const Copy& c) { script_.push_back({StepKind::kDeliver, c, 0}); }
+  Copy next_copy(int input, int cls, bool anon = false) {
+    Copy c = take(input, cls, issue(input, cls));
+    c.anon = anon;
+    return c;
+  }
+
+  // A copy issued in random traffic is written at once into a random buffer
+  void issue_written(int input, int cls) {
+    Copy c = next_copy(input, cls);
+    c.mb = static_cast<int>(rng_() % kPorts);
+    write_copy(c);
+  }
+
+  void add(StepKind kind, int count = 0, const std::string& name = "", int p = 0) {
+    Step st{kind, Copy(), count, name, p, {}, 0, {}};
+    script_.push_back(st);
+  }
+  void script_deliver(const Copy& c) {
+    Step st{StepKind::kDeliver, c, 0, "", 0, {}, 0, {}};
+    script_.push_back(st);
+  }
   void script_write(Copy& c, int mb) {
     c.mb = mb % kPorts;
-    script_.push_back({StepKind::kWrite, c, 0});
+    Step st{StepKind::kWrite, c, 0, "", 0, {}, 0, {}};
+    script_.push_back(st);
   }
-  void script_mark() { script_.push_back({StepKind::kMark, Copy(), 0}); }
-  void script_wait(int sc) { script_.push_back({StepKind::kWait, Copy(), sc}); }
-  void script_reads(int on) { script_.push_back({StepKind::kReads, Copy(), on}); }
-  void script_quiet(const char* name) { script_.push_back({StepKind::kQuiet, Copy(), 0, name}); }
-  void script_random(int sc) { script_.push_back({StepKind::kRandom, Copy(), sc}); }
-  void script_reset() { script_.push_back({StepKind::kReset, Copy(), 0}); }
+  void script_expect(const std::vector<int>& skips) {
+    Step st{StepKind::kExpect, Copy(), 0, "", 0, skips, 0, {}};
+    script_.push_back(st);
+  }
+  // The copies are numbered now, in script order with the other steps
+  void script_trickle(int input, int cls, int count, int period, const std::vector<int>& buffers) {
+    Step st{StepKind::kTrickle, Copy(), period, "", pair(input, cls), buffers, 0, {}};
+    for (int k = 0; k < count; k++) st.copies.push_back(next_copy(input, cls));
+    script_.push_back(st);
+  }
+  void script_wait(int sc) { add(StepKind::kWait, sc); }
+  void script_reads(int on) { add(StepKind::kReads, on); }
+  void script_settle(const char* name) { add(StepKind::kSettle, 0, name); }
+  void script_random(int sc) { add(StepKind::kRandom, sc); }
+  void script_reset() { add(StepKind::kReset); }
+  void script_case(const char* name) { add(StepKind::kCase, 0, name); }
+  void script_mark(int p) { add(StepKind::kMark, 0, "", p); }
+  void script_await_skip(int p, int cycles) { add(StepKind::kAwaitSkip, cycles, "", p); }
+  void script_align(int p, int offset, const char* how = "") { add(StepKind::kAlign, offset, how, p); }
+  void script_written() { add(StepKind::kWritten); }
   void reset_all(int cycles);
 
   void build_script();
+  void build_stamp_cases();
+  void build_epoch_case();
   bool pick_random(Copy& out);
-  bool pick_head(Copy& out, bool reserve_only);
+  bool pick_head(Copy& out, const bool closed[2]);
+  bool pick_trickle(Copy& out);
   void write_copy(Copy& c);
   void write_sc();
+  void trickle_write();
   bool visible(const Copy& c) const { return c.queued && c.written_sc + 2 <= sc_count_ && c.written_sc != 0; }
   bool find_buffered(uint32_t uid, int* mb, size_t* pos) const;
   void head_answer();
-  int head_ok() const;
   bool buffers_empty() const;
-  bool credit_allows(const Copy& c) const;
+  bool reserve_eligible(const Copy& c) const;
+  bool credit_allows(const Copy& c, bool closed) const;
+  void take_credit(Copy& c, bool closed);
+  int slots_in_use() const;
   void cycle();
+  void start_sc();
+  bool instant_steps();
   void drive_delivery();
+  void drive_heads();
   void observe();
+  void observe_skip();
+  void check_liveness();
   void check_read();
-  void check_quiet(const char* where);
-  void fail(const std::string& msg);
+  void check_settled(const std::string& where);
+  void fail(const std::string& msg, bool always = false);
 
   int lost_sum(int cls) {
     int n = 0;
@@ -161,27 +264,30 @@ class Bench {
 
   std::mt19937 rng_;
   jx::ReseqModel model_;
+  Part part_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_output_top> top_;
 
   std::vector<int> next_issue_;
-  std::vector<std::vector<int>> pending_;
 
   // Middle buffers of this output: one VOQ per (buffer, class), filled in
-  // write order from one queue, at most one copy per buffer and SC
+  // write order from one queue, at most one copy per buffer and per input
+  // in an SC
   std::vector<std::deque<Copy>> voq_ = std::vector<std::deque<Copy>>(kPorts * 2);
   std::deque<Copy> write_q_;
   uint64_t sc_count_ = 0;
   uint32_t cp_valid_ = 0;
   uint32_t cp_class_ = 0;
-  uint32_t ahead_next_ = 0;
   bool draining_ = false;
 
-  // Trickle case: pair under test, the cycle its last held copy was filed
-  // and the cycle of its skip
-  int mark_pair_ = -1;
-  uint64_t mark_cycle_ = 0;
-  uint64_t mark_skip_ = 0;
+  // SC count and epoch ticks of both units, from the last core reset
+  uint32_t stamp_count_ = 0;
+  uint64_t ticks_ = 0;
+
+  // Head report for the broadcast of the previous cycle, driven in this one
+  std::vector<jx::HeadReport> report_ = std::vector<jx::HeadReport>(kPorts);
+  std::vector<jx::HeadReport> report_next_ = std::vector<jx::HeadReport>(kPorts);
+
   std::vector<std::deque<jx::ReseqOut>> released_;
   std::vector<int> outstanding_pair_ = std::vector<int>(kPorts * 2, 0);
   int lazy_mb_ = 0;
@@ -195,19 +301,28 @@ class Bench {
   int phase_next_ = 0;
   bool second_next_ = false;
   int idle_left_ = 0;
+  bool force_idle_ = false;
+  bool no_idle_ = false;
 
   // Delivery in flight
+  uint64_t delivery_starts_ = 0;
   bool dl_active_ = false;
   int dl_src_ = 0;
   Copy dl_copy_;
 
-  // Credits as the matcher sees them. A return in SC k is usable by the
-  // match of SC k+1, which is delivered in SC k+2.
-  int credits_ = kCells;
-  int returns_next_cycle_ = 0;
-  int returns_this_sc_ = 0;
-  int returns_last_sc_ = 0;
-  int returns_pending() const { return returns_next_cycle_ + returns_this_sc_ + returns_last_sc_; }
+  // Credits as the matcher sees them: a shared pool and one reserved slot
+  // per class. A return in SC k is usable by the match of SC k+1, which is
+  // delivered in SC k+2.
+  int shared_used_ = 0;
+  bool reserve_used_[2] = {false, false};
+  int returns_next_cycle_[2] = {0, 0};
+  int returns_this_sc_[2] = {0, 0};
+  int returns_last_sc_[2] = {0, 0};
+  int returns_pending() const {
+    int n = 0;
+    for (int c = 0; c < 2; c++) n += returns_next_cycle_[c] + returns_this_sc_[c] + returns_last_sc_[c];
+    return n;
+  }
   int outstanding_cls_[2] = {0, 0};
 
   // Egress reads
@@ -225,11 +340,14 @@ class Bench {
   // Injection
   int inj_pending_ = 0;  // 1 single, 2 double, armed for the next delivery
 
-  // Random traffic
+  // Random traffic. A closed class is at its shared limit, so only heads
+  // that may take the reserved slot move.
   int random_left_ = 0;
   int kill_pct_ = 0;
   int anon_pct_ = 0;
   int deliver_pct_ = 70;
+  bool random_closed_[2] = {false, false};
+  Trickle trickle_;
 
   // Script state
   int wait_left_ = 0;
@@ -241,9 +359,27 @@ class Bench {
   int bc_prev_input_ = 0;
   int bc_prev_class_ = 0;
   int bc_prev_expected_ = 0;
-  std::vector<bool> ahead_seen_ = std::vector<bool>(kPorts * 2, false);
+  std::vector<int64_t> bc_last_ = std::vector<int64_t>(kPorts * 2, -1);
+  bool align_due_ = false;
+  int align_tries_ = 0;
   Copy last_;
-  int quiet_count_ = 0;
+
+  // Case state: the skips of the case in order, a marked pair and the
+  // delay of its skip after the mark or its last filing before the skip,
+  // the delays of earlier cases by name
+  std::string case_name_ = "start";
+  std::vector<int> case_skips_;
+  uint64_t case_ticks_ = 0;
+  int mark_pair_ = -1;
+  uint64_t mark_cycle_ = 0;
+  uint64_t mark_filed_ = 0;
+  uint64_t mark_skip_ = 0;
+  std::map<std::string, uint64_t> delays_;
+
+  // Strict permits not yet followed by a skip, per pair
+  std::vector<uint64_t> permit_since_ = std::vector<uint64_t>(kPorts * 2, 0);
+  std::vector<bool> permit_reported_ = std::vector<bool>(kPorts * 2, false);
+  uint64_t max_latency_ = 0;
 
   // Event counts
   int evt_late_ = 0;
@@ -256,27 +392,38 @@ class Bench {
   int exp_uncorr_ = 0;
   int cells_read_ = 0;
   int errors_ = 0;
+  int case_errors_ = 0;
+  int model_errors_ = 0;
   int loss_fires_ = 0;
-  int ahead_fires_ = 0;
+  int aligned_ = 0;
 };
 
-void Bench::fail(const std::string& msg) {
+void Bench::fail(const std::string& msg, bool always) {
   errors_++;
-  if (errors_ <= 20) std::printf("MISMATCH cycle %llu: %s\n", static_cast<unsigned long long>(cycle_count_), msg.c_str());
+  if (++case_errors_ <= 12 || always)
+    std::printf("MISMATCH cycle %llu [%s]: %s\n", static_cast<unsigned long long>(cycle_count_), case_name_.c_str(),
+                msg.c_str());
 }
 
 // ----------------------------------------------------------------------------
 // Directed cases, then random traffic
 // ----------------------------------------------------------------------------
 void Bench::build_script() {
+  if (part_ == Part::kEpoch) {
+    add(StepKind::kBuild, 0, "epoch");
+    return;
+  }
+
   // In order on every pair
+  script_case("in-order");
   for (int r = 0; r < 3; r++)
     for (int cls = 0; cls < 2; cls++)
-      for (int i = 0; i < kPorts; i++) script_deliver(take(i, cls, issue(i, cls)));
-  script_quiet("in-order");
+      for (int i = 0; i < kPorts; i++) script_deliver(next_copy(i, cls));
+  script_settle("in-order");
 
   // Chain of 30 held cells, delivered in reverse
   {
+    script_case("chain");
     std::vector<int> s;
     for (int k = 0; k < 31; k++) s.push_back(issue(1, 0));
     script_reads(0);
@@ -284,11 +431,12 @@ void Bench::build_script() {
     script_wait(4);
     script_reads(1);
     script_deliver(take(1, 0, s[0]));
-    script_quiet("chain");
+    script_settle("chain");
   }
 
   // Kill tokens, in order and early
   {
+    script_case("kill");
     int i = 2 % kPorts;
     std::vector<int> s;
     for (int k = 0; k < 5; k++) s.push_back(issue(i, 1));
@@ -306,39 +454,34 @@ void Bench::build_script() {
     c.kill_word = 1;
     script_deliver(c);
     script_deliver(take(i, 1, s[1]));
-    script_quiet("kill");
+    script_settle("kill");
   }
 
   // Anonymous token, then the loss timeout skips the missing number
   {
+    script_case("anon-loss");
     int i = 3 % kPorts;
-    int lost = issue(i, 0);
-    int a = issue(i, 0);
-    int b = issue(i, 0);
-    Copy cl = take(i, 0, lost);
-    cl.anon = true;
-    Copy ca = take(i, 0, a);
-    Copy cb = take(i, 0, b);
+    Copy cl = next_copy(i, 0, true);
+    Copy ca = next_copy(i, 0);
+    Copy cb = next_copy(i, 0);
     script_write(cl, 0);
     script_write(ca, 1);
     script_write(cb, 2);
     script_deliver(cl);
     script_deliver(cb);
     script_deliver(ca);
-    script_quiet("anon-loss");
+    script_settle("anon-loss");
+    script_expect({pair(i, 0)});
   }
 
   // A copy that waits long in its middle buffer is not skipped. The number
   // that was really lost is skipped once that copy has arrived.
   {
+    script_case("slow");
     int i = 4 % kPorts;
-    int slow = issue(i, 0);
-    int lost = issue(i, 0);
-    int held = issue(i, 0);
-    Copy cs = take(i, 0, slow);
-    Copy cl = take(i, 0, lost);
-    cl.anon = true;
-    Copy ch = take(i, 0, held);
+    Copy cs = next_copy(i, 0);
+    Copy cl = next_copy(i, 0, true);
+    Copy ch = next_copy(i, 0);
     script_write(cs, 0);
     script_write(cl, 1);
     script_write(ch, 2);
@@ -346,91 +489,365 @@ void Bench::build_script() {
     script_deliver(ch);
     script_wait(40);
     script_deliver(cs);
-    script_quiet("slow");
+    script_settle("slow");
+    script_expect({pair(i, 0)});
   }
 
   // A trickle of the same class from another input, one copy every 10 SCs,
-  // does not put the skip off. It comes within the timer of the last copy
-  // held back for the lost number.
+  // does not put the skip off. It comes within the timer and four broadcast
+  // rounds of the last copy held back for the lost number, or before it.
   {
+    script_case("trickle");
     int a = 5 % kPorts;
     int t = 8 % kPorts;
+    if (t == a) t = (a + 1) % kPorts;
     std::vector<Copy> burst;
     for (int k = 0; k < 7; k++) {
-      Copy c = take(a, 0, issue(a, 0));
-      c.anon = (k == 0);
+      Copy c = next_copy(a, 0, k == 0);
       script_write(c, 3 + k);
       burst.push_back(c);
     }
+    script_mark(pair(a, 0));
     for (const Copy& c : burst) script_deliver(c);
-    script_mark();
     for (int k = 0; k < 40; k++) {
-      script_deliver(take(t, 0, issue(t, 0)));
+      script_deliver(next_copy(t, 0));
       script_wait(9);
     }
-    script_quiet("trickle");
+    script_settle("trickle");
+    add(StepKind::kDelayMax, model_.loss_timer_cycles(kLossTimeout) + 8 * kPorts);
+    script_expect({pair(a, 0)});
   }
 
   // Full output buffer with the reserve in use
   {
+    script_case("full");
     int i6 = 6 % kPorts;
     int i7 = 7 % kPorts;
     std::vector<int> s;
     for (int k = 0; k < 127; k++) s.push_back(issue(i6, 1));
     script_reads(0);
     for (int k = 1; k < 127; k++) script_deliver(take(i6, 1, s[k]));
-    script_deliver(take(i7, 0, issue(i7, 0)));
-    script_deliver(take(i7, 1, issue(i7, 1)));
+    script_deliver(next_copy(i7, 0));
+    script_deliver(next_copy(i7, 1));
     script_wait(6);
     script_reads(1);
     script_deliver(take(i6, 1, s[0]));
-    script_quiet("full");
+    script_settle("full");
   }
 
   // Both ends of the sequence window: 2047 ahead is held, 2048 behind is late
   {
+    script_case("window");
     int i = 9 % kPorts;
     std::vector<int> s;
     for (int k = 0; k < 2048; k++) s.push_back(issue(i, 1));
     script_deliver(take(i, 1, s[2047]));
     for (int k = 0; k < 2047; k++) script_deliver(take(i, 1, s[k]));
-    Copy c;
-    c.input = i;
-    c.cls = 1;
-    c.seq = s[0];
-    c.uid = ++uid_;
-    script_deliver(c);
-    script_quiet("window");
+    script_deliver(take(i, 1, s[0]));
+    script_settle("window");
   }
 
-  // Random traffic with a reset in the middle of it
+  build_stamp_cases();
+
+  // Random traffic with a reset in the middle of it, random traffic across
+  // the first epoch tick, then the epoch case if the whole script runs
+  script_case("random");
   script_random(3000);
   script_reset();
-  script_random(3000);
-  script_quiet("random");
+  script_random(20000);
+  script_settle("random");
+  add(StepKind::kEpochAlign, 10000);
+  script_case("random-tick");
+  script_random(20000);
+  script_settle("random-tick");
+  if (part_ == Part::kAll) add(StepKind::kBuild, 0, "epoch");
 }
 
-// A copy may take a shared slot, or a reserved slot when it is in order or
-// behind for the model.
-bool Bench::credit_allows(const Copy& c) const {
-  if (credits_ > 2) return true;
-  if (credits_ <= 0) return false;
-  if (c.anon) return false;
+// ----------------------------------------------------------------------------
+// Cases of the write-SC stamp rule
+// ----------------------------------------------------------------------------
+// In these cases the class is at its shared limit: the script delivers only
+// the copies it names, so a copy ahead of its expected number stays at its
+// head until its pair steps.
+void Bench::build_stamp_cases() {
+  const int a = 0;
+  const int b = 1 % kPorts;
+  const int c = 2 % kPorts;
+  const int timer = model_.loss_timer_cycles(kLossTimeout);
+  const int await = timer + kLiveBound + 200;
+
+  // D-3 cross block: B0* in buffer 0, B1 then A0 in buffer 1, A1* in buffer
+  // 2 and A2 in buffer 3, and A1* arrives first. A and B both have a counted
+  // loss and each has a later copy at a head that the other waits on. B owns
+  // the oldest head and skips first. A0 is never stepped over, and A skips
+  // its number 1 after A0 has been filed. In the second run input 2 sends an
+  // in-order copy to buffer 0 or 2 every third SC (D-4), which must not put
+  // the skips off.
+  for (int run = 0; run < 2; run++) {
+    const char* name = run ? "cross-trickle" : "cross";
+    script_case(name);
+    Copy b0 = next_copy(b, 0, true);
+    Copy b1 = next_copy(b, 0);
+    Copy a0 = next_copy(a, 0);
+    Copy a1 = next_copy(a, 0, true);
+    Copy a2 = next_copy(a, 0);
+    script_write(b0, 0);
+    script_write(b1, 1);
+    script_write(a0, 1);
+    script_write(a1, 2);
+    script_write(a2, 3);
+    script_written();
+    script_deliver(a1);
+    script_deliver(b0);
+    script_mark(pair(b, 0));
+    if (run) script_trickle(c, 0, 60, 3, {0, 2 % kPorts});
+    script_await_skip(pair(b, 0), await);
+    script_expect({pair(b, 0)});
+    script_deliver(b1);
+    script_deliver(a0);
+    script_await_skip(pair(a, 0), await);
+    script_deliver(a2);
+    script_expect({pair(b, 0), pair(a, 0)});
+    if (run) add(StepKind::kDelayVs, 2 * 2 * kPorts + 12, "cross");
+    script_settle(name);
+  }
+
+  // A pair steps between a report and its use. S0 is in buffer 0, S1 in
+  // buffer 1, S2* is lost and S3 is held. The filing of S0 is placed at
+  // offsets of -1 to 3 cycles from a broadcast of S, and S1 is then kept
+  // at its head, in order, for the timer and the release bound. A report
+  // read for number 0 shows S1 ahead, and if it were taken after the step
+  // it would clear buffer 1 with S1 still in it.
+  const int s = 3 % kPorts;
+  for (int offset = -1; offset <= 3; offset++) {
+    std::string name = "step-" + std::to_string(offset + 1);
+    script_case("step");
+    Copy s0 = next_copy(s, 0);
+    Copy s1 = next_copy(s, 0);
+    Copy s2 = next_copy(s, 0, true);
+    Copy s3 = next_copy(s, 0);
+    script_write(s0, 0);
+    script_write(s1, 1);
+    script_write(s2, 2);
+    script_write(s3, 3);
+    script_written();
+    script_deliver(s2);
+    script_deliver(s3);
+    script_wait(12);
+    script_align(pair(s, 0), offset);
+    script_deliver(s0);
+    script_wait((timer + kLiveBound) / 6 + 20);
+    script_expect({});
+    script_deliver(s1);
+    script_await_skip(pair(s, 0), await);
+    script_expect({pair(s, 0)});
+    script_settle("step");
+  }
+
+  // The report of the cycle after a delivery start answers a compare with
+  // the granted head. P0* is lost and P2 is held, and P1 waits behind Z0 in
+  // buffer 1 with Y0 behind it, so no other report shows P1 at a head. Z0 is
+  // filed one cycle before a broadcast of P and P1 is granted in the next
+  // SC, whose phase-0 compare with P1 answers that broadcast. P1 is a later
+  // copy of P, so that report clears buffer 1 for P, and P skips with Y0
+  // still at the head of buffer 1. Y0 is in order and written in an SC
+  // before P2, so without that report nothing would clear buffer 1 for P.
+  {
+    script_case("granted");
+    const int y = 1 % kPorts;
+    const int z = 2 % kPorts;
+    Copy p0 = next_copy(a, 0, true);
+    Copy p1 = next_copy(a, 0);
+    Copy p2 = next_copy(a, 0);
+    Copy z0 = next_copy(z, 0);
+    Copy y0 = next_copy(y, 0);
+    script_write(p0, 0);
+    script_write(z0, 1);
+    script_write(p1, 1);
+    script_write(y0, 1);
+    script_written();
+    script_write(p2, 2);
+    script_written();
+    script_deliver(p0);
+    script_deliver(p2);
+    script_wait(12);
+    script_align(pair(a, 0), -1, "no-stretch");
+    script_deliver(z0);
+    script_deliver(p1);
+    script_await_skip(pair(a, 0), await);
+    script_expect({pair(a, 0)});
+    script_deliver(y0);
+    script_settle("granted");
+  }
+}
+
+// The order of two copies is known from their ages alone when they are at
+// least two epochs apart and the younger is below age 15, and from their
+// stamps when both are below 15 and at most one apart. The case writes its
+// first copies with room before the next epoch tick and runs for 15 ticks.
+//
+// Class 0: A0* is lost and A1 is A's evidence, filed and held once a report
+// has shown it, so the evidence then ages in the unit's own register. E0 in
+// buffer 1, X0 in buffer 2 and B0 in buffer 0, all in order and written
+// before A1, keep those buffers from clearing for A. After the first tick
+// X1 is written behind X0 and B1 behind B0. After the third tick B0 is
+// filed, and B1 comes up at age 2 against A's evidence at age 3, which the
+// stamps order, so buffer 0 clears for A. After the fifteenth tick B2* is
+// lost, B3 is written behind E0 and B4 is held. Once E0 is filed, B3 comes
+// up at age 0 against age 15, which the ages order although the stamps have
+// wrapped, and buffer 1 clears for A. Once X0 is filed, X1 comes up at age
+// 14 against age 15, whose order is unknown, so A skips only once X1 is
+// filed, with B1 and B3 still queued. B skips its number 2 once B1 is filed.
+//
+// Class 1, the stated limit: the D-3 layout with both later heads held
+// behind in-order copies of input 2 until they are at age 15. Neither lossy
+// pair can clear the other's buffer, so the class stays stuck until the
+// core reset.
+void Bench::build_epoch_case() {
+  const int a = 0;
+  const int b = 1 % kPorts;
+  const int e = 2 % kPorts;
+  const int x = 3 % kPorts;
+  const int timer = model_.loss_timer_cycles(kLossTimeout);
+  const int await = timer + kLiveBound + 200;
+
+  script_case("epoch");
+  add(StepKind::kEpochRoom, 2000);
+
+  // Class 1
+  Copy qb0 = next_copy(b, 1, true);
+  Copy qe0 = next_copy(e, 1);
+  Copy qb1 = next_copy(b, 1);
+  Copy qa0 = next_copy(a, 1);
+  Copy qa1 = next_copy(a, 1, true);
+  Copy qe1 = next_copy(e, 1);
+  Copy qa2 = next_copy(a, 1);
+  script_write(qb0, 0);
+  script_write(qe0, 1);
+  script_write(qb1, 1);
+  script_write(qa0, 1);
+  script_write(qa1, 2);
+  script_write(qe1, 3);
+  script_write(qa2, 3);
+
+  // Class 0 before the first tick
+  Copy e0 = next_copy(e, 0);
+  Copy x0 = next_copy(x, 0);
+  Copy a0 = next_copy(a, 0, true);
+  Copy b0 = next_copy(b, 0);
+  Copy a1 = next_copy(a, 0);
+  script_write(e0, 1);
+  script_write(x0, 2);
+  script_write(a0, 0);
+  script_write(b0, 0);
+  script_write(a1, 3);
+  script_written();
+  script_deliver(qb0);
+  script_deliver(qa1);
+  script_deliver(a0);
+  script_wait(20);
+  script_deliver(a1);
+  script_wait(20);
+  add(StepKind::kTicksNone);
+
+  // After the first tick
+  add(StepKind::kWaitTicks, 1);
+  script_wait(20);
+  Copy x1 = next_copy(x, 0);
+  Copy b1 = next_copy(b, 0);
+  script_write(x1, 2);
+  script_write(b1, 0);
+  script_written();
+
+  // After the third tick B1 comes up at age 2
+  add(StepKind::kWaitTicks, 3);
+  script_wait(20);
+  script_deliver(b0);
+  script_wait((timer + kLiveBound) / 6 + 20);
+  script_expect({});
+
+  // After the fifteenth tick
+  add(StepKind::kWaitTicks, 15);
+  script_wait(20);
+  Copy b2 = next_copy(b, 0, true);
+  Copy b3 = next_copy(b, 0);
+  Copy b4 = next_copy(b, 0);
+  script_write(b2, 3);
+  script_write(b3, 1);
+  script_write(b4, 3);
+  script_written();
+  script_deliver(b2);
+  script_deliver(b4);
+
+  // The class-1 heads come up at age 15
+  script_deliver(qe0);
+  script_deliver(qe1);
+  script_wait(20);
+  script_expect({});
+
+  script_deliver(e0);
+  script_deliver(x0);
+  script_wait((timer + kLiveBound) / 6 + 20);
+  script_expect({});
+  script_deliver(x1);
+  script_await_skip(pair(a, 0), await);
+  script_deliver(b1);
+  script_await_skip(pair(b, 0), await);
+  script_deliver(b3);
+  script_expect({pair(a, 0), pair(b, 0)});
+
+  // Class 1 stays stuck
+  script_wait((10 * timer + kLiveBound) / 6);
+  script_expect({pair(a, 0), pair(b, 0)});
+  script_reset();
+  script_case("after-reset");
+  script_random(500);
+  script_settle("after-reset");
+}
+
+// ----------------------------------------------------------------------------
+// Credits
+// ----------------------------------------------------------------------------
+// Only a head in order, behind or anonymous may take the reserved slot
+bool Bench::reserve_eligible(const Copy& c) const {
+  if (c.anon) return true;
   int ahead = (c.seq - model_.expected(c.input, c.cls)) & kSeqMask;
   return ahead == 0 || ahead >= 2048;
 }
 
+bool Bench::credit_allows(const Copy& c, bool closed) const {
+  if (shared_used_ < kShared && !closed) return true;
+  return !reserve_used_[c.cls] && reserve_eligible(c);
+}
+
+void Bench::take_credit(Copy& c, bool closed) {
+  if (shared_used_ < kShared && !closed) {
+    shared_used_++;
+  } else {
+    reserve_used_[c.cls] = true;
+  }
+}
+
+int Bench::slots_in_use() const {
+  return shared_used_ + (reserve_used_[0] ? 1 : 0) + (reserve_used_[1] ? 1 : 0) - returns_pending();
+}
+
 bool Bench::pick_random(Copy& out) {
   std::uniform_int_distribution<int> pct(0, 99);
-  // Busy and sparse stretches, so loss timers get room to run
+  // Busy and sparse stretches, so loss timers get room to run, stretches in
+  // which a class is at its shared limit and egress stalls
   if (random_left_ % 300 == 0) deliver_pct_ = (deliver_pct_ == 85) ? 15 : 85;
+  if (random_left_ % 500 == 250) {
+    for (int c = 0; c < 2; c++) random_closed_[c] = pct(rng_) < 30;
+  }
+  if (random_left_ % 700 == 100) read_pct_ = pct(rng_) < 25 ? 3 : 60;
 
   // Every pair keeps a few copies written ahead of its deliveries
   int p = std::uniform_int_distribution<int>(0, kPorts * 2 - 1)(rng_);
   while (outstanding_pair_[p] < kAheadWindow / 3) issue_written(p % kPorts, p / kPorts);
 
   if (pct(rng_) >= deliver_pct_) return false;
-  return pick_head(out, credits_ <= 2);
+  return pick_head(out, random_closed_);
 }
 
 // ----------------------------------------------------------------------------
@@ -450,24 +867,41 @@ void Bench::write_copy(Copy& c) {
   write_q_.push_back(c);
 }
 
-// Copies leave the write queue in its order, one per buffer and SC
+// Copies leave the write queue in its order, one per buffer and one per
+// input in an SC, and each carries the SC count of its write
 void Bench::write_sc() {
   cp_valid_ = 0;
   cp_class_ = 0;
   uint32_t used = 0;
+  uint32_t inputs = 0;
   while (!write_q_.empty()) {
     Copy c = write_q_.front();
     if ((used >> c.mb) & 1u) break;
+    if ((inputs >> c.input) & 1u) break;
     if (voq_[c.mb * 2].size() + voq_[c.mb * 2 + 1].size() >= static_cast<size_t>(kCells - 1)) break;
     used |= 1u << c.mb;
+    inputs |= 1u << c.input;
     c.queued = true;
     c.written_sc = sc_count_;
+    c.stamp = stamp_count_;
+    c.write_tick = ticks_;
     cp_valid_ |= 1u << c.mb;
     if (c.cls) cp_class_ |= 1u << c.mb;
-    model_.buffer_write(c.mb, c.input, c.cls, c.seq);
+    if (model_.buffer_write(c.mb, c.input, c.cls, c.seq, c.anon) != c.stamp) fail("stamp differs from the model");
     voq_[c.mb * 2 + c.cls].push_back(c);
     write_q_.pop_front();
   }
+}
+
+void Bench::trickle_write() {
+  Trickle& t = trickle_;
+  if (t.copies.empty() || sc_count_ < t.next_sc) return;
+  Copy c = t.copies.front();
+  t.copies.pop_front();
+  c.mb = t.buffers[static_cast<size_t>(t.sent) % t.buffers.size()] % kPorts;
+  write_copy(c);
+  t.sent++;
+  t.next_sc = sc_count_ + static_cast<uint64_t>(t.period);
 }
 
 bool Bench::find_buffered(uint32_t uid, int* mb, size_t* pos) const {
@@ -488,18 +922,13 @@ bool Bench::buffers_empty() const {
   return true;
 }
 
-// A head that can be delivered now, from a random buffer. Near the credit
-// limit only a head in order or behind, which may use the reserve.
-bool Bench::pick_head(Copy& out, bool reserve_only) {
+// A visible head that can be delivered now, from a random buffer
+bool Bench::pick_head(Copy& out, const bool closed[2]) {
   std::vector<int> ok;
   for (int v = 0; v < kPorts * 2; v++) {
     if (voq_[v].empty() || !visible(voq_[v].front())) continue;
     const Copy& h = voq_[v].front();
-    if (reserve_only && credits_ > 0 && !h.anon) {
-      int ahead = (h.seq - model_.expected(h.input, h.cls)) & kSeqMask;
-      if (ahead != 0 && ahead < 2048) continue;
-    }
-    if (!credit_allows(h)) continue;
+    if (!credit_allows(h, closed[h.cls])) continue;
     ok.push_back(v);
   }
   if (ok.empty()) return false;
@@ -509,10 +938,23 @@ bool Bench::pick_head(Copy& out, bool reserve_only) {
   return true;
 }
 
+// A head of the background sender
+bool Bench::pick_trickle(Copy& out) {
+  if (trickle_.sent == 0) return false;
+  for (int m = 0; m < kPorts; m++) {
+    std::deque<Copy>& q = voq_[m * 2 + trickle_.cls];
+    if (q.empty() || !visible(q.front()) || q.front().input != trickle_.input) continue;
+    if (!credit_allows(q.front(), false)) continue;
+    out = q.front();
+    q.pop_front();
+    return true;
+  }
+  return false;
+}
+
 // The VOQ head of (buffer, class) as the middle buffer compares it: the
 // granted head in phase 0 of its delivery SC, none in phases 1 to 4, and a
 // copy only from the SC after its write, when it is linked.
-namespace {
 const Copy* head_of(const std::deque<Copy>& q, bool dl_here, const Copy& dl_copy, int phase, uint64_t sc) {
   if (dl_here) {
     if (phase == 0) return &dl_copy;
@@ -521,12 +963,12 @@ const Copy* head_of(const std::deque<Copy>& q, bool dl_here, const Copy& dl_copy
   if (q.empty() || q.front().written_sc >= sc) return nullptr;
   return &q.front();
 }
-}  // namespace
 
-// Answer to the broadcast on the bus in this cycle, driven in the next
+// Answer to the broadcast on the bus in this cycle, driven in the next. The
+// ages include the tick of this cycle.
 void Bench::head_answer() {
   auto* t = top_.get();
-  ahead_next_ = 0;
+  for (auto& r : report_next_) r = jx::HeadReport();
   if (!t->bc_valid) return;
   int input = t->bc_input;
   int cls = t->bc_class;
@@ -534,24 +976,31 @@ void Bench::head_answer() {
   for (int m = 0; m < kPorts; m++) {
     bool dl_here = dl_active_ && dl_src_ == m && dl_copy_.cls == cls;
     const Copy* h = head_of(voq_[m * 2 + cls], dl_here, dl_copy_, phase_, sc_count_);
-    if (!h || h->anon || h->input != input) continue;
+    if (!h || h->anon) continue;
+    jx::HeadReport& r = report_next_[m];
+    r.known = true;
+    uint64_t age = ticks_ - h->write_tick;
+    r.head = {h->stamp, age >= static_cast<uint64_t>(jx::kAgeMax) ? jx::kAgeMax : static_cast<int>(age)};
     int d = (h->seq - exp) & kSeqMask;
-    if (d >= 1 && d < 2048) ahead_next_ |= 1u << m;
+    r.ahead = h->input == input && d >= 1 && d < 2048;
   }
 }
 
-// A head that is in order, behind or anonymous, per class
-int Bench::head_ok() const {
-  int ok = 0;
-  for (int m = 0; m < kPorts; m++)
-    for (int cls = 0; cls < 2; cls++) {
-      bool dl_here = dl_active_ && dl_src_ == m && dl_copy_.cls == cls;
-      const Copy* h = head_of(voq_[m * 2 + cls], dl_here, dl_copy_, phase_, sc_count_);
-      if (!h) continue;
-      int d = (h->seq - model_.expected(h->input, cls)) & kSeqMask;
-      if (h->anon || d == 0 || d >= 2048) ok |= 1 << cls;
-    }
-  return ok;
+void Bench::drive_heads() {
+  auto* t = top_.get();
+  report_ = report_next_;
+  uint32_t ahead = 0;
+  uint32_t known = 0;
+  for (int m = 0; m < kPorts; m++) {
+    const jx::HeadReport& r = report_[m];
+    if (r.ahead) ahead |= 1u << m;
+    if (r.known) known |= 1u << m;
+    put_bits(t->head_stamp, m * jx::kStampBits, jx::kStampBits, r.known ? r.head.stamp : rng_() & jx::kStampMask);
+    put_bits(t->head_age, m * jx::kAgeBits, jx::kAgeBits,
+             r.known ? static_cast<uint64_t>(r.head.age) : rng_() & static_cast<uint32_t>(jx::kAgeMax));
+  }
+  t->head_ahead = ahead;
+  t->head_known = known;
 }
 
 // ----------------------------------------------------------------------------
@@ -577,7 +1026,7 @@ void Bench::drive_delivery() {
   uint64_t in_bits = 0;
   for (int w = 0; w < kPorts; w++) in_bits |= static_cast<uint64_t>(rng_() & (kPorts - 1)) << (w * kPortBits);
   t->mb_dl_input = in_bits;
-  for (int w = 0; w < kPorts * 12 / 32 + 1; w++) t->mb_dl_seq[w] = static_cast<uint32_t>(rng_());
+  for (int w = 0; w < kPorts; w++) put_bits(t->mb_dl_seq, w * 12, 12, rng_());
 
   if (!dl_active_) return;
   int m = dl_src_;
@@ -594,12 +1043,7 @@ void Bench::drive_delivery() {
   int seq = c.anon ? static_cast<int>(rng_() & kSeqMask) : c.seq;
   uint64_t mask = static_cast<uint64_t>(kPorts - 1) << (m * kPortBits);
   t->mb_dl_input = (t->mb_dl_input & ~mask) | (static_cast<uint64_t>(in) << (m * kPortBits));
-  for (int b = 0; b < 12; b++) {
-    int bit = m * 12 + b;
-    uint32_t& wd = t->mb_dl_seq[bit / 32];
-    if ((seq >> b) & 1) wd |= (1u << (bit % 32));
-    else wd &= ~(1u << (bit % 32));
-  }
+  put_bits(t->mb_dl_seq, m * 12, 12, static_cast<uint64_t>(seq));
   // Word b in phase b+2
   int word = phase_ - 2;
   bool wv = word >= 0 && word <= 3;
@@ -607,6 +1051,208 @@ void Bench::drive_delivery() {
   set_bit(t->mb_dl_word_kill, m, wv && c.kill && word == c.kill_word);
   if (wv)
     for (int k = 0; k < kDataWords32; k++) t->mb_dl_data[m * kDataWords32 + k] = word_bits(c.uid, word, k);
+}
+
+// ----------------------------------------------------------------------------
+// Script steps at the start of an SC
+// ----------------------------------------------------------------------------
+// Steps that take no SC of their own. Returns false while an alignment
+// holds the delivery of this SC back.
+bool Bench::instant_steps() {
+  while (!script_.empty()) {
+    Step& st = script_.front();
+    switch (st.kind) {
+      case StepKind::kReads:
+        reads_on_ = st.count != 0;
+        break;
+      case StepKind::kWrite:
+        write_copy(st.copy);
+        break;
+      case StepKind::kCase:
+        case_name_ = st.name;
+        case_errors_ = 0;
+        case_skips_.clear();
+        case_ticks_ = ticks_;
+        break;
+      case StepKind::kMark:
+        mark_pair_ = st.pair;
+        mark_cycle_ = cycle_count_;
+        mark_filed_ = cycle_count_;
+        mark_skip_ = 0;
+        break;
+      case StepKind::kTrickle:
+        trickle_ = Trickle();
+        trickle_.copies.assign(st.copies.begin(), st.copies.end());
+        trickle_.input = st.pair % kPorts;
+        trickle_.cls = st.pair / kPorts;
+        trickle_.period = st.count;
+        trickle_.buffers = st.list;
+        trickle_.next_sc = sc_count_;
+        break;
+      case StepKind::kExpect:
+        if (st.list != case_skips_) {
+          std::string want;
+          std::string got;
+          for (int p : st.list) want += " " + pair_name(p);
+          for (int p : case_skips_) got += " " + pair_name(p);
+          fail("skips" + (got.empty() ? std::string(" none") : got) + ", expected" +
+               (want.empty() ? std::string(" none") : want));
+        }
+        break;
+      case StepKind::kTicksNone:
+        if (ticks_ != case_ticks_) fail("an epoch tick came before the first copies of the case were filed");
+        break;
+      case StepKind::kDelayMax:
+      case StepKind::kDelayVs: {
+        uint64_t bound = static_cast<uint64_t>(st.count);
+        if (st.kind == StepKind::kDelayVs) bound += delays_[st.name];
+        if (mark_skip_ == 0) {
+          fail("the marked pair " + pair_name(mark_pair_) + " was never skipped");
+        } else {
+          uint64_t delay = mark_skip_ - mark_filed_;
+          std::printf("%-13s skip %llu cycles after the mark, bound %llu\n", case_name_.c_str(),
+                      static_cast<unsigned long long>(delay), static_cast<unsigned long long>(bound));
+          if (delay > bound) fail("skip " + std::to_string(delay) + " cycles after the mark, bound " +
+                                  std::to_string(bound));
+        }
+        mark_pair_ = -1;
+        break;
+      }
+      case StepKind::kAlign: {
+        // The delivery starting now is filed in phase 5, which should come
+        // offset cycles after a broadcast of the pair
+        int64_t last = bc_last_[st.pair];
+        int64_t filing = static_cast<int64_t>(cycle_count_) + 5;
+        int64_t period = 2 * kPorts;
+        bool hit = last >= 0 && (((filing - st.count - last) % period) + period) % period == 0;
+        if (!hit && align_tries_++ < 8 * period) {
+          force_idle_ = true;
+          return false;
+        }
+        if (!hit) fail("no SC start lines up with a broadcast of " + pair_name(st.pair));
+        if (hit) align_due_ = true;
+        if (hit && st.name == "no-stretch") no_idle_ = true;
+        align_tries_ = 0;
+        break;
+      }
+      default:
+        return true;
+    }
+    script_.pop_front();
+  }
+  return true;
+}
+
+void Bench::start_sc() {
+  trickle_write();
+  Copy c;
+  bool have = false;
+  if (wait_left_ > 0) {
+    wait_left_--;
+  } else if (instant_steps()) {
+    if (random_left_ > 0) {
+      random_left_--;
+      have = pick_random(c);
+    } else if (draining_) {
+      bool open[2] = {false, false};
+      have = pick_head(c, open);
+    } else if (!script_.empty()) {
+      Step& st = script_.front();
+      if (st.kind == StepKind::kDeliver) {
+        // Scripted copies are written in script order a few deliveries
+        // ahead, unless the script wrote them already, and each is
+        // delivered from the head of its VOQ once visible
+        int ahead = 0;
+        for (size_t k = 0; k < script_.size() && ahead < 4; k++) {
+          const Step& next = script_[k];
+          if (next.kind == StepKind::kWait) continue;
+          if (next.kind != StepKind::kDeliver) break;
+          ahead++;
+          int wmb = 0;
+          size_t wpos = 0;
+          bool known = find_buffered(next.copy.uid, &wmb, &wpos);
+          for (const Copy& w : write_q_)
+            if (w.uid == next.copy.uid) known = true;
+          if (!known && delivered_.count(next.copy.uid) == 0) {
+            Copy w = next.copy;
+            if (w.mb < 0) w.mb = lazy_mb_++ % kPorts;
+            write_copy(w);
+          }
+        }
+        int mb = 0;
+        size_t pos = 0;
+        if (find_buffered(st.copy.uid, &mb, &pos) && pos == 0) {
+          Copy& live = voq_[mb * 2 + st.copy.cls].front();
+          if (visible(live) && credit_allows(live, false)) {
+            c = live;
+            voq_[mb * 2 + st.copy.cls].pop_front();
+            have = true;
+            script_.pop_front();
+          }
+        }
+      } else if (st.kind == StepKind::kWait) {
+        wait_left_ = st.count;
+        script_.pop_front();
+      } else if (st.kind == StepKind::kRandom) {
+        random_left_ = st.count;
+        kill_pct_ = 3;
+        anon_pct_ = 2;
+        script_.pop_front();
+      } else if (st.kind == StepKind::kAwaitSkip) {
+        if (st.start == 0) st.start = cycle_count_;
+        int n = 0;
+        for (int p : case_skips_) n += p == st.pair ? 1 : 0;
+        if (n > 0) {
+          script_.pop_front();
+        } else if (cycle_count_ - st.start > static_cast<uint64_t>(st.count)) {
+          fail(pair_name(st.pair) + " was not skipped within " + std::to_string(st.count) + " cycles: " +
+               model_.drain_state(st.pair % kPorts, st.pair / kPorts));
+          script_.pop_front();
+        }
+      } else if (st.kind == StepKind::kWritten) {
+        bool all = write_q_.empty();
+        for (const auto& q : voq_)
+          for (const Copy& w : q) all = all && visible(w);
+        if (all) script_.pop_front();
+      } else if (st.kind == StepKind::kWaitTicks) {
+        if (ticks_ - case_ticks_ >= static_cast<uint64_t>(st.count)) script_.pop_front();
+      } else if (st.kind == StepKind::kEpochRoom) {
+        if ((stamp_count_ & jx::kEpochMask) + static_cast<uint32_t>(st.count) <= jx::kEpochMask) {
+          case_ticks_ = ticks_;
+          script_.pop_front();
+        }
+      } else if (st.kind == StepKind::kEpochAlign) {
+        if ((stamp_count_ & jx::kEpochMask) == jx::kEpochMask - static_cast<uint32_t>(st.count)) {
+          case_ticks_ = ticks_;
+          script_.pop_front();
+        }
+      }
+    }
+  }
+  if (align_due_ && !have) {
+    fail("the aligned delivery did not start");
+    align_due_ = false;
+  }
+  if (align_due_) {
+    aligned_++;
+    align_due_ = false;
+  }
+  if (!have && random_left_ == 0 && !draining_) have = pick_trickle(c);
+  if (!have) return;
+
+  bool closed = random_left_ > 0 && random_closed_[c.cls];
+  if (!credit_allows(c, closed)) fail("testbench picked a copy without credit");
+  take_credit(c, closed);
+  outstanding_cls_[c.cls]++;
+  outstanding_pair_[pair(c.input, c.cls)]--;
+  if (inj_pending_ == 1) c.inj_single = true;
+  if (inj_pending_ == 2) c.inj_double = true;
+  inj_pending_ = 0;
+  dl_active_ = true;
+  dl_copy_ = c;
+  dl_src_ = c.mb;
+  delivery_starts_++;
+  model_.buffer_take(c.mb, c.input, c.cls, c.seq);
 }
 
 // ----------------------------------------------------------------------------
@@ -624,13 +1270,15 @@ void Bench::cycle() {
     idle_left_--;
     phase_next_ = 6;
   } else if (phase_next_ == 5 || phase_next_ == 6) {
-    if (phase_next_ == 5 && pct(rng_) < 4) {
-      idle_left_ = 1 + pct(rng_) % 3;
+    if (phase_next_ == 5 && !no_idle_ && (force_idle_ || pct(rng_) < 4)) {
+      idle_left_ = force_idle_ ? 1 : 1 + pct(rng_) % 3;
       idle_left_--;
       phase_next_ = 6;
+      force_idle_ = false;
     } else {
       phase_next_ = 0;
       second_next_ = !second_next_;
+      no_idle_ = false;
     }
   } else {
     phase_next_++;
@@ -638,14 +1286,32 @@ void Bench::cycle() {
   t->sc_phase_next = phase_next_;
   t->sc_second_next = second_next_;
 
+  // SC count and epoch tick
+  if (sc_start && !in_reset_) {
+    if ((stamp_count_ & jx::kEpochMask) == jx::kEpochMask) ticks_++;
+    stamp_count_ = (stamp_count_ + 1) & jx::kStampMask;
+    model_.sc_start();
+    if (model_.sc_count() != stamp_count_ || model_.ticks() != ticks_) fail("SC count differs from the model");
+  }
+
   // Credit returns move on one SC at every SC start
   if (sc_start) {
-    credits_ += returns_last_sc_;
-    returns_last_sc_ = returns_this_sc_;
-    returns_this_sc_ = 0;
+    for (int c = 0; c < 2; c++) {
+      for (int k = 0; k < returns_last_sc_[c]; k++) {
+        if (reserve_used_[c]) {
+          reserve_used_[c] = false;
+        } else {
+          shared_used_--;
+        }
+      }
+      returns_last_sc_[c] = returns_this_sc_[c];
+      returns_this_sc_[c] = 0;
+    }
   }
-  returns_this_sc_ += returns_next_cycle_;
-  returns_next_cycle_ = 0;
+  for (int c = 0; c < 2; c++) {
+    returns_this_sc_[c] += returns_next_cycle_[c];
+    returns_next_cycle_[c] = 0;
+  }
 
   // Writes into the middle buffers, held for the SC
   if (sc_start) {
@@ -658,89 +1324,7 @@ void Bench::cycle() {
   // New delivery at the start of an SC
   if (sc_start) {
     dl_active_ = false;
-    if (hold_) {
-      // Quiet point, nothing new
-    } else if (wait_left_ > 0) {
-      wait_left_--;
-    } else {
-      while (!script_.empty() && (script_.front().kind == StepKind::kReads ||
-                                  script_.front().kind == StepKind::kWrite ||
-                                  script_.front().kind == StepKind::kMark)) {
-        Step& st = script_.front();
-        if (st.kind == StepKind::kReads) reads_on_ = st.count != 0;
-        if (st.kind == StepKind::kWrite) write_copy(st.copy);
-        if (st.kind == StepKind::kMark) {
-          mark_pair_ = pair(last_.input, last_.cls);
-          mark_cycle_ = cycle_count_;
-          mark_skip_ = 0;
-        }
-        script_.pop_front();
-      }
-      Copy c;
-      bool have = false;
-      if (random_left_ > 0) {
-        random_left_--;
-        have = pick_random(c);
-      } else if (draining_) {
-        have = pick_head(c, credits_ <= 2);
-      } else if (!script_.empty()) {
-        Step& st = script_.front();
-        if (st.kind == StepKind::kDeliver) {
-          // Scripted copies are written in script order a few deliveries
-          // ahead, unless the script wrote them already, and each is
-          // delivered from its buffer once visible
-          int ahead = 0;
-          for (size_t k = 0; k < script_.size() && ahead < 4; k++) {
-            const Step& next = script_[k];
-            if (next.kind == StepKind::kWait) continue;
-            if (next.kind != StepKind::kDeliver) break;
-            ahead++;
-            int wmb = 0;
-            size_t wpos = 0;
-            bool known = find_buffered(next.copy.uid, &wmb, &wpos);
-            for (const Copy& w : write_q_)
-              if (w.uid == next.copy.uid) known = true;
-            if (!known) {
-              Copy w = next.copy;
-              if (w.mb < 0) w.mb = lazy_mb_++ % kPorts;
-              write_copy(w);
-            }
-          }
-          int mb = 0;
-          size_t pos = 0;
-          if (find_buffered(st.copy.uid, &mb, &pos)) {
-            Copy& live = voq_[mb * 2 + st.copy.cls][pos];
-            if (visible(live) && credit_allows(live)) {
-              c = live;
-              voq_[mb * 2 + st.copy.cls].erase(voq_[mb * 2 + st.copy.cls].begin() + static_cast<long>(pos));
-              have = true;
-              script_.pop_front();
-            }
-          }
-        } else if (st.kind == StepKind::kWait) {
-          wait_left_ = st.count;
-          script_.pop_front();
-        } else if (st.kind == StepKind::kRandom) {
-          random_left_ = st.count;
-          kill_pct_ = 3;
-          anon_pct_ = 1;
-          script_.pop_front();
-        }
-      }
-      if (have) {
-        if (!credit_allows(c)) fail("testbench picked a copy without credit");
-        credits_--;
-        outstanding_cls_[c.cls]++;
-        outstanding_pair_[pair(c.input, c.cls)]--;
-        if (inj_pending_ == 1) c.inj_single = true;
-        if (inj_pending_ == 2) c.inj_double = true;
-        inj_pending_ = 0;
-        dl_active_ = true;
-        dl_copy_ = c;
-        dl_src_ = c.mb;
-        model_.buffer_take(c.mb, c.input, c.cls, c.seq);
-      }
-    }
+    if (!hold_ && !in_reset_) start_sc();
   }
   t->in_valid = dl_active_;
   t->in_src = dl_src_;
@@ -758,11 +1342,7 @@ void Bench::cycle() {
     t->inj_pattern = (1u << first) | (inj_pending_ == 2 ? (1u << second) : 0u);
   }
 
-  // Head reports: ahead per buffer for the broadcast of the previous cycle,
-  // and in order per class from the heads of this cycle
-  t->head_ahead = ahead_next_;
-  if (bc_prev_valid_) ahead_seen_[pair(bc_prev_input_, bc_prev_class_)] = ahead_next_ != 0;
-  t->head_ok_any = head_ok();
+  drive_heads();
   t->cfg_loss_timeout = kLossTimeout;
 
   // Egress read request in phase 5
@@ -795,6 +1375,7 @@ void Bench::cycle() {
   bc_prev_input_ = t->bc_input;
   bc_prev_class_ = t->bc_class;
   bc_prev_expected_ = t->bc_expected;
+  if (t->bc_valid) bc_last_[pair(t->bc_input, t->bc_class)] = static_cast<int64_t>(cycle_count_);
   t->clk = 1;
   t->eval();
   ctx_->timeInc(1);
@@ -835,10 +1416,10 @@ void Bench::observe() {
 
   // Credit returns
   if (t->cr_valid) {
-    returns_next_cycle_++;
+    returns_next_cycle_[t->cr_class]++;
     outstanding_cls_[t->cr_class]--;
     if (outstanding_cls_[t->cr_class] < 0) fail("credit returned for a class with no slot in use");
-    if (credits_ + returns_pending() > kCells) fail("more credits returned than taken");
+    if (slots_in_use() < 0) fail("more credits returned than taken");
   }
 
   // Filing of the delivery, seen by the model at the end of the SC
@@ -846,37 +1427,18 @@ void Bench::observe() {
     const Copy& c = dl_copy_;
     delivered_[c.uid] = c;
     last_ = c;
+    if (pair(c.input, c.cls) == mark_pair_ && mark_skip_ == 0) mark_filed_ = cycle_count_;
     auto out = model_.arrive(c.input, c.cls, c.seq, c.kill, c.anon);
     for (const auto& o : out)
       if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
   }
 
-  // Loss timer expiry, the pair is taken from the design and checked
-  if (root->tb_output_top__DOT__u_dut__DOT__fire_any) {
-    uint64_t hot = root->tb_output_top__DOT__u_dut__DOT__fire_hot;
-    int idx = 0;
-    while (idx < kPorts * 2 && !((hot >> idx) & 1)) idx++;
-    int input = idx % kPorts;
-    int cls = idx / kPorts;
-    loss_fires_++;
-    if (!model_.loss_possible(input, cls, ahead_seen_[pair(input, cls)])) {
-      char buf[160];
-      std::snprintf(buf, sizeof buf, "loss timeout on input %d class %d, model lost %d held %d", input, cls,
-                    model_.lost_count(cls), model_.held(input, cls));
-      fail(buf);
-    }
-    if (!model_.loss_possible(input, cls)) ahead_fires_++;
-    if (!model_.skip_allowed(input, cls)) {
-      char buf[160];
-      std::snprintf(buf, sizeof buf, "loss skip of input %d class %d number %d, whose copy is still queued", input,
-                    cls, model_.expected(input, cls));
-      fail(buf);
-    }
-    if (pair(input, cls) == mark_pair_ && mark_skip_ == 0) mark_skip_ = cycle_count_;
-    auto out = model_.loss_timeout(input, cls);
-    for (const auto& o : out)
-      if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
-  }
+  observe_skip();
+
+  // The report driven in this cycle, then the rules of the cycle
+  if (bc_prev_valid_) model_.head_report(bc_prev_input_, bc_prev_class_, bc_prev_expected_, report_);
+  model_.end_cycle();
+  check_liveness();
 
   // Egress words
   if (t->eg_word_valid) {
@@ -895,6 +1457,58 @@ void Bench::observe() {
           rd_queued_ = false;
         }
       }
+    }
+  }
+}
+
+// Loss timer expiry, the pair is taken from the design. A skip must step
+// over no live number, must be permitted by the drain rules, and must not
+// fall into phases 4 and 5 of an SC with a delivery.
+void Bench::observe_skip() {
+  auto* root = top_->rootp;
+  if (!root->tb_output_top__DOT__u_dut__DOT__fire_any) return;
+  uint64_t hot = root->tb_output_top__DOT__u_dut__DOT__fire_hot;
+  int idx = 0;
+  while (idx < kPorts * 2 && !((hot >> idx) & 1)) idx++;
+  int input = idx % kPorts;
+  int cls = idx / kPorts;
+  int p = pair(input, cls);
+  loss_fires_++;
+  std::string what = "loss skip of " + pair_name(p) + " number " + std::to_string(model_.expected(input, cls));
+  if (dl_active_ && (phase_ == 4 || phase_ == 5)) fail(what + " in phase " + std::to_string(phase_) + " of a delivery");
+  if (!model_.skip_safe(input, cls)) fail(what + ", whose copy is queued, in delivery or not yet written");
+  if (!model_.skip_permitted(input, cls, false))
+    fail(what + " not permitted by the drain rules: " + model_.drain_state(input, cls));
+  if (permit_since_[p] != 0 && cycle_count_ - permit_since_[p] > max_latency_)
+    max_latency_ = cycle_count_ - permit_since_[p];
+  case_skips_.push_back(p);
+  if (random_left_ == 0 && case_name_.rfind("random", 0) != 0 && case_name_ != "after-reset")
+    std::printf("%-13s cycle %8llu skip of %s number %d\n", case_name_.c_str(),
+                static_cast<unsigned long long>(cycle_count_), pair_name(p).c_str(), model_.expected(input, cls));
+  if (p == mark_pair_ && mark_skip_ == 0) {
+    mark_skip_ = cycle_count_;
+    delays_[case_name_] = mark_skip_ - mark_filed_;
+  }
+  auto out = model_.loss_timeout(input, cls);
+  for (const auto& o : out)
+    if (!o.token) released_[pair(o.input, o.cls)].push_back(o);
+}
+
+// A pair that the rules permit strictly is skipped within the live bound
+void Bench::check_liveness() {
+  for (int p = 0; p < kPorts * 2; p++) {
+    int input = p % kPorts;
+    int cls = p / kPorts;
+    if (!model_.skip_permitted(input, cls, true)) {
+      permit_since_[p] = 0;
+      permit_reported_[p] = false;
+      continue;
+    }
+    if (permit_since_[p] == 0) permit_since_[p] = cycle_count_;
+    if (!permit_reported_[p] && cycle_count_ - permit_since_[p] > static_cast<uint64_t>(kLiveBound)) {
+      permit_reported_[p] = true;
+      fail(pair_name(p) + " permitted by the drain rules for " + std::to_string(kLiveBound) +
+           " cycles and not skipped: " + model_.drain_state(input, cls));
     }
   }
 }
@@ -951,65 +1565,36 @@ void Bench::check_read() {
 }
 
 // ----------------------------------------------------------------------------
-// Quiet point: counts and expected numbers
+// Settle point: counts and expected numbers
 // ----------------------------------------------------------------------------
-void Bench::check_quiet(const char* where) {
+void Bench::check_settled(const std::string& where) {
   auto* t = top_.get();
-  auto* root = t->rootp;
   char buf[200];
   for (int p = 0; p < kPorts * 2; p++) {
     if (!released_[p].empty()) {
-      std::snprintf(buf, sizeof buf, "%s: input %d class %d has %zu released cells never read", where, p % kPorts,
-                    p / kPorts, released_[p].size());
+      std::snprintf(buf, sizeof buf, "input %d class %d has %zu released cells never read", p % kPorts, p / kPorts,
+                    released_[p].size());
       fail(buf);
       released_[p].clear();
     }
   }
-  if (evt_late_ != model_.late_count()) {
-    std::snprintf(buf, sizeof buf, "%s: late %d, model %d", where, evt_late_, model_.late_count());
-    fail(buf);
-  }
-  if (evt_kill_ != model_.kill_count()) {
-    std::snprintf(buf, sizeof buf, "%s: kill %d, model %d", where, evt_kill_, model_.kill_count());
-    fail(buf);
-  }
-  if (evt_loss_ != model_.loss_count()) {
-    std::snprintf(buf, sizeof buf, "%s: loss %d, model %d", where, evt_loss_, model_.loss_count());
-    fail(buf);
-  }
+  if (evt_late_ != model_.late_count()) fail("late " + std::to_string(evt_late_) + ", model " + std::to_string(model_.late_count()));
+  if (evt_kill_ != model_.kill_count()) fail("kill " + std::to_string(evt_kill_) + ", model " + std::to_string(model_.kill_count()));
+  if (evt_loss_ != model_.loss_count()) fail("loss " + std::to_string(evt_loss_) + ", model " + std::to_string(model_.loss_count()));
   for (int cls = 0; cls < 2; cls++) {
     int lost = lost_sum(cls);
-    if (lost != model_.lost_count(cls)) {
-      std::snprintf(buf, sizeof buf, "%s: lost count class %d is %d, model %d", where, cls, lost,
-                    model_.lost_count(cls));
-      fail(buf);
-    }
+    if (lost != model_.lost_count(cls))
+      fail("lost count class " + std::to_string(cls) + " is " + std::to_string(lost) + ", model " +
+           std::to_string(model_.lost_count(cls)));
   }
-  if (model_.errors() != 0) fail(std::string(where) + ": model reports a duplicate or an unexpected loss");
-
-  // The trickle does not put the skip off: it comes within the timer and
-  // four broadcast rounds of the last copy held back for the lost number
-  if (std::strcmp(where, "trickle") == 0) {
-    uint64_t bound = static_cast<uint64_t>(model_.loss_timer_cycles(kLossTimeout) + 8 * kPorts);
-    if (mark_skip_ != 0)
-      std::printf("trickle    skip %llu cycles after the last held copy\n",
-                  static_cast<unsigned long long>(mark_skip_ - mark_cycle_));
-    if (mark_skip_ == 0) {
-      fail("trickle: the lost number was never skipped");
-    } else if (mark_skip_ > mark_cycle_ + bound) {
-      std::snprintf(buf, sizeof buf, "trickle: skip %llu cycles after the last held copy, bound %llu",
-                    static_cast<unsigned long long>(mark_skip_ - mark_cycle_), static_cast<unsigned long long>(bound));
-      fail(buf);
-    }
-    mark_pair_ = -1;
-  }
+  if (model_.errors() != model_errors_)
+    fail("model reports " + std::to_string(model_.errors() - model_errors_) +
+         " errors: a duplicate tag, a skip over a live number or a delivery behind a head");
+  model_errors_ = model_.errors();
 
   // Held cells and held kill tokens keep their slots, everything else is free
-  if (kCells - credits_ - returns_pending() != model_.held()) {
-    std::snprintf(buf, sizeof buf, "%s: %d slots in use, model holds %d", where, kCells - credits_ - returns_pending(),
-                  model_.held());
-    fail(buf);
-  }
+  if (slots_in_use() != model_.held())
+    fail(std::to_string(slots_in_use()) + " slots in use, model holds " + std::to_string(model_.held()));
 
   // Every pair broadcast once with its expected number
   for (int k = 0; k < kPorts * 2 + 2; k++) {
@@ -1017,19 +1602,19 @@ void Bench::check_quiet(const char* where) {
     if (t->bc_valid) {
       int input = t->bc_input;
       int cls = t->bc_class;
-      if (static_cast<int>(t->bc_expected) != model_.expected(input, cls)) {
-        std::snprintf(buf, sizeof buf, "%s: expected of input %d class %d is %d, model %d", where, input, cls,
-                      static_cast<int>(t->bc_expected), model_.expected(input, cls));
-        fail(buf);
-      }
+      if (static_cast<int>(t->bc_expected) != model_.expected(input, cls))
+        fail("expected of input " + std::to_string(input) + " class " + std::to_string(cls) + " is " +
+             std::to_string(static_cast<int>(t->bc_expected)) + ", model " +
+             std::to_string(model_.expected(input, cls)));
     }
   }
-  std::printf("%-10s cycle %8llu read %6d late %4d kill %4d loss %4d lost %d/%d held %d credits %d\n", where,
+  std::printf("%-13s cycle %8llu read %6d late %4d kill %4d loss %4d lost %d/%d held %d slots %d\n", where.c_str(),
               static_cast<unsigned long long>(cycle_count_), cells_read_, evt_late_, evt_kill_, evt_loss_,
-              model_.lost_count(0), model_.lost_count(1), model_.held(), credits_);
+              model_.lost_count(0), model_.lost_count(1), model_.held(), slots_in_use());
 }
 
-// Core reset: every copy in flight is gone, the sequence numbering restarts
+// Core reset: every copy in flight is gone, the sequence numbering and the
+// SC count restart
 void Bench::reset_all(int cycles) {
   auto* t = top_.get();
   if (!rd_pending_ && (evt_corr_ != exp_corr_ || evt_uncorr_ != exp_uncorr_))
@@ -1049,77 +1634,124 @@ void Bench::reset_all(int cycles) {
   phase_next_ = 0;
   second_next_ = false;
   idle_left_ = 0;
+  force_idle_ = false;
   resets_++;
   model_.reset();
+  model_.set_loss_timeout(kLossTimeout);
+  model_errors_ = 0;
+  stamp_count_ = 0;
+  ticks_ = 0;
   next_issue_.assign(kPorts * 2, 0);
-  pending_.assign(kPorts * 2, {});
   released_.assign(kPorts * 2, {});
   delivered_.clear();
-  credits_ = kCells;
-  returns_next_cycle_ = 0;
-  returns_this_sc_ = 0;
-  returns_last_sc_ = 0;
-  outstanding_cls_[0] = 0;
-  outstanding_cls_[1] = 0;
+  shared_used_ = 0;
+  for (int c = 0; c < 2; c++) {
+    reserve_used_[c] = false;
+    returns_next_cycle_[c] = 0;
+    returns_this_sc_[c] = 0;
+    returns_last_sc_[c] = 0;
+    outstanding_cls_[c] = 0;
+    random_closed_[c] = false;
+  }
+  read_pct_ = 60;
   evt_late_ = 0;
   evt_kill_ = 0;
   evt_loss_ = 0;
   inj_pending_ = 0;
   lost_diverged_ = false;
   bc_prev_valid_ = false;
-  ahead_seen_.assign(kPorts * 2, false);
+  bc_last_.assign(kPorts * 2, -1);
   voq_.assign(kPorts * 2, {});
   write_q_.clear();
   outstanding_pair_.assign(kPorts * 2, 0);
   cp_valid_ = 0;
   cp_class_ = 0;
-  ahead_next_ = 0;
+  for (auto& r : report_next_) r = jx::HeadReport();
   draining_ = false;
+  trickle_ = Trickle();
+  permit_since_.assign(kPorts * 2, 0);
+  permit_reported_.assign(kPorts * 2, false);
+  case_skips_.clear();
+  mark_pair_ = -1;
 }
 
 int Bench::run() {
   auto* t = top_.get();
+  reset_all(8);
   build_script();
 
-  reset_all(8);
-
-  uint64_t limit = 200000;
+  // A unit that stops releasing can leave a delivery or a step waiting for
+  // good, so the run also ends after a stretch without either
+  uint64_t limit = part_ == Part::kMain ? 4000000 : part_ == Part::kEpoch ? 16000000 : 20000000;
+  const uint64_t stall_cycles = 100000;
+  uint64_t progress_cycle = 0;
+  size_t steps_seen = script_.size();
+  uint64_t starts_seen = 0;
   while (!script_.empty() && cycle_count_ < limit) {
-    if (script_.front().kind == StepKind::kReset && random_left_ == 0) {
-      std::printf("reset with %d held, %d credits in use\n", model_.held(),
-                  kCells - credits_ - returns_pending());
+    StepKind front = script_.front().kind;
+    bool long_wait = wait_left_ > 0 || random_left_ > 0 || front == StepKind::kWaitTicks ||
+                     front == StepKind::kEpochAlign || front == StepKind::kEpochRoom;
+    if (long_wait || script_.size() != steps_seen || delivery_starts_ != starts_seen) {
+      progress_cycle = cycle_count_;
+      steps_seen = script_.size();
+      starts_seen = delivery_starts_;
+    }
+    if (cycle_count_ - progress_cycle > stall_cycles) {
+      fail("no delivery and no script step for " + std::to_string(stall_cycles) + " cycles, " +
+           std::to_string(script_.size()) + " steps left",
+           true);
+      break;
+    }
+
+    // A case built after a core reset takes its numbers from the restart
+    if (script_.front().kind == StepKind::kBuild && random_left_ == 0 && wait_left_ == 0) {
+      std::deque<Step> rest;
+      script_.pop_front();
+      rest.swap(script_);
+      build_epoch_case();
+      for (const Step& st : rest) script_.push_back(st);
+      continue;
+    }
+    if (script_.front().kind == StepKind::kReset && random_left_ == 0 && wait_left_ == 0) {
+      std::printf("reset with %d held, %d slots in use\n", model_.held(), slots_in_use());
       reset_all(5);
       script_.pop_front();
       continue;
     }
-    if (script_.front().kind == StepKind::kQuiet && random_left_ == 0 && wait_left_ == 0) {
-      // Deliver the copies left in the middle buffers before the quiet point
+    if (script_.front().kind == StepKind::kSettle && random_left_ == 0 && wait_left_ == 0) {
+      // Deliver the copies left in the middle buffers before the settle point
       if (!buffers_empty()) {
         draining_ = true;
         cycle();
         continue;
       }
       draining_ = false;
+      trickle_ = Trickle();
+      read_pct_ = 60;
       // Let chains, timers and reads settle
       hold_ = true;
       for (int k = 0; k < 120 * 6; k++) cycle();
-      uint64_t quiet_end = cycle_count_ + 100000;
-      while ((rd_pending_ || t->eg_avail) && cycle_count_ < quiet_end) cycle();
-      if (rd_pending_ || t->eg_avail) fail("reads still pending 100000 cycles into the quiet point");
+      uint64_t settle_end = cycle_count_ + 100000;
+      while ((rd_pending_ || t->eg_avail) && cycle_count_ < settle_end) cycle();
+      if (rd_pending_ || t->eg_avail) fail("reads still pending 100000 cycles into the settle point");
       for (int k = 0; k < 12; k++) cycle();
-      check_quiet(script_.front().name);
+      check_settled(script_.front().name);
       hold_ = false;
       script_.pop_front();
       continue;
     }
     cycle();
   }
-  if (!script_.empty()) fail("script did not finish");
+  if (!script_.empty()) fail("script did not finish", true);
   if (evt_corr_ != exp_corr_) fail("corrected-error events differ from injected single errors read");
   if (evt_uncorr_ != exp_uncorr_) fail("uncorrected-error events differ from injected double errors read");
-  std::printf("cycles %llu, cells read %d, loss fires %d (%d on a head report only), ecc corr %d uncorr %d\n",
-              static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_, ahead_fires_, evt_corr_,
-              evt_uncorr_);
+  std::printf("cycles %llu, cells read %d, loss fires %d, longest permit to skip %llu cycles, aligned steps %d, "
+              "ecc corr %d uncorr %d\n",
+              static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_,
+              static_cast<unsigned long long>(max_latency_), aligned_, evt_corr_, evt_uncorr_);
+  int aligned_cases = part_ == Part::kEpoch ? 0 : 6;
+  if (aligned_ != aligned_cases)
+    fail("aligned steps " + std::to_string(aligned_) + ", expected " + std::to_string(aligned_cases));
   if (errors_ || ctx_->gotError()) {
     std::printf("FAIL: %d mismatches\n", errors_);
     return 1;
@@ -1133,9 +1765,20 @@ int Bench::run() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
-  for (int k = 1; k < argc; k++)
+  Part part = Part::kAll;
+  for (int k = 1; k < argc; k++) {
     if (std::strncmp(argv[k], "--seed=", 7) == 0) seed = static_cast<uint32_t>(std::strtoul(argv[k] + 7, nullptr, 0));
-  Bench bench(seed);
+    if (std::strncmp(argv[k], "--part=", 7) != 0) continue;
+    if (std::strcmp(argv[k] + 7, "main") == 0) {
+      part = Part::kMain;
+    } else if (std::strcmp(argv[k] + 7, "epoch") == 0) {
+      part = Part::kEpoch;
+    } else if (std::strcmp(argv[k] + 7, "all") != 0) {
+      std::printf("FAIL: unknown %s\n", argv[k]);
+      return 1;
+    }
+  }
+  Bench bench(seed, part);
   int rc = bench.run();
   return rc;
 }

@@ -1,0 +1,708 @@
+// ============================================================================
+// jx_tb_test_cross.cpp : loss skips across pairs and at a stalled head
+// ============================================================================
+
+#include <algorithm>
+#include <cinttypes>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "jx_tb_env.h"
+#include "jx_tb_loss.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kPrioHigh = 7;
+constexpr int kHigh = 0;
+
+// ----------------------------------------------------------------------------
+// Bound of a loss skip
+// ----------------------------------------------------------------------------
+// The skip comes at most 8 cycles after the latest of three events
+// (interface section 6.2): the pair has waited LOSS_TIMEOUT cycles (8P at
+// least) since its expected number last stepped, 2P cycles have passed since
+// the last of the copies it must see leave was delivered, and the release
+// bound (554 cycles, 381 at 4 ports) has passed since the last delivery of a
+// copy of the pair. The wait starts once the loss is counted (the token
+// delivered) and a later copy of the pair has been delivered or has been at a
+// VOQ head for 2P + 3 cycles. The copies the pair must see leave are those of
+// its class written before its oldest later copy seen at a VOQ head since the
+// step, because the missing copy was written before that one. Copies written
+// after it, from any input, never delay the skip, also while another pair of
+// the class has a counted loss. A copy counts as delivered at the end of its
+// delivery SC.
+constexpr uint64_t kReleaseBound = (12 * (6 * kPorts + 132)) / 5 + 1 + 6;
+constexpr uint64_t kHeadSeen = 2 * kPorts + 3;
+constexpr uint64_t kDrainGap = 2 * kPorts;
+constexpr uint64_t kSkipLag = 8;
+
+// Twice the 48-cycle latency for every copy that can stand ahead of another
+constexpr uint64_t kCopyWindow = 2 * 48;
+
+uint64_t wait_cycles(uint64_t timeout) { return std::max<uint64_t>(timeout, 8 * kPorts); }
+
+// The k-th available buffer at or after the pointer
+int ranked_buffer(int ptr, uint32_t avail, int rank) {
+  int seen = 0;
+  for (int k = 0; k < kPorts; ++k) {
+    int m = (ptr + k) % kPorts;
+    if (!((avail >> m) & 1u)) continue;
+    if (seen++ == rank) return m;
+  }
+  return -1;
+}
+
+// Buffer of a requesting set that the high-class pass of a match starting at
+// diagonal s gives the output (architecture section 9.3)
+int wavefront_first(int s, int output, const std::vector<int>& buffers) {
+  int best = -1;
+  int best_rank = kPorts;
+  for (int m : buffers) {
+    int rank = (((output - m - s) % kPorts) + 2 * kPorts) % kPorts;
+    if (rank < best_rank) {
+      best_rank = rank;
+      best = m;
+    }
+  }
+  return best;
+}
+
+std::string buffers_text(uint32_t mask) {
+  std::string text;
+  for (int m = 0; m < kPorts; ++m) {
+    if ((mask >> m) & 1u) text += (text.empty() ? "" : ",") + std::to_string(m);
+  }
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Copies aimed at middle buffers
+// ----------------------------------------------------------------------------
+// A unicast cell sent from the SC hook is decided a fixed number of records
+// later, measured per input and slot half with probes. The selector model
+// decides one SC ahead of the records, so a cell decided lag records after
+// its send is the model's decision lag - 2 from now. Cells go out one at a
+// time and only once the one before has its copy, so the model holds every
+// cell in flight.
+struct Steer {
+  Env& env;
+  int64_t tick = 0;
+  std::array<std::array<int, 2>, 32> lag;
+
+  bool busy = false;
+  bool probe = false;
+  int probe_half = 0;
+  int input = -1;
+  int output = -1;
+  uint32_t allowed = 0;
+  Cell* cell = nullptr;
+  int64_t sent = 0;
+  int sent_half = 0;
+  bool decided = false;
+  VoqCopy copy;
+  int lag_misses = 0;
+
+  explicit Steer(Env& e) : env(e) {
+    for (auto& l : lag) l = {-1, -1};
+  }
+
+  int aim(int from, bool second) const {
+#ifdef JX_HAVE_SEL_MODEL
+    int l = lag[static_cast<size_t>(from)][second ? 1 : 0];
+    if (l < 2 || !env.have_selector_prediction()) return -1;
+    jx::SelectorModel model = env.selector_model();
+    const int own = l - 2;
+    for (int d = 0; d <= own; ++d) {
+      if (d == own) model.enqueue(from, kHigh, 1);
+      jx::SelDecision dec = model.decide(env.cfg_age_enable, env.cfg_hold_limit);
+      if (d < own) continue;
+      const size_t f = static_cast<size_t>(from);
+      if (!dec.valid[f] || dec.cls[f] != kHigh || dec.fcn[f] != 1) return -1;
+      return ranked_buffer(dec.ptr, dec.avail, dec.offset[f]);
+    }
+#else
+    (void)from;
+    (void)second;
+#endif
+    return -1;
+  }
+
+  void on_sc(const ScRecord& rec) {
+    ++tick;
+    if (cell && !decided && ((rec.dec_valid >> input) & 1u)) {
+      decided = true;
+      int measured = static_cast<int>(tick - sent);
+      int& known = lag[static_cast<size_t>(input)][static_cast<size_t>(sent_half)];
+      if (probe) {
+        known = known < 0 ? measured : std::min(known, measured);
+      } else if (measured != known) {
+        ++lag_misses;
+      }
+    }
+    if (decided && copy.input < 0) {
+      for (int m = 0; m < kPorts; ++m) {
+        if (!((rec.cp_valid >> m) & 1u) || rec.cp_input[m] != input || rec.cp_output[m] != output) continue;
+        copy.input = input;
+        copy.output = output;
+        copy.cls = rec.cp_class[m];
+        copy.seq = rec.cp_seq[m];
+        copy.cycle = rec.cycle;
+        copy.mid = m;
+        busy = false;
+      }
+    }
+    if (!busy || cell || env.queued(input) != 0) return;
+    const int half = rec.second ? 1 : 0;
+    if (probe) {
+      if (half != probe_half) return;
+    } else {
+      int m = aim(input, rec.second);
+      if (m < 0 || !((allowed >> m) & 1u)) return;
+    }
+    cell = env.new_cell(input, kPrioHigh, false, output);
+    sent = tick;
+    sent_half = half;
+  }
+};
+
+// ----------------------------------------------------------------------------
+// Scenario state shared by the tests
+// ----------------------------------------------------------------------------
+struct Delivery {
+  VoqCopy copy;
+  uint64_t granted;
+  uint64_t end;
+};
+
+struct Cross {
+  Env& env;
+  const int output;
+  const uint64_t timeout;
+  Tracker tracker;
+  VoqTracker voqs;
+  Steer steer;
+  std::vector<Delivery> deliveries;                    // high-class copies for the output
+  std::map<std::pair<int, int>, uint64_t> head_since;  // (input, number) at a VOQ head from
+  std::vector<VoqCopy> written;                        // high-class copies for the output
+  std::vector<uint64_t> trickle_sent;
+
+  Cross(Env& e, int o, uint64_t t) : env(e), output(o), timeout(t), steer(e) {}
+
+  void hook() {
+    voqs.on_grant = [this](int, const VoqCopy& head, const ScRecord& rec) {
+      if (head.output == output && head.cls == kHigh) deliveries.push_back({head, rec.cycle, rec.cycle + kSc});
+    };
+    env.sc_hook = [this](const ScRecord& rec) {
+      voqs.on_sc(rec);
+      for (int m = 0; m < kPorts; ++m) {
+        if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == output && rec.cp_class[m] == kHigh) {
+          VoqCopy copy;
+          copy.input = rec.cp_input[m];
+          copy.output = output;
+          copy.cls = kHigh;
+          copy.seq = rec.cp_seq[m];
+          copy.cycle = rec.cycle;
+          copy.mid = m;
+          written.push_back(copy);
+        }
+        const auto& queue = voqs.at(m, kHigh, output);
+        if (!queue.empty()) head_since.emplace(std::make_pair(queue.front().input, queue.front().seq), rec.cycle + kSc);
+      }
+      Cell* before = steer.cell;
+      steer.on_sc(rec);
+      if (steer.cell && steer.cell != before) tracker.send(env, steer.cell);
+    };
+  }
+
+  // Probes to another output give the decision lag of every input in both
+  // slot halves
+  void measure(const std::vector<int>& inputs) {
+    const int probe_output = (output + 1) % kPorts;
+    for (int i : inputs) {
+      for (int k = 0; k < 4; ++k) send(i, probe_output, kAllPorts, true, k % 2, "probe");
+    }
+  }
+
+  // One copy of a unicast high-class cell from an input into one of the
+  // allowed buffers
+  VoqCopy send(int from, int to, uint32_t buffers, bool probe, int half, const std::string& what) {
+    steer.busy = true;
+    steer.probe = probe;
+    steer.probe_half = half;
+    steer.input = from;
+    steer.output = to;
+    steer.allowed = buffers;
+    steer.cell = nullptr;
+    steer.decided = false;
+    steer.copy = VoqCopy();
+    const uint64_t limit = env.cycle() + 4000 * kSc;
+    while (steer.busy) {
+      if (env.cycle() > limit) {
+        throw TestFail("no copy of " + what + " from input " + std::to_string(from) + " reached buffers " +
+                       buffers_text(buffers) + " in 4000 SCs");
+      }
+      env.run(kSc);
+    }
+    VoqCopy copy = steer.copy;
+    steer.cell = nullptr;
+    if (!((buffers >> copy.mid) & 1u)) {
+      env.error(what + " from input " + std::to_string(from) + " went to buffer " + std::to_string(copy.mid) +
+                ", aimed at " + buffers_text(buffers));
+    }
+    return copy;
+  }
+
+  VoqCopy place(int from, int mid, const std::string& what) { return send(from, output, 1u << mid, false, 0, what); }
+
+  // The next copy linked behind a VOQ head of a buffer loses its descriptor
+  VoqCopy place_destroyed(int from, int mid, const std::string& what) {
+    env.apb_write(kRegEccInject, destroy_descriptor(mid));
+    voqs.arm(mid);
+    VoqCopy copy = place(from, mid, what);
+    env.expect(voqs.fired && voqs.destroyed.input == from && voqs.destroyed.seq == copy.seq,
+               "the descriptor arm of buffer " + std::to_string(mid) + " did not fire on " + what);
+    return copy;
+  }
+
+  const Delivery* delivery_of(int input, int seq) const {
+    for (const Delivery& d : deliveries) {
+      if (d.copy.input == input && d.copy.seq == seq) return &d;
+    }
+    return nullptr;
+  }
+
+  // Every copy of an input to the output is one of the test's unicast cells,
+  // numbered in send order
+  const Cell* cell_of(int input, int seq) const {
+    int k = 0;
+    for (const Cell* c : tracker.cells) {
+      if (c->input != input || c->fanout != (1u << output)) continue;
+      if (k++ == seq) return c;
+    }
+    return nullptr;
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t limit) {
+    const uint64_t end = env.cycle() + limit;
+    while (!done()) {
+      if (env.cycle() > end) return false;
+      env.run(kSc);
+    }
+    return true;
+  }
+
+  // Latest cycle by which interface section 6.2 allows the skip of number
+  // lost of a pair, from the deliveries before it
+  struct Due {
+    uint64_t step = 0;
+    uint64_t wait = 0;
+    uint64_t cleared = 0;
+    uint64_t last = 0;
+    int reference = -1;
+    uint64_t due = 0;
+  };
+
+  Due skip_due(int input, int lost, uint64_t skip) const {
+    Due d;
+    auto later = [lost](int seq) { return seq != lost && ((seq - lost) & 0xFFF) < 0x800; };
+    const Delivery* before = delivery_of(input, (lost - 1) & 0xFFF);
+    d.step = before ? before->end : 0;
+    const Delivery* token = delivery_of(input, lost);
+    uint64_t counted = token ? token->end : skip;
+    uint64_t evidence = skip;
+    uint64_t reference_written = 0;
+    for (const VoqCopy& c : written) {
+      if (c.input != input || !later(c.seq)) continue;
+      const Delivery* got = delivery_of(input, c.seq);
+      if (got && got->end <= skip) evidence = std::min(evidence, std::max(got->end, d.step));
+      auto head = head_since.find({input, c.seq});
+      if (head == head_since.end() || head->second > skip) continue;
+      if (got && got->granted < d.step) continue;
+      evidence = std::min(evidence, std::max(head->second, d.step) + kHeadSeen);
+      if (d.reference < 0 || c.cycle < reference_written) {
+        d.reference = c.seq;
+        reference_written = c.cycle;
+      }
+    }
+    d.wait = std::max({d.step, counted, evidence});
+    d.cleared = d.wait;
+    for (const Delivery& g : deliveries) {
+      if (d.reference >= 0 && g.copy.cycle < reference_written && g.end > d.wait) {
+        d.cleared = std::max(d.cleared, g.end);
+      }
+    }
+    for (const Delivery& g : deliveries) {
+      if (g.copy.input == input && g.end <= skip) d.last = std::max(d.last, g.end);
+    }
+    d.due = std::max({d.wait + wait_cycles(timeout), d.cleared + kDrainGap, d.last + kReleaseBound}) + kSkipLag;
+    return d;
+  }
+
+  void print_due(const char* name, const Due& d, uint64_t skip) const {
+    std::printf("  %s: step at cycle %" PRIu64 ", waits from %" PRIu64 ", oldest later copy at a head number %d, "
+                "earlier copies gone by %" PRIu64 ", last delivery %" PRIu64 ", skip at %" PRIu64 ", due by %" PRIu64
+                "\n",
+                name, d.step, d.wait, d.reference, d.cleared, d.last, skip, d.due);
+  }
+
+  std::vector<uint64_t> skips() {
+    std::vector<uint64_t> out;
+    for (const auto& s : env.loss_skips) {
+      env.expect(s.second == output, "loss timer skip at output " + std::to_string(s.second));
+      if (s.second == output) out.push_back(s.first);
+    }
+    return out;
+  }
+
+  std::string voq_text(int mid) {
+    std::string text;
+    for (const VoqCopy& c : voqs.at(mid, kHigh, output)) {
+      text += (text.empty() ? "" : " ") + std::to_string(c.input) + "/" + std::to_string(c.seq) +
+              (c.destroyed ? "*" : "");
+    }
+    return "[" + text + "]";
+  }
+
+  void print_voqs(const char* when) {
+    std::printf("  %s:", when);
+    for (int m = 0; m < std::min(kPorts, 4); ++m) std::printf(" buffer %d %s", m, voq_text(m).c_str());
+    std::printf("\n");
+  }
+
+  // Every copy of an input's cells to the output delivered once and in
+  // number order, except the destroyed one, if any
+  void expect_in_order(int input, int destroyed, const char* name) {
+    uint64_t previous = 0;
+    int count = 0;
+    int lost = 0;
+    int seq = 0;
+    for (const Cell* c : tracker.cells) {
+      if (c->input != input || c->fanout != (1u << output)) continue;
+      const bool sent = (c->delivered >> output) & 1u;
+      const bool gone = missing_of(c) != 0;
+      if (gone) {
+        ++lost;
+        env.expect(seq == destroyed, std::string(name) + " lost number " + std::to_string(seq) + ", " +
+                                         cell_name(c) + ", whose descriptor was intact");
+      } else {
+        env.expect(sent, std::string(name) + " number " + std::to_string(seq) + ", " + cell_name(c) +
+                             ", was never delivered");
+        env.expect(!sent || c->first_beat[output] > previous,
+                   std::string(name) + " number " + std::to_string(seq) + " left out of order");
+        if (sent) previous = c->first_beat[output];
+        count += sent;
+      }
+      ++seq;
+    }
+    env.expect(lost == (destroyed >= 0 ? 1 : 0), std::string(name) + ": " + std::to_string(lost) + " copies lost");
+    std::printf("  %s: %d copies delivered in order, %d lost\n", name, count, lost);
+  }
+
+  void check_end(uint32_t status, const std::array<uint32_t, 32>& loss_base, size_t skips_expected) {
+    uint32_t loss = env.apb_read(port_reg(output, kCntLoss)) - loss_base[output];
+    std::printf("  INT_STATUS %s, CNT_LOSS of output %d +%u, %zu skips\n", hex(status).c_str(), output, loss,
+                env.loss_skips.size());
+    env.expect((status & kIntLate) == 0, "a copy was discarded late (interrupt bit 5)");
+    env.expect((status & kIntLossTimeout) != 0, "loss timeout cause (bit 4) not raised");
+    env.expect((status & kIntFatal) == 0, "fatal cause (bit 2) raised");
+    env.expect(loss == skips_expected, "CNT_LOSS of output " + std::to_string(output) + " rose by " +
+                                           std::to_string(loss) + ", expected " + std::to_string(skips_expected));
+    check_loss_counts(env, tracker, loss_base, "end");
+  }
+};
+
+// ----------------------------------------------------------------------------
+// Two lossy pairs with each later copy at the head the other waits on
+// ----------------------------------------------------------------------------
+// Pairs A (input 1) and B (input 2) of the high class at output 0, plug and
+// trickle from input 3. With the egress stopped, OUT_LIMIT.high at 0 and the
+// plug in the reserved slot, the copies queue as
+//   buffer 0: b0 b1*    buffer 1: b2 b3 b4 a1    buffer 2: a0 a2*    buffer 3: a3 a4 a5
+// in the write order b0 b1* a0 b2 b3 b4 a1 a2* a3 a4 a5, where * marks a
+// destroyed descriptor. The egress then runs, so b0, a0 and both tokens pass
+// the reserved slot in turn and b2 and a3 are left ahead at their heads. The
+// limit is then raised to 2, and two of the ahead heads take the shared slots
+// as held copies. Whichever two they are, buffer 1 still has a copy of B ahead
+// of a1 and buffer 3 a copy of A. A may step only once a1 is in, which needs
+// B's skip first. B owns the oldest queued copy and every head of A was
+// written after b2, so B is skipped within the bound above and A after a1
+// arrives.
+void cross_case(Env& env, bool trickle) {
+  const int output = fold(0);
+  const int in_a = fold(1);
+  const int in_b = fold(2);
+  const int in_c = fold(3);
+  const uint64_t timeout = trickle ? 2048 : 1024;
+  const uint64_t period = 300;
+  const uint64_t trickle_span = 8 * timeout;
+  const uint32_t empty_buffers = (1u << 0) | (1u << 2);
+  env.opt.watchdog = kNoWatchdog;
+  env.cfg_out_limit_h = 0;
+  start(env);
+  env.apb_write(kRegLossTimeout, static_cast<uint32_t>(timeout));
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  Cross x(env, output, timeout);
+  x.hook();
+  x.measure({in_a, in_b, in_c});
+  std::printf("  decision lag in records (first, second slot half): A %d %d, B %d %d, C %d %d\n",
+              x.steer.lag[in_a][0], x.steer.lag[in_a][1], x.steer.lag[in_b][0], x.steer.lag[in_b][1],
+              x.steer.lag[in_c][0], x.steer.lag[in_c][1]);
+
+  // Plug in the reserved slot, then the copies in write order
+  stall_output(env, output);
+  VoqCopy plug = x.send(in_c, output, kAllPorts, false, 0, "plug");
+  env.expect(x.run_until([&] { return x.delivery_of(in_c, plug.seq) != nullptr; }, 40 * kSc),
+             "the plug was not granted");
+  env.run(4 * kSc);
+  VoqCopy b0 = x.place(in_b, 0, "b0");
+  VoqCopy b1 = x.place_destroyed(in_b, 0, "b1");
+  VoqCopy a0 = x.place(in_a, 2, "a0");
+  VoqCopy b2 = x.place(in_b, 1, "b2");
+  VoqCopy b3 = x.place(in_b, 1, "b3");
+  VoqCopy b4 = x.place(in_b, 1, "b4");
+  VoqCopy a1 = x.place(in_a, 1, "a1");
+  VoqCopy a2 = x.place_destroyed(in_a, 2, "a2");
+  VoqCopy a3 = x.place(in_a, 3, "a3");
+  VoqCopy a4 = x.place(in_a, 3, "a4");
+  VoqCopy a5 = x.place(in_a, 3, "a5");
+  env.run(4 * kSc);
+  x.print_voqs("queued with the egress stopped");
+  env.expect(x.voqs.at(0, kHigh, output).size() == 2 && x.voqs.at(1, kHigh, output).size() == 4 &&
+                 x.voqs.at(2, kHigh, output).size() == 2 && x.voqs.at(3, kHigh, output).size() == 3,
+             "the copies are not queued as planned");
+
+  // Egress running: only in-order heads and tokens pass the reserved slot
+  release_output(env, output, 64);
+  bool drained = x.run_until(
+      [&] {
+        return x.voqs.at(0, kHigh, output).empty() && x.voqs.at(2, kHigh, output).empty() &&
+               x.delivery_of(in_a, a2.seq) && x.delivery_of(in_b, b1.seq);
+      },
+      400 * kSc);
+  env.run(2 * kSc);
+  x.print_voqs("after the in-order heads and the tokens");
+  env.expect(drained, "b0, a0 and the two tokens did not leave buffers 0 and 2");
+  env.expect(x.voqs.at(1, kHigh, output).size() == 4 && x.voqs.at(3, kHigh, output).size() == 3,
+             "a copy ahead of its pair's expected number left buffers 1 or 3 with no shared slot");
+
+  // Two shared slots, taken by two ahead heads as held copies
+  const size_t before = x.deliveries.size();
+  env.apb_write(kRegOutLimit, 2u | (126u << 8));
+  const uint64_t raised = env.cycle();
+  bool held = x.run_until([&] { return x.deliveries.size() >= before + 2; }, 40 * kSc);
+  env.run(4 * kSc);
+  x.print_voqs("stuck class, shared slots held");
+  const auto& left_b = x.voqs.at(1, kHigh, output);
+  const auto& left_a = x.voqs.at(3, kHigh, output);
+  env.expect(held && x.deliveries.size() == before + 2 && !left_b.empty() && left_b.front().input == in_b &&
+                 left_b.back().seq == a1.seq && !left_a.empty() && left_a.front().input == in_a,
+             "two held copies with a copy of B ahead of a1 and one of A at the head of buffer 3 were not reached");
+  env.expect(env.shared_held(output, kHigh) == 2, "the shared high-class slots of the output are not both held");
+
+  // A third input sends to the output every few hundred cycles, into the
+  // buffers that the tokens left empty, so each copy is in order at an empty
+  // VOQ and passes the reserved slot
+  const uint64_t trickle_end = raised + trickle_span;
+  std::vector<VoqCopy> trickled;
+  if (trickle) {
+    uint64_t next = env.cycle();
+    while (env.cycle() < trickle_end) {
+      if (env.cycle() >= next) {
+        trickled.push_back(x.send(in_c, output, empty_buffers, false, 0, "trickle cell"));
+        x.trickle_sent.push_back(env.cycle());
+        next = env.cycle() + period;
+      }
+      env.run(kSc);
+    }
+  }
+  settle(env, x.tracker, 4 * timeout + 3000, trickle ? 40 * timeout : 20 * timeout);
+  env.sc_hook = nullptr;
+  uint32_t status = int_take(env);
+
+  // Skips and their bounds
+  std::vector<uint64_t> skips = x.skips();
+  std::printf("  plug %d, b0 %d, b1* %d, a0 %d, b2 %d, b3 %d, b4 %d, a1 %d, a2* %d, a3 %d, a4 %d, a5 %d; limit "
+              "raised at cycle %" PRIu64 ", %zu trickle cells until cycle %" PRIu64 ", aims off the measured lag %d\n",
+              plug.seq, b0.seq, b1.seq, a0.seq, b2.seq, b3.seq, b4.seq, a1.seq, a2.seq, a3.seq, a4.seq, a5.seq, raised,
+              trickled.size(), trickle ? trickle_end : 0, x.steer.lag_misses);
+  std::printf("  skips at cycle");
+  for (uint64_t s : skips) {
+    std::printf(" %" PRIu64 " (%+lld)", s, static_cast<long long>(s) - static_cast<long long>(raised));
+  }
+  std::printf("\n");
+  env.expect(skips.size() == 2, std::to_string(skips.size()) + " loss skips at output " + std::to_string(output) +
+                                    ", expected one for each pair");
+  if (skips.size() >= 1) {
+    Cross::Due due = x.skip_due(in_b, b1.seq, skips[0]);
+    x.print_due("B skips b1", due, skips[0]);
+    env.expect(skips[0] <= due.due, "the first skip at cycle " + std::to_string(skips[0]) + " is past the bound " +
+                                        std::to_string(due.due) + " of pair B, which owns the oldest head");
+    env.expect(due.reference == b2.seq, "B's oldest later copy at a head is number " +
+                                            std::to_string(due.reference) + ", not b2");
+  }
+  if (skips.size() >= 2) {
+    // The copies of B behind the skipped number and the trickle cells sent
+    // by then can each stand ahead of a1
+    const Delivery* a1_in = x.delivery_of(in_a, a1.seq);
+    const uint64_t ahead = static_cast<uint64_t>(b4.seq - b1.seq);
+    auto a1_bound = [&](uint64_t cycle) {
+      return skips[0] + kReleaseBound + kCopyWindow * (ahead + count_until(x.trickle_sent, cycle));
+    };
+    uint64_t a1_due = a1_bound(skips[0]);
+    while (a1_bound(a1_due) != a1_due) a1_due = a1_bound(a1_due);
+    std::printf("  a1 delivered by cycle %" PRIu64 ", due by %" PRIu64 " after B's skip\n",
+                a1_in ? a1_in->end : 0, a1_due);
+    env.expect(a1_in && a1_in->end <= a1_due && a1_in->granted > skips[0],
+               "a1 was not delivered after B's skip and within the release bound and the copies ahead of it");
+    Cross::Due due = x.skip_due(in_a, a2.seq, skips[1]);
+    x.print_due("A skips a2", due, skips[1]);
+    env.expect(skips[1] <= due.due, "the second skip at cycle " + std::to_string(skips[1]) + " is past the bound " +
+                                        std::to_string(due.due) + " of pair A");
+  }
+
+  // B's skip releases b2 and A's releases a3
+  const Cell* b2_cell = x.cell_of(in_b, b2.seq);
+  const Cell* a3_cell = x.cell_of(in_a, a3.seq);
+  const uint64_t b2_out = b2_cell && ((b2_cell->delivered >> output) & 1u) ? b2_cell->first_beat[output] : 0;
+  const uint64_t a3_out = a3_cell && ((a3_cell->delivered >> output) & 1u) ? a3_cell->first_beat[output] : 0;
+  std::printf("  held copies leave the egress: b2 at cycle %" PRIu64 ", a3 at cycle %" PRIu64 "\n", b2_out, a3_out);
+  env.expect(skips.size() == 2 && b2_out > skips[0] && b2_out < skips[1] && a3_out > skips[1],
+             "b2 did not leave between the two skips and a3 after them, so B was not skipped first");
+
+  // Every good copy once and in order, the destroyed ones counted
+  x.expect_in_order(in_a, a2.seq, "pair A");
+  x.expect_in_order(in_b, b1.seq, "pair B");
+  x.expect_in_order(in_c, -1, "input 3");
+  x.check_end(status, loss_base, 2);
+  write_off_lost(env, x.tracker);
+  env.final_checks();
+  env.check_counters();
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Cross-pair loss tests
+// ----------------------------------------------------------------------------
+void test_anon_cross(Env& env) { cross_case(env, false); }
+
+void test_anon_cross_trickle(Env& env) { cross_case(env, true); }
+
+// ----------------------------------------------------------------------------
+// Stalled in-order head behind a counted loss
+// ----------------------------------------------------------------------------
+// Pair A (input 1, high class) at output 0, with inputs 2 and 3 as C and D.
+// With the egress stopped, OUT_LIMIT.high at 0 and c0 in the reserved slot:
+//   buffer 0: d0 a0    buffer 1: c1 a1* a2 a3
+// The limit is raised to 2 by a write timed so that its first two matches
+// give the output to buffer 1 over buffer 0 (architecture section 9.3). c1
+// and the token a1* take the shared slots, the token's return refills the
+// reserved slot, and d0, the only head then in order, takes it. a0 is then
+// the head of buffer 0, in order with every slot held, while A has a counted
+// loss and a2 at a head, for two LOSS_TIMEOUT periods. When the credits
+// return a0 is matched, and the skip must wait until it is filed.
+void test_anon_stalled_head(Env& env) {
+  const int output = fold(0);
+  const int in_a = fold(1);
+  const int in_c = fold(2);
+  const int in_d = fold(3);
+  const int m0 = 0;
+  const int m1 = 1;
+  const uint64_t timeout = 512;
+  env.opt.watchdog = kNoWatchdog;
+  env.cfg_out_limit_h = 0;
+  start(env);
+  env.apb_write(kRegLossTimeout, static_cast<uint32_t>(timeout));
+  int_take(env);
+  std::array<uint32_t, 32> loss_base = read_loss(env);
+  Cross x(env, output, timeout);
+  x.hook();
+  x.measure({in_a, in_c, in_d});
+
+  // Start diagonal of the first match that sees the limit
+  int start_diagonal = -1;
+  for (int s = 0; s < kPorts && start_diagonal < 0; ++s) {
+    if (wavefront_first(s, output, {m0, m1}) == m1 && wavefront_first(s + 1, output, {m0, m1}) == m1) {
+      start_diagonal = s;
+    }
+  }
+
+  stall_output(env, output);
+  VoqCopy c0 = x.send(in_c, output, kAllPorts, false, 0, "c0");
+  env.expect(x.run_until([&] { return x.delivery_of(in_c, c0.seq) != nullptr; }, 40 * kSc), "c0 was not granted");
+  env.run(4 * kSc);
+  VoqCopy c1 = x.place(in_c, m1, "c1");
+  VoqCopy d0 = x.place(in_d, m0, "d0");
+  VoqCopy a0 = x.place(in_a, m0, "a0");
+  VoqCopy a1 = x.place_destroyed(in_a, m1, "a1");
+  VoqCopy a2 = x.place(in_a, m1, "a2");
+  VoqCopy a3 = x.place(in_a, m1, "a3");
+  env.run(4 * kSc);
+  x.print_voqs("queued with the egress stopped");
+
+  // Timed limit write, then the three planned grants
+  const size_t before = x.deliveries.size();
+  env.out_limit_write(2u | (126u << 8), [&](int match) { return match % kPorts == start_diagonal; });
+  const uint64_t raised = env.cycle();
+  env.run(8 * kSc);
+  std::vector<std::string> order;
+  for (size_t k = before; k < x.deliveries.size(); ++k) {
+    const VoqCopy& c = x.deliveries[k].copy;
+    order.push_back(std::to_string(c.input) + "/" + std::to_string(c.seq) + "@" +
+                    std::to_string(x.deliveries[k].granted));
+  }
+  std::string order_text;
+  for (const std::string& s : order) order_text += " " + s;
+  std::printf("  first match at start diagonal %d, grants after the limit:%s\n", start_diagonal,
+              order_text.c_str());
+  const bool planned = x.deliveries.size() == before + 3 && x.deliveries[before].copy.seq == c1.seq &&
+                       x.deliveries[before].copy.input == in_c && x.deliveries[before + 1].copy.seq == a1.seq &&
+                       x.deliveries[before + 1].copy.input == in_a && x.deliveries[before + 2].copy.input == in_d &&
+                       x.deliveries[before + 2].copy.seq == d0.seq;
+  env.expect(planned, "the grants after the limit write were not c1, a1* and d0");
+
+  // a0 waits in order at its head with every slot held
+  const uint64_t stall_start = env.cycle();
+  env.run(2 * timeout);
+  x.print_voqs("after two LOSS_TIMEOUT periods");
+  env.expect(x.delivery_of(in_a, a0.seq) == nullptr && !x.voqs.at(m0, kHigh, output).empty() &&
+                 x.voqs.at(m0, kHigh, output).front().input == in_a &&
+                 x.voqs.at(m0, kHigh, output).front().seq == a0.seq,
+             "a0 left its head while the credits were withheld");
+  env.expect(env.loss_skips.empty(), "a loss skip while a0 waited at its head");
+
+  // Credits back: a0 is matched and filed before the skip of a1
+  release_output(env, output, 64);
+  const uint64_t released = env.cycle();
+  settle(env, x.tracker, 4 * timeout + 3000, 40 * timeout);
+  env.sc_hook = nullptr;
+  uint32_t status = int_take(env);
+  std::vector<uint64_t> skips = x.skips();
+  const Delivery* a0_in = x.delivery_of(in_a, a0.seq);
+  std::printf("  c0 %d, c1 %d, a0 %d, a1* %d, a2 %d, a3 %d, d0 %d; limit raised at cycle %" PRIu64
+              ", credits withheld from %" PRIu64 " to %" PRIu64 ", a0 granted at %" PRIu64 "\n",
+              c0.seq, c1.seq, a0.seq, a1.seq, a2.seq, a3.seq, d0.seq, raised, stall_start, released,
+              a0_in ? a0_in->granted : 0);
+  env.expect(skips.size() == 1, std::to_string(skips.size()) + " loss skips, expected one");
+  if (!skips.empty() && a0_in) {
+    Cross::Due due = x.skip_due(in_a, a1.seq, skips[0]);
+    x.print_due("A skips a1", due, skips[0]);
+    env.expect(skips[0] > a0_in->end, "the skip came before a0 was filed");
+    env.expect(skips[0] <= due.due, "the skip at cycle " + std::to_string(skips[0]) + " is past the bound " +
+                                        std::to_string(due.due));
+    const Delivery* token = x.delivery_of(in_a, a1.seq);
+    env.expect(token && a0_in->granted >= token->end + wait_cycles(timeout),
+               "a0 was matched before A's loss timer could expire, so the stalled head was not reached");
+  }
+  x.expect_in_order(in_a, a1.seq, "pair A");
+  x.check_end(status, loss_base, 1);
+  write_off_lost(env, x.tracker);
+  env.final_checks();
+  env.check_counters();
+}
+
+}  // namespace tb
