@@ -96,13 +96,21 @@ test:
 # ----------------------------------------------------------------------------
 # Protocol model (outside CI)
 # ----------------------------------------------------------------------------
-MURPHI_MODELS := jx_order_msg jx_order_pipe
+# jx_order_pipe_lossy2 is jx_order_pipe with a destroyed copy on each input
+MURPHI_MODELS := jx_order_msg jx_order_pipe jx_order_pipe_lossy2
 
-model:
+build/murphi/jx_order_pipe_lossy2.m: dv/formal/murphi/jx_order_pipe.m
+	@mkdir -p build/murphi
+	@sed 's/^  LOSSY_IN    : 1;$$/  LOSSY_IN    : 2;/' $< > $@
+	@grep -q '^  LOSSY_IN    : 2;$$' $@ || { rm -f $@; echo "no LOSSY_IN constant in $<"; exit 1; }
+
+model: build/murphi/jx_order_pipe_lossy2.m
 	@mkdir -p build/murphi
 	@for m in $(MURPHI_MODELS); do \
+	  src=dv/formal/murphi/$$m.m; \
+	  [ -f $$src ] || src=build/murphi/$$m.m; \
 	  echo "rumur $$m"; \
-	  rumur --deadlock-detection stuck --output build/murphi/$$m.c dv/formal/murphi/$$m.m || exit 1; \
+	  rumur --deadlock-detection stuck --output build/murphi/$$m.c $$src || exit 1; \
 	  gcc -O2 -mcx16 -o build/murphi/$$m build/murphi/$$m.c -lpthread || exit 1; \
 	  timeout 300 build/murphi/$$m > build/murphi/$$m.log 2>&1; rc=$$?; \
 	  grep -E "states, .* rules fired|error\(s\) found|No error found" build/murphi/$$m.log; \

@@ -5,23 +5,26 @@
 -- ----------------------------------------------------------------------------
 -- Sizes
 -- ----------------------------------------------------------------------------
+-- LOSSY_IN is the number of inputs that may lose a copy. With 2 the low
+-- class has no copies, which keeps the run within five minutes.
 const
+  LOSSY_IN    : 1;
   NUM_IN      : 2;
   NUM_MB      : 2;
   NUM_CLASS   : 2;
   MB_CELLS    : 2;
   HIGH_0      : 3;
   TRICKLE     : 2;
-  TOTAL_LOW   : 1;
+  TOTAL_LOW   : (LOSSY_IN = 2 ? 0 : 1);
   SEQ_TOP     : 3;
   SHARED      : 1;
   CLASS_LIMIT : 1;
   OB_SLOTS    : 3;
   LOST_MAX    : 2;
   LOSS_SC     : 2;
-  WAIT_BOUND  : 8;
+  WAIT_BOUND  : (LOSSY_IN = 2 ? 10 : 8);
   IDLE_BOUND  : 3;
-  LOSSY_IN    : 1;   -- inputs that may lose a copy, 1 or 2
+  STAMP_TOP   : NUM_MB * MB_CELLS + NUM_IN;
 
 type
   in_t    : 0..NUM_IN-1;
@@ -33,13 +36,15 @@ type
   len_t   : 0..MB_CELLS;
   slot_t  : 0..OB_SLOTS-1;
   timer_t : 0..LOSS_SC;
+  stamp_t : 0..STAMP_TOP;
 
+  -- The stamp is the rank of the write SC among the stamps still held
   copy_t : record
-    inp  : in_t;
-    seq  : seq_t;
-    kill    : boolean;
-    anon    : boolean;
-    excused : boolean;
+    inp   : in_t;
+    seq   : seq_t;
+    stamp : stamp_t;
+    kill  : boolean;
+    anon  : boolean;
   end;
 
   -- Head flags: ok is in order, behind or anonymous, and fresh means that
@@ -80,11 +85,13 @@ var
   released     : array [class_t] of 0..OB_SLOTS;
   lost         : array [in_t] of array [class_t] of 0..LOST_MAX;
   timer        : array [in_t] of array [class_t] of timer_t;
-  quiet        : array [in_t] of array [class_t] of timer_t;
   snap         : array [class_t] of array [mb_t] of len_t;
   covered      : array [in_t] of array [class_t] of boolean;
   drained      : array [in_t] of array [class_t] of boolean;
   own_seen     : array [in_t] of array [class_t] of array [mb_t] of boolean;
+  ev_valid     : array [in_t] of array [class_t] of boolean;
+  ev_stamp     : array [in_t] of array [class_t] of stamp_t;
+  newer        : array [in_t] of array [class_t] of array [mb_t] of boolean;
 
   -- Stimulus and checker
   created      : array [in_t] of array [class_t] of cnt_t;
@@ -159,24 +166,6 @@ begin
   return kill_live[i] & kill_class[i] = c & kill_seq[i] = q;
 end;
 
-function lossy_pairs(c : class_t) : 0..NUM_IN;
-var n : 0..NUM_IN;
-begin
-  n := 0;
-  for i : in_t do
-    if lost[i][c] > 0 then n := n + 1; endif;
-  endfor;
-  return n;
-end;
-
-function any_drained(c : class_t) : boolean;
-begin
-  for i : in_t do
-    if drained[i][c] then return true; endif;
-  endfor;
-  return false;
-end;
-
 -- New head after a link into an empty VOQ or an unlink
 procedure new_head(m : mb_t; c : class_t);
 begin
@@ -201,21 +190,42 @@ begin
   new_head(m, c);
 end;
 
--- Broadcast of one pair's expected number, answered by every head of the pair
+-- Broadcast of one pair's expected number. Heads of the pair answer with
+-- their flags, and every head with a good descriptor, granted or not, with
+-- its stamp. A VOQ in delivery answers with its next head, as a compare
+-- after the unlink would.
 procedure compare_pair(i : in_t; c : class_t; e : cnt_t);
+var h : copy_t;
 begin
   for m : mb_t do
     if voq[m][c].len > 0 & !granted(m, c) then
-      if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
-        voq[m][c].ok    := voq[m][c].entry[0].seq <= e;
-        voq[m][c].ahead := voq[m][c].entry[0].seq > e;
+      h := voq[m][c].entry[0];
+      if !h.anon & h.inp = i then
+        voq[m][c].ok    := h.seq <= e;
+        voq[m][c].ahead := h.seq > e;
         voq[m][c].fresh := true;
-        if voq[m][c].entry[0].seq > e then
+        if h.seq > e then
           own_seen[i][c][m] := true;
+          if !ev_valid[i][c] | h.stamp < ev_stamp[i][c] then
+            ev_valid[i][c] := true;
+            ev_stamp[i][c] := h.stamp;
+          endif;
         endif;
       endif;
     endif;
   endfor;
+
+  -- Heads written no earlier than the oldest later copy
+  if ev_valid[i][c] then
+    for m : mb_t do
+      if voq[m][c].len > 0 then
+        h := voq[m][c].entry[0];
+        if !h.anon & ev_stamp[i][c] <= h.stamp then
+          newer[i][c][m] := true;
+        endif;
+      endif;
+    endfor;
+  endif;
 end;
 
 procedure return_credit(c : class_t);
@@ -255,7 +265,10 @@ begin
     expected[i][c] := expected[i][c] + 1;
     for m : mb_t do
       own_seen[i][c][m] := false;
+      newer[i][c][m]    := false;
     endfor;
+    ev_valid[i][c] := false;
+    undefine ev_stamp[i][c];
     for m : mb_t do
       if voq[m][c].len > 0 then
         if !voq[m][c].entry[0].anon & voq[m][c].entry[0].inp = i then
@@ -313,31 +326,30 @@ begin
     endfor;
     assert placed "held-tag array overflow";
   else
-    -- Late: only a copy stepped over by the quiet-class rule
-    assert cp.excused "good copy discarded as late";
-    assert lost[i][c] < LOST_MAX "lost-copy count overflow";
-    lost[i][c] := lost[i][c] + 1;
-    return_credit(c);
+    error "good copy discarded as late";
   endif;
 end;
 
--- A quiet-class skip stepped over a copy that is still queued
-procedure excuse(i : in_t; c : class_t; q : cnt_t);
-var found : boolean;
+-- A skipped number must have no copy queued, in delivery or still to be
+-- written
+procedure check_skip(i : in_t; c : class_t; q : cnt_t; rd_valid : boolean;
+                     rd : copy_t; rd_cls : class_t);
 begin
-  found := false;
+  assert is_destroyed(i, c, q) & kill_anon[i]
+    "loss skip of a number whose copy can still arrive";
+  assert q < created[i][c] "loss skip of a copy not yet written";
   for m : mb_t do
     for k : pos_t do
       if k < voq[m][c].len then
-        if !voq[m][c].entry[k].anon & voq[m][c].entry[k].inp = i &
-           voq[m][c].entry[k].seq = q then
-          voq[m][c].entry[k].excused := true;
-          found := true;
-        endif;
+        assert !(voq[m][c].entry[k].inp = i & voq[m][c].entry[k].seq = q)
+          "loss skip of a queued copy";
       endif;
     endfor;
   endfor;
-  assert found "skipped number neither destroyed nor queued";
+  if rd_valid then
+    assert !(rd_cls = c & rd.inp = i & rd.seq = q)
+      "loss skip of a copy in delivery";
+  endif;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -362,12 +374,14 @@ begin
 end;
 
 -- Buffer m cannot hold the expected copy of the pair: snapshot filed, an
--- own copy seen ahead at its head, or its head ahead for a settled pair
--- without a loss
+-- own copy seen ahead at its head, a head written no earlier than the
+-- oldest later copy, or its head ahead for a settled pair without a loss
 function clear_for(i : in_t; c : class_t; m : mb_t) : boolean;
 var j : in_t;
 begin
-  if snap[c][m] = 0 | own_seen[i][c][m] then return true; endif;
+  if snap[c][m] = 0 | own_seen[i][c][m] | newer[i][c][m] then
+    return true;
+  endif;
   if voq[m][c].len > 0 & !granted(m, c) then
     j := voq[m][c].entry[0].inp;
     if !voq[m][c].entry[0].anon & j != i & lost[j][c] = 0 &
@@ -386,40 +400,11 @@ begin
   return true;
 end;
 
--- Quiet-class run condition over the SC that starts in this state
-function quiet_runs(i : in_t; c : class_t) : boolean;
-begin
-  if lost[i][c] = 0 | !waiting(i, c) then return false; endif;
-  if gnt_valid & gnt_class = c then return false; endif;
-  for m : mb_t do
-    if reserve_ok(m, c) then return false; endif;
-  endfor;
-  return true;
-end;
-
--- Every head of the class has been compared with its current number
-function heads_fresh(c : class_t) : boolean;
-begin
-  for m : mb_t do
-    if voq[m][c].len > 0 & !granted(m, c) & !voq[m][c].fresh then
-      return false;
-    endif;
-  endfor;
-  return true;
-end;
-
 -- Decided on the state at the start of the SC, so ahead of its filing
 function drain_skip(i : in_t; c : class_t) : boolean;
 begin
   return lost[i][c] > 0 & waiting(i, c) & timer[i][c] = LOSS_SC &
          drained[i][c];
-end;
-
-function quiet_skip(i : in_t; c : class_t) : boolean;
-begin
-  return lost[i][c] > 0 & waiting(i, c) & timer[i][c] = LOSS_SC &
-         lossy_pairs(c) >= 2 & !any_drained(c) &
-         quiet[i][c] = LOSS_SC & quiet_runs(i, c) & heads_fresh(c);
 end;
 
 -- Nothing left that the stage could move
@@ -464,6 +449,145 @@ begin
     for k := 0 to OB_SLOTS-2 do
       if tag_key(held[k]) > tag_key(held[k+1]) then
         t := held[k]; held[k] := held[k+1]; held[k+1] := t;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- A pair that has no loss and can lose no more copies never waits, so its
+-- evidence is dropped to keep the state space small. Only a pair with more
+-- than one copy can see a later copy, so stamps of a class without such a
+-- pair are dropped too, as is the stamp of an anonymous copy, which no
+-- compare can read.
+function may_lose(i : in_t; c : class_t) : boolean;
+begin
+  if lost[i][c] > 0 then return true; endif;
+  if kill_live[i] then
+    return kill_anon[i] & kill_class[i] = c & kill_seq[i] >= expected[i][c];
+  endif;
+  return !killed[i] & i < LOSSY_IN & created[i][c] < pair_total(i, c);
+end;
+
+function class_stamped(c : class_t) : boolean;
+begin
+  for i : in_t do
+    if may_lose(i, c) & pair_total(i, c) > 1 then return true; endif;
+  endfor;
+  return false;
+end;
+
+procedure forget();
+var stamped : array [class_t] of boolean;
+begin
+  for c : class_t do
+    stamped[c] := class_stamped(c);
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      if !may_lose(i, c) then
+        for m : mb_t do
+          own_seen[i][c][m] := false;
+          newer[i][c][m]    := false;
+        endfor;
+        ev_valid[i][c] := false;
+        undefine ev_stamp[i][c];
+      endif;
+    endfor;
+  endfor;
+  for m : mb_t do
+    for c : class_t do
+      for k : pos_t do
+        if k < voq[m][c].len then
+          if !stamped[c] | voq[m][c].entry[k].anon then
+            voq[m][c].entry[k].stamp := 0;
+          endif;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+end;
+
+-- Stamps are kept as ranks, so only their order is stored. A new write
+-- is later than every stamp held.
+function next_stamp() : stamp_t;
+var top : stamp_t;
+var any : boolean;
+begin
+  any := false;
+  top := 0;
+  for m : mb_t do
+    for c : class_t do
+      for k : pos_t do
+        if k < voq[m][c].len then
+          if !any | voq[m][c].entry[k].stamp > top then
+            top := voq[m][c].entry[k].stamp;
+          endif;
+          any := true;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      if ev_valid[i][c] then
+        if !any | ev_stamp[i][c] > top then
+          top := ev_stamp[i][c];
+        endif;
+        any := true;
+      endif;
+    endfor;
+  endfor;
+  if !any then return 0; endif;
+  assert top < STAMP_TOP "stamp range exceeded";
+  return top + 1;
+end;
+
+-- Dropped stamps stay 0 and take no rank
+procedure renumber();
+var live    : array [class_t] of array [mb_t] of array [pos_t] of boolean;
+var stamped : boolean;
+var used    : array [stamp_t] of boolean;
+var rank    : array [stamp_t] of stamp_t;
+var n       : stamp_t;
+begin
+  for v : stamp_t do used[v] := false; endfor;
+  for c : class_t do
+    stamped := class_stamped(c);
+    for m : mb_t do
+      for k : pos_t do
+        live[c][m][k] := false;
+        if k < voq[m][c].len & stamped then
+          live[c][m][k] := !voq[m][c].entry[k].anon;
+        endif;
+        if live[c][m][k] then
+          used[voq[m][c].entry[k].stamp] := true;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      if ev_valid[i][c] then used[ev_stamp[i][c]] := true; endif;
+    endfor;
+  endfor;
+  n := 0;
+  for v : stamp_t do
+    rank[v] := n;
+    if used[v] & n < STAMP_TOP then n := n + 1; endif;
+  endfor;
+  for c : class_t do
+    for m : mb_t do
+      for k : pos_t do
+        if live[c][m][k] then
+          voq[m][c].entry[k].stamp := rank[voq[m][c].entry[k].stamp];
+        endif;
+      endfor;
+    endfor;
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      if ev_valid[i][c] then
+        ev_stamp[i][c] := rank[ev_stamp[i][c]];
       endif;
     endfor;
   endfor;
@@ -517,16 +641,14 @@ end;
 -- eg     : 0 egress stalls, else it reads a cell of class eg-1
 ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
   rule "scheduling cycle"
-    write_ok(0, w0) & write_ok(1, w1) &
-    (w0 = 0 | w1 = 0 | (w0 - 1) % 2 != (w1 - 1) % 2) &
-    (k0 = 0 | (w0 != 0 & !killed[0])) &
     (k1 = 0 | (LOSSY_IN = 2 & w1 != 0 & !killed[1])) &
-    (eg = 0 | released[eg - 1] > 0)
+    (k0 = 0 | (w0 != 0 & !killed[0])) &
+    (eg = 0 | released[eg - 1] > 0) &
+    (w0 = 0 | w1 = 0 | (w0 - 1) % 2 != (w1 - 1) % 2) &
+    write_ok(0, w0) & write_ok(1, w1)
   ==>
   var skips    : array [in_t] of array [class_t] of boolean;
-  var qskips   : array [in_t] of array [class_t] of boolean;
   var waits    : array [in_t] of array [class_t] of boolean;
-  var qruns    : array [in_t] of array [class_t] of boolean;
   var old_exp  : array [in_t] of array [class_t] of cnt_t;
   var new_req  : boolean;
   var new_mb   : mb_t;
@@ -543,14 +665,13 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
   var w        : 0..4;
   var kl       : 0..2;
   var q        : cnt_t;
+  var st       : stamp_t;
   begin
     -- Decisions on the state at the start of the SC
     for i2 : in_t do
       for c2 : class_t do
-        qskips[i2][c2]  := quiet_skip(i2, c2);
-        skips[i2][c2]   := drain_skip(i2, c2) | qskips[i2][c2];
+        skips[i2][c2]   := drain_skip(i2, c2);
         waits[i2][c2]   := lost[i2][c2] > 0 & waiting(i2, c2);
-        qruns[i2][c2]   := quiet_runs(i2, c2);
         old_exp[i2][c2] := expected[i2][c2];
       endfor;
     endfor;
@@ -605,18 +726,12 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
       return_credit(eg - 1);
     endif;
 
-    -- Loss skip in phases 0 to 3, ahead of the filing. Only the quiet-class
-    -- rule, with two pairs of the class short of a copy, may step over a
-    -- copy that is still queued.
+    -- Loss skip in phases 0 to 3, ahead of the filing
     for i2 : in_t do
       for c2 : class_t do
         if skips[i2][c2] then
           q := expected[i2][c2];
-          if !(is_destroyed(i2, c2, q) & kill_anon[i2]) then
-            assert qskips[i2][c2] & lossy_pairs(c2) >= 2
-              "loss skip of a number whose copy can still arrive";
-            excuse(i2, c2, q);
-          endif;
+          check_skip(i2, c2, q, rd_valid, rd, rd_cls);
           consume(i2, c2, q);
           lost[i2][c2] := lost[i2][c2] - 1;
           step_expected(i2, c2);
@@ -632,22 +747,13 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
       endif;
     endif;
 
-    -- Timers: the loss timer restarts only on a step of its own pair, the
-    -- quiet timer also whenever its run condition drops
+    -- Loss timers restart only on a step of their own pair
     for i2 : in_t do
       for c2 : class_t do
         if expected[i2][c2] != old_exp[i2][c2] then
           timer[i2][c2] := 0;
-          quiet[i2][c2] := 0;
-        else
-          if waits[i2][c2] & timer[i2][c2] < LOSS_SC then
-            timer[i2][c2] := timer[i2][c2] + 1;
-          endif;
-          if !qruns[i2][c2] then
-            quiet[i2][c2] := 0;
-          elsif quiet[i2][c2] < LOSS_SC then
-            quiet[i2][c2] := quiet[i2][c2] + 1;
-          endif;
+        elsif waits[i2][c2] & timer[i2][c2] < LOSS_SC then
+          timer[i2][c2] := timer[i2][c2] + 1;
         endif;
         if lost[i2][c2] = 0 then
           timer[i2][c2] := 0;
@@ -655,7 +761,8 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
       endfor;
     endfor;
 
-    -- Copy writes, linked by the end of the SC
+    -- Copy writes, linked by the end of the SC, with the stamp of the SC
+    st := next_stamp();
     for i2 : in_t do
       w  := (i2 = 0 ? w0 : w1);
       kl := (i2 = 0 ? k0 : k1);
@@ -666,7 +773,7 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
         voq[m][c].entry[voq[m][c].len].seq     := created[i2][c];
         voq[m][c].entry[voq[m][c].len].kill    := kl != 0;
         voq[m][c].entry[voq[m][c].len].anon    := kl = 2;
-        voq[m][c].entry[voq[m][c].len].excused := false;
+        voq[m][c].entry[voq[m][c].len].stamp   := st;
         if kl != 0 then
           killed[i2]     := true;
           kill_live[i2]  := true;
@@ -785,6 +892,8 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
     endif;
 
     rebase();
+    forget();
+    renumber();
     canon();
   end;
 endruleset;
@@ -820,14 +929,16 @@ begin
       expected[i][c] := 0;
       lost[i][c]     := 0;
       timer[i][c]    := 0;
-      quiet[i][c]    := 0;
       covered[i][c]  := false;
       drained[i][c]  := false;
       created[i][c]  := 0;
       last_out[i][c] := 0;
       for m : mb_t do
         own_seen[i][c][m] := false;
+        newer[i][c][m]    := false;
       endfor;
+      ev_valid[i][c] := false;
+      undefine ev_stamp[i][c];
     endfor;
     killed[i]    := false;
     kill_live[i] := false;
