@@ -279,8 +279,9 @@ jx_mid_buf       ``cp_valid``, ``cp_voq``              link write in phase 5, fr
 jx_mid_buf       ``cp_input``, ``cp_seq``,             entry check bits, head fields,            each word is written in the phase it arrives, and
                  ``cp_word*``                          cell-store write word                     the entry in phase 5 with the poison of word 3,
                                                                                                  which arrives in that phase
-jx_mid_buf       ``bc_*`` of every output              in-order, behind and ahead flags          a head found ahead shows on ``head_ahead`` in the
-                                                                                                 next cycle (section 8.2)
+jx_mid_buf       ``bc_*`` of every output              in-order, behind and ahead flags, head    a head found ahead shows on ``head_ahead``, and
+                                                       report registers                          every head on the report ports, in the next cycle
+                                                                                                 (section 8.2)
 jx_mid_buf       ``inj_arm``, ``inj_pattern``          armed flags, RAM write words              one gate
 jx_matcher       ``reserve_ok``, ``cfg_class_limit``   requests and shared-slot flags at         requests take ``reserve_ok`` of phase 0 of SC g
                                                        ``sc_start``                              (section 9.1)
@@ -289,8 +290,9 @@ jx_output        ``in_valid``, ``in_class``            slot allocation, sorting 
                                                        held and lost counts, loss timers
 jx_output        ``in_src``, ``mb_dl_*``               16:1 delivery leg into the bank write     each word is written into its bank in the phase
                                                        word, descriptor and kill registers       it arrives (section 2.3)
-jx_output        ``head_ok_any``, ``head_ahead``       quiet counts, report and drain flags      a count follows the quiet condition of the current
-                                                                                                 cycle (section 10.3)
+jx_output        ``head_ahead``, ``head_known``,       report and drain flags, search            an answer is taken in the cycle it arrives, and
+                 ``head_stamp``, ``head_age``          registers                                 its heads are reduced to the candidates of the
+                                                                                                 search stage in that cycle (section 10.3)
 jx_output        ``mb_cp_valid``, ``mb_cp_class``      write flags at ``sc_start``               the occupancy counts take them in phase 1
 jx_output        ``eg_req``, ``eg_req_class``          class-queue pop, link read, read slot     the request of phase 5 is read from phase 0 of the
                                                                                                  next SC (section 2.2)
@@ -607,9 +609,7 @@ The matcher drives the match through the signals in the table below, straight
 from its result registers. They change on the clock edge that ends phase 5
 of SC g and hold ``M_g`` through phases 0 to 5 of SC g+1. When SC g is
 stretched they already hold ``M_g`` in its idle cycles. The middle buffers,
-the copy selector and the congestion monitor sample them at ``sc_start`` only,
-and the loss timer of an output keeps the arrival that it saw at
-``sc_start``.
+the copy selector and the congestion monitor sample them at ``sc_start`` only.
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning
@@ -644,10 +644,11 @@ Signal                 Width        From, to            Meaning
 3.10 Ordering and credits
 -------------------------
 
-The signals of the in-order check and the credit loop are listed in the table
-below. ``head_ok_any`` is an OR over all middle buffers, formed in
-``jx_top``, and each output takes its column of ``head_ahead``, one bit per
-middle buffer.
+The signals of the in-order check, the head report and the credit loop are
+listed in the table below. Each output takes its column of ``head_ahead``,
+``head_known``, ``head_stamp`` and ``head_age``, one field per middle buffer.
+Beside ``head_ahead`` the answer carries 25 bits per buffer and output (1 + 20
++ 4).
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning
@@ -659,7 +660,10 @@ Signal                 Width        From, to            Meaning
 ``reserve_ok``         P x NQ       MB, matcher         VOQ head may use the reserved slot
 ``head_ahead``         P x P        MB, outputs         VOQ head of the last broadcast pair is ahead, registered,
                                                         bit ``m * P + o``
-``head_ok_any``        NQ           top, outputs        OR of ``reserve_ok`` per (output, class)
+``head_known``         P x P        MB, outputs         that VOQ has a head whose descriptor is not uncorrectable,
+                                                        registered, bit ``m * P + o``
+``head_stamp``         P x P x 20   MB, outputs         write stamp of that head
+``head_age``           P x P x 4    MB, outputs         epoch age of that head
 ``cr_valid``           P            outputs, matcher    one output-buffer slot freed
 ``cr_class``           P            outputs, matcher    class of the freed slot
 =====================  ===========  ==================  ==========================================================
@@ -1075,14 +1079,17 @@ receives two copies in one SC and that the selected FCNs sum to at most
 8.1 Storage and VOQs
 --------------------
 
-Each middle buffer holds 128 cells in four banks of ``jx_sp_ram``, with a
-free list and 32 VOQs (index ``class*P + output``) kept as linked lists. Each
-cell has a descriptor {input, sequence number, poisoned}, a second copy of its
-input number and a link. The descriptor, the input copy, the link and the free
-list each have their own SEC-DED, so a destroyed descriptor leaves the lists
-intact. The head descriptor of every VOQ is also kept in flops for the
-in-order check. A copy is written in phases 2 to 5 of SC n+2 and linked into
-its VOQ by the end of that SC.
+Each middle buffer holds 128 cells in four banks of ``jx_sp_ram``, with a free
+list and 32 VOQs (index ``class*P + output``) kept as linked lists. Each cell
+has a descriptor {stamp, poisoned, input, sequence number}, a second copy of
+its input number and a link. The stamp is the SC in which the copy was written
+(section 8.2), 20 bits in the top bits of the descriptor, so code bits 7:0,
+which injection flips, hold sequence-number bits. The descriptor, the input
+copy, the link and the free list each have their own SEC-DED, so a destroyed
+descriptor leaves the lists intact. The head descriptor of every VOQ, with its
+stamp and epoch age, is also kept in flops for the in-order check and the head
+report. A copy is written in phases 2 to 5 of SC n+2 and linked into its VOQ by
+the end of that SC.
 
 The list arrays are three ``jx_tp_ram`` register files of 128 entries, listed
 in the table below. The descriptor and the input copy are written together
@@ -1093,8 +1100,8 @@ head of its VOQ, so they share one word, each with its own check bits.
 RAM         Word                        Written                           Read
 ==========  ==========================  ================================  ====================================
 entry       input copy and descriptor   phase 5, every linked copy, at    phase 3 of SC g+1 at the next cell,
-            codes (27 bits at 4 ports,  its cell                          when the granted head is not the
-            31 bits at 16)                                                tail
+            codes (48 bits at 4 ports,  its cell                          when the granted head is not the
+            52 bits at 16)                                                tail
 link        next cell code (12 bits)    phase 5, a copy linked behind a   phase 1 of SC g+1 at the granted
                                         nonempty VOQ, at the old tail     head, when it is not the tail
 free ring   free cell code (12 bits)    phase 4 of SC g+1, the unlinked   phase 0, a copy allocated from the
@@ -1131,11 +1138,55 @@ VOQ has an ungranted head that is in order, behind, or has an uncorrectable
 descriptor. ``reserve_ok`` is driven from flops. The grant of an SC reaches
 the buffer only in phase 0 of that SC, so in phase 0 the head granted for the
 SC still shows as ungranted, and from phase 1 on it does not. The matcher
-therefore masks the VOQ it granted itself (section 9.1). The outputs read the
-same flags through ``head_ok_any``, where a grant of the class is also an
-arrival that keeps the class from being quiet for that SC (section 10.3). An
-output drops the ahead report of the cycle after a delivery start for that
-buffer and class, which answers a compare with the granted head.
+therefore masks the VOQ it granted itself (section 9.1). The ahead report of
+the cycle after a delivery start for a buffer and class answers a compare
+with the granted head. An output does not take that report as a head ahead
+for another pair (section 10.3), because the head is leaving. It keeps the
+report for the broadcast pair itself, because the granted head is then a
+later copy of that pair, and the pair's missing copy cannot be behind it.
+
+Every copy carries the SC of its write, so that the outputs can order heads
+across the buffers (section 10.3). Every middle buffer and every output keeps
+an SC count ``sc_count_reg`` of 20 bits (``JX_STAMP_W``), reset to 0 and
+stepped at every ``sc_start`` of its own phase register. All units leave core
+reset in the same cycle, so the counts are equal in every cycle. The stamp of a
+copy is the count in its write SC. Time is also kept in epochs of 2^17 SCs
+(``JX_EPOCH_W`` = 17). The epoch tick ``age_tick`` is the ``sc_start`` at which
+the count steps from a value whose low 17 bits are all ones, every 131,072 SCs.
+The epoch age of a copy is the number of ticks since its write, 4 bits
+(``JX_EPOCH_AGE_W``) saturating at 15. The three widths are defined in
+``rtl/jx_order_defs.vh``. Every epoch age held in a register, in a middle
+buffer or an output, gains one in a cycle with ``age_tick``, and every register
+that loads an age, at any pipeline stage, loads it with the tick of that cycle
+applied. A copy of age ``e`` below 15 was written more than (e - 1) x 2^17 and
+fewer than (e + 1) x 2^17 SCs before, and a copy of age 15 more than 14 x 2^17
+SCs before. Two copies whose ages are below 15 and at most one apart were
+therefore written fewer than 3 x 2^17 SCs apart, short of the 2^19 SCs at which
+a 20-bit difference turns over, so the signed difference of their stamps is
+exact.
+
+Each cell has its epoch age in flops (``cell_age_reg``), set to 0 when the cell
+is linked in phase 5. Each VOQ keeps the stamp and age of its head beside the
+head descriptor (``head_stamp_reg``, ``head_age_reg``). A copy that becomes the
+head at its link takes the present count and age 0. A head loaded at the
+unlink in phase 4 takes the stamp from the checked descriptor and the age from
+``cell_age_reg`` of its cell. Links and unlinks never fall in phase 0, so
+neither meets a tick.
+
+With each ahead flag the buffer reports the head of VOQ (``bc_class``, ``o``)
+that it compared for output ``o``, from any input and granted or not, on the
+ports in the table below. They are registered in the cycle that registers
+``head_ahead``. The age is registered with the tick of that cycle included, so
+the output holds the present age and applies later ticks itself.
+
+================  ========  ====================================================================
+Port              Bits      Content
+================  ========  ====================================================================
+``head_known``    P         ``bc_valid[o]``, and the VOQ has a head whose descriptor is not
+                            uncorrectable
+``head_stamp``    P x 20    stamp of that head
+``head_age``      P x 4     epoch age of that head
+================  ========  ====================================================================
 
 8.3 Delivery and errors
 -----------------------
@@ -1306,8 +1357,10 @@ loss timer and a drain state, kept in ``jx_output_loss``. A pair holds
 evidence of a later copy when it holds a tag, or when a head report answered
 against its present expected number showed a copy of the pair ahead of that
 number at a VOQ head. A report is dropped if the pair's expected number
-stepped after it was read for the broadcast, and the evidence from reports
-clears whenever the number steps. A pair is settled when the release engine
+may have stepped after it was read for the broadcast, that is if the pair
+stepped in order or was a skip candidate (drained with its timer expired) in
+any cycle from that read to the answer, whether or not it was picked. The
+evidence from reports clears whenever the number steps. A pair is settled when the release engine
 neither holds it pending nor searches for it, so none of its tags carries the
 expected number, and it is waiting when it is settled and holds evidence.
 
@@ -1338,9 +1391,50 @@ Register               Bits     Content
 ``own_seen_reg[p]``    P        buffers whose head was a later copy of pair ``p``
 ``other_valid_reg``    2P       head of (``m``, ``c``) reported ahead for another pair
 ``other_input_reg``    2P x PW  input of that pair
+``ev_valid_reg``       2P       pair holds an evidence copy
+``ev_stamp_reg``       2P x 20  stamp of the evidence copy
+``ev_age_reg``         2P x 4   epoch age of the evidence copy
+``newer_reg[p]``       P        buffers whose head was written no earlier than the evidence
+                                copy of pair ``p``
 ``cover_reg``          2P       pair covered by the drain of its class
 ``done_reg``           2P       pair drained for its present expected number
 =====================  =======  ==============================================================
+
+The evidence copy of a pair is the oldest later copy of the pair that a report
+has shown ahead at a VOQ head since the pair's expected number last stepped.
+Copies are ordered by their stamps and epoch ages (section 8.2). Copy ``a`` is
+known to be written no later than copy ``b`` in the following cases.
+
+- The age of ``b`` is below 15 and the age of ``a`` is at least two above
+  it, so ``a`` was written more than (b + 1) x 2^17 SCs before and ``b``
+  fewer.
+- Both ages are below 15 and at most one apart, and the stamp of ``b`` less
+  the stamp of ``a``, taken as a signed 20-bit number, is 0 or more.
+
+In every other case the order is unknown, and every use takes it as not
+known. The order of two copies is therefore known, one way or the other,
+unless both ages are 14 or more and one of them is 15. It is lost only when
+both copies were written more than 13 x 2^17 SCs before the compare (1.70
+million SCs, about 17 ms at 600 MHz) and one of them more than 14 x 2^17 SCs
+before (1.84 million SCs, about 18 ms).
+
+A fresh report for a pair, one that is not dropped by the rule above, updates
+its evidence copy and its newer flags. Buffer ``m`` is set in ``newer_reg``
+when ``head_known[m]`` is 1 and the evidence copy that the pair held before the
+report is known to be written no later than that head, so a new evidence copy
+sets flags from the next report of the pair on. The buffers with
+``head_ahead`` are the candidates for the evidence copy. The oldest of them, or
+either one where their order is unknown, is compared with the present evidence
+copy in the same way, and the older of the two becomes the new evidence copy.
+This search takes three cycles, with at most two order compares in series in
+each. The cycle of the report halves the candidates, the next cycle leaves two,
+and the third compares them with each other and with the evidence copy and
+writes the result at its end. The result is dropped if the pair may have
+stepped in the second cycle, and a step in the third cycle clears the pair
+instead. The evidence copy and the newer flags clear when the pair's expected
+number steps, and the evidence age gains one at every ``age_tick``. A flag
+that is set stays true after its head has left, because every later head of
+the VOQ was written later still.
 
 A drain of class ``c`` starts when some pair of the class has ``lost`` above
 0, holds evidence and is neither drained nor covered. It loads ``snap[c][m]``
@@ -1363,6 +1457,9 @@ which one of the following holds.
   (``j``, ``c``) and clears when ``j`` steps or a delivery from ``m`` of
   class ``c`` starts. The report of the cycle after that start is not taken,
   because a compare in phase 0 still sees the granted head.
+- ``newer_reg[p][m]`` is set for the pair. The missing copy was written in an
+  earlier SC than every later copy of the pair, so it was not behind that head
+  and cannot join the buffer later.
 
 A covered pair for which every buffer is clear in one cycle is drained, and
 it stays drained until its expected number steps, which also ends its cover.
@@ -1372,44 +1469,72 @@ filed. On a skip the expected number steps by one, ``lost[i][c]`` drops by
 one, ``evt_loss`` is raised and held tags chain out as after an in-order
 arrival. One pair is skipped per cycle, the lowest first.
 
-The third case needs the age order of the buffers. Suppose the copy of the
-expected number were still queued or in delivery when the pair drains. The
-oldest copy of the class for this output that is queued or in delivery was
-then written before the snapshot, so its buffer has a snapshot count above 0
-and is clear by the second or the third case. The second case cannot hold,
-because the pair's later copy is younger and was reported at that head only
-after the oldest copy had been filed. In the third case the oldest copy is the
-head and is ahead for a settled pair with ``lost`` at 0. Every earlier copy
-of that pair is older still, so it has been filed. The copy with that pair's
-expected number was not filed in order and is not held, because the pair is
-settled, so it can only have been anonymous, which contradicts ``lost`` at 0.
-A copy in delivery is covered by its count until it is filed, and the flag of
-its buffer is cleared at the start of its delivery, so it never makes a
-buffer clear.
+The third and fourth cases need the age order of the buffers. Suppose the
+copy of the expected number were still queued or in delivery when the pair
+drains. The oldest copy of the class for this output that is queued or in
+delivery was then written before the snapshot, so its buffer has a snapshot
+count above 0 and must be clear by one of the other cases. The second case
+cannot hold, because the pair's later copy is younger and was reported at that
+head only after the oldest copy had been filed. The fourth case cannot hold
+either. The oldest copy was written no later than the missing copy, so before
+the evidence copy, and every copy of its VOQ written no earlier than the
+evidence copy stands behind it. While the oldest copy is queued such a copy is
+not the head, and while it is in delivery the head behind it is not yet
+reported. That head is loaded at the unlink in phase 4 of the delivery SC and
+first compared in phase 5, so its report reaches the output in the cycle after
+the copy is filed in phase 5. In the third case the oldest copy is the head
+and is ahead for a settled pair with ``lost`` at 0. Every earlier copy of that
+pair is older still, so it has been filed. The copy with that pair's expected
+number was not filed in order and is not held, because the pair is settled, so
+it can only have been anonymous, which contradicts ``lost`` at 0. A copy in
+delivery is covered by its count until it is filed, and the flag of its buffer
+is cleared at the start of its delivery, so it never makes a buffer clear by
+the third case.
 
-The third case also keeps the class live. When the shared slots of the class
-are full of held tags and no head is in order, the oldest copy is an ahead
-head of a pair whose missing copy was lost. If that pair is the only one of
-the class with ``lost`` above 0, every other stuck head is ahead for a pair
-without a loss, so the pair drains and skips whatever the other inputs send.
+The fourth case also keeps the class live, however many of its pairs have a
+loss. When the shared slots of the class are full of held tags and no head is
+in order, the oldest copy of the class still queued for this output is an
+ahead head. Its pair has lost its expected copy, which was written earlier,
+is not queued and was neither filed in order nor held, so it was anonymous
+and the pair has ``lost`` above 0. That head is reported ahead for its pair,
+so the pair's evidence copy was written no later than it, and every other head
+of the class was written no earlier. Where that order is known, every buffer
+is therefore clear for the owner of the oldest stuck head, by the fourth case
+or by a snapshot count of 0 where its VOQ is empty, and that pair drains and
+skips once its timer has expired, whatever the other inputs send. Another
+covered pair whose snapshot holds no copy in the buffer of the oldest head can
+be drained at the same time and may skip first. Both skips are safe. After the
+skip of the oldest owner its held tags chain out, and the owner of the next
+oldest stuck head follows in the same way. When the missing copy of each pair
+waits behind the stuck head of the pair before it, each pair counts its loss,
+and starts its timer, only after that skip, so in a chain of ``k`` pairs the
+last skip can come about ``k`` x ``LOSS_TIMEOUT`` after the first loss was
+counted. With a loss on one pair of the class the second and third cases
+already clear every buffer, whatever the age of the heads.
 
-Two pairs of one class that both have ``lost`` above 0 can each hold an ahead
-copy at the head of the buffer that the other needs cleared, while the shared
-slots of the class are full of held tags. Neither drains. For this case the
-quiet-class rule remains. A class is quiet in a cycle without an arrival of
-the class, with ``head_ok_any[c*P + o]`` at 0 and with every pair of the
-class settled. When two or more pairs of the class have ``lost`` above 0 and
-none is drained, a pair whose timer has expired and which has been waiting
-through the last ``LOSS_TIMEOUT`` quiet cycles of the class is skipped. A
-drained pair is always skipped first. The quiet rule cannot tell which of the
-pairs lost the copy that blocks the other, so it can step over a copy that is
-still queued, which then arrives late.
+A head whose descriptor is uncorrectable is reported with ``head_known`` at
+0, so it never sets a newer flag and clears no buffer by the order. Its token
+uses the reserved slot and leaves, so such a head delays a drain until it has
+been delivered but never stops it. A later copy that is a head for fewer than
+``2P + 3`` cycles can leave before a report shows it ahead. A pair whose later
+copies have all done so holds evidence only by its tags and has no evidence
+copy, so its buffers clear only by the first three cases of the list above,
+and it waits for every copy of its snapshot.
 
-A late copy always adds one back to ``lost[i][c]``, without a cap, because
-the real loss is still outstanding, and it is discarded. Without a recorded
-loss the timer never runs, so ordinary reordering, however slow, never causes
-a skip. The checker ``dv/sva/jx_drain_sva.sv`` follows every VOQ at the top
-level and asserts in every top-level test that each count equals the copies
+The order is known only within the window given above. A class stuck with
+two or more pairs that have ``lost`` above 0 can therefore stay stuck until a
+core reset when the evidence copy of the owner of the oldest stuck head has
+age 15 and a head of a buffer that it must clear has age 14 or more. Its
+copies must then have waited more than 13 epochs (about 17 ms), for example
+while its output was stalled downstream.
+
+A late copy is discarded and adds one back to ``lost[i][c]``, without a cap,
+because the real loss is then still outstanding. A drained skip never steps
+over a copy that is queued, in delivery or not yet written, so a late copy
+follows only a fatal event or a fault that ECC did not detect. Without a
+recorded loss the timer never runs, so ordinary reordering, however slow, never
+causes a skip. The checker ``dv/sva/jx_drain_sva.sv`` follows every VOQ at the
+top level and asserts in every top-level test that each count equals the copies
 of its VOQ and delivery, and that no skip of a drained pair steps over a copy
 that is queued, in delivery or not yet written.
 
@@ -1671,15 +1796,19 @@ VOQ counts (matcher)                         16 x 16 x 2 x 8 = 4,096 bits   all 
 output credits (matcher)                     16 outputs                     all read every SC
 congestion counters                          16 x 2 x 12 = 384 bits         up to 16 updates per cycle
 VOQ head descriptors (middle buffers)        16 x 32 entries                compared with the broadcast every cycle
+cell epoch ages (middle buffers)             16 x 128 x 4 = 8,192 bits      all stepped by one epoch tick
 drain counts (outputs)                       16 x 2 x 32 x 8 = 8,192 bits   one write and one filing per cycle, all compared with 0
 own-ahead flags (outputs)                    16 x 32 x 16 = 8,192 bits      all read for the drain of every pair
+evidence copies (outputs)                    16 x 32 x 25 = 12,800 bits     all aged by one epoch tick
+newer flags (outputs)                        16 x 32 x 16 = 8,192 bits      all read for the drain of every pair
 ===========================================  =============================  =====================================================
 
 
 16. Deadlock Freedom
 ====================
 
-The switch cannot deadlock, for the reasons below.
+Apart from the limit of item 3, the switch cannot deadlock, for the reasons
+below.
 
 1. For each (output, class), the oldest copy still in a middle buffer is at
    the head of its VOQ, because every VOQ is first in, first out and copies
@@ -1690,10 +1819,13 @@ The switch cannot deadlock, for the reasons below.
 3. The only exception follows a destroyed descriptor. The anonymous token
    names its input, so ``lost[i][c]`` of the right pair is set, and that pair
    skips the missing number once its timer has expired and its drain shows
-   the copy gone from the middle buffers (section 10.3). With a loss on one
-   pair of the class the oldest head then always drains. A copy that a
-   quiet-class skip made late is behind, may use the reserved slot and is
-   discarded on arrival.
+   the copy gone from the middle buffers (section 10.3). However many pairs
+   of the class have a loss, the pair that owns the oldest stuck head always
+   drains and skips, because every other head of the class was written no
+   earlier than its evidence copy. Another pair may skip before it. That
+   order is known only within the window of section 10.3, so a class stuck
+   with two or more lossy pairs whose deciding copies are more than 13 epochs
+   old can stay stuck until a core reset.
 4. The in-order head may use the reserved slot of its class. That slot is
    held only by a copy that was in order, behind or anonymous when granted,
    and such a copy leaves the output buffer or is freed on arrival, so the
@@ -1857,11 +1989,15 @@ other outputs nearly stopped during the stall.
 17. Ordering Protocol Model
 ===========================
 
-The ordering and credit protocol of sections 8 to 10 is checked by a Murphi
-model at message level (``dv/formal/murphi/jx_order_msg.m``), run by ``make
-model`` with Rumur and deadlock detection. Every step of the model is one
-message or one local action, taken in any order. Its size is listed in the
-table below.
+The ordering and credit protocol of sections 8 to 10 is checked by two Murphi
+models, both run by ``make model`` with Rumur and deadlock detection. The
+first steps one message at a time and the second one SC at a time.
+
+17.1 Message-level model
+------------------------
+
+In the model ``dv/formal/murphi/jx_order_msg.m`` every step is one message or
+one local action, taken in any order. Its size is listed in the table below.
 
 ===========================  =====================================================
 Item                         Size
@@ -1881,8 +2017,7 @@ slots, that the output buffer and its tag array never overflow, that no copy
 is delivered twice or out of order, that the loss timer never skips a good
 copy, that no good copy is discarded as late, that every credit returned was
 taken, and that from every state all copies can be delivered or accounted for
-(no deadlock). A run with the commands of ``make model`` on an 8-core machine explored 950,748
-states in 34 s with no error.
+(no deadlock).
 
 The model leaves out the timing inside an SC (its interleavings cover every
 order of the messages), more than one destroyed copy, sequence-number wrap
@@ -1890,78 +2025,138 @@ order of the messages), more than one destroyed copy, sequence-number wrap
 copy selector, admission and congestion. The rules of sections 8.2, 8.3 and
 10.2 are those under which the model passes, and each counterexample that the
 model gives without them is a directed test of the reference model
-(``dv/model``). The loss rule of this model is the quiet-class condition of
-section 10.3 alone, with one destroyed copy. The drain is checked by the
-second model below and by ``dv/sva/jx_drain_sva.sv`` in the top-level tests.
+(``dv/model``). Its loss rule is not the drain of section 10.3. A pair with a
+recorded loss is skipped when it waits, no head of its class can move in
+order and nothing of the class is in flight, which is safe with one destroyed
+copy. The drain is checked by the second model below and by
+``dv/sva/jx_drain_sva.sv`` in the top-level tests.
 
-A second model (``dv/formal/murphi/jx_order_pipe.m``) steps the whole of stage
-two one SC at a time: the matcher's counts net of grants, the credit view with
-the returns of the previous SC, ``reserve_ok`` sampled at the start of the SC,
-delivery and filing in the next SC, and the loss skip with the drain of
-section 10.3. The output counts per class and middle buffer the copies written
-and not yet filed, so a granted copy counts until the end of its delivery SC.
-A drain starts whenever a pair with a loss and evidence is neither drained nor
-covered, takes the snapshot from these counts and keeps earlier covers, and
-each filing counts the snapshot down. A buffer is clear for a covered pair by
-its snapshot, by a copy of the pair reported ahead at its head since the
-pair's last step, or by a head that is ahead for another pair without a loss.
-The skip is decided on the state at the start of the SC and taken ahead of
-the filing of that SC, which stands for phases 0 to 3. The quiet-class rule
-takes part only while both pairs of the class have ``lost`` above 0 and
-neither is drained. Its size is listed in the table below.
+17.2 Pipeline model
+-------------------
 
-===========================  =====================================================
-Item                         Size
-===========================  =====================================================
-inputs                       2
-middle buffers               2, 2 cells each, shared by the classes
-outputs                      1
-classes                      2, class limit of 1 shared slot
-output buffer                1 shared slot and 1 reserved slot per class
-input 0                      3 high-class copies and 1 low-class copy
-input 1                      1 low-class copy and an endless high-class trickle,
-                             at most 2 of its copies between write and filing
-destroyed copies             at most 1, on input 0, data or descriptor
-loss timer                   2 SCs
-===========================  =====================================================
+The model ``dv/formal/murphi/jx_order_pipe.m`` steps the whole of stage two
+one SC at a time: the matcher's counts net of grants, the credit view with
+the returns of the previous SC, ``reserve_ok`` sampled at the start of the
+SC, delivery and filing in the next SC, and the loss skip with the drain of
+section 10.3. The output counts per class and middle buffer the
+copies written and not yet filed, so a granted copy counts until the end of
+its delivery SC. A drain starts whenever a pair with a loss and evidence is
+neither drained nor covered, takes the snapshot from these counts and keeps
+earlier covers, and each filing counts the snapshot down.
 
-It checks the no-double-grant rule of review DR-01, the credit balance, no
-overflow, order and exactly-once delivery, and that no skip takes a number
-whose copy can still arrive. The only skip excused from that check is one by
-the quiet-class rule while two pairs of the class have ``lost`` above 0. The
-copy it steps over is marked, and only a marked copy may be filed as late.
-Two bounded counters stand for the progress properties. No run of more than
-3 SCs passes without a match, a delivery, a skip or an egress read while
-copies are outstanding, unless the egress stalls. The pair that lost a copy
-waits at most 8 SCs of unbroken egress service for its expected number to
-step, with the trickle running. The bound is taken since the last egress stall
-because downstream credit timing can keep the reserved slot free only in SCs
-in which the wavefront favours another buffer (review D-5). The wait is one SC
-longer than under the drain of the review record, because a buffer whose
-snapshot holds two trickle copies now clears one SC after the second is
-matched. A run with the commands of ``make model`` explored 1,090,600 states
-in 80 s on a shared 8-core machine with no error.
+Every copy carries the stamp of its write SC. The model has no wrap, so the
+stamp is kept as the rank of its write SC among the stamps still held. Copies
+written in one SC share a rank, a new write ranks above every stamp held, and
+the ranks are renumbered after each SC. Only the order of two stamps is read,
+as the order compare of section 10.3 gives it while the order is known.
+Every SC the expected number of each pair is compared with every VOQ head of
+its class.
+A head of the pair ahead of that number marks its buffer as seen and gives
+the pair's evidence stamp, the oldest such head since the pair's last step.
+Every head with a good descriptor, granted or not, answers with its stamp,
+and its buffer joins the pair's newer set when that stamp is no earlier than
+the evidence stamp. A VOQ in delivery answers with its next head, as a
+compare after the unlink would. The evidence stamp, the seen buffers and the
+newer set clear when the pair steps.
 
-With a destroyed copy allowed on input 1 as well (``LOSSY_IN`` of 2, two
-lossy pairs) the model does not complete within 5 minutes and is not part of
-``make model``. A run of 264 s explored 4,556,405 states with no error of
-safety, order, credits or deadlock, and then exceeded the wait bound of 8 SCs
-for input 0. There both pairs of the high class lose a copy, and the later
-copy of input 1 heads the buffer that input 0 needs cleared. That head does
-not clear the buffer while input 1 has a loss, and the quiet-class rule is
-barred once input 1 is drained. Input 0 is drained only after input 1 has
-skipped and that head has been filed, in its 9th SC of waiting, and skips in
-the 10th. No bound is established for this configuration.
+A buffer is clear for a covered pair by its snapshot, by a copy of the pair
+seen ahead at its head, by its place in the newer set, or by a head that is
+ahead for another settled pair without a loss. A drained pair is skipped when
+its timer has expired and it is waiting. The skip is decided on the state at
+the start of the SC and taken ahead of the filing of that SC, which stands for
+phases 0 to 3. There is no other path to a skip.
 
-The model leaves out the broadcast rotation (every head is compared with the
-expected number of the SC once per SC, and an answer from before a step of its
-pair is not used), the copy selector and its lagging buffer counts (a copy may
-go to any buffer with a free cell), the order of cycles inside an SC (a chain
-release completes in the SC of its arrival, so every pair is settled between
-SCs, and the new head of a granted VOQ is first compared in the SC after its
-delivery), egress priority and line rate (any class, at most one cell per
-SC), class limits below the shared pool, sequence wrap, a descriptor destroyed
-after its copy was written, more than one destroyed copy in the configuration
-of ``make model``, and more than 2 trickle copies in flight. It cannot reach
+The model is run in two configurations, set by the constant ``LOSSY_IN``.
+``make model`` runs the file as it stands (one lossy input) and a copy with
+``LOSSY_IN`` set to 2 (``jx_order_pipe_lossy2``). Their sizes are listed in
+the table below.
+
+===========================  ==============================  ==============================
+Item                         One lossy input                 Two lossy inputs
+===========================  ==============================  ==============================
+inputs                       2                               2
+middle buffers               2, 2 cells each, shared by      2, 2 cells each
+                             the classes
+outputs                      1                               1
+classes                      2, class limit of 1 shared      2, class limit of 1 shared
+                             slot                            slot, no low-class copies
+output buffer                1 shared slot and 1 reserved    1 shared slot and 1 reserved
+                             slot per class                  slot per class
+input 0                      3 high-class copies and 1       3 high-class copies
+                             low-class copy
+input 1                      1 low-class copy and an         an endless high-class
+                             endless high-class trickle,     trickle, at most 2 of its
+                             at most 2 of its copies         copies between write and
+                             between write and filing        filing
+destroyed copies             at most 1, on input 0, data     at most 1 per input, data
+                             or descriptor                   or descriptor
+loss timer                   2 SCs                           2 SCs
+wait bound                   8 SCs                           10 SCs
+===========================  ==============================  ==============================
+
+The two-lossy configuration has no low-class copies, so that it completes
+within five minutes (with them it does not, section 17.3). It keeps the crossing of review D-2 and D-3 reachable.
+Both pairs of the high class are short of a copy, each holds a later copy at
+the head of the buffer that the other needs cleared, and the shared slot is
+held by a tag.
+
+The model checks the no-double-grant rule of review DR-01, the credit
+balance, no overflow, and order and exactly-once delivery. Every skip must
+take a number whose descriptor was destroyed and of which no copy is queued,
+in delivery or still to be written, and no copy may be filed as late. Two
+bounded counters stand for the progress properties. No run of more than 3
+SCs passes without a match, a delivery, a skip or an egress read while copies
+are outstanding, unless the egress stalls. A pair that lost a descriptor
+waits at most the wait bound, in SCs of unbroken egress service, for its
+expected number to step, with the trickle running. The bound is taken since
+the last egress stall because downstream credit timing can keep the reserved
+slot free only in SCs in which the wavefront favours another buffer (review
+D-5).
+
+Both bounds are the smallest that hold. With one lossy input the wait exceeds
+7 SCs when the snapshot of the buffer that the pair needs cleared holds two
+trickle copies written before its later copy, each filed one SC after its
+match. With two lossy inputs it exceeds 9 SCs when the other pair's later
+copy is older than the pair's own and heads the buffer it needs cleared. The
+pair then waits while the other pair files its anonymous copy, runs its own
+timer, skips and has that head filed, because that head was written before
+the pair's own later copy and clears nothing for it until it is filed.
+
+To keep the state space small, the model drops the evidence of a pair that
+has no loss and can lose no more copies, and the stamps of a class in which
+no such pair with more than one copy remains and of anonymous copies. None of
+these is read again, so no step changes.
+
+17.3 Runs
+---------
+
+The runs are listed in the table below. Each was built and run with the
+commands of ``make model`` on the shared 8-core machine, and the runs outside
+``make model`` differ from its files only in the constants named.
+
+=======================================================  ===========  =======  ================================
+Run                                                      States       Time     Result
+=======================================================  ===========  =======  ================================
+``jx_order_msg``                                         950,748      37 s     no error
+``jx_order_pipe``, wait bound 8                          1,246,910    96 s     no error
+``jx_order_pipe``, wait bound 7                          762,775      78 s     wait bound exceeded (8 SCs)
+``jx_order_pipe_lossy2``, wait bound 10                  242,860      17 s     no error
+``jx_order_pipe_lossy2``, wait bound 9                   146,249      15 s     wait bound exceeded (10 SCs)
+two lossy inputs with low-class copies, wait bound 13    4,890,000    300 s    no error, unfinished at 300 s
+=======================================================  ===========  =======  ================================
+
+The pipeline model leaves out the broadcast rotation (every head is compared
+with the expected number of the SC once per SC, and an answer from before a
+step of its pair is not used), the extra cycle of the evidence compare, the copy selector
+and its lagging buffer counts (a copy may go to any buffer with a free cell),
+the order of cycles inside an SC (a chain release completes in the SC of its
+arrival, so every pair is settled between SCs, and the new head of a granted
+VOQ is first compared for its flags in the SC after its delivery), the pick of
+one skip per cycle, egress priority and line rate (any class, at most one
+cell per SC), class limits below the shared pool, sequence and stamp wrap and
+the epoch ages (every stamp order is known, so the stuck class of section
+10.3 with copies older than 13 epochs is not modelled), a descriptor destroyed
+after its copy was written, more than one destroyed copy per input, more than
+2 trickle copies in flight, and low-class copies with two lossy inputs. It cannot reach
 review D-4, which needs a third input and buffer, nor the 4-buffer form of
 review D-3.

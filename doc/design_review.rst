@@ -1032,8 +1032,8 @@ time. The findings are listed in the table below.
      - fixed. The timer restarts only when the pair's own expected number
        steps, and the skip waits until a drain shows the missing copy gone
        from the middle buffers (architecture section 10.3, review section 8).
-       The quiet-class rule remains only for a class with a loss on two or
-       more pairs
+       The quiet-class rule was then kept only for a class with a loss on two
+       or more pairs, and the write-SC stamps of section 10 removed it
      - ``anon_trickle``, ``loss_bound``, the trickle case of ``make
        output-test``, the checker ``jx_drain_sva`` and the pipeline model of
        ``make model``
@@ -1208,11 +1208,12 @@ the table below.
        and A2 in buffer 3. A1* arrives and A2 is reported ahead, so A's
        drain starts first and B, which loses B0* later, is never covered.
      - major
-     - open, as for D-4
-     - the pipeline model with a destroyed copy on each input and a finite
-       trickle, quiet-class path alone (not the configuration of ``make
-       model``). Proposed test ``anon_cross``: the 4-buffer case at 4
-       ports, copies aimed as in ``desc_reserve``
+     - fixed by the write-SC stamps of section 10. B1 was written before
+       A0 and A2, so buffer 3 is clear for B, which skips number 0 first,
+       and buffer 1 stays closed to A until A0 has left
+     - proposed test ``anon_cross``: the 4-buffer case at 4 ports, copies
+       aimed as in ``desc_reserve``, with B skipping first and no
+       ``evt_late`` (section 10)
    * - D-4
      - The state of D-2 at 4 ports, and input 2 sends a high-class cell to
        output 0 every few hundred cycles whose copy goes to buffer 2 or 3.
@@ -1220,16 +1221,13 @@ the table below.
        and arrives, which restarts the quiet-class timer. The drain never
        completes for A, so A and B wait as long as input 2 sends.
      - major
-     - open. A buffer can only be cleared past another pair's head if the
-       output knows the write order across buffers, for example from a
-       stamp of the decision SC carried by each copy: a head decided no
-       earlier than the pair's oldest held or ahead copy cannot have the
-       missing copy behind it. In a stuck class the owner of the oldest
-       head then always completes its drain, and the quiet-class path can
-       go, which also removes D-3
+     - fixed by the write-SC stamps of section 10. Every trickle copy is
+       written after the evidence of both pairs, so it clears its buffer
+       and never delays a skip, and the quiet-class rule is removed
      - proposed test ``anon_cross_trickle``: the case above at 4 ports,
        the trickle copies aimed from the selector model as in
-       ``desc_reserve``. The 2-buffer model cannot reach it
+       ``desc_reserve``, with both pairs skipping and no ``evt_late``
+       (section 10). The 2-buffer model cannot reach it
    * - D-5
      - The class is held to its reserved slot, with A0 in order at the head
        of buffer 0 and B's trickle in order at the head of buffer 1.
@@ -1424,3 +1422,174 @@ below.
        Proposed test ``no_slot_readout``: first beats in every phase of the
        SC of the first read-out
 
+
+
+10. Findings on the Write-SC Stamps
+===================================
+
+The drain of architecture section 10.3 is to learn the write order of the
+copies across the middle buffers, and the quiet-class rule is to go. Every
+copy carries the SC count of its write SC as a 20-bit stamp and an epoch age
+of 2 bits, which counts the ticks of an epoch of 2^17 SCs since the write and
+saturates at 3. Each output keeps per pair the oldest later copy of the pair
+reported ahead at a VOQ head since the pair's last step, its evidence. A
+buffer is also clear for a pair when a report showed its head written no
+earlier than the evidence. Two stamps are ordered by their signed difference
+when both ages are at most 2, and a stamp of age 3 is older than one of age 1
+or less. Any other order is unknown and clears nothing. The cases below
+were worked on this plan with 2-bit ages, and S-1 changed the ages to 4 bits.
+
+The cases were worked SC by SC from architecture sections 2, 8, 9, 10 and 16,
+interface section 6.2 and the middle buffer and loss unit as built, at 4 ports
+with output 0 and the high class, in the notation of section 8, with pair C on
+input 2 and pair D on input 3. Stamps rise strictly along every VOQ and the
+missing copy of a pair is older than its evidence, so while that copy is
+queued or in delivery the oldest copy of the class is a head at which no clear
+case can hold. No case steps over a queued copy, and a late copy now follows
+only a fatal event. D-3 and D-4 are fixed, as their rows in section 8 now
+state. A granted head, a head compared in phase 0 of its own delivery SC and
+the report of the cycle after a delivery start all carry the stamp of the copy
+still at the head, which is older than the evidence when it is the missing
+copy. Its successor is first reported in the cycle after the filing, so D-1
+and D-6 do not return. A second stage at 16 ports is safe when a step in the
+cycle of its write also drops its result and clears the pair. An evidence with
+the next number would otherwise outlive the step that makes it the expected
+copy and clear its own buffer.
+
+The signed compare is exact below age 3, because the true ages then differ by
+less than three epochs, short of the 2^19 SCs at which a 20-bit difference
+turns over, and age 3 against age 1 or less is certain. A copy written in the
+SC of a tick takes the stamp and the age after the tick of phase 0, a head
+loaded at the unlink in phase 4 takes the ticked cell age, and no link or
+unlink meets a tick. A core reset clears the counts, stamps, ages and evidence
+of both units in the same cycle, and a stretch moves no count. A second loss
+of a pair during a drain only adds to ``lost`` and needs new evidence after
+the first skip.
+
+The widths of the plan are right. The descriptor grows to 37 bits at 16 ports
+and 35 at 4, each with 7 check bits, so the entry word is 52 and 48 bits and
+fits one 64-bit tile. The answer adds 23 bits per buffer and output, 368 per
+buffer at 16 ports and 92 at 4, which is 5,888 new wires in ``jx_top`` at 16
+ports and 368 at 4. These inputs reach the evidence registers through compare
+logic and need a row in the table of architecture section 2.4. The findings
+are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S-1
+     - The copies of D-3 are placed with ``OUT_LIMIT.high`` at 1, A3 behind
+       A1* in buffer 2, and a copy D0 of input 3, written before B1, ahead of
+       A2 in buffer 3. Output 0 is then stalled downstream for 5 ms, more than
+       three epochs, with its buffer full of released cells. When it resumes,
+       B0*, A1* and D0 are delivered, A3 takes the shared slot and A2 first
+       becomes a head, with age 3 like B's evidence B1. Their order is
+       unknown, A has a loss and ``snap`` of buffer 3 holds A2, so buffer 3 is
+       never clear for B. A rightly waits for A0, and the class stays stuck
+       until a core reset. The quiet-class rule resolved this case with one
+       late copy (A0). An evidence of age 3 against a head of age 2, written
+       only one epoch (1.3 ms) before, is unknown as well, so the stated limit
+       of heads all older than 2^18 SCs is too narrow.
+     - major
+     - fixed. The epoch ages are 4 bits (``JX_EPOCH_AGE_W``), saturating at
+       15, with this compare (architecture sections 8.2 and 10.3). The order
+       is lost only when both ages are 14 or more and one is 15, and
+       architecture section 10.3 and interface section 6.2 state the limit
+       with that condition. No pair skips on an unknown order
+     - none for the ages. ``anon_cross`` and ``anon_cross_trickle`` cross the
+       pairs with young stamps, and no test holds the copies of a class for
+       13 epochs
+   * - S-2
+     - D has lost D0* and owns the oldest head D1 in buffer 0, with C0* behind
+       it. Buffer 1 holds C1 then B0*, buffer 2 holds B1 then A0*, and later
+       copies of A fill the 126 shared slots as held tags. Only D has a
+       counted loss, and it skips after ``LOSS_TIMEOUT``. D1 takes the
+       reserved slot, and C0* follows when that slot returns, so C counts its
+       loss about 52 cycles after the skip and only then starts its timer. B
+       and A follow in the same way. With the buffers and the egress otherwise
+       idle, A skips four times ``LOSS_TIMEOUT`` plus about 171 cycles after D
+       counted its loss, which is 16,555 cycles at the reset value and 262,311
+       cycles (0.44 ms) at 65,535. The condition of the plan holds at every
+       step, but the plan gives no time for several pairs, and the bound of
+       interface section 6.2 does not carry over.
+     - minor
+     - fixed in the text, with no timer change. Architecture section 10.3
+       and interface section 6.2 give about ``k`` times ``LOSS_TIMEOUT`` for
+       a chain of ``k`` pairs
+     - ``anon_cross`` (``dv/tb/jx_tb_test_cross.cpp``), in which the second
+       skip waits for the first, and the two-lossy configuration of ``make
+       model``, a chain of two pairs (architecture section 17.2). The
+       four-pair variant is not written
+   * - S-3
+     - A and B have lost A0* and B0* and hold A1 and B1 as tags when a drain
+       covers both. B2 is then written into buffer 0 and A2 into buffer 2, and
+       the class is stuck once the copies of the snapshot are filed. B2 is the
+       oldest head, but buffer 0 holds no copy of the snapshot, so A is
+       drained as well as B, and A, the lower pair, skips first when the
+       timers expire together. Both skips are right, but the plan states that
+       the pair owning the oldest head skips first.
+     - minor
+     - fixed in the text. Architecture sections 10.3 and 16 and interface
+       section 6.2 state that the pair owning the oldest head always drains,
+       and that another pair whose snapshot holds no copy in the buffer of
+       that head may skip before it
+     - ``anon_cross``, whose placement forces the order of its skips, and
+       ``make model``, which checks that every skip is drained and that the
+       wait of a lossy pair is bounded, not the order of the skips
+   * - S-4
+     - A has lost A0*, its evidence A2 is the head of buffer 1 and A1 holds
+       the only shared slot (``OUT_LIMIT.high`` at 1). C4 and then C5*, both
+       written after A2, were in buffer 2 when the drain started. C4 holds the
+       reserved slot, released but not sent while the egress credits of output
+       0 are 0. C5* is now the head of buffer 2, and its destroyed descriptor
+       keeps ``head_known`` at 0, so buffer 2 is not clear for A until the
+       credits return and C5* is delivered. The plan states that copies
+       written after the evidence never delay the skip.
+     - minor
+     - fixed in the text. A head with an uncorrectable descriptor clears no
+       buffer by order and delays the skip until it has been delivered, as
+       architecture section 10.3 and interface section 6.2 state. The
+       departing head's stamp is not kept for it
+     - the two-lossy configuration of ``make model``, in which an anonymous
+       head answers no stamp. No top-level test destroys a trickle copy
+   * - S-5
+     - A0* waits behind 20 copies of C in buffer 0. A1 and A2 are written into
+       empty VOQs of buffers 1 and 2 and matched at once. Such a copy is an
+       ungranted head for 7 cycles, fewer than the broadcast round of 8 at 4
+       ports (32 at 16), and here neither is reported for A. Both are held,
+       and A has no evidence. D then writes 30 copies into buffer 3, still
+       queued when A0* is filed. The snapshot holds them, and A skips only
+       after all 30 are filed, although they were written after A1 and A2. The
+       bound of the plan names no copy for a pair without evidence.
+     - minor
+     - fixed in the text, with no stamp on the delivery bus. Architecture
+       section 10.3 and interface section 6.2 state that a pair without a
+       reported later copy waits for every copy of its snapshot
+     - none. In ``anon_cross`` and ``anon_cross_trickle`` a later copy of
+       each pair is reported at a head, and the variant with the later copies
+       sent into idle buffers is not written
+   * - S-6
+     - The plan applies the tick of a loading cycle only to values that cross
+       the unit boundary. The evidence of a pair is rewritten at each fresh
+       answer, and an epoch of 786,432 cycles is a multiple of the broadcast
+       round at both sizes, so without stretches one pair's answers fall on
+       the tick cycle in every epoch. If the evidence register loads without
+       that tick, its age stays at the value it had when first loaded. An
+       evidence four epochs old can then read age 0, its stamp difference to a
+       young head can read negative, and the buffer is not cleared by order.
+       An evidence that reads too young only loses orders, so this costs
+       liveness only.
+     - minor
+     - fixed in the RTL. Every register that loads an epoch age, in either
+       unit and at every pipeline stage, loads it with the tick of the loading
+       cycle (architecture section 8.2)
+     - the middle-buffer proof of ``make formal``, with an epoch of 2 SCs,
+       asserts every cell, head and reported age against the epochs since the
+       link, and ``jx_output_loss_sva`` the evidence age between loads. No
+       check compares the age loaded into the evidence with a shadow count

@@ -130,8 +130,8 @@ Unit            Commit    Worst setup  Standard      RAM macros    Budget list
 jx_copy_sel     4944d87   +241.2       76,735        0             0
 jx_matcher      4944d87   +291.4       58,246        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
-jx_mid_buf      9c0f119   +41.1        not recorded  not recorded  not recorded
-jx_output       95c8df1   +87.5        64,535        38            0
+jx_mid_buf      2541d59   +49.8        28,484        39            0
+jx_output       2541d59   +94.4        76,998        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
@@ -141,8 +141,15 @@ jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The row of jx_output is on the RTL of the drain of architecture section 10.3,
-with a worst hold slack of +47.8 ps, and the row of jx_ingress on the RTL of
+The rows of jx_mid_buf and jx_output are on the RTL of the write-SC stamps
+and the order clear case of architecture sections 8.2 and 10.3. The worst
+path of jx_output runs from the ``head_stamp`` input through the first two
+order compares of the evidence search into its first search registers, and
+its worst hold slack is +46.7 ps. The worst hold slack of jx_mid_buf is
+-10.0 ps, at the copy words that go straight from the ``cp_word`` input to the
+data pins of the cell-store macros (a 40 ps minimum input delay against the
+50 ps macro hold time), which the layout repairs with hold buffers (section
+3.4). The row of jx_ingress on the RTL of
 the slot hand-over with its bounded wait, with +47.8 ps. The row of jx_ibm is on the RTL of the
 unit phase registers and the ECC check flags (architecture sections 2.4 and
 14). Its netlist was made by ``make synth`` on commit 9dd3f8e and timed again
@@ -152,10 +159,7 @@ its worst hold slack is +22.6 ps. Under the first constraints
 with the margin, every unit output of jx_ibm, jx_output and jx_ctrl missed its
 minimum delay by 1.4 to 2.2 ps before placement. Before the phase registers the
 worst path of jx_ibm ran from the ``sc_phase`` input to the macro address of
-bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The row of jx_mid_buf is on
-the RTL of the ECC event counts (070ffa6), before its phase register and flags,
-and the earlier run on fcefb63 gave +26.1 ps with 18,675 cells at
-``reserve_ok``. The hold slack of jx_group_table on f95e8f7 is +43.7 ps.
+bank 2 (+20.6 ps on 9c0f119, +37.0 ps on 4944d87). The hold slack of jx_group_table on f95e8f7 is +43.7 ps.
 
 The row of jx_ctrl times ``pclk`` at 3,600 ps with ``prst`` in the APB group
 (section 1.2). Its worst path runs from ``prst`` to a falling-edge ``prdata``

@@ -447,15 +447,44 @@ the only one of its class at that output with a counted loss, the skip
 - 554 cycles (381 at 4 ports) after the last delivery of a copy of the pair,
   the release bound of architecture section 10.5.
 
-With counted losses on two or more pairs of a class at one output, each pair
-that starts to wait makes every pair of the class still waiting for its copy
-to leave take the copies held at that start, in place of those held when it
-started itself. If each of two such pairs holds a later copy
-at the head of the VOQ that the other waits on, while the shared slots of the
-class are full of held copies, a quiet-class rule skips the lower pair once
-no copy of the class has moved to the output for ``LOSS_TIMEOUT`` cycles.
-That skip can step over a copy that is still queued, which is then discarded
-(bit 5).
+Every copy also carries the SC in which it was written into its middle
+buffer, and the output takes a buffer as clear for a waiting pair once its VOQ
+head was written no earlier than the pair's oldest later copy seen at a VOQ
+head. Copies of the class written after that later copy therefore never delay
+the pair's skip, whatever input sends them, with two exceptions. A VOQ head
+whose descriptor is uncorrectable never clears its buffer by its write SC, so
+it can delay the skip until it has been delivered. A pair may have no later
+copy seen at a VOQ head when none of its later copies has been at a head for
+``2 * NUM_PORTS + 3`` cycles, and it then waits for every copy of the second
+item above, whatever its write SC.
+
+With counted losses on two or more pairs of a class at one output, a copy of
+the class written before the pair's later copy can be a later copy of another
+pair with a counted loss, and such a copy moves only after that pair's skip.
+The pair's skip may therefore wait for the skips of the other pairs whose
+missing copies were written before its own later copy. In a chain of ``k``
+such pairs, each of which counts its loss only after the skip before it, the
+last skip can come about ``k * LOSS_TIMEOUT`` cycles after the first loss was
+counted. When the shared slots of the class are full of held copies and no
+VOQ head of the class is in order, the pair that owns the oldest head always
+skips, within the order window given below, and the others follow. Another
+pair may skip before it when none of the copies that it waits for is in the
+middle buffer of that head.
+
+No skip ever steps over a copy that is still queued, in delivery or not yet
+written. A copy behind a skipped number (bit 5) is therefore seen only after
+a fatal event or a fault that ECC did not detect. A core reset discards every
+copy and restarts the sequence numbers, so it causes none.
+
+Every copy has an epoch age, the number of epochs of 2^17 SCs that have ended
+since its write, which stops at 15. The output knows the write order of two
+copies whose ages differ by two or more, or by at most one while both are
+below 15. The order is lost only when both copies were written more than 13
+epochs before (1.70 million SCs, about 17 ms at 600 MHz) and one of them more
+than 14 epochs before (1.84 million SCs, about 18 ms). A class stuck with
+counted losses on two or more pairs whose deciding copies are that old, for
+example after its output has been stalled downstream for that long, can stay
+stuck until a core reset.
 
 An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle
@@ -705,8 +734,9 @@ Array  Name            Targets                 Code word
 =====  ==============  ======================  ===============================================
 0      cell data       all                     one cell word, bits 7:0 are lane 0 data bits 7:0
                                                (group table: one entry, data bits first)
-1      descriptor      input and middle buf.   fanout (input buffer), or poison, input and
-                                               sequence number (middle buffer), data bits first
+1      descriptor      input and middle buf.   fanout (input buffer), or write stamp, poison,
+                                               input and sequence number (middle buffer), data
+                                               bits first
 2      link            input, middle and       next-cell pointer of a queue, data bits first
                        output buffers
 3      free list       input, middle and       free cell number, data bits first

@@ -149,6 +149,16 @@ loss_bound            A burst of 35 high-class unicast cells from input 0 to out
                       within the release bound of the skip + 48 cycles, plus 12
                       cycles for every cell that can be ahead of it, and the held
                       copies leave in order
+anon_cross            Two pairs of one class at one output each lose a copy and block
+                      each other with later copies at the VOQ heads that the other
+                      waits on, with the copies aimed at 4 middle buffers: both
+                      numbers skipped, no late copy and one ``CNT_LOSS`` per pair
+                      (D-3)
+anon_cross_trickle    As anon_cross with a third input trickling the class: the skips
+                      still come within the bound of interface section 6.2, which the
+                      trickle copies do not delay (D-4)
+anon_stalled_head     An in-order head held at its VOQ past the timeout by withheld
+                      downstream credits is not skipped (D-1)
 ecc_log               One double-bit error in middle buffer 2: ``ECC_LOG``, the
                       uncorrectable counter, interrupt bits 1 and 3 without bit 2,
                       and the one killed copy counted in ``CNT_LOSS``
@@ -435,6 +445,34 @@ limit_lower           Output 0 stopped with ``EG_CREDIT`` at 0 while it holds 30
                       idle handshake with its execute cycle in phases 2 to 4 of
                       an SC, so the match checks and the switch model take the
                       new limits from the same match as the design
+anon_cross            Two high-class pairs at output 0 with a destroyed descriptor
+                      each, their copies aimed at buffers 0 to 3 from the selector
+                      model with the output stopped and ``OUT_LIMIT.high`` at 0, so
+                      that after the egress runs a later copy of each pair stands
+                      at the head of the buffer the other waits on. The limit is
+                      then raised to 2 and two ahead heads are held in the shared
+                      slots. The pair with the oldest head is skipped first, as
+                      the other pair's blocked copy waits behind it, and the
+                      other after its blocked copy arrives, each within the
+                      bound of interface section 6.2 taken from the deliveries, one
+                      ``CNT_LOSS`` per pair, no interrupt bit 5 and no late copy in
+                      the switch model, and every good copy delivered once and in
+                      order
+anon_cross_trickle    The same, with input 3 sending a high-class cell to output 0
+                      every 300 cycles or so, aimed at the buffers the tokens left
+                      empty, for eight ``LOSS_TIMEOUT`` periods. The first skip is
+                      due by a bound taken from the copies written before the
+                      trickle, and the second within the release bound and 96
+                      cycles for every copy that can be ahead of the blocked copy
+                      after the first
+anon_stalled_head     The second copy of a high-class burst from input 1 to output 0
+                      destroyed. An ``OUT_LIMIT`` write timed to the start
+                      diagonals of the matches after it lets the token and a copy
+                      of another input through first, so the first copy waits in
+                      order at its VOQ head with every slot held and downstream
+                      credits withheld for two ``LOSS_TIMEOUT`` periods. When the
+                      credits return it is filed before the skip, with no interrupt
+                      bit 5 and one ``CNT_LOSS``
 ====================  ===============================================================
 
 ``ECC_INJECT`` reaches only the first word written of a cell, so the two word
@@ -472,7 +510,12 @@ resequencer            output-test       In-order traffic, a chain of 30 held ce
                                          copy that is not skipped, a skip under a trickle
                                          of the class from another input, full buffer with
                                          the reserve in use, both ends of the sequence
-                                         window, random traffic with a reset in the middle
+                                         window, random traffic with a reset in the middle,
+                                         two lossy pairs blocking each other with and
+                                         without a trickle, a step between an answer and
+                                         its use, the granted-head report, and the epoch
+                                         case (15 epoch ticks, at 4 ports only, because
+                                         it takes about 14 minutes at 16)
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
@@ -562,7 +605,10 @@ Output limit written in traffic   limit_lower               a class above a lowe
 Resequencer and loss timeout      every test,               per-input order at every output, a destroyed
                                   anon_timeout,             descriptor skipped after the timeout, also under a
                                   anon_trickle,             trickle of the same class from another input, kill
-                                  loss_bound, ecc_kill      tokens counted in ``CNT_LOSS``
+                                  loss_bound, ecc_kill,     tokens counted in ``CNT_LOSS``, two pairs of a class
+                                  anon_cross,               that block each other both skipped without a late
+                                  anon_cross_trickle,       copy, and no skip while the expected copy waits
+                                  anon_stalled_head         at a stalled head or is in delivery
 Egress priority and low share     low_share                 no low-class start beside a backlogged high class at
                                                             weight 0, at least a quarter of the starts at 64 and
                                                             no more than the token count allows
@@ -694,11 +740,13 @@ Broadcast and 15 unicast cells    bcast_vs_unicast          one broadcast and 15
                                                             a slot whose decisions are the broadcast cell alone
                                                             and 15 unicast cells or more
 Timeout after an ECC loss         anon_timeout,             the lost copy skipped once by the loss timer, no good
-                                  anon_trickle, loss_bound  copy lost in a later pause longer than the timeout,
-                                                            the skip delayed but not restarted by cells of the
-                                                            class from another input, and due within the bound
-                                                            of interface section 6.2 after the middle buffers
-                                                            drain
+                                  anon_trickle,             copy lost in a later pause longer than the timeout,
+                                  loss_bound, anon_cross,   the skip delayed but not restarted by cells of the
+                                  anon_cross_trickle,       class from another input, and due within the bound
+                                  anon_stalled_head         of interface section 6.2 after the middle buffers
+                                                            drain, two pairs of a class that block each other
+                                                            both skipped without a late copy, and an in-order
+                                                            head stalled past the timeout never skipped
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window
@@ -795,7 +843,7 @@ which they have passed, are listed in the table below.
 (``rtl/jx_reduced.f``) and the copy selector (16 and 4 ports), resequencer
 and egress testbenches with Verilator ``--coverage-line`` and
 ``--coverage-user``. It runs every top-level test and every unit testbench,
-``COVER_JOBS`` at a time (3 by default), and merges the data with
+the resequencer testbench without its epoch case, ``COVER_JOBS`` at a time (3 by default), and merges the data with
 ``verilator_coverage``. Data of a run that fails its own checks is still
 counted, and the run is listed in the summary. A run that leaves no data,
 for example one that crashes, fails the check unless it is listed with its

@@ -111,27 +111,25 @@ failing. The block is not ready for release, because of the first item,
 because three units have no layout of their present sources and because the
 whole-design timing and netlist runs are older than the present RTL.
 
-- The loss skip is bounded only while one (input, class) pair of a class has a
-  counted loss at an output (interface section 6.2). When two such pairs each
-  hold a later copy at the head of the VOQ that the other waits on, while the
-  shared slots of the class are full of held copies, only the quiet-class rule
-  resolves it. That rule can step over a copy that is still queued, which is
-  then discarded as late, and a third input that keeps sending the class puts
-  it off (review D-3 and D-4 in doc/design_review.rst section 8). No test
-  builds the case, and the switch model of the testbench refuses any skip of a
-  queued copy. Closing it needs the decision SC stamped into each copy's
-  middle-buffer descriptor, so that an output can clear a buffer whose head
-  was decided after the missing copy.
+- With counted losses on two or more (input, class) pairs of a class at one
+  output, the loss skip relies on the write order of the middle-buffer copies,
+  which an output takes from the write-SC stamp and the 4-bit epoch age of
+  each copy. The order is lost only for two copies written more than 13
+  epochs of 2^17 SCs before the compare (about 17 ms at 600 MHz), one of them
+  more than 14 epochs (about 18 ms). A class stuck with two such pairs whose
+  deciding copies are that old, for example after a long downstream stall of
+  its output, can stay stuck until a core reset (interface section 6.2).
 - The argument of architecture section 16 that an in-order head gets the
   reserved slot within P SCs has a gap: downstream credit timing can keep it
   off the slot in the SCs in which the wavefront favours its buffer (review
   D-5). The pipeline model bounds the wait only from the last egress stall.
-- The pipeline model of `make model` checks the drain with one destroyed copy.
-  Its configuration with a destroyed copy on each input did not finish within
-  five minutes (4,556,405 states in 264 s, with its wait bound exceeded and no
-  safety, order, credit or deadlock error in the states explored), so it is
-  not part of `make model`. The message model still encodes the quiet-class
-  rule alone (doc/architecture.rst section 17).
+- The pipeline model of `make model` checks the drain with a destroyed copy
+  on one input, and on each of two inputs without low-class copies. The
+  configuration with a destroyed copy on each input and low-class copies did
+  not finish within five minutes, so it is not part of `make model`
+  (doc/architecture.rst section 17.3). The message model has a loss rule of
+  its own, which skips a waiting pair once nothing of its class can move, not
+  the drain.
 - jx_output, jx_ibm and jx_mid_buf have no layout of their present sources.
   The earlier attempts of jx_output were stopped for machine time, the best at
   -16.1 ps WC setup after global routing with 8,099 router violations after
