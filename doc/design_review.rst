@@ -1438,6 +1438,12 @@ earlier than the evidence. Two stamps are ordered by their signed difference
 when both ages are at most 2, and a stamp of age 3 is older than one of age 1
 or less. Any other order is unknown and clears nothing. The cases below
 were worked on this plan with 2-bit ages, and S-1 changed the ages to 4 bits.
+The evidence search was later spread over three cycles for timing, with the
+newer flags compared against the evidence held before each answer and the
+answers of skip candidates dropped (architecture section 10.3). Those changes
+were not worked through as cases here. They are exercised by the resequencer
+unit testbench and its model, the bounded resequencer proof and the top-level
+tests with their drain checker.
 
 The cases were worked SC by SC from architecture sections 2, 8, 9, 10 and 16,
 interface section 6.2 and the middle buffer and loss unit as built, at 4 ports

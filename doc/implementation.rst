@@ -130,8 +130,8 @@ Unit            Commit    Worst setup  Standard      RAM macros    Budget list
 jx_copy_sel     4944d87   +241.2       76,735        0             0
 jx_matcher      4944d87   +291.4       58,246        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
-jx_mid_buf      2541d59   +49.8        28,484        39            0
-jx_output       2541d59   +94.4        76,998        38            0
+jx_mid_buf      735a17a   +49.8        28,484        39            0
+jx_output       735a17a   +94.4        76,998        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
@@ -333,7 +333,7 @@ syn/config.mk repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``) and
 gives every macro a 4 um halo, which leaves rows between neighbouring macros
 for the clock and hold buffers of their pins. A file syn/config_<unit>.mk
 holds the settings of one unit, so that changing them leaves the other rows
-standing. Three units have one:
+standing. Five units have one:
 
 ==============  ==============================================================
 Unit            Settings
@@ -345,6 +345,10 @@ jx_alloc        15% utilization, so that the die is sized by its pins, pins
 jx_group_table  hold repaired with 50 ps to spare, because detailed routing
                 made the path of its output ``lk_ready[2]`` 22 ps faster than
                 global routing had estimated
+jx_ibm          hold repair without the buffer limit, for the data words
+                written into its bit-sliced cell-store macros
+jx_ingress      hold repair without the buffer limit, for its input-buffer
+                word outputs
 jx_slot_timer   hold repair without the buffer limit (syn/hold_repair.tcl),
                 because the hold buffers of its outputs outnumber a fifth of
                 its 330 cells. The stock repair stopped at 103 buffers with
@@ -383,6 +387,8 @@ jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
 jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
 jx_ctrl         13,054          0       1,894.0          +116.9 / +50.9  +261.1 / +17.3  1,546
+jx_ibm          52,398          40      20,611.0         +37.2 / +44.7   +258.2 / +2.7   14,533
+jx_output       39,219          38      18,651.7         +8.2 / +66.5    +235.3 / +7.4   2,687
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -420,7 +426,24 @@ hold buffers and global routing 31, and the detailed router reached 0
 violations in its sixth iteration (2,560, 236, 90, 3 and 3 before) in 11
 minutes.
 
-The rows other than jx_ctrl and jx_ingress were laid out before 02ecf68,
+jx_ibm was laid out on 0a2966a, with the age-flag fix (R6-2) and the
+bit-sliced RAM wrapper (R6-7). Its first attempt stopped in clock tree
+synthesis at the flow's buffer limit, with 9,822 hold buffers placed and
+-63.0 ps left at the data pins of the cell-store macros. Its settings file now
+lifts the limit (syn/config_jx_ibm.mk), and the second attempt, resumed from
+the placement of the first, met every figure. Clock tree synthesis placed
+14,195 hold buffers and global routing 338, and the detailed router reached 0
+violations in its seventh iteration (10,231, 1,278, 726, 14, 11 and 11 before)
+in 60 minutes.
+
+jx_output was laid out on the write-SC stamps and the order clear case
+(735a17a), in its first attempt on these sources. Clock tree synthesis placed
+2,621 hold buffers and global routing 66, and the detailed router reached 0
+violations in its fifth iteration (8,834, 940, 428 and 9 before) in 37
+minutes. Its worst WC setup path runs from the ``in_src`` input through the
+delivery leg to the data pins of a bank macro.
+
+The rows other than jx_ctrl, jx_ingress, jx_ibm and jx_output were laid out before 02ecf68,
 which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
 and the APB ports. Among the units only jx_ctrl has such ports, so those rows
 were laid out under the constraints that apply to them now. The digest covers
@@ -428,8 +451,9 @@ the whole file, however, so ``make pnr-report`` reports their sources as
 changed since layout and fails them.
 
 The units without a passing layout of their present sources are listed in
-the table below with their last layout. The sources of jx_ibm, jx_mid_buf and
-jx_output changed with the fixes of the release review (review section 7).
+the table below with their last layout. The sources of jx_mid_buf changed
+with the fixes of the release review (review section 7) and with the
+write-SC stamps (review section 10).
 
 .. list-table::
    :header-rows: 1
@@ -438,26 +462,11 @@ jx_output changed with the fixes of the release review (review section 7).
    * - Unit
      - Commit
      - Last layout
-   * - jx_ibm
-     - 9c312ac
-     - Met every figure before the age-flag fix (R6-2) and the bit-sliced
-       RAM wrapper (R6-7): 43,902 cells and 40 macros, +40.3 / +37.8 ps at
-       WC, +248.8 / +5.1 ps at BC, 6,180 hold buffers.
    * - jx_mid_buf
      - fcefb63
      - Met every figure with the 4 um halo (17,630 cells and 39 macros,
        +51.9 ps WC setup, +13.2 ps BC hold), before its ECC event flags and
        phase register and without the skew margin. Section 3.4.
-   * - jx_output
-     - fcefb63
-     - Two attempts, both stopped for machine time and not failed by the
-       design. 0 setup and hold violations after clock tree synthesis,
-       -16.1 ps WC setup after global routing on one endpoint
-       (``evt_ecc_corr`` from ``rd_pipe_bank_reg``, since registered), and
-       8,099 router violations after the first iteration (83 minutes,
-       17.6 GB). A third attempt on newer sources was stopped in placement,
-       because the loss timer is to change (R6-1). Two attempts remain under
-       the conditions of section 3.3.
 
 3.3 Run time and memory
 -----------------------
@@ -468,7 +477,7 @@ otherwise free and as many threads as its 8 cores allow (``PNR_CORES=8``). Two
 small units may run side by side with 4 threads each. jx_ingress was taken
 for a small unit and came to about 16,800 cells. The peak
 memory is the resident size of the detailed routing step. The runs of the
-present rows, and of the last layout of jx_ibm, are listed in the table below.
+present rows are listed in the table below.
 
 ==============  =====================  ============  ==================
 Unit            Threads, beside        Whole flow    Router peak memory
@@ -482,20 +491,23 @@ jx_copy_sel     4, beside jx_matcher   9 min         2.8 GB
 jx_cong         4, beside one failed   6 min         3.3 GB
                 jx_slot_timer run
 jx_slot_timer   8, alone               2.4 min       1.5 GB
-jx_ibm          8, alone               63 min        22.6 GB
+jx_ibm          6, beside 4-port       85 min        22.3 GB
+                builds, tests and
+                proofs
+jx_output       5, beside 16-port      59 min        20.8 GB
+                tests in its first
+                half
 jx_alloc        6, beside 4-port       90 min        13.3 GB
                 builds and tests
 jx_group_table  2, beside the CI run   62 min        9.5 GB
 ==============  =====================  ============  ==================
 
 The detailed router of jx_egress reached 0 violations in its fourth
-iteration (4,576, 306 and 124 before), 16 minutes after it started. That of
-jx_ibm reached 0 in its seventh (10,158, 1,223, 687, 22, 1 and 1 before),
-43 minutes after it started. Its peak of 22.6 GB is close to all the 23.5 GB
-of the machine, so jx_ibm and jx_output, which peaked at 17.6 GB in its first
-iteration with three threads, cannot run beside anything. With
-three threads on a shared machine its first attempts had run out of memory at
-6.9 GB and then out of time. The die of jx_alloc is sized for its 4,759 pins
+iteration (4,576, 306 and 124 before), 16 minutes after it started. The
+whole flow of jx_ibm adds its two attempts, the second resumed from the
+placement of the first. Its router peak of 22.3 GB and the 20.8 GB of
+jx_output are close to all the 23.5 GB of the machine, so neither can run
+beside another layout or a 16-port build in detailed routing. The die of jx_alloc is sized for its 4,759 pins
 rather than for its 3,400 um2 of cells, and its settings file lifts the hold
 buffer limit as that of jx_slot_timer does.
 
@@ -525,12 +537,8 @@ registered, and only the 4 um halo was kept, because detailed placement passed
 with it and the stock clock tree.
 
 The delivered words of jx_output are written into its banks straight from the
-input ports, like the copies of the middle buffer (review R3-12). In its first
-attempt, stopped after clock tree synthesis, 14 setup endpoints were repaired
-to 0 violations, and 272 hold endpoints (-31.5 ps at worst, at the macro
-address and write-data pins) took 765 hold buffers, which detailed placement
-placed with 33,485 cells in all. The second attempt resumed from that
-placement, because jx_output is unchanged since fcefb63.
+input ports, like the copies of the middle buffer (review R3-12). Its worst WC
+setup path ends at such a data pin (section 3.2).
 
 The copy words that jx_mid_buf writes straight into its cell-store macros,
 and the delivered words that jx_output writes into its banks, are captured on
@@ -539,18 +547,17 @@ by the clock skew margin (architecture section 2.4). The skew between the
 clock trees of two units is shown only by a layout of the whole design, which
 has not been made.
 
-The earlier layout of jx_ibm (070ffa6, 39,685 cells on a 222 um die) missed
+An earlier layout of jx_ibm (070ffa6, 39,685 cells on a 222 um die) missed
 setup by 327.6 ps after clock tree synthesis. Its worst path started at the
 ``sc_phase`` input (500 ps after the clock) and ran through the bank select
 and the SEC-DED decoder of the read word into the corrected-event count. Hold
 repair placed 7,065 buffers on 1,546 endpoints. The input buffer now decodes
 its bank select and check enables one cycle ahead from its own phase register,
 as the middle and output buffers do, and sends one flag per check to jx_ctrl,
-which adds them. The layout of the present sources (43,902 cells and 40
-macros on a die of the same size) has no setup violation after clock tree
-synthesis, +12.6 ps after global routing and +40.3 ps after detailed routing
-at WC. Hold repair placed 5,990 buffers on 1,947 endpoints in clock tree
-synthesis and 190 more after global routing.
+which adds them. With the bit-sliced RAM wrapper its present layout holds
+52,398 cells, 14,533 of them hold buffers. The worst hold endpoints of its
+repair were the data pins of the cell-store macros, which capture on the late
+macro clock.
 
 
 4. Netlist Tests
