@@ -389,6 +389,7 @@ jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 
 jx_ctrl         13,054          0       1,894.0          +116.9 / +50.9  +261.1 / +17.3  1,546
 jx_ibm          52,398          40      20,611.0         +37.2 / +44.7   +258.2 / +2.7   14,533
 jx_output       39,219          38      18,651.7         +8.2 / +66.5    +235.3 / +7.4   2,687
+jx_mid_buf      25,917          39      16,988.6         +14.1 / +62.0   +223.8 / +3.1   1,549
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -443,30 +444,22 @@ violations in its fifth iteration (8,834, 940, 428 and 9 before) in 37
 minutes. Its worst WC setup path runs from the ``in_src`` input through the
 delivery leg to the data pins of a bank macro.
 
-The rows other than jx_ctrl, jx_ingress, jx_ibm and jx_output were laid out before 02ecf68,
+jx_mid_buf was laid out on the same sources as jx_output, with the stamps,
+epoch ages and head reports of architecture section 8.2, in its first attempt
+on them. Clock tree synthesis placed 857 hold buffers and global routing 692,
+and the detailed router reached 0 violations in its fifth iteration (5,366,
+616, 335 and 5 before) in 15 minutes. After global routing its worst WC setup
+slack was -16.1 ps, at ``dl_word_kill``, and detailed routing ended at
++14.1 ps.
+
+The rows other than jx_ctrl, jx_ingress, jx_ibm, jx_output and jx_mid_buf were laid out before 02ecf68,
 which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
 and the APB ports. Among the units only jx_ctrl has such ports, so those rows
 were laid out under the constraints that apply to them now. The digest covers
 the whole file, however, so ``make pnr-report`` reports their sources as
 changed since layout and fails them.
 
-The units without a passing layout of their present sources are listed in
-the table below with their last layout. The sources of jx_mid_buf changed
-with the fixes of the release review (review section 7) and with the
-write-SC stamps (review section 10).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 76
-
-   * - Unit
-     - Commit
-     - Last layout
-   * - jx_mid_buf
-     - fcefb63
-     - Met every figure with the 4 um halo (17,630 cells and 39 macros,
-       +51.9 ps WC setup, +13.2 ps BC hold), before its ECC event flags and
-       phase register and without the skew margin. Section 3.4.
+Every unit has a layout of its present sources.
 
 3.3 Run time and memory
 -----------------------
@@ -497,6 +490,7 @@ jx_ibm          6, beside 4-port       85 min        22.3 GB
 jx_output       5, beside 16-port      59 min        20.8 GB
                 tests in its first
                 half
+jx_mid_buf      7, alone               27 min        16.0 GB
 jx_alloc        6, beside 4-port       90 min        13.3 GB
                 builds and tests
 jx_group_table  2, beside the CI run   62 min        9.5 GB
@@ -525,7 +519,7 @@ repair put 3,785 buffers on the write-data pins of the cell-store macros, and
 detailed placement could not place them (DPL-0036), because with a 2 um halo
 the rows stop at the pin edge of every macro.
 
-The second layout of jx_mid_buf, with registered words and the 4 um halo, met
+The second layout of jx_mid_buf (fcefb63), with registered words and the 4 um halo, met
 every figure. Clock tree synthesis placed 1,527 hold buffers, and the detailed
 router reached 0 violations in its fourth iteration after 67 minutes, at a
 peak of 13.9 GB. The whole flow took 88 minutes. After routing the macro

@@ -39,7 +39,7 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
   output-buffer credits and one reserved slot per class for in-order copies.
 - A resequencer per output with a 128-cell buffer, kill tokens and a loss
   timer that skips a lost copy once the middle buffers have drained of it,
-  and egress with strict priority, a low-class minimum share and downstream
+  judged by the write SC that every middle-buffer copy carries, and egress with strict priority, a low-class minimum share and downstream
   credits.
 - Buffer descriptors, links and free lists in two-port register files
   (`jx_tp_ram`), and SEC-DED on every buffer, list entry and table, with error
