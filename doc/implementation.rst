@@ -772,16 +772,18 @@ The clean-clone run of 9c312ac (empty HOME) passed all six targets in
 with 10 more top-level tests and the new checks of every test, passed in
 2,154 s, with the layout of jx_group_table on two threads beside it for its
 first 8 minutes. The run of 9fb39cc, with 72 top-level tests, passed in
-1,077 s, with the layout of jx_ingress on four threads beside it. The time of
+1,077 s, with the layout of jx_ingress on four threads beside it. The run of
+37b3212, with 75 top-level tests, the resequencer epoch case and the larger
+mid-buffer proof, passed in 1,381 s with nothing else running. The time of
 each target is listed in the table below.
 
-==================  ===================  ===========  ===========
-Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)
-==================  ===================  ===========  ===========
-``make lint``       91                   164          95
-``make elab``       209                  343          202
-``make test``       1,304                2,154        1,077
-``make formal``     363                  615          353
-``make coverage``   838                  1,457        687
-``make mutants``    1,034                1,564        832
-==================  ===================  ===========  ===========
+==================  ===================  ===========  ===========  ===========
+Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)  37b3212 (s)
+==================  ===================  ===========  ===========  ===========
+``make lint``       91                   164          95           100
+``make elab``       209                  343          202          215
+``make test``       1,304                2,154        1,077        1,381
+``make formal``     363                  615          353          566
+``make coverage``   838                  1,457        687          933
+``make mutants``    1,034                1,564        832          1,060
+==================  ===================  ===========  ===========  ===========

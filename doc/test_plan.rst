@@ -50,8 +50,8 @@ it fails the test.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 72 tests took 296 s of run time inside ``make
-test`` of the CI run of commit 9fb39cc, and at 16 ports 2,177 s.
+ports the whole suite of 75 tests took 550 s of run time inside ``make
+test`` of the CI run of commit 37b3212, and at 16 ports 2,808 s.
 
 ====================  ===============================================================
 Test                  What it covers

@@ -83,21 +83,21 @@ unless a row says otherwise. The targets are the customer's.
 | scheduling cycles not 6 cycles long, or without a decision and a match, over both runs | 0 | 0 of 74,652 | the same two targets |
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
-| top-level tests, 16 ports | all pass | 72 of 72 pass | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 72 of 72 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +41.1 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_ingress, jx_output and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12 on their present sources, 2 of them (jx_ctrl, jx_ingress) passing `make pnr-report` and 7 laid out before an APB constraint change that acts on no port of theirs (jx_ibm, jx_mid_buf and jx_output not laid out since their last change) | `make pnr-report` |
+| top-level tests, 16 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=16` |
+| top-level tests, 4 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=4` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +49.8 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_mid_buf, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 5 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output) under the present constraints and 7 before an APB constraint change that acts on no port of theirs; worst WC setup +8.2 ps (jx_output) | `make pnr`, `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.2% (2,529 of 2,549) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 99.2% (999 of 1,007) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.1% (2,626 of 2,650) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.8% (1,037 of 1,050) | `make coverage` |
 | test plan cover points hit | all 26 | 26 | `make coverage` |
 | mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure except the synthesis and layout rows comes from the
-clean-clone CI run of commit 9fb39cc, which passed all six targets in 1,077 s
-with the layout of jx_ingress running beside it.
+clean-clone CI run of commit 37b3212, which passed all six targets in 1,381 s
+with the machine otherwise idle.
 
 The specification is in doc/, the implementation results, each with its
 commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
@@ -107,9 +107,9 @@ commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
 Each item is a failing test, a missed target or a part not yet built, with its
 reason. A test that fails on a known issue is listed in `TB_KNOWN_FAIL_16` and
 `TB_KNOWN_FAIL_4` of dv/tb/tb.mk, so that `make test` reports it without
-failing. The block is not ready for release, because of the first item,
-because three units have no layout of their present sources and because the
-whole-design timing and netlist runs are older than the present RTL.
+failing. The block is not ready for release, because of the first two items
+and because the whole-design timing and netlist runs are older than the
+present RTL.
 
 - With counted losses on two or more (input, class) pairs of a class at one
   output, the loss skip relies on the write order of the middle-buffer copies,
@@ -130,20 +130,18 @@ whole-design timing and netlist runs are older than the present RTL.
   (doc/architecture.rst section 17.3). The message model has a loss rule of
   its own, which skips a waiting pair once nothing of its class can move, not
   the drain.
-- jx_output, jx_ibm and jx_mid_buf have no layout of their present sources.
-  The earlier attempts of jx_output were stopped for machine time, the best at
-  -16.1 ps WC setup after global routing with 8,099 router violations after
-  the first iteration, and its router needs the machine to itself for longer
-  than was free (doc/implementation.rst section 3.2).
-- `make pnr-report` passes jx_ctrl and jx_ingress, which were laid out under
-  the present constraints. The other seven rows of doc/implementation.rst
-  section 3.2 were laid out before the APB constraints changed, in lines that
-  act on no port of theirs, but the layout digest covers the whole
-  constraints file, so the report fails them as changed.
+- The layout digest of `make pnr` lives in the build folder, which is not part
+  of the repository. Of the 12 layouts of doc/implementation.rst section 3.2,
+  jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf and jx_output were made under the
+  present constraints. The other seven were made before the APB constraints
+  changed, in lines that act on no port of theirs, and the digest covers the
+  whole constraints file, so `make pnr-report` fails them as changed even
+  where their digests are kept.
 - The clock skew margin makes unit outputs hold for 90 ps, about 40 ps more than
   a flop gives at the fast corner, so every layout buffers them for hold (5,617
-  hold buffers in jx_alloc), and jx_slot_timer, jx_alloc and jx_ingress need
-  the flow's buffer limit lifted (doc/implementation.rst section 3.1).
+  hold buffers in jx_alloc), and jx_slot_timer, jx_alloc, jx_ingress and
+  jx_ibm need the flow's buffer limit lifted (doc/implementation.rst section
+  3.1).
 - The margin does not cover the words written straight into the RAM macros of
   the middle and output buffers (74 ps macro clock spread), nor the skew between
   the clock trees of two units (doc/implementation.rst section 3.4).
@@ -190,6 +188,13 @@ whole-design timing and netlist runs are older than the present RTL.
   - No test drives slow group-table lookups into a full input buffer, so the
     end of an ingress slot wait at a full beat FIFO is checked only by the
     bound checker (review H-1).
+  - No top-level test runs long enough to reach an epoch tick (2^17 SCs), so
+    the epoch ages and the order window are checked only by the resequencer
+    unit testbench (at 4 ports) and the middle-buffer proof. No test destroys
+    a trickle copy or builds a pair whose later copies never stood at a head
+    long enough to be answered (review S-4 and S-5), and no check compares
+    the ages loaded into the evidence registers with a full-width count
+    (S-6).
   - An `OUT_LIMIT` write under traffic is checked from the first match that
     only the new limit gives, because the interface does not say which match
     first uses the write. The timed writes of `limit_lower` take it from the
