@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "jx_reseq_model.h"
 #include "jx_tb_env.h"
 
 namespace tb {
@@ -23,6 +24,19 @@ constexpr uint32_t destroy_descriptor(int mid) {
 }
 
 constexpr uint64_t kNoWatchdog = 1ull << 40;
+
+// Terms of the loss-skip bound of interface section 6.2: the release bound
+// (554 cycles, 381 at 4 ports) after the issue of a pair, the 2P cycles after
+// the last copy the pair must see leave, and the 8 cycles of the skip itself
+constexpr uint64_t kReleaseIssue = (12 * (6 * kPorts + 132)) / 5 + 1;
+constexpr uint64_t kReleaseBound = kReleaseIssue + 6;
+constexpr uint64_t kDrainGap = 2 * kPorts;
+constexpr uint64_t kSkipLag = 8;
+
+// Cycles a pair waits before its skip, LOSS_TIMEOUT with its minimum
+inline uint64_t loss_wait(uint64_t timeout) {
+  return static_cast<uint64_t>(jx::loss_timer_cycles(static_cast<int>(timeout), kPorts));
+}
 
 // Port p of the 16-port plan, folded into the port count
 constexpr int fold(int p) { return p % kPorts; }

@@ -34,15 +34,10 @@ constexpr int kHigh = 0;
 // after it, from any input, never delay the skip, also while another pair of
 // the class has a counted loss. A copy counts as delivered at the end of its
 // delivery SC.
-constexpr uint64_t kReleaseBound = (12 * (6 * kPorts + 132)) / 5 + 1 + 6;
 constexpr uint64_t kHeadSeen = 2 * kPorts + 3;
-constexpr uint64_t kDrainGap = 2 * kPorts;
-constexpr uint64_t kSkipLag = 8;
 
 // Twice the 48-cycle latency for every copy that can stand ahead of another
 constexpr uint64_t kCopyWindow = 2 * 48;
-
-uint64_t wait_cycles(uint64_t timeout) { return std::max<uint64_t>(timeout, 8 * kPorts); }
 
 // The k-th available buffer at or after the pointer
 int ranked_buffer(int ptr, uint32_t avail, int rank) {
@@ -337,7 +332,7 @@ struct Cross {
     for (const Delivery& g : deliveries) {
       if (g.copy.input == input && g.end <= skip) d.last = std::max(d.last, g.end);
     }
-    d.due = std::max({d.wait + wait_cycles(timeout), d.cleared + kDrainGap, d.last + kReleaseBound}) + kSkipLag;
+    d.due = std::max({d.wait + loss_wait(timeout), d.cleared + kDrainGap, d.last + kReleaseBound}) + kSkipLag;
     return d;
   }
 
@@ -695,7 +690,7 @@ void test_anon_stalled_head(Env& env) {
     env.expect(skips[0] <= due.due, "the skip at cycle " + std::to_string(skips[0]) + " is past the bound " +
                                         std::to_string(due.due));
     const Delivery* token = x.delivery_of(in_a, a1.seq);
-    env.expect(token && a0_in->granted >= token->end + wait_cycles(timeout),
+    env.expect(token && a0_in->granted >= token->end + loss_wait(timeout),
                "a0 was matched before A's loss timer could expire, so the stalled head was not reached");
   }
   x.expect_in_order(in_a, a1.seq, "pair A");

@@ -605,9 +605,8 @@ void test_anon_trickle(Env& env) {
   const uint64_t stored = static_cast<uint64_t>(shared) + 1;
   release_output(env, output, 64);
   const uint64_t released = env.cycle();
-  const uint64_t issue = (12 * (6 * kPorts + 132)) / 5 + 1;
-  const uint64_t after_drain =
-      std::max({std::max<uint64_t>(timeout, 8 * kPorts), static_cast<uint64_t>(2 * kPorts), issue + 6}) + 8;
+  const uint64_t issue = kReleaseIssue;
+  const uint64_t after_drain = std::max({loss_wait(timeout), kDrainGap, kReleaseBound}) + kSkipLag;
   auto skip_due = [&](uint64_t trickle_cells) {
     return released + 12 * stored + 48 + window * (queued + trickle_cells) + after_drain;
   };
@@ -864,15 +863,13 @@ void test_loss_bound(Env& env) {
 
   // Bounds from the trickle cells actually sent
   auto sent_by = [&](uint64_t cycle) { return count_until(trickle_sent, cycle); };
-  const uint64_t wait_cycles = std::max<uint64_t>(timeout, 8 * kPorts);
-  const uint64_t release_bound = (12 * (6 * kPorts + 132)) / 5 + 1 + 6;
-  const uint64_t drain_gap = 2 * kPorts;
+  const uint64_t wait_cycles = loss_wait(timeout);
   auto skip_due = [&](uint64_t trickle_cells) {
     uint64_t drained = released + 24 + 6 * (queued + trickle_cells);
-    return drained + std::max({wait_cycles, drain_gap, release_bound}) + 8;
+    return drained + std::max({wait_cycles, kDrainGap, kReleaseBound}) + kSkipLag;
   };
   auto egress_due = [&](uint64_t skip, uint64_t trickle_cells) {
-    return skip + release_bound + kSlot * (lost_index + trickle_cells) + 48;
+    return skip + kReleaseBound + kSlot * (lost_index + trickle_cells) + 48;
   };
   uint64_t due = skip_due(0);
   while (skip_due(sent_by(due)) != due) due = skip_due(sent_by(due));
@@ -900,7 +897,7 @@ void test_loss_bound(Env& env) {
     if (d.copy.cycle <= wait_start + kSc && d.end > wait_start) drained_at = std::max(drained_at, d.end);
   }
   const uint64_t rule_due =
-      std::max({wait_start + wait_cycles, drained_at + drain_gap, pair_last + release_bound}) + 8;
+      std::max({wait_start + wait_cycles, drained_at + kDrainGap, pair_last + kReleaseBound}) + kSkipLag;
 
   // Skips seen by the monitor and by the counter reads
   std::vector<uint64_t> skips;
