@@ -50,6 +50,10 @@ module jx_mid_buf (
     output wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
     output wire [               `JX_CELL_CNT_W-1:0] occupancy,
 
+    // Class counts and epoch ticks of the outputs, index class * NUM_PORTS + output
+    input wire [`JX_NUM_QUEUES*`JX_STAMP_W-1:0] order_count,
+    input wire [            `JX_NUM_QUEUES-1:0] order_tick,
+
     // Error injection and events
     input  wire [   `JX_INJ_MB_ARRAYS-1:0] inj_arm,
     input  wire [   `JX_INJ_PATTERN_W-1:0] inj_pattern,
@@ -70,7 +74,6 @@ module jx_mid_buf (
   localparam integer SW = `JX_SEQ_W;
   localparam integer STW = `JX_STAMP_W;
   localparam integer AW = `JX_EPOCH_AGE_W;
-  localparam integer EPOCH_W = `JX_EPOCH_W;
   localparam integer WW = `JX_WORD_W;
   localparam integer CELLS = `JX_CELLS;
   localparam integer CW = `JX_CELL_W;
@@ -133,24 +136,16 @@ module jx_mid_buf (
   endfunction
 
   // ==========================================================================
-  // SC count and epoch tick
+  // Epoch ticks
   // ==========================================================================
-  // The output units keep the same count from the same grid, so a stamp
-  // means the same SC on both sides. The epoch end is kept in a flop,
-  // because the tick fans out to every age.
-  reg  [STW-1:0] sc_count_reg;
-  reg            epoch_end_reg;
-  wire [STW-1:0] sc_count_next = sc_count_reg + 1'b1;
-  wire           age_tick = sc_start && epoch_end_reg;
+  // A tick leaves its output in phase 2 and is applied here in phase 3, in
+  // the same cycle as in the outputs. It is registered first, because it
+  // fans out to every age of its VOQ.
+  reg [NQ-1:0] age_tick_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      sc_count_reg  <= {STW{1'b0}};
-      epoch_end_reg <= 1'b0;
-    end else if (sc_start) begin
-      sc_count_reg  <= sc_count_next;
-      epoch_end_reg <= &sc_count_next[EPOCH_W-1:0];
-    end
+    if (rst) age_tick_reg <= {NQ{1'b0}};
+    else age_tick_reg <= order_tick;
   end
 
   // ==========================================================================
@@ -206,6 +201,7 @@ module jx_mid_buf (
   reg  [          CW-1:0] alloc_fresh_cell_reg;
   reg  [          CW-1:0] alloc_cell_reg;
   reg                     poison_acc_reg;
+  reg  [         STW-1:0] cp_stamp_reg;
   reg  [      ARRAYS-1:0] inj_armed_reg;
   wire [      ARRAYS-1:0] inj_write;
 
@@ -259,8 +255,9 @@ module jx_mid_buf (
   wire [WW-1:0] wr_word = cp_word ^ inj_mask;
   wire poison_cell = poison_acc_reg || (cp_word_valid && cp_word_poison);
 
-  // Descriptor of the arriving copy
-  wire [DESC_W-1:0] cp_desc = {sc_count_reg, poison_cell, cp_input, cp_seq};
+  // Descriptor of the arriving copy. The class count of its VOQ has taken
+  // this SC's step by phase 2.
+  wire [DESC_W-1:0] cp_desc = {cp_stamp_reg, poison_cell, cp_input, cp_seq};
   wire [DESC_CHECK_W-1:0] cp_desc_check;
 
   jx_secded_enc #(
@@ -500,6 +497,7 @@ module jx_mid_buf (
       alloc_fresh_cell_reg <= {CW{1'b0}};
       alloc_cell_reg       <= {CW{1'b0}};
       poison_acc_reg       <= 1'b0;
+      cp_stamp_reg         <= {STW{1'b0}};
       inj_armed_reg        <= {ARRAYS{1'b0}};
       rd_active_reg        <= 1'b0;
       rd_voq_reg           <= {QW{1'b0}};
@@ -532,6 +530,9 @@ module jx_mid_buf (
       else if (unlink) free_count_reg <= free_count_reg + 1'b1;
       if (alloc_take) occupancy_reg <= occupancy_reg + 1'b1;
       else if (unlink) occupancy_reg <= occupancy_reg - 1'b1;
+
+      // Stamp of the copy being written
+      if (phase_3) cp_stamp_reg <= order_count[cp_voq*STW+:STW];
 
       // Poison of the cell being written
       if (phase_2) poison_acc_reg <= cp_word_valid && cp_word_poison;
@@ -654,16 +655,23 @@ module jx_mid_buf (
   // ==========================================================================
   // Cell ages
   // ==========================================================================
-  // A cell is linked in phase 5 and the tick falls in phase 0, so the two
-  // never meet.
+  // A cell is linked in phase 5 and the tick falls in phase 3, so the two
+  // never meet. Each cell keeps its VOQ to pick the tick of its class.
   reg [AW-1:0] cell_age_reg[0:CELLS-1];
+  reg [QW-1:0] cell_voq_reg[0:CELLS-1];
 
   integer c;
   always @(posedge clk) begin
     for (c = 0; c < CELLS; c = c + 1) begin
-      if (rst) cell_age_reg[c] <= {AW{1'b0}};
-      else if (link_in && alloc_cell_reg == c[CW-1:0]) cell_age_reg[c] <= {AW{1'b0}};
-      else if (age_tick) cell_age_reg[c] <= age_step(cell_age_reg[c]);
+      if (rst) begin
+        cell_age_reg[c] <= {AW{1'b0}};
+        cell_voq_reg[c] <= {QW{1'b0}};
+      end else if (link_in && alloc_cell_reg == c[CW-1:0]) begin
+        cell_age_reg[c] <= {AW{1'b0}};
+        cell_voq_reg[c] <= cp_voq;
+      end else if (age_tick_reg[cell_voq_reg[c]]) begin
+        cell_age_reg[c] <= age_step(cell_age_reg[c]);
+      end
     end
   end
 
@@ -710,7 +718,8 @@ module jx_mid_buf (
       // Write order of the same head, for every input
       bc_known[o] = bc_valid[o] && head_valid_reg[bc_voq] && !head_bad_reg[bc_voq];
       bc_stamp[o*STW+:STW] = head_stamp_reg[bc_voq];
-      bc_age[o*AW+:AW] = age_tick ? age_step(head_age_reg[bc_voq]) : head_age_reg[bc_voq];
+      bc_age[o*AW+:AW] = age_tick_reg[bc_voq] ? age_step(head_age_reg[bc_voq]) :
+          head_age_reg[bc_voq];
     end
   end
 
@@ -742,9 +751,9 @@ module jx_mid_buf (
       in_order_reg       <= (in_order_reg | bc_in_order) & ~granted;
       behind_reg         <= (behind_reg | bc_behind) & ~granted;
 
-      // Head ages step with the tick
-      if (age_tick) begin
-        for (q = 0; q < NQ; q = q + 1) head_age_reg[q] <= age_step(head_age_reg[q]);
+      // Head ages step with the tick of their VOQ
+      for (q = 0; q < NQ; q = q + 1) begin
+        if (age_tick_reg[q]) head_age_reg[q] <= age_step(head_age_reg[q]);
       end
 
       // Granted head leaves in phase 4
@@ -774,7 +783,7 @@ module jx_mid_buf (
           head_input_reg[cp_voq]  <= cp_input;
           head_poison_reg[cp_voq] <= poison_cell;
           head_bad_reg[cp_voq]    <= 1'b0;
-          head_stamp_reg[cp_voq]  <= sc_count_reg;
+          head_stamp_reg[cp_voq]  <= cp_stamp_reg;
           head_age_reg[cp_voq]    <= {AW{1'b0}};
           in_order_reg[cp_voq]    <= 1'b0;
           behind_reg[cp_voq]      <= 1'b0;

@@ -8,12 +8,13 @@
 // ----------------------------------------------------------------------------
 // Stamps and epoch ages
 // ----------------------------------------------------------------------------
-// Every copy carries the SC count of its write. Its epoch age counts the
-// epochs since then and stops at its top value.
+// Every copy carries the class count of its output and class at its write.
+// Its epoch age counts the epochs of that count since then and stops at its
+// top value.
 `define JX_STAMP_W         20
 `define JX_EPOCH_AGE_W     4
-// The middle-buffer proof sets a short epoch, so that ticks fall inside its
-// depth. Every other build keeps 2^17 SCs.
+// The proofs set a short epoch, so that ticks fall inside their depth.
+// Every other build keeps 2^17 class SCs.
 `ifndef JX_EPOCH_W
 `define JX_EPOCH_W         17
 `endif

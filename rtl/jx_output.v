@@ -50,6 +50,10 @@ module jx_output #(
     input wire [    `JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
     input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
 
+    // Class counts and epoch ticks for the middle buffers, bit per class
+    output wire [2*`JX_STAMP_W-1:0] order_count,
+    output wire [              1:0] order_tick,
+
     // Credit return to the matcher
     output wire cr_valid,
     output wire cr_class,
@@ -480,6 +484,8 @@ module jx_output #(
       .s2_pair         (s2_pair_reg),
       .lost_add        (file_lost),
       .lost_pair       (arr_pair),
+      .order_count     (order_count),
+      .order_tick      (order_tick),
       .fire_hot        (fire_hot),
       .fire_any        (fire_any)
   );

@@ -49,6 +49,10 @@ module jx_output_loss #(
     input wire                lost_add,
     input wire [`JX_PORT_W:0] lost_pair,
 
+    // Class counts and epoch ticks of this output, bit per class
+    output wire [2*`JX_STAMP_W-1:0] order_count,
+    output wire [              1:0] order_tick,
+
     // Skip of the expected number, at most one pair per cycle
     output wire [2*`JX_NUM_PORTS-1:0] fire_hot,
     output wire                       fire_any
@@ -233,24 +237,64 @@ module jx_output_loss #(
   // ==========================================================================
   // Write order
   // ==========================================================================
-  // Every copy carries the SC count of its write and an epoch age that the
-  // middle buffers and the outputs step together from the same grid. The
-  // epoch end is kept in a flop, because the tick fans out to
-  // every age.
-  reg  [STAMP_W-1:0] sc_count_reg;
-  reg                epoch_end_reg;
-  wire [STAMP_W-1:0] sc_count_next = sc_count_reg + 1'b1;
-  wire               age_tick = sc_start && epoch_end_reg;
+  // A class SC is an SC in which a middle buffer takes a copy of the class
+  // for this output. The class count steps in phase 1 of every class SC and
+  // is the stamp of the copies written in it, so stamps and epoch ages
+  // measure class SCs and a stalled output ages none of its copies. The
+  // tick leaves in phase 2 and every unit applies it in phase 3, which holds
+  // no link or unlink.
+
+  // Copies written into the middle buffers, taken at the start of the SC
+  reg [P-1:0] wr_valid_reg;
+  reg [P-1:0] wr_class_reg;
+  reg         wr_go_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      sc_count_reg  <= {STAMP_W{1'b0}};
-      epoch_end_reg <= 1'b0;
-    end else if (sc_start) begin
-      sc_count_reg  <= sc_count_next;
-      epoch_end_reg <= &sc_count_next[EPOCH_W-1:0];
+      wr_valid_reg <= {P{1'b0}};
+      wr_class_reg <= {P{1'b0}};
+      wr_go_reg    <= 1'b0;
+    end else begin
+      wr_go_reg <= sc_start;
+      if (sc_start) begin
+        wr_valid_reg <= mb_cp_valid;
+        wr_class_reg <= mb_cp_class;
+      end
     end
   end
+
+  // Class counts
+  reg     [STAMP_W-1:0] order_count_reg [0:1];
+  reg     [STAMP_W-1:0] order_count_next[0:1];
+  reg     [        1:0] order_tick_reg;
+  reg     [        1:0] age_tick_reg;
+  reg     [        1:0] class_write;
+  integer               wc;
+
+  always @(*) begin
+    for (wc = 0; wc < 2; wc = wc + 1) begin
+      class_write[wc] = wr_go_reg && |(wr_valid_reg & (wc[0] ? wr_class_reg : ~wr_class_reg));
+      order_count_next[wc] = order_count_reg[wc] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_count_reg[0] <= {STAMP_W{1'b0}};
+      order_count_reg[1] <= {STAMP_W{1'b0}};
+      order_tick_reg     <= 2'b00;
+      age_tick_reg       <= 2'b00;
+    end else begin
+      for (wc = 0; wc < 2; wc = wc + 1) begin
+        if (class_write[wc]) order_count_reg[wc] <= order_count_next[wc];
+        order_tick_reg[wc] <= class_write[wc] && (order_count_next[wc][EPOCH_W-1:0] == {EPOCH_W{1'b0}});
+      end
+      age_tick_reg <= order_tick_reg;
+    end
+  end
+
+  assign order_count = {order_count_reg[1], order_count_reg[0]};
+  assign order_tick  = order_tick_reg;
 
   function automatic [AGE_W-1:0] age_step;
     input [AGE_W-1:0] age;
@@ -331,7 +375,7 @@ module jx_output_loss #(
   always @(posedge clk) begin
     for (f1 = 0; f1 < HALF; f1 = f1 + 1) begin
       found1_stamp_reg[f1] <= half_stamp[f1];
-      found1_age_reg[f1]   <= age_step(half_age[f1], age_tick);
+      found1_age_reg[f1]   <= age_step(half_age[f1], age_tick_reg[answer_class]);
     end
   end
 
@@ -379,7 +423,7 @@ module jx_output_loss #(
   always @(posedge clk) begin
     for (f2 = 1; f2 <= 2; f2 = f2 + 1) begin
       found2_stamp_reg[f2] <= tree_stamp[f2];
-      found2_age_reg[f2]   <= age_step(tree_age[f2], age_tick);
+      found2_age_reg[f2]   <= age_step(tree_age[f2], age_tick_reg[search1_pair_reg[PAIR_W-1]]);
     end
   end
 
@@ -454,9 +498,9 @@ module jx_output_loss #(
     for (es = 0; es < PAIRS; es = es + 1) begin
       if (search2_valid_reg && search2_pair_reg == es[PAIR_W-1:0]) begin
         ev_stamp_reg[es] <= ev_new_stamp;
-        ev_age_reg[es]   <= age_step(ev_new_age, age_tick);
+        ev_age_reg[es]   <= age_step(ev_new_age, age_tick_reg[(es>=P)?1 : 0]);
       end else begin
-        ev_age_reg[es] <= age_step(ev_age_reg[es], age_tick);
+        ev_age_reg[es] <= age_step(ev_age_reg[es], age_tick_reg[(es>=P)?1 : 0]);
       end
     end
   end
@@ -467,24 +511,6 @@ module jx_output_loss #(
   // A copy counts from the SC in which it is written into its middle buffer
   // until it is filed here. Writes are taken in phase 1 and filings in
   // phase 5, so a count never moves both ways in one cycle.
-  reg [P-1:0] wr_valid_reg;
-  reg [P-1:0] wr_class_reg;
-  reg         wr_go_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wr_valid_reg <= {P{1'b0}};
-      wr_class_reg <= {P{1'b0}};
-      wr_go_reg    <= 1'b0;
-    end else begin
-      wr_go_reg <= sc_start;
-      if (sc_start) begin
-        wr_valid_reg <= mb_cp_valid;
-        wr_class_reg <= mb_cp_class;
-      end
-    end
-  end
-
   reg [NW-1:0] occ_reg[0:SETS-1];
   reg [NW-1:0] occ_next[0:SETS-1];
   reg [NW-1:0] snap_reg[0:SETS-1];

@@ -274,6 +274,10 @@ module jx_top (
   wire [             P*P-1:0] head_known;
   wire [         P*P*STW-1:0] head_stamp;
   wire [          P*P*AW-1:0] head_age;
+  wire [         2*P*STW-1:0] out_order_count;
+  wire [             2*P-1:0] out_order_tick;
+  wire [          NQ*STW-1:0] order_count;
+  wire [              NQ-1:0] order_tick;
   wire [               P-1:0] cr_valid;
   wire [               P-1:0] cr_class;
 
@@ -669,6 +673,8 @@ module jx_top (
           .head_known    (head_known[gm*P+:P]),
           .head_stamp    (head_stamp[gm*P*STW+:P*STW]),
           .head_age      (head_age[gm*P*AW+:P*AW]),
+          .order_count   (order_count),
+          .order_tick    (order_tick),
           .occupancy     (mb_occupancy[gm*`JX_CELL_CNT_W+:`JX_CELL_CNT_W]),
           .inj_arm       (inj_mb_arm[gm*MB_ARRAYS+:MB_ARRAYS]),
           .inj_pattern   (inj_pattern),
@@ -700,6 +706,18 @@ module jx_top (
       end
     end
   end
+
+  // Class counts and ticks of the outputs, indexed class * P + output
+  genvar gc;
+  generate
+    for (gc = 0; gc < NQ; gc = gc + 1) begin : g_order
+      localparam integer ORDER_OUT = gc % P;
+      localparam integer ORDER_CLASS = gc / P;
+
+      assign order_count[gc*STW+:STW] = out_order_count[(ORDER_OUT*2+ORDER_CLASS)*STW+:STW];
+      assign order_tick[gc] = out_order_tick[ORDER_OUT*2+ORDER_CLASS];
+    end
+  endgenerate
 
   // ==========================================================================
   // Output side
@@ -742,6 +760,8 @@ module jx_top (
           .head_known      (head_known_out[go*P+:P]),
           .head_stamp      (head_stamp_out[go*P*STW+:P*STW]),
           .head_age        (head_age_out[go*P*AW+:P*AW]),
+          .order_count     (out_order_count[go*2*STW+:2*STW]),
+          .order_tick      (out_order_tick[go*2+:2]),
           .cr_valid        (cr_valid[go]),
           .cr_class        (cr_class[go]),
           .eg_avail        (ob_avail[go*2+:2]),

@@ -34,6 +34,7 @@ void ReseqModel::reset() {
     released_cells_[c] = 0;
     snap_cycle_[c] = 0;
     prev_snap_cycle_[c] = 0;
+    late_start_until_[c] = 0;
   }
   voq_.assign(ports_ * 2, {});
   live_.assign(ports_ * 2, {});
@@ -45,9 +46,9 @@ void ReseqModel::reset() {
   anon_count_ = 0;
   errors_ = 0;
   last_arrival_ = ReseqArrival::kInOrder;
-  sc_count_ = 0;
-  ticks_ = 0;
-  tick_now_ = false;
+  clock_[0] = ClassClock();
+  clock_[1] = ClassClock();
+  phase_ = 0;
   cycle_ = 0;
   drain_.assign(ports_ * 2, {});
   for (Drain& d : drain_) {
@@ -118,9 +119,18 @@ void ReseqModel::issue(int input, int cls, int seq) { live_[pair(input, cls)].in
 uint32_t ReseqModel::buffer_write(int mb, int input, int cls, int seq, bool anon) {
   if (write_cycle_[input] == cycle_ + 1) errors_++;
   write_cycle_[input] = cycle_ + 1;
-  Queued q{input, seq & kSeqMask, anon, sc_count_, ticks_, cycle_ + 1};
+
+  // The first write of the class in this SC steps its count
+  ClassClock& k = clock_[cls];
+  if (!k.written) {
+    k.written = true;
+    k.step_due = true;
+    k.stamp = (k.count + 1) & kStampMask;
+    k.stamp_tick = k.ticks + ((k.stamp & kEpochMask) == 0 ? 1 : 0);
+  }
+  Queued q{input, seq & kSeqMask, anon, k.stamp, k.stamp_tick, cycle_ + 1};
   voq_[voq(mb, cls)].push_back(q);
-  return sc_count_;
+  return k.stamp;
 }
 
 // A delivery takes the head of its VOQ
@@ -134,7 +144,7 @@ void ReseqModel::buffer_take(int mb, int input, int cls, int seq) {
         break;
       }
     }
-    flight_ = {input, seq & kSeqMask, false, 0, ticks_, cycle_};
+    flight_ = {input, seq & kSeqMask, false, 0, clock_[cls].ticks, cycle_};
   } else {
     flight_ = q.front();
     q.pop_front();
@@ -170,16 +180,34 @@ void ReseqModel::settle_live(int input, int cls, int seq) {
 }
 
 // ----------------------------------------------------------------------------
-// Epoch clock
+// Class clocks
 // ----------------------------------------------------------------------------
-void ReseqModel::sc_start() {
-  tick_now_ = (sc_count_ & kEpochMask) == kEpochMask;
-  if (tick_now_) ticks_++;
-  sc_count_ = (sc_count_ + 1) & kStampMask;
+void ReseqModel::step_seen(ClassClock& k) {
+  k.count = k.stamp;
+  k.step_due = false;
+  k.pulse = (k.count & kEpochMask) == 0;
 }
 
-int ReseqModel::age_since(uint64_t write_tick) const {
-  uint64_t d = ticks_ - write_tick;
+void ReseqModel::tick_taken(ClassClock& k) {
+  k.pulse = false;
+  k.ticks++;
+  k.tick_now = true;
+}
+
+// An SC cut short before its phase 3 still completes its step and tick
+void ReseqModel::sc_start() {
+  for (ClassClock& k : clock_) {
+    if (k.step_due) step_seen(k);
+    if (k.pulse) tick_taken(k);
+    k.written = false;
+  }
+  phase_ = 0;
+}
+
+int ReseqModel::age_since(int cls, uint64_t write_tick) const {
+  uint64_t now = clock_[cls].ticks;
+  if (now <= write_tick) return 0;
+  uint64_t d = now - write_tick;
   return d >= static_cast<uint64_t>(kAgeMax) ? kAgeMax : static_cast<int>(d);
 }
 
@@ -191,7 +219,7 @@ std::vector<HeadReport> ReseqModel::heads(int input, int cls, int expected) cons
     const Queued& h = q.front();
     if (h.anon) continue;
     r[m].known = true;
-    r[m].head = {h.stamp, age_since(h.write_tick)};
+    r[m].head = {h.stamp, age_since(cls, h.write_tick)};
     int d = (h.seq - expected) & kSeqMask;
     r[m].ahead = h.input == input && d >= 1 && d < (1 << (kSeqBits - 1));
   }
@@ -208,12 +236,13 @@ Stamp ReseqModel::evidence_at(const Evidence& e, uint64_t ticks) const {
 // Head reports
 // ----------------------------------------------------------------------------
 // A report is driven in the cycle after its compare and carries the ages of
-// that cycle, so it is taken with the tick count of the previous cycle.
+// that cycle, so it is taken with the class tick count of the previous cycle.
 void ReseqModel::head_report(int input, int cls, int exp, const std::vector<HeadReport>& heads) {
   int p = pair(input, cls);
   if ((exp & kSeqMask) != expected_[p]) return;
   Drain& d = drain_[p];
-  uint64_t ticks_then = ticks_ - (tick_now_ ? 1 : 0);
+  const ClassClock& k = clock_[cls];
+  uint64_t ticks_then = k.ticks - (k.tick_now ? 1 : 0);
 
   // Ahead heads: own buffers, the evidence candidates and the flags for
   // other pairs. The report of the cycle after a delivery start answers a
@@ -242,9 +271,9 @@ void ReseqModel::head_report(int input, int cls, int exp, const std::vector<Head
 
   // The oldest candidate. With the order of two unknown the design may keep
   // either, so every candidate that no other is certainly older than stays.
-  // Later copies of one pair are written in different SCs, and the stamp
-  // wraps every eight epochs, so a stamp and an age name one copy. The entry
-  // with its write tick is kept.
+  // Later copies of one pair are written in different class SCs, and the
+  // stamp wraps every eight epochs, so a stamp and an age name one copy.
+  // The entry with its write tick is kept.
   std::vector<Evidence> next;
   for (std::size_t a = 0; a < cand.size(); a++) {
     Stamp sa = evidence_at(cand[a], ticks_then);
@@ -294,8 +323,10 @@ bool ReseqModel::evidence(int input, int cls) const {
 // VOQ is first in, first out, so its oldest copy decides. The design may
 // start a drain a few cycles after the model, so loosely a pair covered
 // before the last start still holds the snapshot before it for that long.
+// Strictly the snapshot is the latest that a chain release may have taken.
 bool ReseqModel::snap_open(int input, int cls, int mb, bool strict) const {
   uint64_t start = snap_cycle_[cls];
+  if (strict) start = std::max(start, std::min(cycle_, late_start_until_[cls]));
   const Drain& d = drain_[pair(input, cls)];
   if (!strict && cycle_ - start <= static_cast<uint64_t>(kSlack) && d.covered_at < start) start = prev_snap_cycle_[cls];
   uint64_t cut = strict ? start + kSlack : (start > static_cast<uint64_t>(kSlack) ? start - kSlack : 0);
@@ -315,6 +346,13 @@ bool ReseqModel::buffer_clear(int input, int cls, int mb, bool strict) const {
   const Drain& d = drain_[pair(input, cls)];
   return !snap_open(input, cls, mb, strict) || d.own_seen[mb] || other_ok(input, cls, mb) ||
          d.newer[strict ? 1 : 0][mb];
+}
+
+bool ReseqModel::evidence_copy(int input, int cls, Stamp* copy) const {
+  const Drain& d = drain_[pair(input, cls)];
+  if (d.ev.size() != 1) return false;
+  *copy = evidence_at(d.ev[0], clock_[cls].ticks);
+  return true;
 }
 
 bool ReseqModel::drained(int input, int cls, bool strict) const { return drain_[pair(input, cls)].done[strict ? 1 : 0]; }
@@ -356,7 +394,15 @@ void ReseqModel::end_cycle() {
       }
     }
   }
-  tick_now_ = false;
+
+  // Class clocks: a step of phase 1 is seen from phase 2, and its tick
+  // pulse is taken in phase 3
+  for (ClassClock& k : clock_) {
+    k.tick_now = false;
+    if (k.pulse) tick_taken(k);
+    if (phase_ == 1 && k.step_due) step_seen(k);
+  }
+  if (phase_ < 6) phase_++;
   cycle_++;
 }
 
@@ -376,7 +422,7 @@ std::string ReseqModel::drain_state(int input, int cls) const {
                   std::to_string(d.timer) + " covered " + std::to_string(d.covered) + " drained " +
                   std::to_string(d.done[0]) + "/" + std::to_string(d.done[1]) + " ev";
   for (const Evidence& e : d.ev) {
-    Stamp st = evidence_at(e, ticks_);
+    Stamp st = evidence_at(e, clock_[cls].ticks);
     s += " " + std::to_string(st.stamp) + "@" + std::to_string(st.age);
   }
   s += " buffers";
@@ -421,10 +467,20 @@ void ReseqModel::account(const std::vector<ReseqOut>& out, std::size_t from) {
   }
 }
 
+// A pair that steps with a counted loss and held tags has ended its cover
+// and still holds evidence while the design releases its chain, one tag at
+// a time once the release engine takes it, so the design may start a drain
+// of its class in any cycle until then
 void ReseqModel::step(int input, int cls, std::vector<ReseqOut>& out) {
-  int& exp = expected_[pair(input, cls)];
+  int p = pair(input, cls);
+  int& exp = expected_[p];
   exp = (exp + 1) & kSeqMask;
   on_step(input, cls);
+  if (lost_[p] > 0 && !held_[p].empty()) {
+    uint64_t tags = held_[p].size();
+    uint64_t until = cycle_ + static_cast<uint64_t>(release_issue_cycles()) + 6 * (tags + 1);
+    late_start_until_[cls] = std::max(late_start_until_[cls], until);
+  }
   if (!chain_per_step_) chain(input, cls, out);
 }
 

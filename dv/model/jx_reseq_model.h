@@ -115,7 +115,8 @@ class ReseqModel {
   // A number is live from its decision (issue) until its copy is filed, also
   // as an anonymous token. A copy joins the VOQ (buffer, class) when it is
   // written and leaves it at the start of its delivery, from the head only,
-  // and it is in delivery until filed. The caller reports every copy.
+  // and it is in delivery until filed. The caller reports every copy, and a
+  // write returns the stamp of the copy.
   void issue(int input, int cls, int seq);
   uint32_t buffer_write(int mb, int input, int cls, int seq, bool anon = false);
   void buffer_take(int mb, int input, int cls, int seq);
@@ -128,13 +129,19 @@ class ReseqModel {
   int loss_timer_cycles(int cfg_loss_timeout) const { return jx::loss_timer_cycles(cfg_loss_timeout, ports_); }
 
   // --------------------------------------------------------------------------
-  // SC count and epoch tick, in lockstep with both units
+  // Class counts and epoch ticks of this output
   // --------------------------------------------------------------------------
+  // A class SC of class c is an SC in which a copy of class c is written for
+  // this output. Its count steps in phase 1 and is seen from phase 2, and a
+  // step to the first count of an epoch drives the tick pulse in phase 2,
+  // which every age takes in phase 3. The caller marks every SC start and
+  // ends every cycle, and reports the writes of an SC in its first cycle.
   void sc_start();
-  uint32_t sc_count() const { return sc_count_; }
-  bool age_tick() const { return tick_now_; }
-  int age_since(uint64_t write_tick) const;
-  uint64_t ticks() const { return ticks_; }
+  uint32_t order_count(int cls) const { return clock_[cls].count; }
+  bool order_tick(int cls) const { return clock_[cls].pulse; }
+  uint64_t ticks(int cls) const { return clock_[cls].ticks; }
+  bool age_tick(int cls) const { return clock_[cls].tick_now; }
+  int age_since(int cls, uint64_t write_tick) const;
 
   // VOQ heads as the middle buffers report them for a broadcast of (input,
   // class, expected), without the grant and link timing of the buffers
@@ -156,6 +163,8 @@ class ReseqModel {
   bool skip_permitted(int input, int cls, bool strict) const;
   bool drained(int input, int cls, bool strict) const;
   bool evidence(int input, int cls) const;
+  // The evidence copy with its present age, where only one copy can be it
+  bool evidence_copy(int input, int cls, Stamp* copy) const;
   int timer(int input, int cls) const { return drain_[pair(input, cls)].timer; }
   std::string drain_state(int input, int cls) const;
   uint64_t cycle() const { return cycle_; }
@@ -163,6 +172,9 @@ class ReseqModel {
 
   // Cycles by which the design may take an event earlier or later
   static constexpr int kSlack = 4;
+
+  // Cycles within which the release engine takes a pending pair
+  int release_issue_cycles() const { return 12 * (6 * ports_ + 132) / 5 + 1; }
 
  private:
   struct Tag {
@@ -174,12 +186,23 @@ class ReseqModel {
     int input, seq;
     bool anon;
     uint32_t stamp;
-    uint64_t write_tick;
+    uint64_t write_tick;    // class ticks up to and with its write SC
     uint64_t write_cycle;   // cycle in which the output counts it
   };
 
-  // A possible evidence copy: the stamp and the tick count at its write,
-  // or saturated once its age is known to be at the top value
+  struct ClassClock {
+    uint32_t count = 0;       // as driven
+    bool written = false;     // this SC is a class SC
+    bool step_due = false;    // its step is not yet seen
+    uint32_t stamp = 0;       // count after the step of this SC
+    uint64_t stamp_tick = 0;  // ticks with the one of this SC
+    bool pulse = false;       // tick pulse driven in this cycle
+    uint64_t ticks = 0;       // ticks taken by the ages
+    bool tick_now = false;    // one taken in this cycle
+  };
+
+  // A possible evidence copy: the stamp and the class tick count at its
+  // write, or saturated once its age is known to be at the top value
   struct Evidence {
     uint32_t stamp;
     bool saturated;
@@ -207,6 +230,8 @@ class ReseqModel {
   void settle_live(int input, int cls, int seq);
 
   Stamp evidence_at(const Evidence& e, uint64_t ticks) const;
+  void step_seen(ClassClock& k);
+  void tick_taken(ClassClock& k);
   bool snap_open(int input, int cls, int mb, bool strict) const;
   bool other_ok(int input, int cls, int mb) const;
   bool buffer_clear(int input, int cls, int mb, bool strict) const;
@@ -234,10 +259,9 @@ class ReseqModel {
   Queued flight_{};
   int flight_cls_ = 0;
 
-  // Epoch clock and cycle count
-  uint32_t sc_count_ = 0;
-  uint64_t ticks_ = 0;
-  bool tick_now_ = false;
+  // Class clocks, phase and cycle count
+  ClassClock clock_[2];
+  int phase_ = 0;
   uint64_t cycle_ = 0;
 
   // Drain rules
@@ -248,6 +272,7 @@ class ReseqModel {
   std::vector<uint64_t> take_cycle_;     // (buffer, class), cycle after the last delivery start
   uint64_t snap_cycle_[2] = {0, 0};      // last drain start of the class
   uint64_t prev_snap_cycle_[2] = {0, 0}; // the one before it
+  uint64_t late_start_until_[2] = {0, 0}; // last cycle of a drain start by a chain
 };
 
 }  // namespace jx

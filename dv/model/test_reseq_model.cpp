@@ -357,6 +357,22 @@ class Drive {
   void idle(int scs) {
     for (int k = 0; k < scs; k++) sc();
   }
+
+  // Class SCs: in each SC a copy of the filler input is written into the
+  // filler buffer and delivered in order at once
+  int fill_input = -1;
+  int fill_mb = -1;
+  void fill(int cls, int scs) {
+    for (int k = 0; k < scs; k++) {
+      int seq = fill_seq_[cls];
+      fill_seq_[cls] = (seq + 1) & 4095;
+      Delivery d{fill_mb, fill_input, cls, seq, false};
+      sc({{fill_mb, fill_input, cls, seq, false}}, &d);
+    }
+  }
+  void fill_ticks(int cls, uint64_t ticks) {
+    while (r.ticks(cls) < ticks) fill(cls, 1);
+  }
   int skip_count(int input, int cls) const {
     int n = 0;
     for (int p : skips) n += p == cls * ports_ + input ? 1 : 0;
@@ -380,7 +396,7 @@ class Drive {
       r.loss_timeout(i, c);
       break;
     }
-    r.end_cycle();
+    // The answer carries the ages of this cycle, before the clocks move on
     prev_input_ = bc_ % ports_;
     prev_cls_ = bc_ / ports_;
     prev_exp_ = r.expected(prev_input_, prev_cls_);
@@ -394,6 +410,7 @@ class Drive {
         h.ahead = dl->input == prev_input_ && d >= 1 && d < 2048;
       }
     }
+    r.end_cycle();
     have_prev_ = true;
     bc_ = (bc_ + 1) % (2 * ports_);
   }
@@ -406,6 +423,7 @@ class Drive {
   int prev_exp_ = 0;
   std::vector<jx::HeadReport> prev_;
   jx::HeadReport granted_head_;
+  int fill_seq_[2] = {0, 0};
 };
 
 void test_no_later() {
@@ -431,27 +449,120 @@ void test_no_later() {
   check(!no_later(Stamp{400, 1}, Stamp{500, 15}), "younger against age 15 unknown");
 }
 
-void test_epoch_clock() {
-  jx::ReseqModel r(4);
-  for (int k = 0; k < 131071; k++) r.sc_start();
-  check_eq(r.ticks(), 0, "no tick before the count leaves 0x1ffff");
-  check_eq(r.sc_count(), 131071, "count at 0x1ffff");
+// One SC of six cycles, or of three when fast, which still takes its tick,
+// with a copy of each class in classes written, input and buffer 0 for class
+// 0 and 1 for class 1, and taken in order at once. The count, pulse and tick
+// count of every phase are kept.
+struct ClockSc {
+  uint32_t stamp[2] = {0, 0};
+  uint32_t count[6][2] = {};
+  bool pulse[6][2] = {};
+  uint64_t ticks[6][2] = {};
+  bool tick_now[6][2] = {};
+};
+
+ClockSc clock_sc(jx::ReseqModel& r, int classes, bool fast = false) {
+  ClockSc t;
   r.sc_start();
-  check(r.age_tick(), "tick as the count steps from 0x1ffff");
-  check_eq(r.ticks(), 1, "one tick");
-  check_eq(r.age_since(0), 1, "age 1 after one tick");
-  for (int k = 0; k < 3 * 131072; k++) r.sc_start();
-  check_eq(r.ticks(), 4, "a tick every 2^17 SCs");
-  check_eq(r.age_since(0), 4, "age 4 after four ticks");
-  check_eq(r.age_since(3), 1, "age of a copy written before the last tick");
-  for (int k = 0; k < (1 << 20) - 4 * 131072; k++) r.sc_start();
-  check_eq(r.sc_count(), 0, "20-bit count wraps");
-  check_eq(r.ticks(), 8, "eight ticks in a stamp period");
-  for (int k = 0; k < 7 * 131072; k++) r.sc_start();
-  check_eq(r.age_since(0), 15, "age 15 after fifteen ticks");
-  for (int k = 0; k < 131072; k++) r.sc_start();
-  check_eq(r.age_since(0), 15, "age saturates at 15");
-  check_eq(r.age_since(2), 14, "age 14 below the top");
+  for (int c = 0; c < 2; c++) {
+    if (!((classes >> c) & 1)) continue;
+    int seq = r.expected(c, c);
+    r.issue(c, c, seq);
+    t.stamp[c] = r.buffer_write(c, c, c, seq);
+    r.buffer_take(c, c, c, seq);
+    r.arrive(c, c, seq, false, false);
+  }
+  for (int phase = 0; phase < (fast ? 3 : 6); phase++) {
+    for (int c = 0; c < 2; c++) {
+      t.count[phase][c] = r.order_count(c);
+      t.pulse[phase][c] = r.order_tick(c);
+      t.ticks[phase][c] = r.ticks(c);
+      t.tick_now[phase][c] = r.age_tick(c);
+    }
+    r.end_cycle();
+  }
+  return t;
+}
+
+// Fast class SCs of class cls until its count is at value
+void clock_to(jx::ReseqModel& r, int cls, uint32_t value) {
+  while (r.order_count(cls) != value) clock_sc(r, 1 << cls, true);
+}
+
+void test_class_clock() {
+  jx::ReseqModel r(4);
+  check_eq(r.order_count(0) + r.order_count(1), 0u, "counts 0 after reset");
+
+  // A class SC steps its count in phase 1, seen from phase 2
+  ClockSc t = clock_sc(r, 1);
+  check_eq(t.stamp[0], 1u, "the first copy of class 0 takes stamp 1");
+  check(t.count[0][0] == 0 && t.count[1][0] == 0, "old count in phases 0 and 1");
+  check(t.count[2][0] == 1 && t.count[5][0] == 1, "new count from phase 2");
+  check(t.count[5][1] == 0, "class 1 count unchanged");
+  bool pulse = false;
+  for (int p = 0; p < 6; p++) pulse = pulse || t.pulse[p][0] || t.pulse[p][1];
+  check(!pulse, "no tick pulse inside an epoch");
+
+  // SCs without a copy of a class leave its count
+  t = clock_sc(r, 0);
+  check(t.count[5][0] == 1 && t.count[5][1] == 0, "an SC without copies steps nothing");
+  t = clock_sc(r, 2);
+  check(t.stamp[1] == 1 && t.count[5][0] == 1 && t.count[5][1] == 1, "a class 1 SC steps class 1 only");
+
+  // The step to 0x20000 is the first class SC of epoch 1
+  clock_to(r, 0, 0x1FFFF);
+  check_eq(r.ticks(0), 0, "no tick before the count reaches 0x20000");
+  t = clock_sc(r, 3);
+  check_eq(t.stamp[0], 0x20000u, "stamp 0x20000");
+  check(!t.pulse[1][0] && t.pulse[2][0] && !t.pulse[3][0], "tick pulse in phase 2 only");
+  check(t.ticks[2][0] == 0 && t.ticks[3][0] == 1, "ages take the tick in phase 3");
+  check(!t.tick_now[2][0] && t.tick_now[3][0] && !t.tick_now[4][0], "the tick is taken in phase 3 only");
+  check(!t.pulse[2][1] && t.ticks[5][1] == 0, "class 1 does not tick");
+  check_eq(r.age_since(0, 0), 1, "a copy of epoch 0 is at age 1");
+  check_eq(r.age_since(0, 1), 0, "a copy of the ticking SC is at age 0");
+
+  // An epoch is 2^17 class SCs, and the 20-bit count wraps to a tick
+  clock_to(r, 0, 0x7FFFF);
+  check_eq(r.ticks(0), 3, "a tick every 2^17 class SCs");
+  check_eq(r.age_since(0, 0), 3, "age 3 after three ticks");
+  clock_to(r, 0, 0xFFFFF);
+  t = clock_sc(r, 1);
+  check(t.stamp[0] == 0 && t.pulse[2][0], "the step to 0 after 0xfffff ticks");
+  check_eq(r.ticks(0), 8, "eight ticks in a stamp period");
+  clock_to(r, 0, 0xE0000);
+  check_eq(r.age_since(0, 0), 15, "age 15 after fifteen ticks");
+  clock_to(r, 0, 0);
+  check_eq(r.age_since(0, 0), 15, "age saturates at 15");
+  check_eq(r.age_since(0, 2), 14, "age 14 below the top");
+  check_eq(r.ticks(1), 0, "class 1 has not ticked");
+  check_eq(r.order_count(1), 2u, "class 1 stepped only in its own two SCs");
+  check_eq(r.errors(), 0, "no model error");
+}
+
+// All copies of one class SC carry one stamp, and the next class SC of the
+// class carries the next, whatever SCs lie between
+void test_class_stamps() {
+  jx::ReseqModel r(4);
+  r.sc_start();
+  uint32_t s0 = r.buffer_write(0, 0, 0, 0);
+  uint32_t s1 = r.buffer_write(1, 1, 0, 0);
+  uint32_t s2 = r.buffer_write(2, 2, 0, 0);
+  uint32_t t0 = r.buffer_write(3, 3, 1, 0);
+  check(s0 == 1 && s1 == 1 && s2 == 1, "one stamp for the copies of one class SC");
+  check_eq(t0, 1u, "class 1 has a count of its own");
+  for (int k = 0; k < 6; k++) r.end_cycle();
+  for (int sc = 0; sc < 5; sc++) {
+    r.sc_start();
+    if (sc == 2) r.buffer_write(3, 3, 1, 1);
+    for (int k = 0; k < 6; k++) r.end_cycle();
+  }
+  r.sc_start();
+  uint32_t s3 = r.buffer_write(1, 0, 0, 1);
+  check_eq(s3, 2u, "the next class SC takes the next stamp");
+  std::vector<jx::HeadReport> h = r.heads(0, 0, 0);
+  check(h[0].known && h[1].known && h[2].known && !h[3].known, "heads of class 0 known");
+  check(h[1].head.stamp == 1 && h[1].head.age == 0, "head of buffer 1 keeps its stamp");
+  check_eq(r.errors(), 0, "no model error");
 }
 
 // One lossy pair whose later copy is at a head drains once the buffer in
@@ -560,6 +671,48 @@ void test_start_on_filing() {
   check_eq(d.unsafe_permits, 0, "no unsafe permit");
 }
 
+// A pair that steps with a counted loss and held tags may start a drain in
+// the design while its chain is released. A has lost A0* and holds A1, never
+// seen at a head, so only snapshots clear its buffers, and Z0 holds buffer
+// 2 for it. C holds C1 and has lost C2*, which starts the last drain that
+// the model sees. W is written after it, and C0 is filed, which the design
+// may follow with a drain that snapshots W for A. Once Z0 is filed, A is
+// drained loosely, and strictly only once W is filed.
+void test_chain_start() {
+  Drive d(4, 0);
+  d.skipping = false;
+  const int a = 0;
+  const int c = 1;
+  const int w = 2;
+  const int z = 3;
+  d.write(2, z, 0, 0);
+  d.write(1, c, 0, 0);
+  d.write(0, a, 0, 0, true);
+  d.write(0, c, 0, 1);
+  d.write(0, c, 0, 2, true);
+  d.deliver(0, a, 0, 0, true);
+  Delivery a1{3, a, 0, 1, false};
+  d.sc({{3, a, 0, 1, false}}, &a1);
+  d.deliver(0, c, 0, 1);
+  d.deliver(0, c, 0, 2, true);
+  d.idle(20);
+  jx::Stamp ev;
+  check(!d.r.evidence_copy(a, 0, &ev), "chain start: A has no evidence copy");
+  check(d.r.evidence(a, 0) && !d.r.drained(a, 0, false), "chain start: Z0 holds buffer 2 for A");
+  d.write(3, w, 0, 0);
+  d.deliver(1, c, 0, 0);
+  d.idle(20);
+  d.deliver(2, z, 0, 0);
+  d.idle(20);
+  check(d.r.drained(a, 0, false), "chain start: A drained loosely");
+  check(!d.r.drained(a, 0, true), "chain start: not strictly with W queued");
+  d.deliver(3, w, 0, 0);
+  d.idle(20);
+  check(d.r.drained(a, 0, true), "chain start: strictly once W is filed");
+  check_eq(d.unsafe_permits, 0, "chain start: no unsafe permit");
+  check_eq(d.r.errors(), 0, "chain start: no model error");
+}
+
 // Two lossy pairs that both wait and the old quiet rule: A0 stays queued
 // behind B's head, so no skip of A is permitted however long the class is
 // quiet
@@ -601,7 +754,8 @@ void test_stale_report() {
 
 // The order is known within the epoch window. E1: both heads of a cross
 // block come up at age 15, so the class stays stuck, while at age 14 their
-// stamps still order them and B skips first.
+// stamps still order them and B skips first. Input 4 writes the class SCs
+// that age them, each copy into buffer 4 and delivered at once.
 void test_epoch_stuck() {
   const int a = 0;
   const int b = 1;
@@ -609,7 +763,9 @@ void test_epoch_stuck() {
   const int f = 3;
   for (int ticks = 14; ticks <= 15; ticks++) {
     std::string tag = "E1 at age " + std::to_string(ticks) + ": ";
-    Drive d(4, 0);
+    Drive d(5, 0);
+    d.fill_input = 4;
+    d.fill_mb = 4;
     d.write(0, b, 0, 0, true);
     d.write(1, e, 0, 0);
     d.write(1, b, 0, 1);
@@ -619,7 +775,7 @@ void test_epoch_stuck() {
     d.write(3, a, 0, 2);
     d.deliver(0, b, 0, 0, true);
     d.deliver(2, a, 0, 1, true);
-    while (d.r.ticks() < static_cast<uint64_t>(ticks)) d.idle(1000);
+    d.fill_ticks(0, static_cast<uint64_t>(ticks));
     d.deliver(1, e, 0, 0);
     d.deliver(3, f, 0, 0);
     d.idle(2000);
@@ -643,7 +799,8 @@ void test_epoch_stuck() {
 // earlier one. B1 comes up at age 0, which the ages order against the old
 // evidence. F1 comes up at age 2 against age 3, which the stamps order, at
 // 13 against 15, which the ages order, or at 14 against 15, which stays
-// unknown, and then A skips only once F1 is filed.
+// unknown, and then A skips only once F1 is filed. Input 4 writes the class
+// SCs, as in E1.
 void test_epoch_window() {
   const int a = 0;
   const int b = 1;
@@ -657,7 +814,9 @@ void test_epoch_window() {
   for (const Window& w : {Window{3, 1, false}, Window{15, 1, true}, Window{15, 2, false}}) {
     std::string tag = "E2 with F1 at age " + std::to_string(w.ticks - w.f1_tick) + " against " +
                       std::to_string(w.ticks) + ": ";
-    Drive d(4, 0);
+    Drive d(5, 0);
+    d.fill_input = 4;
+    d.fill_mb = 4;
     d.write(1, e, 0, 0);
     d.write(2, f, 0, 0);
     d.write(0, a, 0, 0, true);
@@ -665,10 +824,10 @@ void test_epoch_window() {
     d.deliver(0, a, 0, 0, true);
     d.idle(50);
     check(!d.r.drained(a, 0, false), tag + "A waits for buffers 1 and 2");
-    while (d.r.ticks() < static_cast<uint64_t>(w.f1_tick)) d.idle(1000);
+    d.fill_ticks(0, static_cast<uint64_t>(w.f1_tick));
     d.idle(10);
     d.write(2, f, 0, 1);
-    while (d.r.ticks() < static_cast<uint64_t>(w.ticks)) d.idle(1000);
+    d.fill_ticks(0, static_cast<uint64_t>(w.ticks));
     d.idle(10);
     d.write(0, b, 0, 0, true);
     d.write(1, b, 0, 1);
@@ -695,6 +854,90 @@ void test_epoch_window() {
     check_eq(d.unsafe_permits, 0, tag + "no unsafe permit");
     check_eq(d.r.errors(), 0, tag + "no model error");
   }
+}
+
+// A stall of more than fifteen epochs of SCs in which no copy of the class
+// is written or filed ages nothing. B has its evidence B1 before the stall,
+// and E0 holds buffer 3 in front of A2 through it. A2 then comes up written
+// after B1, so B skips first with A0 still queued, and A follows once A0 is
+// filed.
+void test_stall() {
+  const int a = 0;
+  const int b = 1;
+  const int e = 2;
+  Drive d(4, 0);
+  d.write(0, b, 0, 0, true);
+  d.write(3, e, 0, 0);
+  d.write(1, b, 0, 1);
+  d.write(1, a, 0, 0);
+  d.write(2, a, 0, 1, true);
+  d.write(3, a, 0, 2);
+  d.deliver(2, a, 0, 1, true);
+  d.deliver(0, b, 0, 0, true);
+  d.idle(100);
+  jx::Stamp ev;
+  check(d.r.evidence_copy(b, 0, &ev) && ev.stamp == 3 && ev.age == 0, "stall: B1 is B's evidence");
+  check(d.skips.empty(), "stall: no skip while E0 holds buffer 3");
+  d.idle(15 * 131072 + 1000);
+  check(d.skips.empty(), "stall: no skip in the stall");
+  check(d.r.evidence_copy(b, 0, &ev) && ev.stamp == 3 && ev.age == 0, "stall: B's evidence has not aged");
+  check(d.r.order_count(0) == 6 && d.r.ticks(0) == 0, "stall: six class SCs and no tick");
+  d.deliver(3, e, 0, 0);
+  d.idle(20);
+  check(d.skips.size() == 1 && d.skips[0] == b, "stall: B skips first");
+  check(d.r.queued(a, 0, 0), "stall: A0 still queued");
+  d.deliver(1, b, 0, 1);
+  d.deliver(1, a, 0, 0);
+  d.idle(20);
+  check_eq(d.skip_count(a, 0), 1, "stall: A skips once A0 is filed");
+  d.deliver(3, a, 0, 2);
+  check_eq(d.r.expected(a, 0), 3, "stall: A in order after its skip");
+  check_eq(d.r.late_count(), 0, "stall: nothing late");
+  check_eq(d.unsafe_permits, 0, "stall: no unsafe permit");
+  check_eq(d.r.errors(), 0, "stall: no model error");
+}
+
+// Ticks of class 0 leave the ages of class 1. L (class 1) and K (class 0)
+// each lost their copy 0 and hold their copy 1 as evidence, and the
+// in-order copies Y0 and G0, written before, hold buffer 1. After two
+// class 0 ticks the evidence of K is at age 2 and that of L at age 0, so
+// Y0 still holds buffer 1 for L, which a stepped age would clear.
+void test_class_ticks() {
+  const int k = 0;
+  const int y = 1;
+  Drive d(5, 0);
+  d.fill_input = 4;
+  d.fill_mb = 4;
+  d.write(1, y, 1, 0);
+  d.write(1, y, 0, 0);
+  d.write(0, k, 1, 0, true);
+  d.write(0, k, 0, 0, true);
+  d.write(2, k, 1, 1);
+  d.write(2, k, 0, 1);
+  d.deliver(0, k, 1, 0, true);
+  d.deliver(0, k, 0, 0, true);
+  d.idle(20);
+  d.deliver(2, k, 1, 1);
+  d.deliver(2, k, 0, 1);
+  d.idle(20);
+  jx::Stamp ev_l;
+  jx::Stamp ev_k;
+  check(d.r.evidence_copy(k, 1, &ev_l) && ev_l.age == 0, "class ticks: L holds its evidence");
+  check(d.r.evidence_copy(k, 0, &ev_k) && ev_k.age == 0, "class ticks: K holds its evidence");
+  d.fill_ticks(0, 2);
+  d.idle(20);
+  check(d.r.evidence_copy(k, 1, &ev_l) && ev_l.age == 0, "class ticks: L's evidence stays at age 0");
+  check(d.r.evidence_copy(k, 0, &ev_k) && ev_k.age == 2, "class ticks: K's evidence at age 2");
+  check(d.r.ticks(1) == 0 && d.r.order_count(1) == 3, "class ticks: class 1 has not moved");
+  check(d.skips.empty(), "class ticks: no skip while Y0 and G0 hold buffer 1");
+  d.deliver(1, y, 1, 0);
+  d.idle(20);
+  check(d.skips.size() == 1 && d.skips[0] == 1 * 5 + k, "class ticks: L skips once Y0 is filed");
+  d.deliver(1, y, 0, 0);
+  d.idle(20);
+  check_eq(d.skip_count(k, 0), 1, "class ticks: K skips once G0 is filed");
+  check_eq(d.unsafe_permits, 0, "class ticks: no unsafe permit");
+  check_eq(d.r.errors(), 0, "class ticks: no model error");
 }
 
 // Flags of buffer m in the drain state of a pair
@@ -814,14 +1057,18 @@ int main() {
   test_loss_timer_min();
   test_random();
   test_no_later();
-  test_epoch_clock();
+  test_class_clock();
+  test_class_stamps();
   test_drain_single();
   test_cross_block();
   test_no_quiet_skip();
   test_start_on_filing();
+  test_chain_start();
   test_stale_report();
   test_granted_report();
   test_epoch_stuck();
   test_epoch_window();
+  test_stall();
+  test_class_ticks();
   return jx_test::summary();
 }

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "jx_defs.vh"
+`include "jx_order_defs.vh"
 
 module jx_drain_sva #(
     parameter integer P = `JX_NUM_PORTS
@@ -29,6 +30,10 @@ module jx_drain_sva #(
   localparam int CELLS = `JX_CELLS;
   localparam int PAIRS = 2 * P;
   localparam int HALF = 1 << (SW - 1);
+  localparam int STW = `JX_STAMP_W;
+  localparam int EPOCH_W = `JX_EPOCH_W;
+  // Stamp field of a middle-buffer descriptor {stamp, poisoned, input, seq}
+  localparam int DESC_STAMP = SW + PW + 1;
 
   // Every copy of every VOQ, written at the SC start that the middle buffer
   // takes it and removed at the SC start of its delivery. A fatal event
@@ -49,6 +54,14 @@ module jx_drain_sva #(
   logic [P-1:0]  push_full_reg;
   logic [P-1:0]  wrong_skip_reg;
   logic [P-1:0]  count_wrong_reg;
+  logic [P-1:0]  order_wrong_reg;
+  logic [P-1:0]  stamp_wrong_reg;
+  logic          rst_q;
+
+  // Class count of every output and class from the copies taken, and whether
+  // the SC is a class SC of that pair
+  logic [STW-1:0] class_count[P][2];
+  logic           class_sc   [P][2];
 
   wire fatal = fatal_reg || (mb_fatal != '0) || (ob_fatal != '0) || (ib_fatal_hit != '0);
 
@@ -57,7 +70,13 @@ module jx_drain_sva #(
   logic [PW:0]      skip_pair[P];
   logic [SW-1:0]    skip_seq [P];
   logic [`JX_CELL_CNT_W-1:0] occ[P][PAIRS];
-  logic [P-1:0][P-1:0] count_apart;
+
+  // Class counts and ticks of the outputs, the middle-buffer view of them
+  // (index class * P + output), and the stamp of the copy each buffer writes
+  logic [STW-1:0] out_count[P][2];
+  logic           out_tick [P][2];
+  logic [STW-1:0] mid_stamp[P];
+  logic [P-1:0][PAIRS-1:0] order_apart;
 
   genvar go, gs, gm;
   generate
@@ -72,13 +91,22 @@ module jx_drain_sva #(
       for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_set
         assign occ[go][gs] = g_out[go].u_output.u_loss.occ_reg[gs];
       end
-      for (gm = 0; gm < P; gm = gm + 1) begin : g_count
-        assign count_apart[go][gm] =
-            g_out[go].u_output.u_loss.sc_count_reg != g_mid[gm].u_mid_buf.sc_count_reg ||
-            g_out[go].u_output.u_loss.age_tick != g_mid[gm].u_mid_buf.age_tick;
+      for (gs = 0; gs < 2; gs = gs + 1) begin : g_class
+        assign out_count[go][gs] = g_out[go].u_output.u_loss.order_count_reg[gs];
+        assign out_tick[go][gs]  = g_out[go].u_output.u_loss.order_tick_reg[gs];
+      end
+    end
+    for (gm = 0; gm < P; gm = gm + 1) begin : g_order
+      assign mid_stamp[gm] = g_mid[gm].u_mid_buf.cp_desc[DESC_STAMP+:STW];
+      for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_voq
+        assign order_apart[gm][gs] =
+            g_mid[gm].u_mid_buf.order_count[gs*STW+:STW] != out_count[gs%P][gs/P] ||
+            g_mid[gm].u_mid_buf.order_tick[gs] != out_tick[gs%P][gs/P];
       end
     end
   endgenerate
+
+  always_ff @(posedge clk) rst_q <= rst;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -87,6 +115,13 @@ module jx_drain_sva #(
       push_full_reg   <= '0;
       wrong_skip_reg  <= '0;
       count_wrong_reg <= '0;
+      order_wrong_reg <= '0;
+      stamp_wrong_reg <= '0;
+      for (int o = 0; o < P; o++)
+        for (int c = 0; c < 2; c++) begin
+          class_count[o][c] <= '0;
+          class_sc[o][c]    <= 1'b0;
+        end
       for (int m = 0; m < P; m++)
         for (int o = 0; o < P; o++)
           for (int c = 0; c < 2; c++) begin
@@ -104,6 +139,8 @@ module jx_drain_sva #(
       push_full_reg   <= '0;
       wrong_skip_reg  <= '0;
       count_wrong_reg <= '0;
+      order_wrong_reg <= '0;
+      stamp_wrong_reg <= '0;
 
       // A skipped number was written, and is neither queued nor delivered
       for (int o = 0; o < P; o++) begin
@@ -140,6 +177,34 @@ module jx_drain_sva #(
             end
       end
 
+      // The class counts of each output, checked outside phase 1, in which
+      // a class SC is counted here a cycle before the output counts it. The
+      // tick of a pair falls in phase 2 of a class SC whose count starts an
+      // epoch. The first cycle after a reset is left out, because the units
+      // leave reset a cycle after this checker.
+      if (!rst_q)
+        for (int o = 0; o < P; o++)
+          for (int c = 0; c < 2; c++) begin
+            logic tick_due;
+            tick_due = sc_phase == 3'd2 && class_sc[o][c] && class_count[o][c][EPOCH_W-1:0] == '0;
+            if (sc_phase != 3'd1 && out_count[o][c] != class_count[o][c]) order_wrong_reg[o] <= 1'b1;
+            if (out_tick[o][c] != tick_due) order_wrong_reg[o] <= 1'b1;
+          end
+
+      // Every copy is written with the class count of its output and class
+      // in its SC
+      if (sc_phase == 3'd5)
+        for (int m = 0; m < P; m++) begin
+          if (cp_valid[m]) begin
+            int o;
+            int c;
+            o = int'(cp_output[m*PW+:PW]);
+            c = int'(cp_class[m]);
+            if (mid_stamp[m] != out_count[o][c] || mid_stamp[m] != class_count[o][c])
+              stamp_wrong_reg[m] <= 1'b1;
+          end
+        end
+
       // The copy in delivery is filed at the end of phase 5
       if (sc_phase == 3'd5)
         for (int o = 0; o < P; o++) fly_valid[o] <= 1'b0;
@@ -164,6 +229,17 @@ module jx_drain_sva #(
             end
           end
         end
+
+        // A class SC steps the count of its pair
+        for (int o = 0; o < P; o++)
+          for (int c = 0; c < 2; c++) begin
+            logic taken;
+            taken = 1'b0;
+            for (int m = 0; m < P; m++)
+              if (cp_valid[m] && int'(cp_output[m*PW+:PW]) == o && int'(cp_class[m]) == c) taken = 1'b1;
+            class_sc[o][c] <= taken;
+            if (taken) class_count[o][c] <= class_count[o][c] + 1'b1;
+          end
 
         // Copies join the tail of their VOQ
         for (int m = 0; m < P; m++) begin
@@ -219,9 +295,17 @@ module jx_drain_sva #(
   a_occ_no_overflow :
   assert property (@(posedge clk) disable iff (rst || fatal) push_full_reg == '0);
 
-  // Stamps and epoch ages mean the same SCs in every middle buffer and output
-  a_count_lockstep :
-  assert property (@(posedge clk) disable iff (rst) count_apart == '0);
+  // Every middle buffer sees the class counts and ticks of every output
+  a_order_seen :
+  assert property (@(posedge clk) disable iff (rst) order_apart == '0);
+
+  // A class count steps once per class SC and ticks at the start of each
+  // epoch, and every copy carries the count of its class SC
+  a_order_counts :
+  assert property (@(posedge clk) disable iff (rst) order_wrong_reg == '0);
+
+  a_stamp_written :
+  assert property (@(posedge clk) disable iff (rst) stamp_wrong_reg == '0);
 
 endmodule
 

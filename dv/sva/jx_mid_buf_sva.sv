@@ -71,8 +71,10 @@ module jx_mid_buf_sva #(
     input wire [  `JX_NUM_PORTS-1:0] head_known,
     input wire [`JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
     input wire [`JX_NUM_PORTS*`JX_EPOCH_AGE_W-1:0] head_age,
-    input wire [     `JX_STAMP_W-1:0] sc_count_reg,
-    input wire                       age_tick,
+    input wire [`JX_NUM_QUEUES*`JX_STAMP_W-1:0] order_count,
+    input wire [ `JX_NUM_QUEUES-1:0] order_tick,
+    input wire [ `JX_NUM_QUEUES-1:0] age_tick_reg,
+    input wire [     `JX_STAMP_W-1:0] cp_stamp_reg,
     input wire [`JX_INJ_MB_ARRAYS-1:0] inj_armed_reg,
     input wire [     `JX_CELL_W-1:0] alloc_cell_reg,
     input wire [    `JX_QUEUE_W-1:0] rd_voq_reg,
@@ -81,7 +83,8 @@ module jx_mid_buf_sva #(
     input wire [     `JX_CELL_W-1:0] head_ptr_reg   [`JX_NUM_QUEUES],
     input wire [     `JX_STAMP_W-1:0] head_stamp_reg [`JX_NUM_QUEUES],
     input wire [`JX_EPOCH_AGE_W-1:0] head_age_reg   [`JX_NUM_QUEUES],
-    input wire [`JX_EPOCH_AGE_W-1:0] cell_age_reg   [`JX_CELLS]
+    input wire [`JX_EPOCH_AGE_W-1:0] cell_age_reg   [`JX_CELLS],
+    input wire [    `JX_QUEUE_W-1:0] cell_voq_reg   [`JX_CELLS]
 );
 
   localparam int NQ = `JX_NUM_QUEUES;
@@ -337,81 +340,142 @@ module jx_mid_buf_sva #(
     return (&age) ? age : age + 1'b1;
   endfunction
 
-  // The count steps once per SC, and the tick falls on the SC that starts an
-  // epoch
-  a_sc_count_step :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> sc_count_reg == $past(
-      sc_count_reg
-  ) + STW'($past(
-      sc_start
-  )));
+  // On wires declared inside a generate loop, $past, $stable and |=> give
+  // wrong results in Verilator 5.052. The values of the cycle before are
+  // therefore kept in registers here and compared with |->.
+  logic              live_q;
+  logic [NQ*STW-1:0] order_count_q;
+  logic [    NQ-1:0] order_tick_q;
 
-  a_age_tick :
+  // --------------------------------------------------------------------------
+  // Class counts and ticks of the outputs
+  // --------------------------------------------------------------------------
+  // A count steps by one into phase 2 of every SC in which a buffer takes a
+  // copy of its VOQ, the copy of this buffer included, and holds otherwise.
+  // Its tick falls in that phase 2, exactly when the step starts an epoch.
+  logic [NQ-1:0] count_held;
+  logic [NQ-1:0] count_stepped;
+  logic [NQ-1:0] epoch_first;
+
+  always_comb begin
+    for (int v = 0; v < NQ; v++) begin
+      count_held[v]    = order_count[v*STW+:STW] == order_count_q[v*STW+:STW];
+      count_stepped[v] = order_count[v*STW+:STW] == order_count_q[v*STW+:STW] + 1'b1;
+      epoch_first[v]   = count_stepped[v] && order_count[v*STW+:EPOCH_W] == '0;
+    end
+  end
+
+  a_order_count_hold :
   assert property (@(posedge clk) disable iff (rst)
-      age_tick == (sc_start && (&sc_count_reg[EPOCH_W-1:0])));
+      live_q && sc_phase != 3'd2 |-> count_held == '1);
 
-  // Stamp written with every cell, and whether an injection hit its
+  a_order_count_step :
+  assert property (@(posedge clk) disable iff (rst)
+      live_q && sc_phase == 3'd2 |-> (count_held | count_stepped) == '1);
+
+  a_order_count_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      live_q && sc_phase == 3'd2 && cp_valid |-> count_stepped[cp_voq]);
+
+  a_order_tick :
+  assert property (@(posedge clk) disable iff (rst)
+      live_q |-> order_tick == (epoch_first & {NQ{sc_phase == 3'd2}}));
+
+  // --------------------------------------------------------------------------
+  // Ticks and stamps of this buffer
+  // --------------------------------------------------------------------------
+  // The tick is registered, so it is applied in phase 3, which holds no link
+  // and no unlink
+  a_age_tick_reg :
+  assert property (@(posedge clk) disable iff (rst) live_q |-> age_tick_reg == order_tick_q);
+
+  a_age_tick_phase :
+  assert property (@(posedge clk) disable iff (rst) age_tick_reg != '0 |-> sc_phase == 3'd3);
+
+  // The stamp of a copy is the class count of its VOQ in phase 3 of its SC,
+  // taken in phase 3 and held to the link in phase 5
+  logic [STW-1:0] stamp_seen;
+
+  a_cp_stamp_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      live_q && sc_phase == 3'd4 |-> cp_stamp_reg == stamp_seen);
+
+  a_cp_stamp_held :
+  assert property (@(posedge clk) disable iff (rst) live_q && sc_phase == 3'd5 |-> $stable(
+      cp_stamp_reg
+  ));
+
+  // Stamp and VOQ written with every cell, and whether an injection hit its
   // descriptor, which can then decode to any value
-  logic [STW-1:0] stamp_written[`JX_CELLS];
-  logic           desc_hit     [`JX_CELLS];
+  logic [      STW-1:0] stamp_written[`JX_CELLS];
+  logic [       QW-1:0] voq_written  [`JX_CELLS];
+  logic                 desc_hit     [`JX_CELLS];
+  logic [`JX_CELLS-1:0] cell_used;
+
+  wire  [       AW-1:0] next_age = cell_age_reg[next_cell_reg];
+  logic [      STW-1:0] stamp_seen_q;
+  logic [       AW-1:0] next_age_q;
 
   always_ff @(posedge clk) begin
+    live_q        <= !rst;
+    order_count_q <= order_count;
+    order_tick_q  <= order_tick;
+    stamp_seen_q  <= stamp_seen;
+    next_age_q    <= next_age;
+    if (sc_phase == 3'd3) stamp_seen <= order_count[cp_voq*STW+:STW];
+    if (rst) cell_used <= '0;
+    else if (link_in) cell_used[alloc_cell_reg] <= 1'b1;
     if (link_in) begin
-      stamp_written[alloc_cell_reg] <= sc_count_reg;
+      stamp_written[alloc_cell_reg] <= stamp_seen;
+      voq_written[alloc_cell_reg]   <= cp_voq;
       desc_hit[alloc_cell_reg]      <= inj_armed_reg[`JX_INJ_DESC] && link_write;
     end
   end
 
-  // On wires declared inside a generate loop, $past, $stable and |=> give
-  // wrong results in Verilator 5.052. The values of the cycle before are
-  // therefore kept in registers here and compared with |->.
-  wire [AW-1:0] next_age = cell_age_reg[next_cell_reg];
-  logic           live_q;
-  logic           age_tick_q;
-  logic [STW-1:0] sc_count_q;
-  logic [ AW-1:0] next_age_q;
-
-  always_ff @(posedge clk) begin
-    live_q     <= !rst;
-    age_tick_q <= age_tick;
-    sc_count_q <= sc_count_reg;
-    next_age_q <= next_age;
-  end
-
+  // A cell keeps the VOQ it was linked into and steps its age with the tick
+  // of that VOQ
   generate
     for (genvar gc = 0; gc < `JX_CELLS; gc++) begin : g_cell_age
       wire          linked = link_in && alloc_cell_reg == CW'(gc);
       wire [AW-1:0] age = cell_age_reg[gc];
+      wire          tick = age_tick_reg[voq_written[gc]];
       logic          linked_q;
+      logic          tick_q;
       logic [AW-1:0] age_q;
 
       always_ff @(posedge clk) begin
         linked_q <= linked;
+        tick_q   <= tick;
         age_q    <= age;
       end
 
       a_cell_age_link :
       assert property (@(posedge clk) disable iff (rst) live_q && linked_q |-> age == '0);
 
+      a_cell_voq :
+      assert property (@(posedge clk) disable iff (rst)
+          cell_used[gc] |-> cell_voq_reg[gc] == voq_written[gc]);
+
       a_cell_age_tick :
       assert property (@(posedge clk) disable iff (rst)
-          live_q && age_tick_q && !linked_q |-> age == age_step(age_q));
+          live_q && cell_used[gc] && tick_q && !linked_q |-> age == age_step(age_q));
 
       a_cell_age_hold :
       assert property (@(posedge clk) disable iff (rst)
-          live_q && !age_tick_q && !linked_q |-> age == age_q);
+          live_q && cell_used[gc] && !tick_q && !linked_q |-> age == age_q);
     end
 
+    // A head steps its age with the tick of its own VOQ
     for (genvar gv = 0; gv < NQ; gv++) begin : g_head_age
       wire           head_linked = link_in && cp_voq == QW'(gv) && !head_valid_reg[gv];
       wire           head_loaded = unlink && !rd_last_reg && rd_voq_reg == QW'(gv);
+      wire           tick = age_tick_reg[gv];
       wire [ AW-1:0] age = head_age_reg[gv];
       wire [STW-1:0] stamp = head_stamp_reg[gv];
       wire [ CW-1:0] head_cell = head_ptr_reg[gv];
       logic           head_linked_q;
       logic           head_loaded_q;
+      logic           tick_q;
       logic [ AW-1:0] age_q;
       logic [STW-1:0] stamp_q;
       wire            head_kept = live_q && !head_linked_q && !head_loaded_q;
@@ -419,13 +483,14 @@ module jx_mid_buf_sva #(
       always_ff @(posedge clk) begin
         head_linked_q <= head_linked;
         head_loaded_q <= head_loaded;
+        tick_q        <= tick;
         age_q         <= age;
         stamp_q       <= stamp;
       end
 
       a_head_first :
       assert property (@(posedge clk) disable iff (rst)
-          live_q && head_linked_q |-> age == '0 && stamp == sc_count_q);
+          live_q && head_linked_q |-> age == '0 && stamp == stamp_seen_q);
 
       a_head_next :
       assert property (@(posedge clk) disable iff (rst)
@@ -433,11 +498,11 @@ module jx_mid_buf_sva #(
 
       a_head_age_tick :
       assert property (@(posedge clk) disable iff (rst)
-          head_kept && age_tick_q |-> age == age_step(age_q) && stamp == stamp_q);
+          head_kept && tick_q |-> age == age_step(age_q) && stamp == stamp_q);
 
       a_head_age_hold :
       assert property (@(posedge clk) disable iff (rst)
-          head_kept && !age_tick_q |-> age == age_q && stamp == stamp_q);
+          head_kept && !tick_q |-> age == age_q && stamp == stamp_q);
 
       // Every head carries the age of its cell and the stamp written with it
       a_head_age_cell :
@@ -451,12 +516,12 @@ module jx_mid_buf_sva #(
     end
 
     // The report of output o is the head of VOQ (bc_class[o], o) one cycle
-    // before, with the age it has after that cycle's tick
+    // before, with the age it has after that cycle's tick of the VOQ
     for (genvar go = 0; go < NP; go++) begin : g_report
       wire [ QW-1:0] voq = {bc_class[go], PW'(go)};
       wire           known = bc_valid[go] && head_valid_reg[voq] && !head_bad_reg[voq];
       wire [STW-1:0] stamp = head_stamp_reg[voq];
-      wire [ AW-1:0] age = age_tick ? age_step(head_age_reg[voq]) : head_age_reg[voq];
+      wire [ AW-1:0] age = age_tick_reg[voq] ? age_step(head_age_reg[voq]) : head_age_reg[voq];
       logic           known_q;
       logic [STW-1:0] stamp_q;
       logic [ AW-1:0] age_q;
@@ -544,8 +609,10 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .head_known    (head_known),
     .head_stamp    (head_stamp),
     .head_age      (head_age),
-    .sc_count_reg  (sc_count_reg),
-    .age_tick      (age_tick),
+    .order_count   (order_count),
+    .order_tick    (order_tick),
+    .age_tick_reg  (age_tick_reg),
+    .cp_stamp_reg  (cp_stamp_reg),
     .inj_armed_reg (inj_armed_reg),
     .alloc_cell_reg(alloc_cell_reg),
     .rd_voq_reg    (rd_voq_reg),
@@ -554,5 +621,6 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .head_ptr_reg  (head_ptr_reg),
     .head_stamp_reg(head_stamp_reg),
     .head_age_reg  (head_age_reg),
-    .cell_age_reg  (cell_age_reg)
+    .cell_age_reg  (cell_age_reg),
+    .cell_voq_reg  (cell_voq_reg)
 );

@@ -11,6 +11,8 @@ module jx_output_loss_sva #(
     input wire                       clk,
     input wire                       rst,
     input wire                       sc_start,
+    input wire [              P-1:0] mb_cp_valid,
+    input wire [              P-1:0] mb_cp_class,
     input wire                       skip_hold,
     input wire [            2*P-1:0] fire_hot,
     input wire                       fire_any,
@@ -28,7 +30,11 @@ module jx_output_loss_sva #(
     input wire [            2*P-1:0] other_ok,
     input wire [       `JX_PORT_W:0] bc_answer_pair,
     input wire                       answer_fresh,
-    input wire                       age_tick,
+    input wire [    `JX_STAMP_W-1:0] order_count_reg[2],
+    input wire [                1:0] order_tick_reg,
+    input wire [                1:0] age_tick_reg,
+    input wire [  2*`JX_STAMP_W-1:0] order_count,
+    input wire [                1:0] order_tick,
     input wire                       search_valid,
     input wire [       `JX_PORT_W:0] search_pair,
     input wire                       search1_valid,
@@ -42,6 +48,8 @@ module jx_output_loss_sva #(
 
   localparam int PAIRS = 2 * P;
   localparam int PW = `JX_PORT_W;
+  localparam int STW = `JX_STAMP_W;
+  localparam int EPOCH_W = `JX_EPOCH_W;
   localparam logic [`JX_EPOCH_AGE_W-1:0] AGE_OLD = '1;
 
   // ==========================================================================
@@ -89,8 +97,59 @@ module jx_output_loss_sva #(
   // ==========================================================================
   // Write order
   // ==========================================================================
-  a_tick_at_start :
-  assert property (@(posedge clk) disable iff (rst) age_tick |-> sc_start);
+  // A class SC is an SC in which a middle buffer takes a copy of the class
+  // for this output. The class count steps by one in phase 1 of it, the cycle
+  // after the start, and the tick follows in phase 2 when the new count
+  // starts an epoch. Every unit applies the tick in phase 3.
+  logic                start_q;
+  logic [1:0]          class_sc;
+  logic [1:0]          class_step;
+  logic [1:0][STW-1:0] count;
+  logic [1:0]          epoch_first;
+
+  always_ff @(posedge clk) begin
+    start_q <= sc_start;
+    if (sc_start) begin
+      class_sc[0] <= |(mb_cp_valid & ~mb_cp_class);
+      class_sc[1] <= |(mb_cp_valid & mb_cp_class);
+    end
+  end
+
+  always_comb begin
+    class_step = class_sc & {2{start_q}};
+    for (int c = 0; c < 2; c++) begin
+      count[c]       = order_count_reg[c];
+      epoch_first[c] = count[c][EPOCH_W-1:0] == '0;
+    end
+  end
+
+  a_order_reset :
+  assert property (@(posedge clk) $past(rst) && !rst |->
+      count == '0 && order_tick_reg == '0 && age_tick_reg == '0);
+
+  a_order_ports :
+  assert property (@(posedge clk) disable iff (rst) order_count == count && order_tick == order_tick_reg);
+
+  a_order_count_step :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |->
+      count[0] == $past(count[0]) + STW'($past(class_step[0])) &&
+      count[1] == $past(count[1]) + STW'($past(class_step[1])));
+
+  a_order_tick :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |->
+      order_tick_reg == ($past(class_step) & epoch_first));
+
+  a_age_tick_delay :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> age_tick_reg == $past(order_tick_reg));
+
+  a_age_tick_phase :
+  assert property (@(posedge clk) disable iff (rst) age_tick_reg != '0 |-> $past(sc_start, 3));
+
+  c_order_tick_class0 :
+  cover property (@(posedge clk) disable iff (rst) order_tick_reg[0]);
+
+  c_order_tick_class1 :
+  cover property (@(posedge clk) disable iff (rst) order_tick_reg[1]);
 
   // The search result is the fresh answer of two cycles before
   a_search1_fresh :
@@ -141,8 +200,8 @@ module jx_output_loss_sva #(
       assert property (@(posedge clk) disable iff (rst)
           (bits[gp] & ~$past(bits[gp])) != '0 |-> $past(ask[gp]));
 
-      // Between updates the stamp holds and the age steps with the tick,
-      // saturating at the oldest value
+      // Between updates the stamp holds and the age steps with the tick of
+      // the pair's class, saturating at the oldest value
       a_ev_stamp_hold :
       assert property (@(posedge clk) disable iff (rst)
           ev_valid[gp] && $past(ev_valid[gp]) && !$past(load[gp]) |-> stamp[gp] == $past(stamp[gp]));
@@ -150,7 +209,7 @@ module jx_output_loss_sva #(
       a_ev_age_step :
       assert property (@(posedge clk) disable iff (rst)
           ev_valid[gp] && $past(ev_valid[gp]) && !$past(load[gp]) |->
-          age[gp] == ($past(age_tick) ? $past(age_next[gp]) : $past(age[gp])));
+          age[gp] == ($past(age_tick_reg[gp/P]) ? $past(age_next[gp]) : $past(age[gp])));
 
       a_ev_age_saturate :
       assert property (@(posedge clk) disable iff (rst)
@@ -169,15 +228,14 @@ module jx_output_loss_sva #(
     end
   endgenerate
 
-  c_age_tick :
-  cover property (@(posedge clk) disable iff (rst) age_tick);
-
 endmodule
 
 bind jx_output_loss jx_output_loss_sva u_loss_sva (
     .clk           (clk),
     .rst           (rst),
     .sc_start      (sc_start),
+    .mb_cp_valid   (mb_cp_valid),
+    .mb_cp_class   (mb_cp_class),
     .skip_hold     (skip_hold),
     .fire_hot      (fire_hot),
     .fire_any      (fire_any),
@@ -195,7 +253,11 @@ bind jx_output_loss jx_output_loss_sva u_loss_sva (
     .other_ok      (other_ok),
     .bc_answer_pair(bc_answer_pair),
     .answer_fresh  (answer_fresh),
-    .age_tick      (age_tick),
+    .order_count_reg(order_count_reg),
+    .order_tick_reg(order_tick_reg),
+    .age_tick_reg  (age_tick_reg),
+    .order_count   (order_count),
+    .order_tick    (order_tick),
     .search_valid  (search2_valid_reg),
     .search_pair   (search2_pair_reg),
     .search1_valid (search1_valid_reg),

@@ -26,6 +26,8 @@ module jx_mid_buf_fv (
     input wire [ `JX_NUM_PORTS*`JX_SEQ_W-1:0]  bc_expected,
     input wire [`JX_INJ_MB_ARRAYS-1:0] inj_arm,
     input wire [`JX_INJ_PATTERN_W-1:0] inj_pattern,
+    input wire [`JX_NUM_QUEUES*`JX_STAMP_W-1:0] order_count,
+    input wire [         `JX_NUM_QUEUES-1:0]   order_tick,
     input wire [             `JX_CELL_W-1:0]   watch_cell
 );
 
@@ -42,6 +44,8 @@ module jx_mid_buf_fv (
   localparam integer STW = `JX_STAMP_W;
   localparam integer AW = `JX_EPOCH_AGE_W;
   localparam integer EPOCH_W = `JX_EPOCH_W;
+  localparam integer EW = STW - EPOCH_W;
+  localparam [AW-1:0] AGE_OLD = {AW{1'b1}};
 
   // Ghost cell states
   localparam [1:0] ST_FRESH = 2'd0;
@@ -123,6 +127,8 @@ module jx_mid_buf_fv (
       .head_stamp    (head_stamp),
       .head_age      (head_age),
       .occupancy     (occupancy),
+      .order_count   (order_count),
+      .order_tick    (order_tick),
       .inj_arm    (inj_arm),
       .inj_pattern    (inj_pattern),
       .evt_corr_hit  (evt_corr_hit),
@@ -303,14 +309,52 @@ module jx_mid_buf_fv (
   end
 
   // --------------------------------------------------------------------------
-  // SCs since reset and the epochs they start, from the phase walk
+  // Class counts and ticks of the outputs
   // --------------------------------------------------------------------------
-  reg [STW-1:0] sc_number_reg;
-  wire epoch_start = sc_start && (&sc_number_reg[EPOCH_W-1:0]);
+  // Both are free inputs, driven as the outputs drive them. A count steps by
+  // one into phase 2 of an SC in which some buffer takes a copy of its VOQ,
+  // and always when this buffer does, and holds otherwise. Its tick falls in
+  // that phase 2, exactly when the new count starts an epoch. A count may
+  // start from any value after a reset.
+  reg [NQ*STW-1:0] count_reg;
+  reg [    NQ-1:0] tick_reg;
+  reg              rst_reg;
 
   always @(posedge clk) begin
-    if (rst) sc_number_reg <= {STW{1'b0}};
-    else if (sc_start) sc_number_reg <= sc_number_reg + 1'b1;
+    rst_reg   <= rst;
+    count_reg <= order_count;
+    tick_reg  <= rst ? {NQ{1'b0}} : order_tick;
+  end
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < NQ; gt = gt + 1) begin : g_order
+      wire [STW-1:0] count = order_count[gt*STW+:STW];
+      wire [STW-1:0] count_prev = count_reg[gt*STW+:STW];
+      wire stepped = (count == count_prev + 1'b1);
+      always @(*) begin
+        if (!first && !rst && !rst_reg) begin
+          if (phase == 3'd2) assume (count == count_prev || stepped);
+          else assume (count == count_prev);
+          if (phase == 3'd2 && cp_valid && cp_voq == gt) assume (stepped);
+          assume (order_tick[gt] == (phase == 3'd2 && stepped &&
+                                     count[EPOCH_W-1:0] == {EPOCH_W{1'b0}}));
+        end else if (!first && !rst) begin
+          assume (!order_tick[gt]);
+        end
+      end
+    end
+  endgenerate
+
+  // The buffer applies every tick in phase 3 and stamps its copy with the
+  // class count of the copy's VOQ
+  always @(*) begin
+    if (live) begin
+      assert (u_dut.age_tick_reg == tick_reg);
+      if (u_dut.age_tick_reg != {NQ{1'b0}}) assert (phase == 3'd3);
+      if (cp_valid && (phase == 3'd4 || phase == PHASE_LAST))
+        assert (u_dut.cp_stamp_reg == order_count[cp_voq*STW+:STW]);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -331,7 +375,7 @@ module jx_mid_buf_fv (
     if (link_event && taken_cell_reg == watch_cell) begin
       watch_seq_reg      <= cp_seq;
       watch_input_reg    <= cp_input;
-      watch_stamp_reg    <= sc_number_reg;
+      watch_stamp_reg    <= order_count[cp_voq*STW+:STW];
       watch_desc_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_DESC] && u_dut.link_write;
       watch_copy_hit_reg <= u_dut.inj_armed_reg[`JX_INJ_COPY] && u_dut.link_write;
       watch_link_hit_reg <= 1'b0;
@@ -374,31 +418,43 @@ module jx_mid_buf_fv (
   // --------------------------------------------------------------------------
   // Write stamp and epoch age of the watched cell
   // --------------------------------------------------------------------------
-  // The age of the watched cell is the number of epochs started since its
-  // link, up to 3
-  reg [AW-1:0] watch_age_reg;
-
-  always @(posedge clk) begin
-    if (link_event && taken_cell_reg == watch_cell) watch_age_reg <= {AW{1'b0}};
-    else if (epoch_start && watch_age_reg != {AW{1'b1}}) watch_age_reg <= watch_age_reg + 1'b1;
-  end
-
+  // The age of the watched cell counts the ticks of its VOQ since its link,
+  // saturating
   wire [QW-1:0] watch_voq = own_voq[watch_cell];
   wire watch_queued = live && own_state[watch_cell] == ST_QUEUED;
   wire watch_head = watch_queued && u_dut.head_valid_reg[watch_voq] &&
       u_dut.head_ptr_reg[watch_voq] == watch_cell;
   wire watch_clean = watch_head && !watch_desc_hit_reg;
+  reg [AW-1:0] watch_age_reg;
+
+  always @(posedge clk) begin
+    if (link_event && taken_cell_reg == watch_cell) watch_age_reg <= {AW{1'b0}};
+    else if (tick_reg[watch_voq] && watch_age_reg != AGE_OLD) watch_age_reg <= watch_age_reg + 1'b1;
+  end
+
+  // The same age is the number of epochs from the stamp to the class count
+  // of the VOQ. A tick of the current SC counts from the end of phase 3.
+  wire [STW-1:0] watch_count = order_count[watch_voq*STW+:STW];
+  wire watch_pending = (phase == 3'd2 && order_tick[watch_voq]) || (phase == 3'd3 && tick_reg[watch_voq]);
+  wire [EW-1:0] watch_epochs = watch_count[STW-1:EPOCH_W] - watch_stamp_reg[STW-1:EPOCH_W] -
+      {{(EW - 1) {1'b0}}, watch_pending};
+  wire [AW-1:0] watch_epoch_age = (watch_epochs > AGE_OLD) ? AGE_OLD : watch_epochs[AW-1:0];
+  wire [STW-1:0] head_stamp_now = u_dut.head_stamp_reg[watch_voq];
+  wire [EW-1:0] head_epochs = watch_count[STW-1:EPOCH_W] - head_stamp_now[STW-1:EPOCH_W] -
+      {{(EW - 1) {1'b0}}, watch_pending};
+  wire [AW-1:0] head_epoch_age = (head_epochs > AGE_OLD) ? AGE_OLD : head_epochs[AW-1:0];
 
   always @(*) begin
-    if (live) begin
-      assert (u_dut.sc_count_reg == sc_number_reg);
-      assert (u_dut.age_tick == epoch_start);
+    if (watch_queued) begin
+      assert (u_dut.cell_age_reg[watch_cell] == watch_age_reg);
+      assert (u_dut.cell_age_reg[watch_cell] == watch_epoch_age);
+      assert (u_dut.cell_voq_reg[watch_cell] == watch_voq);
     end
-    if (watch_queued) assert (u_dut.cell_age_reg[watch_cell] == watch_age_reg);
     if (watch_head) assert (u_dut.head_age_reg[watch_voq] == watch_age_reg);
     if (watch_clean) begin
       assert (!u_dut.head_bad_reg[watch_voq]);
       assert (u_dut.head_stamp_reg[watch_voq] == watch_stamp_reg);
+      assert (u_dut.head_age_reg[watch_voq] == head_epoch_age);
     end
   end
 

@@ -6,7 +6,7 @@ depth 18
 abc bmc3
 
 [script]
-read_slang -DJX_NUM_PORTS=4 -I. jx_sc_grid.v jx_sp_ram.v jx_tp_ram.v jx_word_dec.v jx_secded_enc.v jx_secded_dec.v jx_output_list.v jx_output_loss.v jx_output.v jx_fv_phase.sv jx_reseq_fv.sv --top jx_reseq_fv
+read_slang -DJX_NUM_PORTS=4 -DJX_EPOCH_W=1 -I. jx_sc_grid.v jx_sp_ram.v jx_tp_ram.v jx_word_dec.v jx_secded_enc.v jx_secded_dec.v jx_output_list.v jx_output_loss.v jx_output.v jx_fv_phase.sv jx_reseq_fv.sv --top jx_reseq_fv
 prep -top jx_reseq_fv
 cutpoint w:u_dut.bank_rdata*
 setundef -undriven -zero

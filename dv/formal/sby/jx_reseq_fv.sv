@@ -44,6 +44,8 @@ module jx_reseq_fv (
   localparam integer RETURN_DELAY = 6;
   localparam integer WAIT_W = 6;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
+  localparam integer STW = `JX_STAMP_W;
+  localparam integer EPOCH_W = `JX_EPOCH_W;
 
   // Release bound of an in-order held copy, in cycles
   localparam [WAIT_W-1:0] RELEASE_BOUND = 6'd12;
@@ -87,6 +89,8 @@ module jx_reseq_fv (
   wire                  evt_ecc_uncorr;
   wire                  evt_fatal;
   wire                  evt_list_broken;
+  wire [     2*STW-1:0] order_count;
+  wire [           1:0] order_tick;
 
   jx_output u_dut (
       .clk             (clk),
@@ -115,6 +119,8 @@ module jx_reseq_fv (
       .head_known      (head_known),
       .head_stamp      (head_stamp),
       .head_age        (head_age),
+      .order_count     (order_count),
+      .order_tick      (order_tick),
       .cr_valid        (cr_valid),
       .cr_class        (cr_class),
       .eg_avail        (eg_avail),
@@ -270,6 +276,45 @@ module jx_reseq_fv (
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Class counts and epoch ticks
+  // --------------------------------------------------------------------------
+  // A class count steps by one in phase 1 of an SC in which a middle buffer
+  // takes a copy of the class for this output, so the new count shows from
+  // phase 2. The tick leaves in that phase 2 when the new count starts an
+  // epoch, and the output applies it in phase 3.
+  reg             live_reg;
+  reg [      1:0] class_sc_reg;
+  reg [2*STW-1:0] count_reg;
+  reg [      1:0] tick_reg;
+
+  always @(posedge clk) begin
+    live_reg  <= live;
+    count_reg <= order_count;
+    tick_reg  <= order_tick;
+    if (sc_start) class_sc_reg <= {|(mb_cp_valid & mb_cp_class), |(mb_cp_valid & ~mb_cp_class)};
+  end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_class
+      wire [STW-1:0] count = order_count[gc*STW+:STW];
+      wire [STW-1:0] count_prev = count_reg[gc*STW+:STW];
+      wire step = (phase == 3'd2) && class_sc_reg[gc];
+      always @(*) begin
+        if (live && !live_reg) begin
+          assert (count == {STW{1'b0}});
+          assert (!order_tick[gc]);
+        end
+        if (live && live_reg) begin
+          assert (count == count_prev + step);
+          assert (order_tick[gc] == (step && count[EPOCH_W-1:0] == {EPOCH_W{1'b0}}));
+          assert (u_dut.u_loss.age_tick_reg[gc] == tick_reg[gc]);
+        end
+      end
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // ECC events

@@ -20,11 +20,11 @@ OUTPUT_VFLAGS   := --cc --exe --build -j $(OUTPUT_VJOBS) -O2 --assert --x-initia
                    --top-module tb_output_top
 OUTPUT_BINS     := $(foreach n,$(OUTPUT_SIZES),$(OUTPUT_BUILD)/np$(n)/Vtb_output_top)
 
-.PHONY: output-tb output-test output-reseq-test output-epoch-test output-list-test
+.PHONY: output-tb output-test output-reseq-test output-epoch-test output-stall-test output-list-test
 
 output-tb: $(OUTPUT_BINS)
 
-output-test: output-reseq-test output-epoch-test output-list-test egress-test
+output-test: output-reseq-test output-epoch-test output-stall-test output-list-test egress-test
 
 # One build per port count
 $(OUTPUT_BUILD)/np%/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)/tb_output_top.sv \
@@ -35,10 +35,13 @@ $(OUTPUT_BUILD)/np%/Vtb_output_top: $(OUTPUT_RTL) $(OUTPUT_SVA) $(OUTPUT_TB_DIR)
 	    $(CURDIR)/$(OUTPUT_TB_DIR)/tb_output.cpp $(CURDIR)/dv/model/jx_reseq_model.cpp \
 	    $(CURDIR)/dv/model/jx_alloc_model.cpp
 
-# The directed and random cases, then the epoch case, which waits for 15
-# epoch ticks (about 12 million cycles) and runs on its own. The epoch case
-# runs at 4 ports by default, because at 16 ports it takes about 14 minutes.
-# The epoch logic has no port-count dependence apart from the search width,
+# The directed and random cases, then the epoch case and the stall cases,
+# which run on their own. The epoch case writes the class SCs of 15 epoch
+# ticks of each class (24 million cycles, about 6 minutes at 4 ports), and
+# the stall cases idle for 15.5 epochs of SCs and then write the class SCs of
+# two ticks (14 million cycles, about 4.5 minutes). Both run at 4 ports by
+# default, because at 16 ports they take about three times as long. The
+# epoch logic has no port-count dependence apart from the search width,
 # which the main cases cover at both sizes.
 output-reseq-test: output-tb
 	@status=0; for n in $(OUTPUT_SIZES); do \
@@ -52,6 +55,13 @@ output-epoch-test: $(foreach n,$(OUTPUT_EPOCH_SIZES),$(OUTPUT_BUILD)/np$(n)/Vtb_
 	  echo "resequencer unit testbench, epoch case, $$n ports"; \
 	  $(OUTPUT_BUILD)/np$$n/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) \
 	    --seed=$(OUTPUT_TB_SEED) --part=epoch || status=1; \
+	done; exit $$status
+
+output-stall-test: $(foreach n,$(OUTPUT_EPOCH_SIZES),$(OUTPUT_BUILD)/np$(n)/Vtb_output_top)
+	@status=0; for n in $(OUTPUT_EPOCH_SIZES); do \
+	  echo "resequencer unit testbench, stall and class-tick cases, $$n ports"; \
+	  $(OUTPUT_BUILD)/np$$n/Vtb_output_top +verilator+rand+reset+2 +verilator+seed+$(OUTPUT_SEED) \
+	    --seed=$(OUTPUT_TB_SEED) --part=stall || status=1; \
 	done; exit $$status
 
 # Directed test of the class queues, free list and list ECC

@@ -87,9 +87,10 @@ struct Copy {
   bool inj_double = false;
   int mb = -1;             // middle buffer, chosen when written
   bool queued = false;     // in the write queue or a buffer
+  bool filler = false;     // written by a filler
   uint64_t written_sc = 0;
-  uint32_t stamp = 0;      // SC count of the write
-  uint64_t write_tick = 0; // epoch ticks before the write
+  uint32_t stamp = 0;      // class count after the step of its write SC
+  uint64_t write_tick = 0; // class ticks up to and with its write SC
 };
 
 enum class StepKind {
@@ -112,6 +113,9 @@ enum class StepKind {
   kEpochRoom,
   kWaitTicks,
   kTicksNone,
+  kTicksEach,
+  kFill,
+  kEvidence,
   kWritten,
   kBuild
 };
@@ -138,8 +142,22 @@ struct Trickle {
   int sent = 0;
 };
 
-// Parts of the script: the directed and random cases, the epoch case, or both
-enum class Part { kMain, kEpoch, kAll };
+// Copies of one pair, written while few are outstanding, one per SC into its
+// buffers in turn, and delivered in order whenever the script delivers
+// nothing. They drive the class SCs that epoch ticks need. An aligning
+// filler stops once the low bits of the class count reach align.
+struct Filler {
+  bool on = false;
+  int input = 0;
+  std::vector<int> buffers;
+  size_t next = 0;
+  bool aligning = false;
+  uint32_t align = 0;
+};
+
+// Parts of the script: the directed and random cases, the epoch case, the
+// stall and class-tick cases, or all three
+enum class Part { kMain, kEpoch, kStall, kAll };
 
 class Bench {
  public:
@@ -225,17 +243,35 @@ class Bench {
   void script_await_skip(int p, int cycles) { add(StepKind::kAwaitSkip, cycles, "", p); }
   void script_align(int p, int offset, const char* how = "") { add(StepKind::kAlign, offset, how, p); }
   void script_written() { add(StepKind::kWritten); }
+  void script_fill(int input, int cls, const std::vector<int>& buffers) {
+    Step st{StepKind::kFill, Copy(), 1, "", pair(input, cls), buffers, 0, {}};
+    script_.push_back(st);
+  }
+  void script_fill_stop(int cls) { add(StepKind::kFill, 0, "", pair(0, cls)); }
+  void script_wait_ticks(int cls, int ticks) { add(StepKind::kWaitTicks, ticks, "", cls); }
+  void script_evidence(int input, int cls, int age) { add(StepKind::kEvidence, age, "", pair(input, cls)); }
+  // Fills with the first input for class 0 and the second for class 1
+  void script_epoch_step(StepKind kind, int scs, int input0, int input1) {
+    Step st{kind, Copy(), scs, "", 0, {input0, input1}, 0, {}};
+    script_.push_back(st);
+  }
   void reset_all(int cycles);
 
   void build_script();
   void build_stamp_cases();
   void build_epoch_case();
+  void build_stall_cases();
   bool pick_random(Copy& out);
   bool pick_head(Copy& out, const bool closed[2]);
   bool pick_trickle(Copy& out);
+  bool pick_filler(Copy& out);
   void write_copy(Copy& c);
   void write_sc();
   void trickle_write();
+  void fill_write();
+  void fill_align(int cls, int input, uint32_t align);
+  bool fill_idle() const;
+  void check_evidence(const Step& st);
   bool visible(const Copy& c) const { return c.queued && c.written_sc + 2 <= sc_count_ && c.written_sc != 0; }
   bool find_buffered(uint32_t uid, int* mb, size_t* pos) const;
   void head_answer();
@@ -280,9 +316,14 @@ class Bench {
   uint32_t cp_class_ = 0;
   bool draining_ = false;
 
-  // SC count and epoch ticks of both units, from the last core reset
-  uint32_t stamp_count_ = 0;
-  uint64_t ticks_ = 0;
+  // Class counts as the middle buffers stamp with them, and the class ticks
+  // that their ages have taken, from the last core reset. A tick is due in
+  // phase 3 of a class SC that steps to a new epoch.
+  uint32_t class_count_[2] = {0, 0};
+  uint64_t class_ticks_[2] = {0, 0};
+  bool tick_due_[2] = {false, false};
+  Filler fill_[2];
+  int fill_turn_ = 0;
 
   // Head report for the broadcast of the previous cycle, driven in this one
   std::vector<jx::HeadReport> report_ = std::vector<jx::HeadReport>(kPorts);
@@ -369,7 +410,7 @@ class Bench {
   // the delays of earlier cases by name
   std::string case_name_ = "start";
   std::vector<int> case_skips_;
-  uint64_t case_ticks_ = 0;
+  uint64_t case_ticks_[2] = {0, 0};
   int mark_pair_ = -1;
   uint64_t mark_cycle_ = 0;
   uint64_t mark_filed_ = 0;
@@ -409,8 +450,8 @@ void Bench::fail(const std::string& msg, bool always) {
 // Directed cases, then random traffic
 // ----------------------------------------------------------------------------
 void Bench::build_script() {
-  if (part_ == Part::kEpoch) {
-    add(StepKind::kBuild, 0, "epoch");
+  if (part_ == Part::kEpoch || part_ == Part::kStall) {
+    add(StepKind::kBuild, 0, part_ == Part::kEpoch ? "epoch" : "stall");
     return;
   }
 
@@ -550,17 +591,23 @@ void Bench::build_script() {
   build_stamp_cases();
 
   // Random traffic with a reset in the middle of it, random traffic across
-  // the first epoch tick, then the epoch case if the whole script runs
+  // the first epoch tick of both classes, then the other parts if the whole
+  // script runs. Inputs 0 and 1 fill the classes up to 1,500 class SCs
+  // before their ticks.
   script_case("random");
   script_random(3000);
   script_reset();
   script_random(20000);
   script_settle("random");
-  add(StepKind::kEpochAlign, 10000);
+  script_epoch_step(StepKind::kEpochAlign, 1500, 0, 1);
   script_case("random-tick");
   script_random(20000);
   script_settle("random-tick");
-  if (part_ == Part::kAll) add(StepKind::kBuild, 0, "epoch");
+  add(StepKind::kTicksEach, 1);
+  if (part_ == Part::kAll) {
+    add(StepKind::kBuild, 0, "epoch");
+    add(StepKind::kBuild, 0, "stall");
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -684,20 +731,24 @@ void Bench::build_stamp_cases() {
 // The order of two copies is known from their ages alone when they are at
 // least two epochs apart and the younger is below age 15, and from their
 // stamps when both are below 15 and at most one apart. The case writes its
-// first copies with room before the next epoch tick and runs for 15 ticks.
+// first copies with room before the next epoch tick of both classes, and
+// input 2 of class 0 (into buffer 3) and input 3 of class 1 (into buffers 0
+// and 2) then write the class SCs of 15 ticks of each class.
 //
 // Class 0: A0* is lost and A1 is A's evidence, filed and held once a report
-// has shown it, so the evidence then ages in the unit's own register. E0 in
-// buffer 1, X0 in buffer 2 and B0 in buffer 0, all in order and written
-// before A1, keep those buffers from clearing for A. After the first tick
-// X1 is written behind X0 and B1 behind B0. After the third tick B0 is
-// filed, and B1 comes up at age 2 against A's evidence at age 3, which the
-// stamps order, so buffer 0 clears for A. After the fifteenth tick B2* is
-// lost, B3 is written behind E0 and B4 is held. Once E0 is filed, B3 comes
-// up at age 0 against age 15, which the ages order although the stamps have
-// wrapped, and buffer 1 clears for A. Once X0 is filed, X1 comes up at age
-// 14 against age 15, whose order is unknown, so A skips only once X1 is
-// filed, with B1 and B3 still queued. B skips its number 2 once B1 is filed.
+// has shown it, so the evidence then ages in the unit's own register. X0 in
+// buffer 1, X1 in buffer 2 and B0 in buffer 0, all written before A1, keep
+// those buffers from clearing for A. X1 is ahead for X until X0 is filed,
+// which clears buffer 2 by the flag of another pair while X0 still holds
+// buffer 1. After the first tick X2 is written behind X1 and B1 behind B0.
+// After the third tick B0 is filed, and B1 comes up at age 2 against A's
+// evidence at age 3, which the stamps order, so buffer 0 clears for A.
+// After the fifteenth tick B2* is lost, B3 is written behind X0 and B4 is
+// held. Once X0 is filed, B3 comes up at age 0 against age 15, which the
+// ages order although the stamps have wrapped, and buffer 1 clears for A.
+// Once X1 is filed, X2 comes up at age 14 against age 15, whose order is
+// unknown, so A skips only once X2 is filed, with B1 and B3 still queued. B
+// skips its number 2 once B1 is filed.
 //
 // Class 1, the stated limit: the D-3 layout with both later heads held
 // behind in-order copies of input 2 until they are at age 15. Neither lossy
@@ -712,7 +763,7 @@ void Bench::build_epoch_case() {
   const int await = timer + kLiveBound + 200;
 
   script_case("epoch");
-  add(StepKind::kEpochRoom, 2000);
+  script_epoch_step(StepKind::kEpochRoom, 2000, e, x);
 
   // Class 1
   Copy qb0 = next_copy(b, 1, true);
@@ -731,13 +782,13 @@ void Bench::build_epoch_case() {
   script_write(qa2, 3);
 
   // Class 0 before the first tick
-  Copy e0 = next_copy(e, 0);
   Copy x0 = next_copy(x, 0);
+  Copy x1 = next_copy(x, 0);
   Copy a0 = next_copy(a, 0, true);
   Copy b0 = next_copy(b, 0);
   Copy a1 = next_copy(a, 0);
-  script_write(e0, 1);
-  script_write(x0, 2);
+  script_write(x0, 1);
+  script_write(x1, 2);
   script_write(a0, 0);
   script_write(b0, 0);
   script_write(a1, 3);
@@ -749,26 +800,34 @@ void Bench::build_epoch_case() {
   script_deliver(a1);
   script_wait(20);
   add(StepKind::kTicksNone);
+  script_evidence(a, 0, 0);
+
+  // Class SCs of both classes
+  script_fill(e, 0, {3});
+  script_fill(x, 1, {0, 2});
 
   // After the first tick
-  add(StepKind::kWaitTicks, 1);
+  script_wait_ticks(0, 1);
   script_wait(20);
-  Copy x1 = next_copy(x, 0);
+  Copy x2 = next_copy(x, 0);
   Copy b1 = next_copy(b, 0);
-  script_write(x1, 2);
+  script_write(x2, 2);
   script_write(b1, 0);
   script_written();
 
   // After the third tick B1 comes up at age 2
-  add(StepKind::kWaitTicks, 3);
+  script_wait_ticks(0, 3);
   script_wait(20);
+  script_evidence(a, 0, 3);
   script_deliver(b0);
   script_wait((timer + kLiveBound) / 6 + 20);
   script_expect({});
 
-  // After the fifteenth tick
-  add(StepKind::kWaitTicks, 15);
+  // After the fifteenth tick of class 0
+  script_wait_ticks(0, 15);
+  script_fill_stop(0);
   script_wait(20);
+  script_evidence(a, 0, 15);
   Copy b2 = next_copy(b, 0, true);
   Copy b3 = next_copy(b, 0);
   Copy b4 = next_copy(b, 0);
@@ -780,16 +839,19 @@ void Bench::build_epoch_case() {
   script_deliver(b4);
 
   // The class-1 heads come up at age 15
+  script_wait_ticks(1, 15);
+  script_fill_stop(1);
+  script_wait(20);
   script_deliver(qe0);
   script_deliver(qe1);
   script_wait(20);
   script_expect({});
 
-  script_deliver(e0);
   script_deliver(x0);
+  script_deliver(x1);
   script_wait((timer + kLiveBound) / 6 + 20);
   script_expect({});
-  script_deliver(x1);
+  script_deliver(x2);
   script_await_skip(pair(a, 0), await);
   script_deliver(b1);
   script_await_skip(pair(b, 0), await);
@@ -803,6 +865,120 @@ void Bench::build_epoch_case() {
   script_case("after-reset");
   script_random(500);
   script_settle("after-reset");
+}
+
+// ----------------------------------------------------------------------------
+// Cases of the class-SC clock
+// ----------------------------------------------------------------------------
+// Stall: class 1 stops for longer than fifteen epochs of SCs, in which the
+// output files nothing and no copy is written, as when its output is held
+// downstream. B0* and A1* are lost, so both pairs have a counted loss. B
+// holds B1 at the head of buffer 1 as its evidence, and E0 in buffer 3,
+// written before B1, holds that buffer for B, with A2 behind it. Nothing
+// ages in the stall, because no class SC comes. Once E0 is filed, A2 comes
+// up written after B1 and clears buffer 3 for B, which skips with A0 still
+// queued behind B1. A skips once B1 and A0 are filed, and the class then
+// runs in order. The stall is longer than the order window, so ages that
+// counted SCs would leave B1 and A2 unordered and the class stuck.
+//
+// Class ticks: only class 0 is written, 2 ticks of it, by input 2 into
+// buffer 3. L and K, input 0 in class 1 and class 0, each lost their copy 0
+// and hold copy 1 as evidence, and Y0 and G0 of input 1, in order and
+// written before, hold buffer 1. K's evidence ages to 2 and L's stays at 0. A class-1 evidence
+// stepped by the class-0 ticks would be taken as two epochs older than Y0
+// and clear buffer 1 for L with Y0 still queued.
+void Bench::build_stall_cases() {
+  const int a = 0;
+  const int b = 1 % kPorts;
+  const int e = 2 % kPorts;
+  const int timer = model_.loss_timer_cycles(kLossTimeout);
+  const int await = timer + kLiveBound + 200;
+  const int stall_scs = 15 * (1 << jx::kEpochBits) + (1 << (jx::kEpochBits - 1));
+
+  script_case("stall");
+  Copy b0 = next_copy(b, 1, true);
+  Copy e0 = next_copy(e, 1);
+  Copy b1 = next_copy(b, 1);
+  Copy a0 = next_copy(a, 1);
+  Copy a1 = next_copy(a, 1, true);
+  Copy a2 = next_copy(a, 1);
+  script_write(b0, 0);
+  script_write(e0, 3);
+  script_write(b1, 1);
+  script_write(a0, 1);
+  script_write(a1, 2);
+  script_write(a2, 3);
+  script_written();
+  script_deliver(a1);
+  script_deliver(b0);
+  script_wait((timer + kLiveBound) / 6 + 20);
+  script_expect({});
+  script_evidence(b, 1, 0);
+
+  // No copy written or filed
+  script_wait(stall_scs);
+  script_expect({});
+  script_evidence(b, 1, 0);
+
+  // E0 leaves, B skips within two broadcast rounds of its filing and A
+  // within the release bound of the filing of A0
+  script_mark(pair(b, 1));
+  script_deliver(e0);
+  script_await_skip(pair(b, 1), await);
+  add(StepKind::kDelayMax, 6 + 2 * 2 * kPorts + 12);
+  script_expect({pair(b, 1)});
+  script_mark(pair(a, 1));
+  script_deliver(b1);
+  script_deliver(a0);
+  script_await_skip(pair(a, 1), await);
+  add(StepKind::kDelayMax, kReleaseBound + 8);
+  script_deliver(a2);
+  script_expect({pair(b, 1), pair(a, 1)});
+  for (int k = 0; k < 4; k++) {
+    script_deliver(next_copy(a, 1));
+    script_deliver(next_copy(b, 1));
+    script_deliver(next_copy(e, 1));
+  }
+  script_settle("stall");
+
+  script_case("class-ticks");
+  const int lossy = 0;
+  const int y = 1 % kPorts;
+  Copy y0 = next_copy(y, 1);
+  Copy g0 = next_copy(y, 0);
+  Copy l0 = next_copy(lossy, 1, true);
+  Copy k0 = next_copy(lossy, 0, true);
+  Copy l1 = next_copy(lossy, 1);
+  Copy k1 = next_copy(lossy, 0);
+  script_write(y0, 1);
+  script_write(g0, 1);
+  script_write(l0, 0);
+  script_write(k0, 0);
+  script_write(l1, 2);
+  script_write(k1, 2);
+  script_written();
+  script_deliver(l0);
+  script_deliver(k0);
+  script_wait(20);
+  script_deliver(l1);
+  script_deliver(k1);
+  script_wait(20);
+  script_evidence(lossy, 1, 0);
+  script_evidence(lossy, 0, 0);
+  script_fill(e, 0, {3});
+  script_wait_ticks(0, 2);
+  script_fill_stop(0);
+  script_wait(20);
+  script_evidence(lossy, 1, 0);
+  script_evidence(lossy, 0, 2);
+  script_wait((timer + kLiveBound) / 6 + 20);
+  script_expect({});
+  script_deliver(y0);
+  script_await_skip(pair(lossy, 1), await);
+  script_deliver(g0);
+  script_await_skip(pair(lossy, 0), await);
+  script_expect({pair(lossy, 1), pair(lossy, 0)});
+  script_settle("class-ticks");
 }
 
 // ----------------------------------------------------------------------------
@@ -868,12 +1044,14 @@ void Bench::write_copy(Copy& c) {
 }
 
 // Copies leave the write queue in its order, one per buffer and one per
-// input in an SC, and each carries the SC count of its write
+// input in an SC. The first copy of a class in the SC steps its class count,
+// and every copy of the class carries the stepped count.
 void Bench::write_sc() {
   cp_valid_ = 0;
   cp_class_ = 0;
   uint32_t used = 0;
   uint32_t inputs = 0;
+  bool stepped[2] = {false, false};
   while (!write_q_.empty()) {
     Copy c = write_q_.front();
     if ((used >> c.mb) & 1u) break;
@@ -883,8 +1061,13 @@ void Bench::write_sc() {
     inputs |= 1u << c.input;
     c.queued = true;
     c.written_sc = sc_count_;
-    c.stamp = stamp_count_;
-    c.write_tick = ticks_;
+    if (!stepped[c.cls]) {
+      stepped[c.cls] = true;
+      class_count_[c.cls] = (class_count_[c.cls] + 1) & jx::kStampMask;
+      tick_due_[c.cls] = (class_count_[c.cls] & jx::kEpochMask) == 0;
+    }
+    c.stamp = class_count_[c.cls];
+    c.write_tick = class_ticks_[c.cls] + (tick_due_[c.cls] ? 1 : 0);
     cp_valid_ |= 1u << c.mb;
     if (c.cls) cp_class_ |= 1u << c.mb;
     if (model_.buffer_write(c.mb, c.input, c.cls, c.seq, c.anon) != c.stamp) fail("stamp differs from the model");
@@ -902,6 +1085,46 @@ void Bench::trickle_write() {
   write_copy(c);
   t.sent++;
   t.next_sc = sc_count_ + static_cast<uint64_t>(t.period);
+}
+
+// One copy of each running filler, while fewer than five of its pair are
+// outstanding and none of its class waits to be written
+void Bench::fill_write() {
+  for (int cls = 0; cls < 2; cls++) {
+    Filler& f = fill_[cls];
+    if (!f.on) continue;
+    uint32_t queued = 0;
+    for (const Copy& w : write_q_) queued += w.cls == cls ? 1u : 0u;
+    if (f.aligning && ((class_count_[cls] + queued) & jx::kEpochMask) == f.align) {
+      f.on = false;
+      continue;
+    }
+    if (queued != 0 || outstanding_pair_[pair(f.input, cls)] >= 5) continue;
+    Copy c = next_copy(f.input, cls);
+    c.filler = true;
+    c.mb = f.buffers[f.next++ % f.buffers.size()] % kPorts;
+    write_copy(c);
+  }
+}
+
+void Bench::fill_align(int cls, int input, uint32_t align) {
+  Filler& f = fill_[cls];
+  f = Filler();
+  f.on = true;
+  f.input = input % kPorts;
+  for (int m = 0; m < kPorts; m++) f.buffers.push_back(m);
+  f.aligning = true;
+  f.align = align;
+  read_pct_ = 100;
+}
+
+bool Bench::fill_idle() const {
+  for (const Copy& w : write_q_)
+    if (w.filler) return false;
+  for (const auto& q : voq_)
+    for (const Copy& w : q)
+      if (w.filler) return false;
+  return true;
 }
 
 bool Bench::find_buffered(uint32_t uid, int* mb, size_t* pos) const {
@@ -952,6 +1175,25 @@ bool Bench::pick_trickle(Copy& out) {
   return false;
 }
 
+// The oldest visible filler head, taking the classes in turn
+bool Bench::pick_filler(Copy& out) {
+  for (int k = 0; k < 2; k++) {
+    int cls = (fill_turn_ + k) & 1;
+    std::deque<Copy>* best = nullptr;
+    for (int m = 0; m < kPorts; m++) {
+      std::deque<Copy>& q = voq_[m * 2 + cls];
+      if (q.empty() || !q.front().filler || !visible(q.front()) || !credit_allows(q.front(), false)) continue;
+      if (!best || q.front().uid < best->front().uid) best = &q;
+    }
+    if (!best) continue;
+    out = best->front();
+    best->pop_front();
+    fill_turn_ = cls ^ 1;
+    return true;
+  }
+  return false;
+}
+
 // The VOQ head of (buffer, class) as the middle buffer compares it: the
 // granted head in phase 0 of its delivery SC, none in phases 1 to 4, and a
 // copy only from the SC after its write, when it is linked.
@@ -965,7 +1207,8 @@ const Copy* head_of(const std::deque<Copy>& q, bool dl_here, const Copy& dl_copy
 }
 
 // Answer to the broadcast on the bus in this cycle, driven in the next. The
-// ages include the tick of this cycle.
+// ages count the ticks of their own class, including one taken in this
+// cycle.
 void Bench::head_answer() {
   auto* t = top_.get();
   for (auto& r : report_next_) r = jx::HeadReport();
@@ -979,7 +1222,7 @@ void Bench::head_answer() {
     if (!h || h->anon) continue;
     jx::HeadReport& r = report_next_[m];
     r.known = true;
-    uint64_t age = ticks_ - h->write_tick;
+    uint64_t age = class_ticks_[cls] > h->write_tick ? class_ticks_[cls] - h->write_tick : 0;
     r.head = {h->stamp, age >= static_cast<uint64_t>(jx::kAgeMax) ? jx::kAgeMax : static_cast<int>(age)};
     int d = (h->seq - exp) & kSeqMask;
     r.ahead = h->input == input && d >= 1 && d < 2048;
@@ -1072,7 +1315,8 @@ bool Bench::instant_steps() {
         case_name_ = st.name;
         case_errors_ = 0;
         case_skips_.clear();
-        case_ticks_ = ticks_;
+        case_ticks_[0] = class_ticks_[0];
+        case_ticks_[1] = class_ticks_[1];
         break;
       case StepKind::kMark:
         mark_pair_ = st.pair;
@@ -1100,7 +1344,26 @@ bool Bench::instant_steps() {
         }
         break;
       case StepKind::kTicksNone:
-        if (ticks_ != case_ticks_) fail("an epoch tick came before the first copies of the case were filed");
+        if (class_ticks_[0] != case_ticks_[0] || class_ticks_[1] != case_ticks_[1])
+          fail("an epoch tick came before the first copies of the case were filed");
+        break;
+      case StepKind::kTicksEach:
+        for (int cls = 0; cls < 2; cls++)
+          if (class_ticks_[cls] - case_ticks_[cls] < static_cast<uint64_t>(st.count))
+            fail("class " + std::to_string(cls) + " took " + std::to_string(class_ticks_[cls] - case_ticks_[cls]) +
+                 " epoch ticks in the case, expected at least " + std::to_string(st.count));
+        break;
+      case StepKind::kFill: {
+        Filler& f = fill_[st.pair / kPorts];
+        f = Filler();
+        f.on = st.count != 0;
+        f.input = st.pair % kPorts;
+        f.buffers = st.list;
+        read_pct_ = (fill_[0].on || fill_[1].on) ? 100 : 60;
+        break;
+      }
+      case StepKind::kEvidence:
+        check_evidence(st);
         break;
       case StepKind::kDelayMax:
       case StepKind::kDelayVs: {
@@ -1145,6 +1408,7 @@ bool Bench::instant_steps() {
 
 void Bench::start_sc() {
   trickle_write();
+  fill_write();
   Copy c;
   bool have = false;
   if (wait_left_ > 0) {
@@ -1210,20 +1474,31 @@ void Bench::start_sc() {
           script_.pop_front();
         }
       } else if (st.kind == StepKind::kWritten) {
-        bool all = write_q_.empty();
+        // Filler copies come and go on their own
+        bool all = true;
+        for (const Copy& w : write_q_) all = all && w.filler;
         for (const auto& q : voq_)
-          for (const Copy& w : q) all = all && visible(w);
+          for (const Copy& w : q) all = all && (w.filler || visible(w));
         if (all) script_.pop_front();
       } else if (st.kind == StepKind::kWaitTicks) {
-        if (ticks_ - case_ticks_ >= static_cast<uint64_t>(st.count)) script_.pop_front();
-      } else if (st.kind == StepKind::kEpochRoom) {
-        if ((stamp_count_ & jx::kEpochMask) + static_cast<uint32_t>(st.count) <= jx::kEpochMask) {
-          case_ticks_ = ticks_;
-          script_.pop_front();
+        if (class_ticks_[st.pair] - case_ticks_[st.pair] >= static_cast<uint64_t>(st.count)) script_.pop_front();
+      } else if (st.kind == StepKind::kEpochRoom || st.kind == StepKind::kEpochAlign) {
+        // Room: a class whose next tick is closer than count class SCs is
+        // filled past it. Alignment: every class is filled to count class
+        // SCs before its next tick.
+        uint32_t n = static_cast<uint32_t>(st.count);
+        bool done = true;
+        for (int cls = 0; cls < 2; cls++) {
+          uint32_t low = class_count_[cls] & jx::kEpochMask;
+          bool room = st.kind == StepKind::kEpochRoom;
+          if (room ? low + n <= jx::kEpochMask : low == jx::kEpochMask - n) continue;
+          done = false;
+          if (!fill_[cls].on) fill_align(cls, st.list[static_cast<size_t>(cls)], room ? 0 : jx::kEpochMask - n);
         }
-      } else if (st.kind == StepKind::kEpochAlign) {
-        if ((stamp_count_ & jx::kEpochMask) == jx::kEpochMask - static_cast<uint32_t>(st.count)) {
-          case_ticks_ = ticks_;
+        if (done && fill_idle()) {
+          case_ticks_[0] = class_ticks_[0];
+          case_ticks_[1] = class_ticks_[1];
+          read_pct_ = 60;
           script_.pop_front();
         }
       }
@@ -1238,6 +1513,7 @@ void Bench::start_sc() {
     align_due_ = false;
   }
   if (!have && random_left_ == 0 && !draining_) have = pick_trickle(c);
+  if (!have && random_left_ == 0 && !draining_) have = pick_filler(c);
   if (!have) return;
 
   bool closed = random_left_ > 0 && random_closed_[c.cls];
@@ -1286,12 +1562,17 @@ void Bench::cycle() {
   t->sc_phase_next = phase_next_;
   t->sc_second_next = second_next_;
 
-  // SC count and epoch tick
-  if (sc_start && !in_reset_) {
-    if ((stamp_count_ & jx::kEpochMask) == jx::kEpochMask) ticks_++;
-    stamp_count_ = (stamp_count_ + 1) & jx::kStampMask;
-    model_.sc_start();
-    if (model_.sc_count() != stamp_count_ || model_.ticks() != ticks_) fail("SC count differs from the model");
+  // The class clocks of the model follow the SC starts, and the ages take
+  // a due tick in phase 3
+  if (sc_start && !in_reset_) model_.sc_start();
+  if (phase_ == 3 && !in_reset_) {
+    for (int c = 0; c < 2; c++) {
+      if (!tick_due_[c]) continue;
+      tick_due_[c] = false;
+      class_ticks_[c]++;
+      std::printf("%-13s cycle %8llu class %d epoch tick %llu\n", case_name_.c_str(),
+                  static_cast<unsigned long long>(cycle_count_), c, static_cast<unsigned long long>(class_ticks_[c]));
+    }
   }
 
   // Credit returns move on one SC at every SC start
@@ -1388,6 +1669,21 @@ void Bench::cycle() {
 void Bench::observe() {
   auto* t = top_.get();
   auto* root = t->rootp;
+
+  // Class counts and tick pulses of the unit, and the ticks that the middle
+  // buffers have taken, against the model
+  for (int c = 0; c < 2; c++) {
+    uint32_t count = static_cast<uint32_t>(static_cast<uint64_t>(t->order_count) >> (c * jx::kStampBits)) &
+                     jx::kStampMask;
+    bool tick = (t->order_tick >> c) & 1;
+    if (count != model_.order_count(c) || tick != model_.order_tick(c)) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "class %d count %u tick %d in phase %d, model count %u tick %d", c, count, tick,
+                    phase_, model_.order_count(c), model_.order_tick(c));
+      fail(buf);
+    }
+    if (model_.ticks(c) != class_ticks_[c]) fail("class " + std::to_string(c) + " ticks differ from the model");
+  }
 
   // Lost-copy counts follow the model cycle by cycle
   for (int p = 0; p < kPorts * 2 && !lost_diverged_; p++) {
@@ -1564,6 +1860,27 @@ void Bench::check_read() {
   delivered_.erase(it);
 }
 
+// The evidence copy that the unit holds for a pair against the model, and
+// the age that the case expects
+void Bench::check_evidence(const Step& st) {
+  auto* root = top_->rootp;
+  int p = st.pair;
+  bool valid = (static_cast<uint64_t>(root->tb_output_top__DOT__u_dut__DOT__u_loss__DOT__ev_valid_reg) >> p) & 1;
+  uint32_t stamp = root->tb_output_top__DOT__u_dut__DOT__u_loss__DOT__ev_stamp_reg[p];
+  int age = root->tb_output_top__DOT__u_dut__DOT__u_loss__DOT__ev_age_reg[p];
+  jx::Stamp want;
+  if (!model_.evidence_copy(p % kPorts, p / kPorts, &want)) {
+    fail("the model holds no single evidence copy of " + pair_name(p));
+    return;
+  }
+  std::printf("%-13s evidence of %s: valid %d stamp %u age %d, model stamp %u age %d\n", case_name_.c_str(),
+              pair_name(p).c_str(), valid, stamp, age, want.stamp, want.age);
+  if (!valid || stamp != want.stamp || age != want.age) fail("evidence of " + pair_name(p) + " differs from the model");
+  if (want.age != st.count)
+    fail("model evidence age of " + pair_name(p) + " is " + std::to_string(want.age) + ", expected " +
+         std::to_string(st.count));
+}
+
 // ----------------------------------------------------------------------------
 // Settle point: counts and expected numbers
 // ----------------------------------------------------------------------------
@@ -1639,8 +1956,13 @@ void Bench::reset_all(int cycles) {
   model_.reset();
   model_.set_loss_timeout(kLossTimeout);
   model_errors_ = 0;
-  stamp_count_ = 0;
-  ticks_ = 0;
+  for (int c = 0; c < 2; c++) {
+    class_count_[c] = 0;
+    class_ticks_[c] = 0;
+    tick_due_[c] = false;
+    fill_[c] = Filler();
+  }
+  fill_turn_ = 0;
   next_issue_.assign(kPorts * 2, 0);
   released_.assign(kPorts * 2, {});
   delivered_.clear();
@@ -1682,7 +2004,10 @@ int Bench::run() {
 
   // A unit that stops releasing can leave a delivery or a step waiting for
   // good, so the run also ends after a stretch without either
-  uint64_t limit = part_ == Part::kMain ? 4000000 : part_ == Part::kEpoch ? 16000000 : 20000000;
+  uint64_t limit = part_ == Part::kMain    ? 4000000
+                   : part_ == Part::kEpoch ? 40000000
+                   : part_ == Part::kStall ? 20000000
+                                           : 70000000;
   const uint64_t stall_cycles = 100000;
   uint64_t progress_cycle = 0;
   size_t steps_seen = script_.size();
@@ -1706,9 +2031,11 @@ int Bench::run() {
     // A case built after a core reset takes its numbers from the restart
     if (script_.front().kind == StepKind::kBuild && random_left_ == 0 && wait_left_ == 0) {
       std::deque<Step> rest;
+      std::string what = script_.front().name;
       script_.pop_front();
       rest.swap(script_);
-      build_epoch_case();
+      if (what == "epoch") build_epoch_case();
+      if (what == "stall") build_stall_cases();
       for (const Step& st : rest) script_.push_back(st);
       continue;
     }
@@ -1720,6 +2047,8 @@ int Bench::run() {
     }
     if (script_.front().kind == StepKind::kSettle && random_left_ == 0 && wait_left_ == 0) {
       // Deliver the copies left in the middle buffers before the settle point
+      fill_[0].on = false;
+      fill_[1].on = false;
       if (!buffers_empty()) {
         draining_ = true;
         cycle();
@@ -1749,7 +2078,7 @@ int Bench::run() {
               "ecc corr %d uncorr %d\n",
               static_cast<unsigned long long>(cycle_count_), cells_read_, loss_fires_,
               static_cast<unsigned long long>(max_latency_), aligned_, evt_corr_, evt_uncorr_);
-  int aligned_cases = part_ == Part::kEpoch ? 0 : 6;
+  int aligned_cases = (part_ == Part::kMain || part_ == Part::kAll) ? 6 : 0;
   if (aligned_ != aligned_cases)
     fail("aligned steps " + std::to_string(aligned_) + ", expected " + std::to_string(aligned_cases));
   if (errors_ || ctx_->gotError()) {
@@ -1763,6 +2092,8 @@ int Bench::run() {
 }  // namespace
 
 int main(int argc, char** argv) {
+  // Long parts report their ticks as they go
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   Part part = Part::kAll;
@@ -1773,6 +2104,8 @@ int main(int argc, char** argv) {
       part = Part::kMain;
     } else if (std::strcmp(argv[k] + 7, "epoch") == 0) {
       part = Part::kEpoch;
+    } else if (std::strcmp(argv[k] + 7, "stall") == 0) {
+      part = Part::kStall;
     } else if (std::strcmp(argv[k] + 7, "all") != 0) {
       std::printf("FAIL: unknown %s\n", argv[k]);
       return 1;
