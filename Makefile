@@ -76,17 +76,20 @@ TEST_BUILD := build/test
 TEST_NICE  ?= 5
 TEST_UNITS := model-check copy-sel-check output-test
 
+# The 4-port top-level tests run beside the unit tests, because their
+# long-stall tests take about 20 minutes each.
 test:
 	@mkdir -p $(TEST_BUILD); start=$$(date +%s); \
 	 $(MAKE) --no-print-directory tb-test TB_SIZES=16 > $(TEST_BUILD)/top16.log 2>&1 & top16=$$!; \
 	 ( nice -n $(TEST_NICE) $(MAKE) --no-print-directory -j 3 model-tests copy-sel-build output-tb egress-tb \
 	     $(TB_ROOT)4/Vjx_top TB_SIZES=4 || exit 1; \
+	   nice -n $(TEST_NICE) $(MAKE) --no-print-directory tb-test TB_SIZES=4 > $(TEST_BUILD)/top4.log 2>&1 & top4=$$!; \
 	   status=0; \
 	   for t in $(TEST_UNITS); do \
 	     echo "=== $$t"; nice -n $(TEST_NICE) $(MAKE) --no-print-directory $$t || status=1; \
 	   done; \
-	   echo "=== tb-test (4 ports)"; \
-	   nice -n $(TEST_NICE) $(MAKE) --no-print-directory tb-test TB_SIZES=4 || status=1; \
+	   wait $$top4 || status=1; \
+	   echo "=== tb-test (4 ports)"; cat $(TEST_BUILD)/top4.log; \
 	   exit $$status ) > $(TEST_BUILD)/rest.log 2>&1 & rest=$$!; \
 	 wait $$rest; rest_status=$$?; wait $$top16; top16_status=$$?; \
 	 cat $(TEST_BUILD)/rest.log; echo "=== tb-test (16 ports)"; cat $(TEST_BUILD)/top16.log; \

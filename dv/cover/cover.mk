@@ -83,8 +83,8 @@ $(COVER_EG_BIN): rtl/jx_sc_grid.v rtl/jx_egress.v dv/sva/jx_egress_sva.sv $(OUTP
 # Runs
 # ----------------------------------------------------------------------------
 # Every top-level test and unit bench runs COVER_JOBS at a time. The output
-# bench runs its directed and random cases without the epoch case, which
-# waits 12 million cycles. A failing run
+# bench runs its directed and random cases without the epoch and stall
+# cases, which run for 14 to 24 million cycles. A failing run
 # still leaves its data and is listed in the summary. The summary appears only
 # when every run has ended, because the mutant run waits for it.
 cover-run: cover-build

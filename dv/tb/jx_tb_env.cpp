@@ -1682,17 +1682,17 @@ void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
       if (count <= off) stored_below_[p][c] = cycle_;
       bool was = (xoff_now_ >> (2 * p + c)) & 1u;
       bool now = (xoff >> (2 * p + c)) & 1u;
-      std::string id = "port " + std::to_string(p) + " class " + std::to_string(c) + ": ";
+      auto id = [p, c]() { return "port " + std::to_string(p) + " class " + std::to_string(c) + ": "; };
       if (!was && now) {
         ++xoff_rises[p];
         if (stored_above_[p][c] == 0 || cycle_ - stored_above_[p][c] > window) {
-          error(id + "XOFF raised without the stored count reaching the on threshold");
+          error(id() + "XOFF raised without the stored count reaching the on threshold");
         }
       }
       if (was && !now) {
         ++xoff_falls[p];
         if (stored_below_[p][c] == 0 || cycle_ - stored_below_[p][c] > window) {
-          error(id + "XOFF dropped without the stored count reaching the off threshold");
+          error(id() + "XOFF dropped without the stored count reaching the off threshold");
         }
       }
       bool late = (!now && count >= on) || (now && count <= off);
@@ -1701,7 +1701,7 @@ void Env::on_stored(uint32_t xoff, const uint32_t* stored) {
       } else if (xoff_late_since_[p][c] == 0) {
         xoff_late_since_[p][c] = cycle_;
       } else if (cycle_ - xoff_late_since_[p][c] > window) {
-        error(id + (now ? "XOFF not dropped" : "XOFF not raised") + " within two slots");
+        error(id() + (now ? "XOFF not dropped" : "XOFF not raised") + " within two slots");
         xoff_late_since_[p][c] = cycle_;
       }
     }
@@ -2183,8 +2183,10 @@ void Env::switch_model_sc(const ScRecord& rec) {
   if (!opt.check_model) return;
   if (sw_started_) {
     // The start diagonal at reset is not visible, so it is learned from the
-    // matches that only some start diagonals reproduce.
-    if (sw_offsets_.size() > 1) {
+    // matches that only some start diagonals reproduce. An SC without a
+    // grant narrows nothing, because every start diagonal grants as soon as
+    // there is a request, so the trial copy of the model is left out there.
+    if (sw_offsets_.size() > 1 && rec.gnt_valid != 0) {
       jx::SwitchModel trial(*sw_model_);
       jx::ScResult t = trial.end_sc();
       std::vector<int> keep;
@@ -2224,49 +2226,59 @@ void Env::switch_model_sc(const ScRecord& rec) {
     sw_fatal_ = 0;
     jx::ScResult res = sw_model_->end_sc();
     ++model_scs_compared;
-    std::string sc_id = "SC " + std::to_string(res.sc) + " (cycle " + std::to_string(rec.cycle) + ")";
+
+    // The texts of a disagreement are built only when one is found
+    auto sc_id = [&]() { return "SC " + std::to_string(res.sc) + " (cycle " + std::to_string(rec.cycle) + ")"; };
 
     // Copies of D_(j-1)
-    std::ostringstream stim;
-    stim << "decision D" << res.sc - 1 << " ptr " << prev_sc_.dec_ptr << " avail 0x" << std::hex
+    auto stim = [&]() {
+      std::ostringstream os;
+      os << "decision D" << res.sc - 1 << " ptr " << prev_sc_.dec_ptr << " avail 0x" << std::hex
          << prev_sc_.dec_avail << std::dec << " cells";
-    for (int i = 0; i < kPorts; ++i) {
-      if ((prev_sc_.dec_valid >> i) & 1u) {
-        stim << " in" << i << ":q" << prev_sc_.dec_queue[i] << "@" << prev_sc_.dec_offset[i];
+      for (int i = 0; i < kPorts; ++i) {
+        if ((prev_sc_.dec_valid >> i) & 1u) {
+          os << " in" << i << ":q" << prev_sc_.dec_queue[i] << "@" << prev_sc_.dec_offset[i];
+        }
       }
-    }
+      return os.str();
+    };
     for (int m = 0; m < kPorts; ++m) {
-      bool mv = res.copies.valid[static_cast<size_t>(m)];
+      const size_t k = static_cast<size_t>(m);
+      bool mv = res.copies.valid[k];
       bool rv = (rec.cp_valid >> m) & 1u;
-      std::string mt = copy_text(mv, res.copies.output[static_cast<size_t>(m)],
-                                 res.copies.cls[static_cast<size_t>(m)],
-                                 res.copies.input[static_cast<size_t>(m)],
-                                 res.copies.seq[static_cast<size_t>(m)]);
-      std::string rt = copy_text(rv, rec.cp_output[m], rec.cp_class[m], rec.cp_input[m], rec.cp_seq[m]);
-      if (mt != rt) {
-        model_case(sc_id + " copy into buffer " + std::to_string(m) + ": " + stim.str() +
-                   "; model " + mt + ", observed " + rt);
+      bool same = mv == rv;
+      if (same && mv) {
+        same = res.copies.output[k] == rec.cp_output[m] && res.copies.cls[k] == rec.cp_class[m] &&
+               res.copies.input[k] == rec.cp_input[m] && res.copies.seq[k] == rec.cp_seq[m];
       }
+      if (same) continue;
+      std::string mt = copy_text(mv, res.copies.output[k], res.copies.cls[k], res.copies.input[k], res.copies.seq[k]);
+      std::string rt = copy_text(rv, rec.cp_output[m], rec.cp_class[m], rec.cp_input[m], rec.cp_seq[m]);
+      model_case(sc_id() + " copy into buffer " + std::to_string(m) + ": " + stim() + "; model " + mt +
+                 ", observed " + rt);
     }
     if (res.copies.alloc_unused != rec.unused) {
       std::ostringstream os;
-      os << sc_id << " alloc_unused: " << stim.str() << "; model 0x" << std::hex
+      os << sc_id() << " alloc_unused: " << stim() << "; model 0x" << std::hex
          << res.copies.alloc_unused << ", observed 0x" << rec.unused;
       model_case(os.str());
     }
 
     // Match M_j
-    std::ostringstream req;
-    int listed = 0;
-    for (int m = 0; m < kPorts; ++m) {
-      for (int c = 0; c < 2; ++c) {
-        for (int o = 0; o < kPorts; ++o) {
-          if (!res.match.request[static_cast<size_t>((m * 2 + c) * kPorts + o)]) continue;
-          if (listed++ < 12) req << " " << m << ">" << o << (c ? "L" : "H");
+    auto requests = [&]() {
+      std::ostringstream req;
+      int listed = 0;
+      for (int m = 0; m < kPorts; ++m) {
+        for (int c = 0; c < 2; ++c) {
+          for (int o = 0; o < kPorts; ++o) {
+            if (!res.match.request[static_cast<size_t>((m * 2 + c) * kPorts + o)]) continue;
+            if (listed++ < 12) req << " " << m << ">" << o << (c ? "L" : "H");
+          }
         }
       }
-    }
-    if (listed > 12) req << " ...(" << listed << ")";
+      if (listed > 12) req << " ...(" << listed << ")";
+      return req.str();
+    };
     for (int m = 0; m < kPorts; ++m) {
       bool mv = res.match.gnt_valid[static_cast<size_t>(m)];
       bool rv = (rec.gnt_valid >> m) & 1u;
@@ -2279,8 +2291,8 @@ void Env::switch_model_sc(const ScRecord& rec) {
       int o = mv ? res.match.gnt_output[static_cast<size_t>(m)] : rec.gnt_output[m];
       int c = mv ? res.match.gnt_class[static_cast<size_t>(m)] : rec.gnt_class[m];
       std::ostringstream os;
-      os << sc_id << " grant of buffer " << m << ": start diagonal " << res.match.start_diagonal
-         << ", model requests" << req.str() << "; model VOQ(" << m << "," << o << "," << c
+      os << sc_id() << " grant of buffer " << m << ": start diagonal " << res.match.start_diagonal
+         << ", model requests" << requests() << "; model VOQ(" << m << "," << o << "," << c
          << ") count after the match " << sw_model_->voq_count(m, o, c) << ", output " << o << " shared used "
          << sw_model_->shared_used(o) << " reserve " << sw_model_->reserve_used(o, c) << " (checker "
          << credit_shared_[o][0] + credit_shared_[o][1] << " reserve " << credit_reserve_[o][c] << ")"
@@ -2302,7 +2314,7 @@ void Env::switch_model_sc(const ScRecord& rec) {
                res.match.out_class[static_cast<size_t>(o)] == rec.out_class[o];
       }
       if (!same) {
-        model_case(sc_id + " out_* of output " + std::to_string(o) + ": model " +
+        model_case(sc_id() + " out_* of output " + std::to_string(o) + ": model " +
                    (mv ? "src " + std::to_string(res.match.out_src[static_cast<size_t>(o)]) + " cls " +
                              std::to_string(res.match.out_class[static_cast<size_t>(o)])
                        : std::string("none")) +

@@ -7,8 +7,11 @@
 
 #include <algorithm>
 #include <array>
+#include <cinttypes>
+#include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -211,11 +214,23 @@ struct VoqCopy {
 // record of SC k reads its head in SC k, before the copies of that record are
 // linked. An armed descriptor array fires on the first copy its middle buffer
 // links behind the head of a VOQ.
+// The rank-th available buffer at or after the allocation pointer
+inline int ranked_buffer(int ptr, uint32_t avail, int rank) {
+  int seen = 0;
+  for (int k = 0; k < kPorts; ++k) {
+    int m = (ptr + k) % kPorts;
+    if (!((avail >> m) & 1u)) continue;
+    if (seen++ == rank) return m;
+  }
+  return -1;
+}
+
 struct VoqTracker {
   std::vector<std::deque<VoqCopy>> voq = std::vector<std::deque<VoqCopy>>(kPorts * kQueues);
-  int armed_mid = -1;
+  uint32_t armed = 0;  // buffers whose descriptor array is armed
   bool fired = false;
   VoqCopy destroyed;
+  std::vector<VoqCopy> destroyed_all;
   std::function<void(int, const VoqCopy&, const ScRecord&)> on_grant;
 
   // Every copy linked behind a head in the watched buffer
@@ -226,8 +241,19 @@ struct VoqTracker {
     return voq[static_cast<size_t>(mid * kQueues + cls * kPorts + output)];
   }
 
+  // Copies of one VOQ as input/seq, destroyed ones marked with a star
+  std::string text(int mid, int cls, int output) {
+    std::string line;
+    for (const VoqCopy& c : at(mid, cls, output)) {
+      line += (line.empty() ? "" : " ") + std::to_string(c.input) + "/" + std::to_string(c.seq) +
+              (c.destroyed ? "*" : "");
+    }
+    return "[" + line + "]";
+  }
+
+  // Each armed buffer keeps its arm until it fires, as the design does
   void arm(int mid) {
-    armed_mid = mid;
+    armed |= 1u << mid;
     fired = false;
   }
 
@@ -250,15 +276,139 @@ struct VoqTracker {
       copy.seq = rec.cp_seq[m];
       copy.mid = m;
       copy.cycle = rec.cycle;
-      copy.destroyed = m == armed_mid && !fired && !queue.empty();
+      copy.destroyed = ((armed >> m) & 1u) && !queue.empty();
       if (m == watched_mid && !queue.empty()) behind.push_back(copy);
       if (copy.destroyed) {
         fired = true;
-        armed_mid = -1;
+        armed &= ~(1u << m);
         destroyed = copy;
+        destroyed_all.push_back(copy);
       }
       queue.push_back(copy);
     }
+  }
+};
+
+// ----------------------------------------------------------------------------
+// Copies of one class at one output and the bound of a loss skip
+// ----------------------------------------------------------------------------
+// The skip comes at most 8 cycles after the latest of three events
+// (interface section 6.2): the pair has waited LOSS_TIMEOUT cycles (8P at
+// least) since its expected number last stepped, 2P cycles have passed since
+// the last of the copies it must see leave was delivered, and the release
+// bound (554 cycles, 381 at 4 ports) has passed since the last delivery of a
+// copy of the pair. The wait starts once the loss is counted (the token
+// delivered) and a later copy of the pair has been delivered or has been at a
+// VOQ head for 2P + 3 cycles. The copies the pair must see leave are those of
+// its class written before its oldest later copy seen at a VOQ head since the
+// step, because the missing copy was written before that one. Copies written
+// after it, from any input, never delay the skip, also while another pair of
+// the class has a counted loss. A copy counts as delivered at the end of its
+// delivery SC.
+constexpr uint64_t kHeadSeen = 2 * kPorts + 3;
+
+// Twice the 48-cycle latency for every copy that can stand ahead of another
+constexpr uint64_t kCopyWindow = 2 * 48;
+
+struct Delivery {
+  VoqCopy copy;
+  uint64_t granted;
+  uint64_t end;
+};
+
+struct ClassLog {
+  const int output;
+  const int cls;
+  const uint64_t timeout;
+  std::vector<Delivery> deliveries;                    // copies of the class for the output
+  std::map<std::pair<int, int>, uint64_t> head_since;  // (input, number) at a VOQ head from
+  std::vector<VoqCopy> written;                        // copies of the class for the output
+
+  ClassLog(int o, int c, uint64_t t) : output(o), cls(c), timeout(t) {}
+
+  void on_grant(const VoqCopy& head, const ScRecord& rec) {
+    if (head.output == output && head.cls == cls) deliveries.push_back({head, rec.cycle, rec.cycle + kSc});
+  }
+
+  // After the VOQs have taken the record
+  void on_sc(const ScRecord& rec, VoqTracker& voqs) {
+    for (int m = 0; m < kPorts; ++m) {
+      if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == output && rec.cp_class[m] == cls) {
+        VoqCopy copy;
+        copy.input = rec.cp_input[m];
+        copy.output = output;
+        copy.cls = cls;
+        copy.seq = rec.cp_seq[m];
+        copy.cycle = rec.cycle;
+        copy.mid = m;
+        written.push_back(copy);
+      }
+      const auto& queue = voqs.at(m, cls, output);
+      if (queue.empty()) continue;
+      const auto key = std::make_pair(queue.front().input, queue.front().seq);
+      if (head_since.find(key) == head_since.end()) head_since[key] = rec.cycle + kSc;
+    }
+  }
+
+  const Delivery* delivery_of(int input, int seq) const {
+    for (const Delivery& d : deliveries) {
+      if (d.copy.input == input && d.copy.seq == seq) return &d;
+    }
+    return nullptr;
+  }
+
+  // Latest cycle by which interface section 6.2 allows the skip of number
+  // lost of a pair, from the deliveries before it
+  struct Due {
+    uint64_t step = 0;
+    uint64_t wait = 0;
+    uint64_t cleared = 0;
+    uint64_t last = 0;
+    int reference = -1;
+    uint64_t due = 0;
+  };
+
+  Due skip_due(int input, int lost, uint64_t skip) const {
+    Due d;
+    auto later = [lost](int seq) { return seq != lost && ((seq - lost) & 0xFFF) < 0x800; };
+    const Delivery* before = delivery_of(input, (lost - 1) & 0xFFF);
+    d.step = before ? before->end : 0;
+    const Delivery* token = delivery_of(input, lost);
+    uint64_t counted = token ? token->end : skip;
+    uint64_t evidence = skip;
+    uint64_t reference_written = 0;
+    for (const VoqCopy& c : written) {
+      if (c.input != input || !later(c.seq)) continue;
+      const Delivery* got = delivery_of(input, c.seq);
+      if (got && got->end <= skip) evidence = std::min(evidence, std::max(got->end, d.step));
+      auto head = head_since.find({input, c.seq});
+      if (head == head_since.end() || head->second > skip) continue;
+      if (got && got->granted < d.step) continue;
+      evidence = std::min(evidence, std::max(head->second, d.step) + kHeadSeen);
+      if (d.reference < 0 || c.cycle < reference_written) {
+        d.reference = c.seq;
+        reference_written = c.cycle;
+      }
+    }
+    d.wait = std::max({d.step, counted, evidence});
+    d.cleared = d.wait;
+    for (const Delivery& g : deliveries) {
+      if (d.reference >= 0 && g.copy.cycle < reference_written && g.end > d.wait) {
+        d.cleared = std::max(d.cleared, g.end);
+      }
+    }
+    for (const Delivery& g : deliveries) {
+      if (g.copy.input == input && g.end <= skip) d.last = std::max(d.last, g.end);
+    }
+    d.due = std::max({d.wait + loss_wait(timeout), d.cleared + kDrainGap, d.last + kReleaseBound}) + kSkipLag;
+    return d;
+  }
+
+  void print_due(const char* name, const Due& d, uint64_t skip) const {
+    std::printf("  %s: step at cycle %" PRIu64 ", waits from %" PRIu64 ", oldest later copy at a head number %d, "
+                "earlier copies gone by %" PRIu64 ", last delivery %" PRIu64 ", skip at %" PRIu64 ", due by %" PRIu64
+                "\n",
+                name, d.step, d.wait, d.reference, d.cleared, d.last, skip, d.due);
   }
 };
 

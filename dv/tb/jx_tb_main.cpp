@@ -110,6 +110,12 @@ void test_anon_cross_trickle(Env& env);
 void test_anon_stalled_head(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_stall.cpp
+namespace tb {
+void test_stall_two_lossy(Env& env);
+void test_stall_two_lossy_trickle(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_limits.cpp
 namespace tb {
 void test_slot_reuse(Env& env);
@@ -1146,6 +1152,8 @@ const TestEntry kTests[] = {
     {"anon_cross", tb::test_anon_cross, 164},
     {"anon_cross_trickle", tb::test_anon_cross_trickle, 165},
     {"anon_stalled_head", tb::test_anon_stalled_head, 166},
+    {"stall_two_lossy", tb::test_stall_two_lossy, 167},
+    {"stall_two_lossy_trickle", tb::test_stall_two_lossy_trickle, 168},
 };
 
 }  // namespace

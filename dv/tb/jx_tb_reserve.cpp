@@ -62,7 +62,9 @@ void Env::reserve_reset() {
 // (architecture 14), so the buffer is left out from then on.
 void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
   const uint64_t now = rec.cycle;
-  const std::string sc_id = "SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(now) + ")";
+  auto sc_id = [this, now]() {
+    return "SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(now) + ")";
+  };
 
   // Flagged heads delivered in the last SC
   for (int m = 0; m < kPorts; ++m) {
@@ -138,11 +140,11 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
         if (flag) {
           ++reserve_flags_checked;
           if (!have) {
-            match_error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
+            match_error(sc_id() + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
                         " (architecture 8.2)");
           } else if (!may && h.note.empty()) {
             ++reserve_ahead_flags;
-            h.note = sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
+            h.note = sc_id() + " reserve_ok of " + voq_text(m, c, o) + " is 1 with " + head() +
                      ", ahead of its expected number";
           }
         }
@@ -154,7 +156,7 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
         ++reserve_heads_due;
         if (!flag && !h.reported) {
           h.reported = true;
-          error(sc_id + " reserve_ok of " + voq_text(m, c, o) + " is 0 with " + head() + ", in order or behind for " +
+          error(sc_id() + " reserve_ok of " + voq_text(m, c, o) + " is 0 with " + head() + ", in order or behind for " +
                 std::to_string(now - start) + " cycles, bound " + std::to_string(kFlagWindow) +
                 " (architecture 8.2, 16)");
         }

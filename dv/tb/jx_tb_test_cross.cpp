@@ -18,38 +18,6 @@ namespace {
 constexpr int kPrioHigh = 7;
 constexpr int kHigh = 0;
 
-// ----------------------------------------------------------------------------
-// Bound of a loss skip
-// ----------------------------------------------------------------------------
-// The skip comes at most 8 cycles after the latest of three events
-// (interface section 6.2): the pair has waited LOSS_TIMEOUT cycles (8P at
-// least) since its expected number last stepped, 2P cycles have passed since
-// the last of the copies it must see leave was delivered, and the release
-// bound (554 cycles, 381 at 4 ports) has passed since the last delivery of a
-// copy of the pair. The wait starts once the loss is counted (the token
-// delivered) and a later copy of the pair has been delivered or has been at a
-// VOQ head for 2P + 3 cycles. The copies the pair must see leave are those of
-// its class written before its oldest later copy seen at a VOQ head since the
-// step, because the missing copy was written before that one. Copies written
-// after it, from any input, never delay the skip, also while another pair of
-// the class has a counted loss. A copy counts as delivered at the end of its
-// delivery SC.
-constexpr uint64_t kHeadSeen = 2 * kPorts + 3;
-
-// Twice the 48-cycle latency for every copy that can stand ahead of another
-constexpr uint64_t kCopyWindow = 2 * 48;
-
-// The k-th available buffer at or after the pointer
-int ranked_buffer(int ptr, uint32_t avail, int rank) {
-  int seen = 0;
-  for (int k = 0; k < kPorts; ++k) {
-    int m = (ptr + k) % kPorts;
-    if (!((avail >> m) & 1u)) continue;
-    if (seen++ == rank) return m;
-  }
-  return -1;
-}
-
 // Buffer of a requesting set that the high-class pass of a match starting at
 // diagonal s gives the output (architecture section 9.3)
 int wavefront_first(int s, int output, const std::vector<int>& buffers) {
@@ -166,46 +134,20 @@ struct Steer {
 // ----------------------------------------------------------------------------
 // Scenario state shared by the tests
 // ----------------------------------------------------------------------------
-struct Delivery {
-  VoqCopy copy;
-  uint64_t granted;
-  uint64_t end;
-};
-
-struct Cross {
+struct Cross : ClassLog {
   Env& env;
-  const int output;
-  const uint64_t timeout;
   Tracker tracker;
   VoqTracker voqs;
   Steer steer;
-  std::vector<Delivery> deliveries;                    // high-class copies for the output
-  std::map<std::pair<int, int>, uint64_t> head_since;  // (input, number) at a VOQ head from
-  std::vector<VoqCopy> written;                        // high-class copies for the output
   std::vector<uint64_t> trickle_sent;
 
-  Cross(Env& e, int o, uint64_t t) : env(e), output(o), timeout(t), steer(e) {}
+  Cross(Env& e, int o, uint64_t t) : ClassLog(o, kHigh, t), env(e), steer(e) {}
 
   void hook() {
-    voqs.on_grant = [this](int, const VoqCopy& head, const ScRecord& rec) {
-      if (head.output == output && head.cls == kHigh) deliveries.push_back({head, rec.cycle, rec.cycle + kSc});
-    };
+    voqs.on_grant = [this](int, const VoqCopy& head, const ScRecord& rec) { on_grant(head, rec); };
     env.sc_hook = [this](const ScRecord& rec) {
       voqs.on_sc(rec);
-      for (int m = 0; m < kPorts; ++m) {
-        if (((rec.cp_valid >> m) & 1u) && rec.cp_output[m] == output && rec.cp_class[m] == kHigh) {
-          VoqCopy copy;
-          copy.input = rec.cp_input[m];
-          copy.output = output;
-          copy.cls = kHigh;
-          copy.seq = rec.cp_seq[m];
-          copy.cycle = rec.cycle;
-          copy.mid = m;
-          written.push_back(copy);
-        }
-        const auto& queue = voqs.at(m, kHigh, output);
-        if (!queue.empty()) head_since.emplace(std::make_pair(queue.front().input, queue.front().seq), rec.cycle + kSc);
-      }
+      on_sc(rec, voqs);
       Cell* before = steer.cell;
       steer.on_sc(rec);
       if (steer.cell && steer.cell != before) tracker.send(env, steer.cell);
@@ -262,13 +204,6 @@ struct Cross {
     return copy;
   }
 
-  const Delivery* delivery_of(int input, int seq) const {
-    for (const Delivery& d : deliveries) {
-      if (d.copy.input == input && d.copy.seq == seq) return &d;
-    }
-    return nullptr;
-  }
-
   // Every copy of an input to the output is one of the test's unicast cells,
   // numbered in send order
   const Cell* cell_of(int input, int seq) const {
@@ -289,60 +224,6 @@ struct Cross {
     return true;
   }
 
-  // Latest cycle by which interface section 6.2 allows the skip of number
-  // lost of a pair, from the deliveries before it
-  struct Due {
-    uint64_t step = 0;
-    uint64_t wait = 0;
-    uint64_t cleared = 0;
-    uint64_t last = 0;
-    int reference = -1;
-    uint64_t due = 0;
-  };
-
-  Due skip_due(int input, int lost, uint64_t skip) const {
-    Due d;
-    auto later = [lost](int seq) { return seq != lost && ((seq - lost) & 0xFFF) < 0x800; };
-    const Delivery* before = delivery_of(input, (lost - 1) & 0xFFF);
-    d.step = before ? before->end : 0;
-    const Delivery* token = delivery_of(input, lost);
-    uint64_t counted = token ? token->end : skip;
-    uint64_t evidence = skip;
-    uint64_t reference_written = 0;
-    for (const VoqCopy& c : written) {
-      if (c.input != input || !later(c.seq)) continue;
-      const Delivery* got = delivery_of(input, c.seq);
-      if (got && got->end <= skip) evidence = std::min(evidence, std::max(got->end, d.step));
-      auto head = head_since.find({input, c.seq});
-      if (head == head_since.end() || head->second > skip) continue;
-      if (got && got->granted < d.step) continue;
-      evidence = std::min(evidence, std::max(head->second, d.step) + kHeadSeen);
-      if (d.reference < 0 || c.cycle < reference_written) {
-        d.reference = c.seq;
-        reference_written = c.cycle;
-      }
-    }
-    d.wait = std::max({d.step, counted, evidence});
-    d.cleared = d.wait;
-    for (const Delivery& g : deliveries) {
-      if (d.reference >= 0 && g.copy.cycle < reference_written && g.end > d.wait) {
-        d.cleared = std::max(d.cleared, g.end);
-      }
-    }
-    for (const Delivery& g : deliveries) {
-      if (g.copy.input == input && g.end <= skip) d.last = std::max(d.last, g.end);
-    }
-    d.due = std::max({d.wait + loss_wait(timeout), d.cleared + kDrainGap, d.last + kReleaseBound}) + kSkipLag;
-    return d;
-  }
-
-  void print_due(const char* name, const Due& d, uint64_t skip) const {
-    std::printf("  %s: step at cycle %" PRIu64 ", waits from %" PRIu64 ", oldest later copy at a head number %d, "
-                "earlier copies gone by %" PRIu64 ", last delivery %" PRIu64 ", skip at %" PRIu64 ", due by %" PRIu64
-                "\n",
-                name, d.step, d.wait, d.reference, d.cleared, d.last, skip, d.due);
-  }
-
   std::vector<uint64_t> skips() {
     std::vector<uint64_t> out;
     for (const auto& s : env.loss_skips) {
@@ -352,18 +233,11 @@ struct Cross {
     return out;
   }
 
-  std::string voq_text(int mid) {
-    std::string text;
-    for (const VoqCopy& c : voqs.at(mid, kHigh, output)) {
-      text += (text.empty() ? "" : " ") + std::to_string(c.input) + "/" + std::to_string(c.seq) +
-              (c.destroyed ? "*" : "");
-    }
-    return "[" + text + "]";
-  }
-
   void print_voqs(const char* when) {
     std::printf("  %s:", when);
-    for (int m = 0; m < std::min(kPorts, 4); ++m) std::printf(" buffer %d %s", m, voq_text(m).c_str());
+    for (int m = 0; m < std::min(kPorts, 4); ++m) {
+      std::printf(" buffer %d %s", m, voqs.text(m, kHigh, output).c_str());
+    }
     std::printf("\n");
   }
 

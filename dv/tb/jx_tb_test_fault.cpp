@@ -1146,17 +1146,6 @@ void test_desc_reserve(Env& env) {
     return lag >= 0 ? lag : decision_lag[static_cast<size_t>(sweepers[0])];
   };
 
-  // The k-th available buffer at or after the pointer
-  auto ranked_buffer = [](int ptr, uint32_t avail, int rank) {
-    int seen = 0;
-    for (int k = 0; k < kPorts; ++k) {
-      int m = (ptr + k) % kPorts;
-      if (!((avail >> m) & 1u)) continue;
-      if (seen++ == rank) return m;
-    }
-    return -1;
-  };
-
   // Decision of a cell sent now from an input, from a copy of the selector
   // model run over the cells in flight. The model decides one SC ahead of
   // the records, so lag - 2 decisions come first. A cell the model already

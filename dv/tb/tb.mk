@@ -33,6 +33,7 @@ TB_SRCS      += dv/tb/jx_tb_age.cpp dv/tb/jx_tb_test_age.cpp
 TB_SRCS      += dv/tb/jx_tb_reserve.cpp
 TB_SRCS      += dv/tb/jx_tb_test_limits.cpp
 TB_SRCS      += dv/tb/jx_tb_test_cross.cpp
+TB_SRCS      += dv/tb/jx_tb_test_stall.cpp
 TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h dv/tb/jx_tb_loss.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
@@ -62,6 +63,16 @@ TB_TESTS     += age_starve
 TB_TESTS     += anon_trickle loss_bound
 TB_TESTS     += slot_reuse limit_lower
 TB_TESTS     += anon_cross anon_cross_trickle anon_stalled_head
+
+# Tests of one size only, run ahead of the rest. stall_two_lossy simulates
+# 12 million cycles, about 20 minutes at 4 ports and about 3 hours at 16, and
+# the coverage runs leave it out. stall_two_lossy_trickle is as long and is run
+# only by name (make tb-run-stall_two_lossy_trickle TB_PORTS=4), to keep make
+# test within its time.
+TB_TESTS_4   := stall_two_lossy
+TB_BY_NAME   := stall_two_lossy_trickle
+TB_TESTS_16  :=
+TB_SIZE_RUNS := $(foreach s,$(TB_SIZES),$(addprefix $(s):,$(TB_TESTS_$(s))))
 
 # Longest runs first, so that the parallel runs end together
 TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
@@ -113,7 +124,8 @@ TB_ORDER := $(TB_LONG) $(filter-out $(TB_LONG),$(TB_TESTS))
 tb-test: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 	@$(foreach s,$(TB_SIZES),rm -f $(TB_ROOT)$(s)/summary.txt; echo " $(TB_KNOWN_FAIL_$(s)) " > $(TB_ROOT)$(s)/known.txt;)
 	@start=$$(date +%s); \
-	 for t in $(TB_ORDER); do for s in $(TB_SIZES); do echo "$$s $$t"; done; done | \
+	 { for r in $(TB_SIZE_RUNS); do echo "$${r%%:*} $${r#*:}"; done; \
+	   for t in $(TB_ORDER); do for s in $(TB_SIZES); do echo "$$s $$t"; done; done; } | \
 	 xargs -P $(TB_JOBS) -L 1 sh -c \
 	  'dir=$(TB_ROOT)$$0; begin=$$(date +%s); \
 	   $$dir/Vjx_top +test=$$1 $(TB_RUNFLAGS) > $$dir/$$1.log 2>&1; rc=$$?; \
@@ -131,12 +143,16 @@ tb-test: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 	   f=$(TB_ROOT)$$s/summary.txt; \
 	   pass=$$(grep -c '^PASS' $$f); fail=$$(grep -c '^FAIL' $$f); known=$$(grep -c '^KNOWN' $$f); \
 	   ran=$$(( pass + fail + known )); \
+	   expected=$(words $(TB_TESTS)); \
+	   for r in $(TB_SIZE_RUNS); do [ "$${r%%:*}" = "$$s" ] && expected=$$(( expected + 1 )); done; \
 	   secs=$$(sed -n 's/.* ports, \([0-9]*\) s).*/\1/p' $$f | awk '{ t += $$1 } END { print t + 0 }'); \
 	   echo "$$s ports: $$pass passed, $$fail failed, known issues: $$known, run time $$secs s"; \
-	   if [ $$fail -ne 0 ] || [ $$ran -ne $(words $(TB_TESTS)) ]; then status=1; fi; \
+	   if [ $$fail -ne 0 ] || [ $$ran -ne $$expected ]; then status=1; fi; \
 	 done; \
 	 echo "top-level tests took $$(( $$(date +%s) - start )) s"; \
 	 exit $$status
 
 tb-list:
 	@echo $(TB_TESTS)
+	@$(foreach s,$(TB_SIZES),$(if $(TB_TESTS_$(s)),echo "$(s) ports only: $(TB_TESTS_$(s))";))
+	@echo "by name only: $(TB_BY_NAME)"
