@@ -276,6 +276,7 @@ jx_mid_buf       ``gnt_*`` of the match                cell-store address, head 
                                                        last-cell flag in phase 0
 jx_mid_buf       ``cp_valid``, ``cp_voq``              link write in phase 5, free list,         one write per SC, in the SC of the copy
                                                        occupancy
+jx_mid_buf       ``order_count``, ``cp_voq``           stamp register in phase 3                 a 32:1 select by the VOQ of the copy
 jx_mid_buf       ``cp_input``, ``cp_seq``,             entry check bits, head fields,            each word is written in the phase it arrives, and
                  ``cp_word*``                          cell-store write word                     the entry in phase 5 with the poison of word 3,
                                                                                                  which arrives in that phase
@@ -293,7 +294,8 @@ jx_output        ``in_src``, ``mb_dl_*``               16:1 delivery leg into th
 jx_output        ``head_ahead``, ``head_known``,       report and drain flags, search            an answer is taken in the cycle it arrives, and
                  ``head_stamp``, ``head_age``          registers                                 its heads are reduced to the candidates of the
                                                                                                  search stage in that cycle (section 10.3)
-jx_output        ``mb_cp_valid``, ``mb_cp_class``      write flags at ``sc_start``               the occupancy counts take them in phase 1
+jx_output        ``mb_cp_valid``, ``mb_cp_class``      write flags at ``sc_start``               the occupancy and class counts take them in
+                                                                                                 phase 1
 jx_output        ``eg_req``, ``eg_req_class``          class-queue pop, link read, read slot     the request of phase 5 is read from phase 0 of the
                                                                                                  next SC (section 2.2)
 jx_output        ``cfg_loss_timeout``                  timer limit                               a 16-bit compare and decrement
@@ -599,8 +601,8 @@ Signal                 Width        From, to            Meaning
 
 ``jx_top`` also decodes ``cp_valid`` and ``cp_output`` into ``mb_cp_valid`` of
 each output, one bit per middle buffer, which the output samples at
-``sc_start`` with ``cp_class`` to count the copies written for it (section
-10.3).
+``sc_start`` with ``cp_class`` to count the copies written for it and its
+class SCs (sections 8.2 and 10.3).
 
 3.8 Match
 ---------
@@ -644,11 +646,14 @@ Signal                 Width        From, to            Meaning
 3.10 Ordering and credits
 -------------------------
 
-The signals of the in-order check, the head report and the credit loop are
-listed in the table below. Each output takes its column of ``head_ahead``,
-``head_known``, ``head_stamp`` and ``head_age``, one field per middle buffer.
-Beside ``head_ahead`` the answer carries 25 bits per buffer and output (1 + 20
-+ 4).
+The signals of the in-order check, the head report, the write order and the
+credit loop are listed in the table below. Each output takes its column of
+``head_ahead``, ``head_known``, ``head_stamp`` and ``head_age``, one field per
+middle buffer. Beside ``head_ahead`` the answer carries 25 bits per buffer and
+output (1 + 20 + 4). Every middle buffer takes the class counts and ticks of
+all outputs. ``order_count`` and ``order_tick`` are driven from flops in
+``jx_output_loss`` and registered in ``jx_mid_buf``, the count after the
+select listed in section 2.4.
 
 =====================  ===========  ==================  ==========================================================
 Signal                 Width        From, to            Meaning
@@ -664,6 +669,10 @@ Signal                 Width        From, to            Meaning
                                                         registered, bit ``m * P + o``
 ``head_stamp``         P x P x 20   MB, outputs         write stamp of that head
 ``head_age``           P x P x 4    MB, outputs         epoch age of that head
+``order_count``        NQ x 20      outputs, MB         class count of every (output, class), field
+                                                        ``class * P + o``
+``order_tick``         NQ           outputs, MB         first class SC of an epoch of that (output, class),
+                                                        phase 2, bit ``class * P + o``
 ``cr_valid``           P            outputs, matcher    one output-buffer slot freed
 ``cr_class``           P            outputs, matcher    class of the freed slot
 =====================  ===========  ==================  ==========================================================
@@ -1082,14 +1091,14 @@ receives two copies in one SC and that the selected FCNs sum to at most
 Each middle buffer holds 128 cells in four banks of ``jx_sp_ram``, with a free
 list and 32 VOQs (index ``class*P + output``) kept as linked lists. Each cell
 has a descriptor {stamp, poisoned, input, sequence number}, a second copy of
-its input number and a link. The stamp is the SC in which the copy was written
-(section 8.2), 20 bits in the top bits of the descriptor, so code bits 7:0,
-which injection flips, hold sequence-number bits. The descriptor, the input
-copy, the link and the free list each have their own SEC-DED, so a destroyed
-descriptor leaves the lists intact. The head descriptor of every VOQ, with its
-stamp and epoch age, is also kept in flops for the in-order check and the head
-report. A copy is written in phases 2 to 5 of SC n+2 and linked into its VOQ by
-the end of that SC.
+its input number and a link. The stamp is the class count of the copy's output
+and class in its write SC (section 8.2), 20 bits in the top bits of the
+descriptor, so code bits 7:0, which injection flips, hold sequence-number
+bits. The descriptor, the input copy, the link and the free list each have
+their own SEC-DED, so a destroyed descriptor leaves the lists intact. The head
+descriptor of every VOQ, with its stamp and epoch age, is also kept in flops
+for the in-order check and the head report. A copy is written in phases 2 to 5
+of SC n+2 and linked into its VOQ by the end of that SC.
 
 The list arrays are three ``jx_tp_ram`` register files of 128 entries, listed
 in the table below. The descriptor and the input copy are written together
@@ -1145,48 +1154,71 @@ for another pair (section 10.3), because the head is leaving. It keeps the
 report for the broadcast pair itself, because the granted head is then a
 later copy of that pair, and the pair's missing copy cannot be behind it.
 
-Every copy carries the SC of its write, so that the outputs can order heads
-across the buffers (section 10.3). Every middle buffer and every output keeps
-an SC count ``sc_count_reg`` of 20 bits (``JX_STAMP_W``), reset to 0 and
-stepped at every ``sc_start`` of its own phase register. All units leave core
-reset in the same cycle, so the counts are equal in every cycle. The stamp of a
-copy is the count in its write SC. Time is also kept in epochs of 2^17 SCs
-(``JX_EPOCH_W`` = 17). The epoch tick ``age_tick`` is the ``sc_start`` at which
-the count steps from a value whose low 17 bits are all ones, every 131,072 SCs.
-The epoch age of a copy is the number of ticks since its write, 4 bits
-(``JX_EPOCH_AGE_W``) saturating at 15. The three widths are defined in
-``rtl/jx_order_defs.vh``. Every epoch age held in a register, in a middle
-buffer or an output, gains one in a cycle with ``age_tick``, and every register
-that loads an age, at any pipeline stage, loads it with the tick of that cycle
-applied. A copy of age ``e`` below 15 was written more than (e - 1) x 2^17 and
-fewer than (e + 1) x 2^17 SCs before, and a copy of age 15 more than 14 x 2^17
-SCs before. Two copies whose ages are below 15 and at most one apart were
-therefore written fewer than 3 x 2^17 SCs apart, short of the 2^19 SCs at which
-a 20-bit difference turns over, so the signed difference of their stamps is
-exact.
+Every copy carries a stamp of its write, so that the outputs can order heads
+across the buffers (section 10.3). A class SC of (output ``o``, class ``c``)
+is an SC in which at least one middle buffer takes a copy of class ``c`` for
+output ``o`` (the copy SC n+2 of section 2.2). ``jx_output_loss`` keeps a
+class count ``order_count_reg`` per class of its output, 20 bits
+(``JX_STAMP_W``) and reset to 0. The count steps by one in phase 1 of every
+class SC, from ``mb_cp_valid`` and ``cp_class`` sampled at ``sc_start``, and
+holds the new value from phase 2 on. The buffer takes the count of the VOQ of
+its copy from ``order_count`` into a register in phase 3 and writes it at the
+link in phase 5, into the descriptor and, when the copy becomes the head at
+once, into the head flops. The stamp of a copy is therefore the class count of
+its output and class after the step of its write SC. The copies of one class
+SC share a stamp, and the copies of a later class SC carry a larger one,
+modulo 2^20.
 
-Each cell has its epoch age in flops (``cell_age_reg``), set to 0 when the cell
-is linked in phase 5. Each VOQ keeps the stamp and age of its head beside the
-head descriptor (``head_stamp_reg``, ``head_age_reg``). A copy that becomes the
-head at its link takes the present count and age 0. A head loaded at the
-unlink in phase 4 takes the stamp from the checked descriptor and the age from
-``cell_age_reg`` of its cell. Links and unlinks never fall in phase 0, so
-neither meets a tick.
+Ages are kept in epochs of 2^17 class SCs (``JX_EPOCH_W`` = 17). The tick
+``order_tick[c]`` of an output is a one-cycle pulse in phase 2 of the class SC
+whose step takes the count of class ``c`` to a value with its low 17 bits all
+zero, the first class SC of an epoch. Every middle buffer registers the ticks
+of all outputs and each output registers its own, so every unit applies a
+tick in phase 3 of its SC. Unlinks fall in phase 4 and links in phase 5, so
+neither meets a tick. The epoch age of a copy is the number of ticks of its own
+(output, class) since its write, 4 bits (``JX_EPOCH_AGE_W``) saturating at 15.
+The three widths are defined in ``rtl/jx_order_defs.vh``. Every epoch age held
+in a register, in a middle buffer or an output, gains one in a cycle with the
+tick of its (output, class), and every register that loads an age, at any
+pipeline stage, loads it with the tick of that cycle applied. The copies
+linked in a class SC that ticks are the first of the new epoch and take age 0,
+and every copy of an earlier class SC has taken the tick. The age of a copy is
+therefore exactly the number of epochs of its (output, class) begun after its
+write SC, saturated at 15. A copy of age ``e`` below 15 was written more than
+(e - 1) x 2^17 and fewer than (e + 1) x 2^17 class SCs before, and a copy of
+age 15 more than 14 x 2^17 class SCs before. Only copies of one (output,
+class) are compared, and two of them whose ages are below 15 and at most one
+apart were written fewer than 3 x 2^17 class SCs apart, short of the 2^19 at
+which a 20-bit difference turns over, so the signed difference of their stamps
+is exact.
+
+Each cell has its epoch age (``cell_age_reg``) and its VOQ (``cell_voq_reg``)
+in flops, both set when the cell is linked in phase 5. The age starts at 0 and
+steps with the tick that the VOQ selects. Each VOQ keeps the stamp and age of
+its head beside the head descriptor (``head_stamp_reg``, ``head_age_reg``),
+and the head age steps with the tick of the VOQ. A copy that becomes the head
+at its link takes the stamp from the register of phase 3 and age 0. A head
+loaded at the unlink in phase 4 takes the stamp from the checked descriptor
+and the age from ``cell_age_reg`` of its cell.
 
 With each ahead flag the buffer reports the head of VOQ (``bc_class``, ``o``)
-that it compared for output ``o``, from any input and granted or not, on the
-ports in the table below. They are registered in the cycle that registers
-``head_ahead``. The age is registered with the tick of that cycle included, so
-the output holds the present age and applies later ticks itself.
+that it compared for output ``o``, from any input and granted or not, on
+``head_known``, ``head_stamp`` and ``head_age``. They are registered in the
+cycle that registers ``head_ahead``. The age is registered with the tick of
+its VOQ in that cycle included, so the output holds the present age and
+applies later ticks itself. The write-order ports of the buffer are listed in
+the table below.
 
-================  ========  ====================================================================
-Port              Bits      Content
-================  ========  ====================================================================
-``head_known``    P         ``bc_valid[o]``, and the VOQ has a head whose descriptor is not
-                            uncorrectable
-``head_stamp``    P x 20    stamp of that head
-``head_age``      P x 4     epoch age of that head
-================  ========  ====================================================================
+================  =========  ========  ====================================================================
+Port              Direction  Bits      Content
+================  =========  ========  ====================================================================
+``order_count``   input      NQ x 20   class count of every (output, class), field ``class * P + output``
+``order_tick``    input      NQ        tick of every (output, class) in phase 2, same index
+``head_known``    output     P         ``bc_valid[o]``, and the VOQ has a head whose descriptor is not
+                                       uncorrectable
+``head_stamp``    output     P x 20    stamp of that head
+``head_age``      output     P x 4     epoch age of that head
+================  =========  ========  ====================================================================
 
 8.3 Delivery and errors
 -----------------------
@@ -1406,35 +1438,36 @@ Copies are ordered by their stamps and epoch ages (section 8.2). Copy ``a`` is
 known to be written no later than copy ``b`` in the following cases.
 
 - The age of ``b`` is below 15 and the age of ``a`` is at least two above
-  it, so ``a`` was written more than (b + 1) x 2^17 SCs before and ``b``
-  fewer.
+  it, so ``a`` was written more than (b + 1) x 2^17 class SCs before and
+  ``b`` fewer.
 - Both ages are below 15 and at most one apart, and the stamp of ``b`` less
   the stamp of ``a``, taken as a signed 20-bit number, is 0 or more.
 
 In every other case the order is unknown, and every use takes it as not
 known. The order of two copies is therefore known, one way or the other,
 unless both ages are 14 or more and one of them is 15. It is lost only when
-both copies were written more than 13 x 2^17 SCs before the compare (1.70
-million SCs, about 17 ms at 600 MHz) and one of them more than 14 x 2^17 SCs
-before (1.84 million SCs, about 18 ms).
+both copies were written more than 13 x 2^17 class SCs before the compare
+(1,703,936 class SCs, at least 17 ms at 600 MHz) and one of them more than
+14 x 2^17 class SCs before (1,835,008). The end of this section gives the
+cases in which the copies that decide a skip can leave this window.
 
 A fresh report for a pair, one that is not dropped by the rule above, updates
 its evidence copy and its newer flags. Buffer ``m`` is set in ``newer_reg``
-when ``head_known[m]`` is 1 and the evidence copy that the pair held before the
-report is known to be written no later than that head, so a new evidence copy
-sets flags from the next report of the pair on. The buffers with
-``head_ahead`` are the candidates for the evidence copy. The oldest of them, or
-either one where their order is unknown, is compared with the present evidence
-copy in the same way, and the older of the two becomes the new evidence copy.
-This search takes three cycles, with at most two order compares in series in
-each. The cycle of the report halves the candidates, the next cycle leaves two,
-and the third compares them with each other and with the evidence copy and
-writes the result at its end. The result is dropped if the pair may have
-stepped in the second cycle, and a step in the third cycle clears the pair
-instead. The evidence copy and the newer flags clear when the pair's expected
-number steps, and the evidence age gains one at every ``age_tick``. A flag
-that is set stays true after its head has left, because every later head of
-the VOQ was written later still.
+when ``head_known[m]`` is 1 and the evidence copy that the pair held before
+the report is known to be written no later than that head, so a new evidence
+copy sets flags from the next report of the pair on. The buffers with
+``head_ahead`` are the candidates for the evidence copy. The oldest of them,
+or either one where their order is unknown, is compared with the present
+evidence copy in the same way, and the older of the two becomes the new
+evidence copy. This search takes three cycles, with at most two order compares
+in series in each. The cycle of the report halves the candidates, the next
+cycle leaves two, and the third compares them with each other and with the
+evidence copy and writes the result at its end. The result is dropped if the
+pair may have stepped in the second cycle, and a step in the third cycle
+clears the pair instead. The evidence copy and the newer flags clear when the
+pair's expected number steps, and the evidence age gains one at every tick of
+its class. A flag that is set stays true after its head has left, because
+every later head of the VOQ was written later still.
 
 A drain of class ``c`` starts when some pair of the class has ``lost`` above
 0, holds evidence and is neither drained nor covered. It loads ``snap[c][m]``
@@ -1494,23 +1527,24 @@ the third case.
 The fourth case also keeps the class live, however many of its pairs have a
 loss. When the shared slots of the class are full of held tags and no head is
 in order, the oldest copy of the class still queued for this output is an
-ahead head. Its pair has lost its expected copy, which was written earlier,
-is not queued and was neither filed in order nor held, so it was anonymous
-and the pair has ``lost`` above 0. That head is reported ahead for its pair,
-so the pair's evidence copy was written no later than it, and every other head
-of the class was written no earlier. Where that order is known, every buffer
-is therefore clear for the owner of the oldest stuck head, by the fourth case
-or by a snapshot count of 0 where its VOQ is empty, and that pair drains and
-skips once its timer has expired, whatever the other inputs send. Another
-covered pair whose snapshot holds no copy in the buffer of the oldest head can
-be drained at the same time and may skip first. Both skips are safe. After the
-skip of the oldest owner its held tags chain out, and the owner of the next
-oldest stuck head follows in the same way. When the missing copy of each pair
-waits behind the stuck head of the pair before it, each pair counts its loss,
-and starts its timer, only after that skip, so in a chain of ``k`` pairs the
-last skip can come about ``k`` x ``LOSS_TIMEOUT`` after the first loss was
-counted. With a loss on one pair of the class the second and third cases
-already clear every buffer, whatever the age of the heads.
+ahead head. Its pair has lost its expected copy, which was written earlier, is
+not queued and was neither filed in order nor held, so it was anonymous and
+the pair has ``lost`` above 0. That head is reported ahead for its pair, so
+the pair's evidence copy was written no later than it, and every other head of
+the class was written no earlier. Where that order is known, which the end
+of this section discusses, every buffer is clear for the owner of the oldest
+stuck head, by the fourth case or by a snapshot
+count of 0 where its VOQ is empty, and that pair drains and skips once its
+timer has expired, whatever the other inputs send. Another covered pair whose
+snapshot holds no copy in the buffer of the oldest head can be drained at the
+same time and may skip first. Both skips are safe. After the skip of the
+oldest owner its held tags chain out, and the owner of the next oldest stuck
+head follows in the same way. When the missing copy of each pair waits behind
+the stuck head of the pair before it, each pair counts its loss, and starts
+its timer, only after that skip, so in a chain of ``k`` pairs the last skip
+can come about ``k`` x ``LOSS_TIMEOUT`` after the first loss was counted. With
+a loss on one pair of the class the second and third cases already clear every
+buffer, whatever the age of the heads.
 
 A head whose descriptor is uncorrectable is reported with ``head_known`` at
 0, so it never sets a newer flag and clears no buffer by the order. Its token
@@ -1521,12 +1555,30 @@ copies have all done so holds evidence only by its tags and has no evidence
 copy, so its buffers clear only by the first three cases of the list above,
 and it waits for every copy of its snapshot.
 
-The order is known only within the window given above. A class stuck with
-two or more pairs that have ``lost`` above 0 can therefore stay stuck until a
-core reset when the evidence copy of the owner of the oldest stuck head has
-age 15 and a head of a buffer that it must clear has age 14 or more. Its
-copies must then have waited more than 13 epochs (about 17 ms), for example
-while its output was stalled downstream.
+Ages count class SCs and not time, so a stalled output ages none of its
+copies. Once the output buffer of a stalled output has no slot left for a
+class, no copy of the class leaves the middle buffers for that output, so at
+most P x 128 more can be written for it (2,048 at 16 ports, 512 at 4), fewer
+than an epoch, however long the stall lasts. Every compare reads a VOQ head
+of the output and class or a copy that was one. A head of age 14 or more was
+written more than 1,703,936 class SCs before, each class SC wrote at least one
+copy of the class for the output, and at most P x 128 of these later copies
+can still be in the middle buffers. More than 1,703,936 - P x 128 later
+copies of the class were therefore filed at the output while that head stayed
+queued. The skip bound of interface section 6.2 stays far below that with one
+counted loss per pair. P pairs of a class at the largest ``LOSS_TIMEOUT``,
+each with the release bound, the ``2P`` drain cycles and the 8 cycles of the
+skip, take at most 16 x 66,129 = 1,058,064 cycles at 16 ports, so at most
+176,344 class SCs at one per SC.
+
+A head can still stay queued while that many later copies pass it. An
+in-order head can be kept from the reserved slot by the timing of downstream
+credits (review D-5), a low-class head can be held by high-class traffic on
+its middle buffer (section 16, item 6), and a pair that loses hundreds of
+copies in a row skips them one per ``LOSS_TIMEOUT``. If two pairs of the class
+have a loss when such a head and the evidence copy that it is compared with
+are both that old, their order is unknown, and the class can stay stuck until
+a core reset (review T-3).
 
 A late copy is discarded and adds one back to ``lost[i][c]``, without a cap,
 because the real loss is then still outstanding. A drained skip never steps
@@ -1796,10 +1848,11 @@ VOQ counts (matcher)                         16 x 16 x 2 x 8 = 4,096 bits   all 
 output credits (matcher)                     16 outputs                     all read every SC
 congestion counters                          16 x 2 x 12 = 384 bits         up to 16 updates per cycle
 VOQ head descriptors (middle buffers)        16 x 32 entries                compared with the broadcast every cycle
-cell epoch ages (middle buffers)             16 x 128 x 4 = 8,192 bits      all stepped by one epoch tick
+cell epoch ages (middle buffers)             16 x 128 x 4 = 8,192 bits      all stepped in one cycle by the ticks of their VOQs
+cell VOQs (middle buffers)                   16 x 128 x 5 = 10,240 bits     all read every cycle to pick the tick of each cell
 drain counts (outputs)                       16 x 2 x 32 x 8 = 8,192 bits   one write and one filing per cycle, all compared with 0
 own-ahead flags (outputs)                    16 x 32 x 16 = 8,192 bits      all read for the drain of every pair
-evidence copies (outputs)                    16 x 32 x 25 = 12,800 bits     all aged by one epoch tick
+evidence copies (outputs)                    16 x 32 x 25 = 12,800 bits     all aged in one cycle by the ticks of their classes
 newer flags (outputs)                        16 x 32 x 16 = 8,192 bits      all read for the drain of every pair
 ===========================================  =============================  =====================================================
 
@@ -1823,9 +1876,10 @@ below.
    of the class have a loss, the pair that owns the oldest stuck head always
    drains and skips, because every other head of the class was written no
    earlier than its evidence copy. Another pair may skip before it. That
-   order is known only within the window of section 10.3, so a class stuck
-   with two or more lossy pairs whose deciding copies are more than 13 epochs
-   old can stay stuck until a core reset.
+   order is known unless a head of the class was held back while more than
+   1.70 million later copies of the class passed it (section 10.3), which
+   only the cases of items 4 and 6 and long runs of losses on one pair can
+   cause.
 4. The in-order head may use the reserved slot of its class. That slot is
    held only by a copy that was in order, behind or anonymous when granted,
    and such a copy leaves the output buffer or is freed on arrival, so the
@@ -2045,10 +2099,13 @@ neither drained nor covered, takes the snapshot from these counts and keeps
 earlier covers, and each filing counts the snapshot down.
 
 Every copy carries the stamp of its write SC. The model has no wrap, so the
-stamp is kept as the rank of its write SC among the stamps still held. Copies
-written in one SC share a rank, a new write ranks above every stamp held, and
-the ranks are renumbered after each SC. Only the order of two stamps is read,
-as the order compare of section 10.3 gives it while the order is known.
+stamp is kept as the exact rank of its write SC among the stamps still held.
+Copies written in one SC share a rank, a new write ranks above every stamp
+held, and the ranks are renumbered after each SC. The compares read only ranks
+of one class at the one output, and those are in the order of the class counts
+of section 8.2, because the class count steps in every SC that writes a copy
+of the class. Only the order of two stamps is read, as the order compare of
+section 10.3 gives it while the order is known.
 Every SC the expected number of each pair is compared with every VOQ head of
 its class.
 A head of the pair ahead of that number marks its buffer as seen and gives
@@ -2155,8 +2212,8 @@ VOQ is first compared for its flags in the SC after its delivery), the pick of
 one skip per cycle, egress priority and line rate (any class, at most one
 cell per SC), class limits below the shared pool, sequence and stamp wrap and
 the epoch ages (every stamp order is known, so the stuck class of section
-10.3 with copies older than 13 epochs is not modelled), a descriptor destroyed
-after its copy was written, more than one destroyed copy per input, more than
+10.3 with a head held past the window is not modelled), a descriptor destroyed after its copy was
+written, more than one destroyed copy per input, more than
 2 trickle copies in flight, and low-class copies with two lossy inputs. It cannot reach
 review D-4, which needs a third input and buffer, nor the 4-buffer form of
 review D-3.

@@ -1599,3 +1599,213 @@ are listed in the table below.
        asserts every cell, head and reported age against the epochs since the
        link, and ``jx_output_loss_sva`` the evidence age between loads. No
        check compares the age loaded into the evidence with a shadow count
+
+
+11. Class-SC stamps
+===================
+
+The write stamps and epoch ages of section 10 are to count class SCs instead
+of SCs, so that a stalled output no longer ages its copies. A class SC of
+(output ``o``, class ``c``) is an SC in which some middle buffer takes a copy
+of class ``c`` for output ``o``. Each output keeps a 20-bit class count per
+class, stepped in phase 1 of every class SC, and drives it to every middle
+buffer on ``order_count``. It pulses ``order_tick`` in phase 2 of the class SC
+whose step clears the low 17 bits of the count. Every unit registers the tick
+and applies it in phase 3. The buffer takes the stamp of its copy from the
+count of (``cp_class``, ``cp_output``) in phase 3 and keeps the VOQ of every
+cell in flops (``cell_voq_reg``) to pick the tick of its cell. The plan and
+its RTL in ``jx_output_loss``, ``jx_output``, ``jx_mid_buf`` and ``jx_top``
+were worked cycle by cycle from architecture sections 2.1, 2.2, 8.1 to 8.3,
+10.1 to 10.5 and 16 and interface section 6.2, in the notation of section 8.
+
+The stalled case with two destroyed descriptors was worked at 4 ports with
+``OUT_LIMIT.high`` at 1, ``LOSS_TIMEOUT`` at 400 and the egress credits of
+output 3 at 0. Inputs 0 and 1 write 32 high-class copies for output 3 in 32
+SCs, so the class count of (3, high) runs from 1 to 32 and the stamps rise
+with the writes. One copy of each input is granted a slot and released, and
+the other 30 wait in the middle buffers. No class SC and no tick comes in the
+11,953,764 cycles of the stall, so every age stays 0. When the credits
+return, the copies before the lost numbers leave in order and the two
+anonymous tokens set ``lost`` of both pairs. A later copy of each pair is then
+held in the shared slot or reported ahead at a head, and the class is stuck.
+The owner of the oldest stuck head has the oldest evidence, every other head
+of the class carries a stamp no smaller, and with both ages at 0 the signed
+difference orders them, so that pair drains and skips once its timer has
+expired. Its later copy is then in order and leaves, which clears its buffer
+for the other pair, and that pair skips next. Both skips come within the bound
+of interface section 6.2 for a chain of two pairs, about ``2 x LOSS_TIMEOUT``
+after the first loss is counted. In a 4-port top-level run of this case,
+written for this review and kept out of the suite, the skips came 506 and 538
+cycles after the credit load, the other 30 copies left in order, ``CNT_LOSS`` of port 3 rose by 2, interrupt bits 1 and 4
+were set and no copy was late. The same run on the RTL before the change sent
+4 copies of input 0 and 3 of input 1 and then nothing for 70,000 cycles, with
+``CNT_LOSS`` at 0 and no bit 4. The testbench destroyed copy 3 of input 1 and
+copy 4 of input 0, the mirror image of the case, because its beat timing
+places the copies in other buffers.
+
+The following cases found no fault.
+
+- A copy written in the class SC that starts an epoch is stamped in phase 3
+  with the count stepped in phase 1, whose low 17 bits are 0, and is linked in
+  phase 5 with age 0. Every older copy of its (output, class), as cell, head,
+  report or evidence, has taken the tick in phase 3 in the buffers and the
+  output alike.
+- Two copies of one (output, class) written in one SC into different buffers
+  carry the same stamp and age, and each compares as written no later than the
+  other. This is safe because the copies of one pair are at least one SC apart,
+  so a missing copy has a smaller stamp than every later copy of its pair.
+- A copy that becomes the head at its link takes the registered stamp and age
+  0 in phase 5. A head loaded at the unlink in phase 4 takes the stamp from the
+  checked descriptor and the cell age after the tick of phase 3.
+- A report compared in phase 2 leaves without the tick, and the output applies
+  it in phase 3 when it loads the first search stage. A report compared in
+  phase 3 carries the tick, and the output applies none in phase 4. A tick in
+  any of the three cycles of the search reaches the candidates and the
+  evidence of the pair in the same cycle, with the class of the answered pair.
+- A stretch adds idle cycles in which no count, stamp or tick moves. A core
+  reset clears the counts, stamps, ticks, ages and cell VOQ indexes of every
+  unit in the same cycle.
+- The two classes tick in different SCs, and every cell, head and evidence
+  steps only with the tick of its own (output, class). A copy written for
+  output ``o`` while output ``o'`` ticks is linked with age 0 and never steps
+  with the tick of ``o'``.
+- Every order compare (the halving in the answer cycle, the second stage, the
+  merge with the evidence and the newer flags) is between heads of VOQ
+  (``bc_class``, ``o``) of one answer and the evidence of the answered pair,
+  all of one (output, class). No compare mixes classes or outputs, so counts
+  per (output, class) are enough.
+- The drain counts and snapshots take the same registered writes as the class
+  count and are unchanged, and so are the head flags.
+
+The chain bound of the plan holds for one loss per pair. At 16 ports, ``P``
+pairs of one class at ``LOSS_TIMEOUT`` 65,535, each with the release bound,
+the ``2P`` drain cycles and the 8 cycles of the skip, take at most 16 x 66,129
+= 1,058,064 cycles, so at most 176,344 class SCs at one per SC. That is a
+tenth of the 1,703,936 class SCs (13 epochs) after which the order of two
+copies can be lost. A class stays stuck on an unknown order only when its
+older deciding copy is more than 14 epochs (1,835,008 class SCs) old and the
+other more than 13. The output sends at most one cell per slot, so without
+tokens that takes at least 22.0 million cycles (37 ms) of traffic in the class
+while both copies wait. T-3 gives a case.
+
+Each cell adds a VOQ index of 5 bits at 16 ports and 3 bits at 4 ports, which
+is 10,240 flops at 16 ports and 1,536 at 4, with a tick select per cell. The
+cell row of architecture section 15 grows from 8,192 to 18,432 bits at 16
+ports. ``jx_top`` carries 640 count wires and 32 ticks to each of the 16 middle
+buffers. On the RTL as reviewed, before the checkers, proofs, unit testbench
+and specification followed it, ``make lint`` passed, ``make tb-build
+TB_PORTS=4`` and ``make formal FORMAL_PROOFS=jx_mid_buf`` failed (T-1), ``make
+formal FORMAL_PROOFS=jx_reseq`` and ``make output-reseq-test OUTPUT_SIZES=4``
+passed and ``make output-epoch-test`` failed (T-2). The review ran no 16-port
+build and no synthesis. The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-1
+     - The checkers and the middle-buffer proof still name ``sc_count_reg``
+       and ``age_tick``, which the change removes. ``jx_drain_sva`` compares
+       them across the units by hierarchical name, so every top-level
+       testbench build stops (``make tb-build TB_PORTS=4``, three errors).
+       The binds of ``jx_mid_buf_sva`` and ``jx_output_loss_sva`` connect them
+       by name, and Verilator creates 1-bit implicit nets behind the lint
+       waivers of the build. Once the drain checker builds,
+       ``a_sc_count_step`` fails in the first SC and ``a_head_first`` at the
+       first link, and the age assertions compare every cell, head, report
+       and evidence age with a tick that never comes, so they fail at the
+       first class tick and check no tick.
+       ``jx_mid_buf_fv`` stops at elaboration on ``u_dut.sc_count_reg``
+       and leaves ``order_count`` and ``order_tick`` undriven, which
+       ``setundef -zero`` would make a count that never steps and a tick that
+       never comes.
+     - major
+     - the checkers and the proof follow the class counts. The drain
+       checker compares the stamp of every linked copy with the count of its
+       (output, class) and each buffer tick with the tick of its output. The
+       middle-buffer checker asserts the tick per VOQ and the stamp against
+       ``order_count`` of phase 3. The proof drives ``order_count`` and
+       ``order_tick`` from a class count of its own, with a short epoch
+     - every top-level test (``jx_drain_sva``, ``jx_mid_buf_sva``,
+       ``jx_output_loss_sva``), ``make formal`` (``jx_mid_buf`` and
+       ``jx_reseq`` to depth 18)
+   * - T-2
+     - The resequencer unit testbench and its model still stamp every copy
+       with the SC count and tick every 2^17 SCs, whatever the class writes.
+       ``make output-epoch-test`` at 4 ports fails with 4 mismatches: pair
+       (0, 0) is drained with evidence age 15 and not skipped within 645
+       cycles, and the two skips come in the other order. The same case
+       passes on the RTL before the change. Interface section 6.2 and
+       architecture sections 8.1, 8.2, 10.3, 15 and 16 item 3 still give
+       epochs of SCs, about 17 ms, and an output stalled downstream as the
+       example, so a model written from them predicts the old ages.
+     - major
+     - the specification is brought to class SCs first (stamp, count,
+       ``order_tick`` in phase 2 and the tick in phase 3, the window in class
+       SCs, the cell VOQ row of section 15). The model and the unit testbench
+       then take stamps and ticks from the copies written per (output,
+       class), and the epoch case writes a copy of its class in every SC
+     - ``make output-epoch-test``, and ``make output-stall-test`` with a
+       stall of 15.5 epochs of SCs and a case in which one class ticks alone
+   * - T-3
+     - The copies of S-1 at 4 ports, with ``OUT_LIMIT.high`` at 1 and
+       output 0 not stalled. B0* and A1* are delivered and A3 takes the shared
+       slot, so A and B have ``lost`` at 1 and B1 waits ahead at the head of
+       buffer 1. D0, in order at the head of buffer 3 ahead of A2, is kept
+       from the reserved slot by the credit timing of D-5, while input 2
+       sends high-class cells to output 0 whose copies are aimed into
+       buffers 0 and 2, as in ``desc_reserve``, and take the reserved slot
+       whenever the wavefront favours them. Each of their copies is a class
+       SC, and the slot comes back at most once per 4 SCs. After 1,966,080 of
+       them (15 epochs, 47 million cycles, 79 ms) D0 is matched, and A2 first becomes a head with age 14 or 15 against B's
+       evidence B1 at 15. The order is unknown, buffer 3 is never clear for
+       B, A rightly waits for A0, and the class stays stuck until a core
+       reset. The same holds for a low-class head held by class priority
+       (architecture section 16, item 6). Without a held head the window
+       needs losses in series. A pair whose consecutive numbers are lost
+       skips one per ``LOSS_TIMEOUT``, so the wait grows with the losses and
+       not with the pairs, and at 65,535 cycles about 336 skips in series
+       reach it. The plan states that the window is no longer reached.
+     - major
+     - none in the RTL. Architecture sections 10.3 and 16 and interface
+       section 6.2 state the window in class SCs and the cases that reach it,
+       and the README lists it as a known issue. A bound on how long a VOQ
+       head can be held while its class moves, for example a matcher
+       priority for heads whose epoch age passes a threshold, would keep the
+       deciding copies inside the window
+     - none. No test writes 13 epochs of class SCs
+   * - T-4
+     - In ``jx_mid_buf`` the input ``order_count`` reaches ``cp_stamp_reg``
+       through a select of one of ``2P`` 20-bit counts by the inputs
+       ``cp_output`` and ``cp_class`` in phase 3. Architecture section 2.4
+       lists every input path that reaches a register through logic, and
+       this one is missing, so ``make synth`` times it against the receiver
+       budget without a written reason.
+     - minor
+     - a row of the table of architecture section 2.4 for ``order_count``,
+       a 32:1 select of 20 bits at 16 ports, taken in phase 3 because the
+       count has stepped in phase 1
+     - ``make synth SYN_TOP=jx_mid_buf SYN_SIZE=full`` (+30.9 ps, its
+       worst path elsewhere) and the layout of jx_mid_buf
+   * - T-5
+     - Found while running the case above, and present before the change.
+       The top-level testbench learns a loss skip only from ``evt_loss`` of
+       its output, and the switch model then steps the lowest pair whose
+       expected copy was destroyed. When B (input 1) drains first and skips
+       number 3, the model steps A instead, and the ``reserve_ok`` check
+       reports the head B4 of buffer 0 as flagged while ahead, 11 cycles
+       after the skip. The run fails on this check with and without the
+       change.
+     - minor
+     - none yet. The monitor should pass the skipped pair (``fire_hot``)
+       and the model step that pair with ``loss_timeout(output, input,
+       class)``. The README lists it as a known issue
+     - none. In ``anon_cross`` the higher pair skips first, but the
+       destroyed copy of the lower pair arrives only after that skip, so the
+       model has one candidate. No kept test skips a higher pair while a
+       lower pair of its output also waits on a destroyed copy

@@ -130,8 +130,8 @@ Unit            Commit    Worst setup  Standard      RAM macros    Budget list
 jx_copy_sel     4944d87   +241.2       76,735        0             0
 jx_matcher      4944d87   +291.4       58,246        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
-jx_mid_buf      735a17a   +49.8        28,484        39            0
-jx_output       735a17a   +94.4        76,998        38            0
+jx_mid_buf      3867d11   +30.9        40,365        39            0
+jx_output       3867d11   +88.4        76,934        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
@@ -141,11 +141,14 @@ jx_cong         4944d87   +300.8       15,235        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_mid_buf and jx_output are on the RTL of the write-SC stamps
-and the order clear case of architecture sections 8.2 and 10.3. The worst
-path of jx_output runs from the ``head_stamp`` input through the first two
-order compares of the evidence search into its first search registers, and
-its worst hold slack is +46.7 ps. The worst hold slack of jx_mid_buf is
+The rows of jx_mid_buf and jx_output are on the RTL of the class-SC stamps
+of architecture section 8.2. The worst path of jx_output runs from the class
+queue counts of its output buffer to the ``eg_avail`` output, and its worst
+hold slack is +45.4 ps. The worst path of jx_mid_buf runs from the delivery
+flag ``rd_active_reg`` to the ``reserve_ok`` output. The class-SC stamps add
+11,881 standard cells to jx_mid_buf at full size (28,484 on the write-SC
+stamps of 735a17a), mostly the VOQ index of each of the 128 cells and the
+32:1 select of the tick of each cell age. The worst hold slack of jx_mid_buf is
 -10.0 ps, at the copy words that go straight from the ``cp_word`` input to the
 data pins of the cell-store macros (a 40 ps minimum input delay against the
 50 ps macro hold time), which the layout repairs with hold buffers (section
@@ -388,8 +391,8 @@ jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 
 jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 / +31.6  283
 jx_ctrl         13,054          0       1,894.0          +116.9 / +50.9  +261.1 / +17.3  1,546
 jx_ibm          52,398          40      20,611.0         +37.2 / +44.7   +258.2 / +2.7   14,533
-jx_output       39,219          38      18,651.7         +8.2 / +66.5    +235.3 / +7.4   2,687
-jx_mid_buf      25,917          39      16,988.6         +14.1 / +62.0   +223.8 / +3.1   1,549
+jx_output       40,488          38      18,832.1         +31.0 / +58.3   +230.5 / +4.1   3,389
+jx_mid_buf      29,525          39      17,421.7         +13.7 / +42.8   +226.9 / +4.0   5,053
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -437,20 +440,20 @@ the placement of the first, met every figure. Clock tree synthesis placed
 violations in its seventh iteration (10,231, 1,278, 726, 14, 11 and 11 before)
 in 60 minutes.
 
-jx_output was laid out on the write-SC stamps and the order clear case
-(735a17a), in its first attempt on these sources. Clock tree synthesis placed
-2,621 hold buffers and global routing 66, and the detailed router reached 0
-violations in its fifth iteration (8,834, 940, 428 and 9 before) in 37
-minutes. Its worst WC setup path runs from the ``in_src`` input through the
-delivery leg to the data pins of a bank macro.
+jx_output was laid out on the class-SC stamps (3867d11), in its first
+attempt on these sources. Clock tree synthesis placed 2,904 hold buffers and
+global routing 485, and the detailed router reached 0 violations in its fifth
+iteration (9,105, 886, 448 and 14 before) in 36 minutes. Its worst WC setup
+path runs from the class queue counts of its output buffer to the
+``eg_avail`` output.
 
-jx_mid_buf was laid out on the same sources as jx_output, with the stamps,
-epoch ages and head reports of architecture section 8.2, in its first attempt
-on them. Clock tree synthesis placed 857 hold buffers and global routing 692,
-and the detailed router reached 0 violations in its fifth iteration (5,366,
-616, 335 and 5 before) in 15 minutes. After global routing its worst WC setup
-slack was -16.1 ps, at ``dl_word_kill``, and detailed routing ended at
-+14.1 ps.
+jx_mid_buf was laid out on the same sources as jx_output, in its first
+attempt on them. Clock tree synthesis placed 4,567 hold buffers and global
+routing 486, and the detailed router reached 0 violations in its seventh
+iteration (6,226, 707, 409, 7, 2 and 2 before) in 20 minutes. Its worst WC
+setup path runs from the delivery flag ``rd_active_reg`` to the
+``reserve_ok`` output. The hold buffers are about three times those of its
+layout on 735a17a, which the report does not break down by port.
 
 The rows other than jx_ctrl, jx_ingress, jx_ibm, jx_output and jx_mid_buf were laid out before 02ecf68,
 which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
@@ -487,10 +490,10 @@ jx_slot_timer   8, alone               2.4 min       1.5 GB
 jx_ibm          6, beside 4-port       85 min        22.3 GB
                 builds, tests and
                 proofs
-jx_output       5, beside 16-port      59 min        20.8 GB
-                tests in its first
-                half
-jx_mid_buf      7, alone               27 min        16.0 GB
+jx_output       6, beside unit and     55 min        21.2 GB
+                top-level tests
+jx_mid_buf      6, beside unit and     32 min        17.5 GB
+                top-level tests
 jx_alloc        6, beside 4-port       90 min        13.3 GB
                 builds and tests
 jx_group_table  2, beside the CI run   62 min        9.5 GB
@@ -499,7 +502,7 @@ jx_group_table  2, beside the CI run   62 min        9.5 GB
 The detailed router of jx_egress reached 0 violations in its fourth
 iteration (4,576, 306 and 124 before), 16 minutes after it started. The
 whole flow of jx_ibm adds its two attempts, the second resumed from the
-placement of the first. Its router peak of 22.3 GB and the 20.8 GB of
+placement of the first. Its router peak of 22.3 GB and the 21.2 GB of
 jx_output are close to all the 23.5 GB of the machine, so neither can run
 beside another layout or a 16-port build in detailed routing. The die of jx_alloc is sized for its 4,759 pins
 rather than for its 3,400 um2 of cells, and its settings file lifts the hold

@@ -447,44 +447,65 @@ the only one of its class at that output with a counted loss, the skip
 - 554 cycles (381 at 4 ports) after the last delivery of a copy of the pair,
   the release bound of architecture section 10.5.
 
-Every copy also carries the SC in which it was written into its middle
-buffer, and the output takes a buffer as clear for a waiting pair once its VOQ
+Every copy also carries a stamp of its write into its middle buffer (see
+below), and the output takes a buffer as clear for a waiting pair once its VOQ
 head was written no earlier than the pair's oldest later copy seen at a VOQ
 head. Copies of the class written after that later copy therefore never delay
 the pair's skip, whatever input sends them, with two exceptions. A VOQ head
-whose descriptor is uncorrectable never clears its buffer by its write SC, so
+whose descriptor is uncorrectable never clears its buffer by its stamp, so
 it can delay the skip until it has been delivered. A pair may have no later
 copy seen at a VOQ head when none of its later copies has been at a head for
 ``2 * NUM_PORTS + 3`` cycles, and it then waits for every copy of the second
-item above, whatever its write SC.
+item above, whatever its stamp.
 
 With counted losses on two or more pairs of a class at one output, a copy of
 the class written before the pair's later copy can be a later copy of another
 pair with a counted loss, and such a copy moves only after that pair's skip.
 The pair's skip may therefore wait for the skips of the other pairs whose
-missing copies were written before its own later copy. In a chain of ``k``
+missing copies were written before its own later copy. A drain started for
+another pair of the class also takes a new snapshot for the pairs that it
+covers, so copies written after a pair started to wait can then delay its
+skip until they are delivered or stand behind a stuck head. In a chain of ``k``
 such pairs, each of which counts its loss only after the skip before it, the
 last skip can come about ``k * LOSS_TIMEOUT`` cycles after the first loss was
-counted. When the shared slots of the class are full of held copies and no
-VOQ head of the class is in order, the pair that owns the oldest head always
-skips, within the order window given below, and the others follow. Another
-pair may skip before it when none of the copies that it waits for is in the
-middle buffer of that head.
+counted. When the shared slots of the class are full of held copies and no VOQ
+head of the class is in order, the pair that owns the oldest head always
+skips, and the others follow. Another pair may skip before it when none of the
+copies that it waits for is in the middle buffer of that head.
 
 No skip ever steps over a copy that is still queued, in delivery or not yet
 written. A copy behind a skipped number (bit 5) is therefore seen only after
 a fatal event or a fault that ECC did not detect. A core reset discards every
 copy and restarts the sequence numbers, so it causes none.
 
-Every copy has an epoch age, the number of epochs of 2^17 SCs that have ended
-since its write, which stops at 15. The output knows the write order of two
-copies whose ages differ by two or more, or by at most one while both are
-below 15. The order is lost only when both copies were written more than 13
-epochs before (1.70 million SCs, about 17 ms at 600 MHz) and one of them more
-than 14 epochs before (1.84 million SCs, about 18 ms). A class stuck with
-counted losses on two or more pairs whose deciding copies are that old, for
-example after its output has been stalled downstream for that long, can stay
-stuck until a core reset.
+The write order is kept per output and class in class SCs. A class SC of an
+output and class is an SC in which at least one copy of that class is written
+into a middle buffer for that output. The stamp of a copy is the number of
+class SCs of its output and class since the core reset, up to and including
+its write, modulo 2^20. Its epoch age is the number of epochs of 2^17 class
+SCs of its output and class that have begun after its write, and stops at 15.
+The output knows the write order of two copies of a class whose ages differ by
+two or more, or by at most one while both are below 15. The order is lost only
+when both copies were written more than 13 epochs before (1.70 million class
+SCs) and one of them more than 14 epochs before (1.84 million class SCs).
+
+Time alone ages no copy. Once the output buffer of a stalled output has no
+slot left for a class, no copy of the class leaves the middle buffers for that
+output, and from then on a downstream stall of any length adds at most
+``NUM_PORTS * 128`` class SCs (2,048 at 16 ports, 512 at 4), fewer than an
+epoch. A copy written more than 13 epochs before has more than 1.70 million
+class SCs of its output and class behind it, and at most ``NUM_PORTS * 128``
+of the later copies written in them can still be in the middle buffers, so
+more than 1.70 million - ``NUM_PORTS * 128`` later copies of the class were
+delivered to that output while it waited. The chain bound above stays far
+below that with one counted loss per pair: ``NUM_PORTS`` pairs at the largest
+``LOSS_TIMEOUT`` skip within 1,058,064 cycles at 16 ports, at most 176,344
+SCs. The order is lost, and a class with counted losses on two or more pairs
+can then stay stuck until a core reset, only when a VOQ head of the class is
+held back while that many later copies pass it: an in-order head kept from the
+reserved slot by the timing of downstream credits, a low-class head held by
+high-class traffic on its middle buffer, or a pair that loses hundreds of
+copies in a row, whose skips come one per ``LOSS_TIMEOUT``.
 
 An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle

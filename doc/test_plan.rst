@@ -487,6 +487,52 @@ and the delivery ports of the middle buffers. ecc_sources uses it on the cell
 words of two middle buffers. A build with the RAM macros or the netlist has no
 such arrays, so these five tests fail there.
 
+The two tests in the table below hold an output stalled for 11,953,764 cycles
+(15.2 epochs of 2^17 SCs) with every check and bound checker on. A run took
+1,227 s to 1,256 s at 4 ports on the shared machine, and at 16 ports a stall
+of 100,000 cycles took 95 s, so a whole run there would take about 3 hours.
+``make test`` runs stall_two_lossy at 4 ports only (``TB_TESTS_4`` in
+``dv/tb/tb.mk``), ahead of the other tests of that size, and the coverage runs
+leave it out. stall_two_lossy_trickle is run only by name (``make
+tb-run-stall_two_lossy_trickle TB_PORTS=4``), because a second 20-minute run
+does not fit the time of ``make test``. It passed at 4 ports on the present
+RTL, with the skips in the same cycles as stall_two_lossy. At 16
+ports the allocation pointer does not come back to a buffer within the first
+six copies of the burst at any start in the 4,096 slots that the test
+searches, so the test there takes the first start at which a cell of input 0
+and a later cell of input 1 can be aimed in the same way (cells 8 and 10). At
+that size it has been run only with a stall shortened by ``+cycles=N``.
+
+========================  ===========================================================
+Test                      What it covers
+========================  ===========================================================
+stall_two_lossy           Inputs 0 and 1 send 16 high-class unicast cells each to
+                          output 3, one per slot and input 1 six cycles after input
+                          0, with a ``LOSS_TIMEOUT`` of 400, ``OUT_LIMIT`` 0x7E01
+                          and ``EG_CREDIT`` of output 3 at 0. The first copy and
+                          an in-order head take the two slots of the class, and
+                          the other 30 copies wait in the middle buffers. The start
+                          of the burst is taken from the selector model, so that
+                          the descriptor arm of buffer 1 (pattern 0x0A, written
+                          before the burst) takes cell 3 of input 0, and the arm
+                          of buffer 0 (pattern 0x48, written once that copy is in)
+                          takes cell 4 of input 1. Output 3 stays stalled for
+                          11,953,764 cycles from the last copy, and ``EG_CREDIT``
+                          is then loaded with 0x4040. Both numbers are skipped,
+                          each within the rule of interface section 6.2 taken from
+                          the deliveries and both within a bound from the release,
+                          with ``CNT_ECC_UNCORR`` +2, ``CNT_LOSS`` of output 3 +2,
+                          interrupt bit 4 and without bits 2, 3 and 5. The numbers
+                          missing are the two aimed at, and every other copy leaves
+                          once and in order. An epoch age that counts time instead
+                          of the writes of the class leaves the class stuck after
+                          3 cells of input 0 and 4 of input 1
+stall_two_lossy_trickle   The same, with input 2 sending a high-class cell to output
+                          3 every 2^17 SCs of the stall, 15 in all, written behind
+                          the waiting copies. The same skips and counts, and every
+                          cell of input 2 delivered once and in order
+========================  ===========================================================
+
 1.2 Unit tests
 --------------
 
@@ -513,9 +559,14 @@ resequencer            output-test       In-order traffic, a chain of 30 held ce
                                          window, random traffic with a reset in the middle,
                                          two lossy pairs blocking each other with and
                                          without a trickle, a step between an answer and
-                                         its use, the granted-head report, and the epoch
-                                         case (15 epoch ticks, at 4 ports only, because
-                                         it takes about 14 minutes at 16)
+                                         its use, the granted-head report, the order
+                                         counts and ticks of both classes against the
+                                         model in every cycle, the epoch case (15 ticks of
+                                         each class), the stall case (two lossy pairs
+                                         after 15.5 epochs of SCs without a class SC) and
+                                         a class that ticks alone. The epoch and stall
+                                         cases run at 4 ports only, because at 16 they
+                                         take about 25 and 14 minutes
 egress port            output-test       Strict priority and low-class share, credits,
                                          tready stalls, stretched SCs, bad words
 model self-tests       model-check       Selector, resequencer and switch models, the
@@ -743,9 +794,10 @@ Timeout after an ECC loss         anon_timeout,             the lost copy skippe
                                   anon_trickle,             copy lost in a later pause longer than the timeout,
                                   loss_bound, anon_cross,   the skip delayed but not restarted by cells of the
                                   anon_cross_trickle,       class from another input, and due within the bound
-                                  anon_stalled_head         of interface section 6.2 after the middle buffers
-                                                            drain, two pairs of a class that block each other
-                                                            both skipped without a late copy, and an in-order
+                                  anon_stalled_head,        of interface section 6.2 after the middle buffers
+                                  stall_two_lossy,          drain, two pairs of a class that block each other
+                                  stall_two_lossy_trickle   both skipped without a late copy, also after a
+                                                            downstream stall of 15.2 epochs, and an in-order
                                                             head stalled past the timeout never skipped
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
@@ -842,8 +894,9 @@ which they have passed, are listed in the table below.
 ``make coverage`` builds the top-level testbench on the 4-port build
 (``rtl/jx_reduced.f``) and the copy selector (16 and 4 ports), resequencer
 and egress testbenches with Verilator ``--coverage-line`` and
-``--coverage-user``. It runs every top-level test and every unit testbench,
-the resequencer testbench without its epoch case, ``COVER_JOBS`` at a time (3 by default), and merges the data with
+``--coverage-user``. It runs every top-level test except the long-stall
+tests and every unit testbench,
+the resequencer testbench without its epoch and stall cases, ``COVER_JOBS`` at a time (3 by default), and merges the data with
 ``verilator_coverage``. Data of a run that fails its own checks is still
 counted, and the run is listed in the summary. A run that leaves no data,
 for example one that crashes, fails the check unless it is listed with its
@@ -1046,7 +1099,12 @@ processor time of that proof run on its own. The matcher, middle buffer and
 resequencer proofs were run again, each on its own, after the list arrays
 moved into register files and the match outputs came straight from their
 registers. They passed at the depths of the table, whose times are still
-those of the earlier run.
+those of the earlier run. After the stamps and ages moved to class SCs
+(3867d11), the middle-buffer and resequencer proofs passed again at depth 18,
+in 408 s and 194 s beside other work. Both set an epoch of two class SCs
+(``JX_EPOCH_W`` = 1), and the middle-buffer proof takes the class counts and
+ticks of the outputs as free inputs that step and tick as the outputs drive
+them.
 
 ================  ==================  ============================  =================  ======  =====
 Proof             Unit                Size                          Method             Result  Time

@@ -39,8 +39,9 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
   output-buffer credits and one reserved slot per class for in-order copies.
 - A resequencer per output with a 128-cell buffer, kill tokens and a loss
   timer that skips a lost copy once the middle buffers have drained of it,
-  judged by the write SC that every middle-buffer copy carries, and egress with strict priority, a low-class minimum share and downstream
-  credits.
+  judged by the write stamp that every middle-buffer copy carries, counted in
+  the SCs that write its output and class, and egress with strict priority, a
+  low-class minimum share and downstream credits.
 - Buffer descriptors, links and free lists in two-port register files
   (`jx_tp_ram`), and SEC-DED on every buffer, list entry and table, with error
   injection, an ECC log, interrupts and a fatal flag kept until core reset.
@@ -85,8 +86,8 @@ unless a row says otherwise. The targets are the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +49.8 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_mid_buf, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 5 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output) under the present constraints and 7 before an APB constraint change that acts on no port of theirs; worst WC setup +8.2 ps (jx_output) | `make pnr`, `make pnr-report` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +30.9 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_mid_buf, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 5 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output) under the present constraints and 7 before an APB constraint change that acts on no port of theirs; worst WC setup +13.7 ps (jx_mid_buf) | `make pnr`, `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.1% (2,626 of 2,650) | `make coverage` |
@@ -113,12 +114,19 @@ present RTL.
 
 - With counted losses on two or more (input, class) pairs of a class at one
   output, the loss skip relies on the write order of the middle-buffer copies,
-  which an output takes from the write-SC stamp and the 4-bit epoch age of
-  each copy. The order is lost only for two copies written more than 13
-  epochs of 2^17 SCs before the compare (about 17 ms at 600 MHz), one of them
-  more than 14 epochs (about 18 ms). A class stuck with two such pairs whose
-  deciding copies are that old, for example after a long downstream stall of
-  its output, can stay stuck until a core reset (interface section 6.2).
+  which an output takes from a 20-bit stamp and a 4-bit epoch age of each
+  copy, both counted in class SCs (SCs that write a copy of that output and
+  class), so a downstream stall of any length ages no copy
+  (`stall_two_lossy`). The order is still lost for two copies written more
+  than 13 epochs of 2^17 class SCs before the compare, one of them more than
+  14. A class with two lossy pairs whose deciding copies are that old stays
+  stuck until a core reset. It takes a VOQ head held back while more than 1.7
+  million later copies of its class pass it: an in-order head kept off the
+  reserved slot by the timing of D-5 below, a low-class head held by
+  high-class traffic on its middle buffer, or hundreds of losses in a row on
+  one pair (review T-3, interface section 6.2). No test reaches it. A bound on
+  how long a head can be held while its class moves, such as a matcher
+  priority for heads past an age threshold, would close it.
 - The argument of architecture section 16 that an in-order head gets the
   reserved slot within P SCs has a gap: downstream credit timing can keep it
   off the slot in the SCs in which the wavefront favours its buffer (review
@@ -188,13 +196,22 @@ present RTL.
   - No test drives slow group-table lookups into a full input buffer, so the
     end of an ingress slot wait at a full beat FIFO is checked only by the
     bound checker (review H-1).
-  - No top-level test runs long enough to reach an epoch tick (2^17 SCs), so
-    the epoch ages and the order window are checked only by the resequencer
-    unit testbench (at 4 ports) and the middle-buffer proof. No test destroys
-    a trickle copy or builds a pair whose later copies never stood at a head
-    long enough to be answered (review S-4 and S-5), and no check compares
-    the ages loaded into the evidence registers with a full-width count
-    (S-6).
+  - No top-level test writes enough copies of one output and class to reach
+    an epoch tick (2^17 class SCs), so the epoch ages and the order window
+    are checked only by the resequencer unit testbench (at 4 ports) and the
+    two proofs. `stall_two_lossy` runs at 4 ports only (about 20 minutes, and
+    about 3 hours at 16 ports), and `stall_two_lossy_trickle` only by name,
+    outside `make test`. At 16 ports the same case has been run only with a
+    stall of 100,000 cycles, too short to reach the old fault. No test
+    destroys a trickle copy or builds a pair whose later copies never stood
+    at a head long enough to be answered (review S-4 and S-5), and no check
+    compares the ages loaded into the evidence registers with a full-width
+    count (S-6).
+  - The switch model learns of a loss skip only from `evt_loss` and steps the
+    lowest pair of that output whose expected copy was destroyed. A test in
+    which a higher pair skips first while a lower one also waits on a
+    destroyed copy would fail on the model rather than the design. No test
+    in the suite does so (review T-5).
   - An `OUT_LIMIT` write under traffic is checked from the first match that
     only the new limit gives, because the interface does not say which match
     first uses the write. The timed writes of `limit_lower` take it from the
