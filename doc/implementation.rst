@@ -777,16 +777,19 @@ with 10 more top-level tests and the new checks of every test, passed in
 first 8 minutes. The run of 9fb39cc, with 72 top-level tests, passed in
 1,077 s, with the layout of jx_ingress on four threads beside it. The run of
 37b3212, with 75 top-level tests, the resequencer epoch case and the larger
-mid-buffer proof, passed in 1,381 s with nothing else running. The time of
-each target is listed in the table below.
+mid-buffer proof, passed in 1,381 s with nothing else running. The run of
+957ec98, with the 20-minute ``stall_two_lossy`` among 76 tests at 4 ports and
+the resequencer stall case, passed in 2,404 s, with one 4-port test run
+beside it in its first 6 minutes. The time of each target is listed in the
+table below.
 
-==================  ===================  ===========  ===========  ===========
-Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)  37b3212 (s)
-==================  ===================  ===========  ===========  ===========
-``make lint``       91                   164          95           100
-``make elab``       209                  343          202          215
-``make test``       1,304                2,154        1,077        1,381
-``make formal``     363                  615          353          566
-``make coverage``   838                  1,457        687          933
-``make mutants``    1,034                1,564        832          1,060
-==================  ===================  ===========  ===========  ===========
+==================  ===================  ===========  ===========  ===========  ===========
+Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)  37b3212 (s)  957ec98 (s)
+==================  ===================  ===========  ===========  ===========  ===========
+``make lint``       91                   164          95           100          125
+``make elab``       209                  343          202          215          269
+``make test``       1,304                2,154        1,077        1,381        2,404
+``make formal``     363                  615          353          566          867
+``make coverage``   838                  1,457        687          933          1,422
+``make mutants``    1,034                1,564        832          1,060        1,562
+==================  ===================  ===========  ===========  ===========  ===========
