@@ -197,6 +197,17 @@ inline void write_off_lost(Env& env, Tracker& tracker) {
   }
 }
 
+// The rank-th available buffer at or after the allocation pointer
+inline int ranked_buffer(int ptr, uint32_t avail, int rank) {
+  int seen = 0;
+  for (int k = 0; k < kPorts; ++k) {
+    int m = (ptr + k) % kPorts;
+    if (!((avail >> m) & 1u)) continue;
+    if (seen++ == rank) return m;
+  }
+  return -1;
+}
+
 // ----------------------------------------------------------------------------
 // Middle-buffer VOQs as the monitor sees them
 // ----------------------------------------------------------------------------
@@ -214,17 +225,6 @@ struct VoqCopy {
 // record of SC k reads its head in SC k, before the copies of that record are
 // linked. An armed descriptor array fires on the first copy its middle buffer
 // links behind the head of a VOQ.
-// The rank-th available buffer at or after the allocation pointer
-inline int ranked_buffer(int ptr, uint32_t avail, int rank) {
-  int seen = 0;
-  for (int k = 0; k < kPorts; ++k) {
-    int m = (ptr + k) % kPorts;
-    if (!((avail >> m) & 1u)) continue;
-    if (seen++ == rank) return m;
-  }
-  return -1;
-}
-
 struct VoqTracker {
   std::vector<std::deque<VoqCopy>> voq = std::vector<std::deque<VoqCopy>>(kPorts * kQueues);
   uint32_t armed = 0;  // buffers whose descriptor array is armed

@@ -269,6 +269,7 @@ class Bench {
   void write_sc();
   void trickle_write();
   void fill_write();
+  void fill_start(int cls, bool on, int input, const std::vector<int>& buffers);
   void fill_align(int cls, int input, uint32_t align);
   bool fill_idle() const;
   void check_evidence(const Step& st);
@@ -1107,15 +1108,22 @@ void Bench::fill_write() {
   }
 }
 
-void Bench::fill_align(int cls, int input, uint32_t align) {
+// A filler of a class, or none, and the read rate that keeps its copies moving
+void Bench::fill_start(int cls, bool on, int input, const std::vector<int>& buffers) {
   Filler& f = fill_[cls];
   f = Filler();
-  f.on = true;
+  f.on = on;
   f.input = input % kPorts;
-  for (int m = 0; m < kPorts; m++) f.buffers.push_back(m);
-  f.aligning = true;
-  f.align = align;
-  read_pct_ = 100;
+  f.buffers = buffers;
+  read_pct_ = (fill_[0].on || fill_[1].on) ? 100 : 60;
+}
+
+void Bench::fill_align(int cls, int input, uint32_t align) {
+  std::vector<int> all;
+  for (int m = 0; m < kPorts; m++) all.push_back(m);
+  fill_start(cls, true, input, all);
+  fill_[cls].aligning = true;
+  fill_[cls].align = align;
 }
 
 bool Bench::fill_idle() const {
@@ -1353,15 +1361,9 @@ bool Bench::instant_steps() {
             fail("class " + std::to_string(cls) + " took " + std::to_string(class_ticks_[cls] - case_ticks_[cls]) +
                  " epoch ticks in the case, expected at least " + std::to_string(st.count));
         break;
-      case StepKind::kFill: {
-        Filler& f = fill_[st.pair / kPorts];
-        f = Filler();
-        f.on = st.count != 0;
-        f.input = st.pair % kPorts;
-        f.buffers = st.list;
-        read_pct_ = (fill_[0].on || fill_[1].on) ? 100 : 60;
+      case StepKind::kFill:
+        fill_start(st.pair / kPorts, st.count != 0, st.pair % kPorts, st.list);
         break;
-      }
       case StepKind::kEvidence:
         check_evidence(st);
         break;
