@@ -27,6 +27,9 @@ module jx_cong (
     input wire [`JX_NUM_PORTS-1:0] dlv_valid,
     input wire [`JX_NUM_PORTS-1:0] dlv_class,
 
+    // Old middle-buffer heads, bit class * NUM_PORTS + output
+    input wire [`JX_NUM_QUEUES-1:0] order_hold,
+
     // Congested (output, class), bit class * NUM_PORTS + output
     output wire [`JX_NUM_QUEUES-1:0] cong_mask
 );
@@ -181,7 +184,9 @@ module jx_cong (
   // ==========================================================================
   // The snapshot is taken two cycles after sc_start of SC k, so it holds every
   // admission of SC k-1 and every delivery held in SC k-1. The mask computed
-  // from it is loaded at the next sc_start.
+  // from it is loaded at the next sc_start. The order hold is sampled in the
+  // same cycle and prunes its output and class regardless of the counts, so
+  // that no copy stays queued long enough to lose its write order.
   reg                      start_d1_reg;
   reg                      start_d2_reg;
   reg [      NQ*CNT_W-1:0] snap_reg;
@@ -192,6 +197,7 @@ module jx_cong (
   reg [       TOTAL_W-1:0] free_reg;
   reg [         THR_W-1:0] thresh_next;
   reg [         THR_W-1:0] thresh_reg;
+  reg [            NQ-1:0] hold_reg;
   reg [            NQ-1:0] mask_next;
   reg [            NQ-1:0] mask_reg;
   reg [               2:0] shift;
@@ -241,13 +247,14 @@ module jx_cong (
   always @* begin : compare
     integer i;
     for (i = 0; i < NQ; i = i + 1) begin
-      mask_next[i] = (snap_reg[i*CNT_W+:CNT_W] >= thresh_reg);
+      mask_next[i] = (snap_reg[i*CNT_W+:CNT_W] >= thresh_reg) || hold_reg[i];
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       snap_reg   <= {(NQ * CNT_W) {1'b0}};
+      hold_reg   <= {NQ{1'b0}};
       part_reg   <= {(NGROUPS * PART_W) {1'b0}};
       total_reg  <= {TOTAL_W{1'b0}};
       free_reg   <= BUDGET[TOTAL_W-1:0];
@@ -255,6 +262,7 @@ module jx_cong (
     end else begin
       if (start_d2_reg) begin
         snap_reg <= count_reg;
+        hold_reg <= order_hold;
         part_reg <= part_next;
       end
       total_reg <= total_next;

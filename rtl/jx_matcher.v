@@ -18,8 +18,9 @@ module jx_matcher (
     input wire [`JX_NUM_PORTS*`JX_PORT_W-1:0] cp_output,
     input wire [           `JX_NUM_PORTS-1:0] cp_class,
 
-    // Reserve eligibility, bit mb * NUM_QUEUES + class * NUM_PORTS + output
+    // Head flags, bit mb * NUM_QUEUES + class * NUM_PORTS + output
     input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] head_aged,
 
     // Credit returns from the outputs
     input wire [`JX_NUM_PORTS-1:0] cr_valid,
@@ -55,6 +56,7 @@ module jx_matcher (
   localparam [LIMIT_W-1:0] SHARED_SLOTS = 7'd126;
   localparam [`JX_PHASE_W-1:0] PHASE_LAST = 3'd5;
   localparam [CNT_W-1:0] COUNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [PW-1:0] PORT_ONE = {{(PW - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
   // Phase register
@@ -101,9 +103,15 @@ module jx_matcher (
   reg [     PW-1:0] start_reg;
   reg [     PW-1:0] start_used_reg;
 
-  // Requests in rotated output order, bit (class * NP + mb) * NP + u
+  // Requests of the two passes in rotated output order, bit
+  // (pass * NP + mb) * NP + u, and the pass-one pairs that take the low class
   reg [   2*NM-1:0] req_reg;
+  reg [     NM-1:0] promote_reg;
   reg [   2*NP-1:0] shared_ok_reg;
+
+  // Reserve pointer and pick per queue
+  reg [     PW-1:0] rsv_ptr_reg        [ 0:NQ-1];
+  reg [     NP-1:0] rsv_pick_reg       [ 0:NQ-1];
 
   // ==========================================================================
   // Phase 0: counts and credits as M(g) sees them
@@ -111,6 +119,9 @@ module jx_matcher (
   reg [  NP*NQ-1:0] voq_nonzero;
   reg [  NP*NQ-1:0] voq_inc;
   reg [  NP*NQ-1:0] voq_dec;
+  reg [  NP*NQ-1:0] rsv_eligible;
+  reg [  NP*NQ-1:0] rsv_ask;
+  reg [  NP*NQ-1:0] aged_ok;
   reg [   2*NP-1:0] shared_ok;
   reg [   2*NP-1:0] reserve_free;
   reg [   2*NP-1:0] grant_shared;
@@ -127,6 +138,12 @@ module jx_matcher (
             ({res_gnt_class_reg[m], res_gnt_output_reg[m*PW+:PW]} == v[QW-1:0]);
         voq_nonzero[m*NQ+v] = voq_inc[m*NQ+v] || (count_reg[m*NQ+v] > COUNT_ONE) ||
             ((count_reg[m*NQ+v] == COUNT_ONE) && !voq_dec[m*NQ+v]);
+
+        // Head flags without the VOQ just granted, combined before the
+        // rotation so that each needs one rotated select
+        rsv_eligible[m*NQ+v] = reserve_ok[m*NQ+v] && !voq_dec[m*NQ+v];
+        rsv_ask[m*NQ+v] = rsv_eligible[m*NQ+v] && rsv_pick_reg[v][m];
+        aged_ok[m*NQ+v] = head_aged[m*NQ+v] && !voq_dec[m*NQ+v];
       end
     end
 
@@ -155,6 +172,7 @@ module jx_matcher (
 
   // Requests rotated by the start diagonal, so the wavefront wiring is fixed
   reg [2*NM-1:0] req_next;
+  reg [2*NM-1:0] aged_rot;
   reg [  PW-1:0] out_rot;
   integer u, ro;
   always @* begin
@@ -164,9 +182,72 @@ module jx_matcher (
           out_rot = u[PW-1:0] + start_reg;
           ro = {{(32 - PW) {1'b0}}, out_rot};
           req_next[(c*NP+m)*NP+u] = voq_nonzero[m*NQ+c*NP+ro] &&
-              (shared_ok[c*NP+ro] || (reserve_free[c*NP+ro] && reserve_ok[m*NQ+c*NP+ro] &&
-              !voq_dec[m*NQ+c*NP+ro]));
+              (shared_ok[c*NP+ro] || (reserve_free[c*NP+ro] && rsv_ask[m*NQ+c*NP+ro]));
+          aged_rot[(c*NP+m)*NP+u] = aged_ok[m*NQ+c*NP+ro];
         end
+      end
+    end
+  end
+
+  // Aged low-class heads join pass one. A pair whose heads are both aged
+  // keeps the high class.
+  reg [  NM-1:0] promote_next;
+  reg [2*NM-1:0] pass_req;
+  always @* begin
+    for (m = 0; m < NP; m = m + 1) begin
+      for (u = 0; u < NP; u = u + 1) begin
+        promote_next[m*NP+u] = req_next[(NP+m)*NP+u] && aged_rot[(NP+m)*NP+u] &&
+            !(req_next[m*NP+u] && aged_rot[m*NP+u]);
+      end
+    end
+    pass_req = {req_next[2*NM-1:NM], req_next[NM-1:0] | promote_next};
+  end
+
+  // ==========================================================================
+  // Phase 0: reserve pick
+  // ==========================================================================
+  // The pointer of a reserved slot moves past the buffer that was granted it.
+  // The first eligible buffer from the pointer on becomes the pick, and only
+  // the pick may request the slot in the next match. The search therefore
+  // runs beside the requests and adds one AND to their path.
+  reg     [NQ*PW-1:0] rsv_ptr_next;
+  reg     [NQ*NP-1:0] rsv_pick_next;
+  reg     [   NP-1:0] rsv_first_upper;
+  reg     [   NP-1:0] rsv_first_any;
+  reg     [   PW-1:0] rsv_after;
+  reg                 rsv_upper;
+  reg                 rsv_seen_upper;
+  reg                 rsv_seen_any;
+  integer             q;
+  always @* begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      rsv_after = res_out_src_reg[(q%NP)*PW+:PW] + PORT_ONE;
+      rsv_ptr_next[q*PW+:PW] = grant_reserve[q] ? rsv_after : rsv_ptr_reg[q];
+
+      // First eligible buffer at or above the pointer, else from buffer 0
+      rsv_seen_upper = 1'b0;
+      rsv_seen_any = 1'b0;
+      for (m = 0; m < NP; m = m + 1) begin
+        rsv_upper = rsv_eligible[m*NQ+q] && (m[PW-1:0] >= rsv_ptr_next[q*PW+:PW]);
+        rsv_first_upper[m] = rsv_upper && !rsv_seen_upper;
+        rsv_first_any[m] = rsv_eligible[m*NQ+q] && !rsv_seen_any;
+        rsv_seen_upper = rsv_seen_upper || rsv_upper;
+        rsv_seen_any = rsv_seen_any || rsv_eligible[m*NQ+q];
+      end
+      rsv_pick_next[q*NP+:NP] = rsv_seen_upper ? rsv_first_upper : rsv_first_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        rsv_ptr_reg[q]  <= {PW{1'b0}};
+        rsv_pick_reg[q] <= {NP{1'b0}};
+      end
+    end else if (sc_start) begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        rsv_ptr_reg[q]  <= rsv_ptr_next[q*PW+:PW];
+        rsv_pick_reg[q] <= rsv_pick_next[q*NP+:NP];
       end
     end
   end
@@ -174,7 +255,7 @@ module jx_matcher (
   // ==========================================================================
   // Phases 1 to 4: wavefront
   // ==========================================================================
-  // Step t runs diagonal t mod NP of class t / NP. Buffer m meets rotated
+  // Step t runs diagonal t mod NP of pass t / NP. Buffer m meets rotated
   // output (m + diagonal) mod NP.
   wire [   NP-1:0] mb_free     [   0:STEPS];
   wire [   NP-1:0] out_free    [   0:STEPS];
@@ -194,7 +275,7 @@ module jx_matcher (
   genvar gt, gm;
   generate
     for (gt = 0; gt < STEPS; gt = gt + 1) begin : g_step
-      localparam integer STEP_CLASS = gt / NP;
+      localparam integer STEP_PASS = gt / NP;
       localparam integer DIAG = gt % NP;
       localparam [PW-1:0] DIAG_CODE = DIAG[PW-1:0];
 
@@ -219,11 +300,12 @@ module jx_matcher (
 
       for (gm = 0; gm < NP; gm = gm + 1) begin : g_pair
         localparam integer U = (gm + DIAG) % NP;
-        assign hit[gm] = req_reg[(STEP_CLASS*NP+gm)*NP+U] && mb_free_in[gm] && out_free_in[U];
+        assign hit[gm] = req_reg[(STEP_PASS*NP+gm)*NP+U] && mb_free_in[gm] && out_free_in[U];
         assign mb_free[gt+1][gm] = mb_free_in[gm] && !hit[gm];
         assign out_free[gt+1][U] = out_free_in[U] && !hit[gm];
         assign mb_diag[gt+1][gm*PW+:PW] = mb_diag_in[gm*PW+:PW] | ({PW{hit[gm]}} & DIAG_CODE);
-        assign mb_class[gt+1][gm] = mb_class_in[gm] || (hit[gm] && (STEP_CLASS == 1));
+        assign mb_class[gt+1][gm] = mb_class_in[gm] ||
+            (hit[gm] && ((STEP_PASS == 1) || promote_reg[gm*NP+U]));
       end
     end
   endgenerate
@@ -307,6 +389,7 @@ module jx_matcher (
       start_reg          <= {PW{1'b0}};
       start_used_reg     <= {PW{1'b0}};
       req_reg            <= {(2 * NM) {1'b0}};
+      promote_reg        <= {NM{1'b0}};
       shared_ok_reg      <= {(2 * NP) {1'b0}};
     end else begin
       start_reg <= start_next;
@@ -314,7 +397,8 @@ module jx_matcher (
         cp_seen_reg    <= cp_valid;
         cp_voq_reg     <= cp_voq;
         start_used_reg <= start_reg;
-        req_reg        <= req_next;
+        req_reg        <= pass_req;
+        promote_reg    <= promote_next;
         shared_ok_reg  <= shared_ok;
       end
       if (sc_phase == PHASE_LAST) begin

@@ -44,6 +44,8 @@ module jx_mid_buf (
 
     // Head flags, bit class * NUM_PORTS + output
     output wire [               `JX_NUM_QUEUES-1:0] reserve_ok,
+    output wire [               `JX_NUM_QUEUES-1:0] head_aged,
+    output wire [               `JX_NUM_QUEUES-1:0] head_hold,
     output wire [                `JX_NUM_PORTS-1:0] head_ahead,
     output wire [                `JX_NUM_PORTS-1:0] head_known,
     output wire [    `JX_NUM_PORTS*`JX_STAMP_W-1:0] head_stamp,
@@ -107,6 +109,8 @@ module jx_mid_buf (
   localparam [`JX_PHASE_W-1:0] PHASE_5 = 3'd5;
 
   localparam [CNT_W-1:0] CELLS_ALL = CELLS[CNT_W-1:0];
+  localparam [AW-1:0] AGED_AGE = `JX_AGED_AGE;
+  localparam [AW-1:0] HOLD_AGE = `JX_HOLD_AGE;
 
   // --------------------------------------------------------------------------
   // Phase register
@@ -792,10 +796,23 @@ module jx_mid_buf (
     end
   end
 
+  // Head age flags
+  wire [NQ-1:0] age_aged;
+  wire [NQ-1:0] age_hold;
+
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_age_flag
+      assign age_aged[gq] = (head_age_reg[gq] >= AGED_AGE);
+      assign age_hold[gq] = (head_age_reg[gq] >= HOLD_AGE);
+    end
+  endgenerate
+
   // The grant of the SC reaches the buffer in its first cycle, so it is left
-  // out here to keep reserve_ok a flop output. The matcher masks the VOQ it
-  // has just granted itself.
+  // out here to keep reserve_ok and head_aged flop outputs. The matcher masks
+  // the VOQ it has just granted itself.
   assign reserve_ok = head_valid_reg & ~granted & (in_order_reg | behind_reg | head_bad_reg);
+  assign head_aged  = head_valid_reg & ~granted & age_aged;
+  assign head_hold  = head_valid_reg & age_hold;
   assign head_ahead = head_ahead_reg;
   assign head_known = head_known_reg;
   assign head_stamp = head_stamp_out_reg;

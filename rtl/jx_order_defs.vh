@@ -19,4 +19,13 @@
 `define JX_EPOCH_W         17
 `endif
 
+// ----------------------------------------------------------------------------
+// Head ages that change the match and the admissions
+// ----------------------------------------------------------------------------
+// A low-class head of the aged age joins the high-class pass of the matcher.
+// A head of the hold age prunes its output and class from the fanouts, so no
+// queued copy gets old enough to lose its order.
+`define JX_AGED_AGE        2
+`define JX_HOLD_AGE        12
+
 `endif

@@ -270,6 +270,9 @@ module jx_top (
   wire [               P-1:0] bc_class;
   wire [            P*SW-1:0] bc_expected;
   wire [            P*NQ-1:0] reserve_ok;
+  wire [            P*NQ-1:0] head_aged;
+  wire [            P*NQ-1:0] head_hold;
+  wire [              NQ-1:0] order_hold;
   wire [             P*P-1:0] head_ahead;
   wire [             P*P-1:0] head_known;
   wire [         P*P*STW-1:0] head_stamp;
@@ -466,6 +469,7 @@ module jx_top (
       .ret_fanout    (ib_ret_fanout),
       .dlv_valid     (out_valid),
       .dlv_class     (out_class),
+      .order_hold    (order_hold),
       .cong_mask     (cong_mask)
   );
 
@@ -627,6 +631,7 @@ module jx_top (
       .cp_output      (cp_output),
       .cp_class       (cp_class),
       .reserve_ok     (reserve_ok),
+      .head_aged      (head_aged),
       .cr_valid       (cr_valid),
       .cr_class       (cr_class),
       .gnt_valid      (gnt_valid),
@@ -669,6 +674,8 @@ module jx_top (
           .bc_class      (bc_class),
           .bc_expected   (bc_expected),
           .reserve_ok    (reserve_ok[gm*NQ+:NQ]),
+          .head_aged     (head_aged[gm*NQ+:NQ]),
+          .head_hold     (head_hold[gm*NQ+:NQ]),
           .head_ahead    (head_ahead[gm*P+:P]),
           .head_known    (head_known[gm*P+:P]),
           .head_stamp    (head_stamp[gm*P*STW+:P*STW]),
@@ -706,6 +713,18 @@ module jx_top (
       end
     end
   end
+
+  // Order hold of every (output, class) over the buffers
+  genvar gh, gb;
+  generate
+    for (gh = 0; gh < NQ; gh = gh + 1) begin : g_hold
+      wire [P-1:0] hold_at;
+      for (gb = 0; gb < P; gb = gb + 1) begin : g_buffer
+        assign hold_at[gb] = head_hold[gb*NQ+gh];
+      end
+      assign order_hold[gh] = |hold_at;
+    end
+  endgenerate
 
   // Class counts and ticks of the outputs, indexed class * P + output
   genvar gc;

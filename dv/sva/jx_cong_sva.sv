@@ -22,6 +22,7 @@ module jx_cong_sva #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [       P-1:0] adm_valid,
     input wire [       P-1:0] dlv_valid,
+    input wire [      NQ-1:0] order_hold,
     input wire [      NQ-1:0] cong_mask,
     input wire [NQ*CNT_W-1:0] count_reg,
     input wire [NQ*INC_W-1:0] inc_reg,
@@ -64,6 +65,30 @@ module jx_cong_sva #(
       cong_mask
   ));
 
+  // An order hold seen two cycles after sc_start prunes its output and class
+  // from the next sc_start until the one after
+  logic [NQ-1:0] hold_seen;
+  logic [NQ-1:0] hold_due;
+  logic          start_d1;
+  logic          start_d2;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_d1  <= 1'b0;
+      start_d2  <= 1'b0;
+      hold_seen <= '0;
+      hold_due  <= '0;
+    end else begin
+      start_d1 <= sc_start;
+      start_d2 <= start_d1;
+      if (start_d2) hold_seen <= order_hold;
+      if (sc_start) hold_due <= hold_seen;
+    end
+  end
+
+  a_hold_prunes :
+  assert property (@(posedge clk) disable iff (rst) (cong_mask & hold_due) == hold_due);
+
   // Inputs are known
   a_adm_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(adm_valid));
@@ -73,6 +98,9 @@ module jx_cong_sva #(
 
   a_dlv_known :
   assert property (@(posedge clk) disable iff (rst) sc_start |-> !$isunknown(dlv_valid));
+
+  a_hold_known :
+  assert property (@(posedge clk) disable iff (rst) start_d2 |-> !$isunknown(order_hold));
 
 endmodule
 
@@ -86,6 +114,7 @@ bind jx_cong jx_cong_sva u_sva (
     .adm_fanout   (adm_fanout),
     .dlv_valid    (dlv_valid),
     .dlv_class    (dlv_class),
+    .order_hold   (order_hold),
     .cong_mask    (cong_mask),
     .count_reg    (count_reg),
     .inc_reg      (inc_reg),

@@ -121,6 +121,7 @@ module jx_matcher_props_sva (
     input wire [    `JX_NUM_PORTS*`JX_PORT_W-1:0] cp_output,
     input wire [               `JX_NUM_PORTS-1:0] cp_class,
     input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] head_aged,
     input wire [               `JX_NUM_PORTS-1:0] cr_valid,
     input wire [               `JX_NUM_PORTS-1:0] cr_class,
     input wire [               `JX_NUM_PORTS-1:0] gnt_valid,
@@ -138,6 +139,7 @@ module jx_matcher_props_sva (
   localparam int CNT_W = `JX_CELL_CNT_W;
   localparam int LIMIT_W = 7;
   localparam int NR = 2 * NP * NP;
+  localparam int NM = NP * NP;
   localparam int POOL = 126;
 
   // --------------------------------------------------------------------------
@@ -153,6 +155,11 @@ module jx_matcher_props_sva (
   logic               match_seen;
   logic               limit_fixed;
   logic [       13:0] limit_first;
+  logic [     PW-1:0] rsv_ptr         [   NQ];
+  logic [     NP-1:0] rsv_pick        [   NQ];
+  logic [     NP-1:0] pick_seen       [   NQ];
+  logic [     NM-1:0] pass1_seen;
+  logic [     NM-1:0] promote_seen;
 
   logic [  CNT_W-1:0] cnt_view        [NP*NQ];
   logic [LIMIT_W-1:0] shared_view     [ 2*NP];
@@ -165,6 +172,22 @@ module jx_matcher_props_sva (
   logic [   2*NP-1:0] return_unheld;
   logic [        7:0] shared_out      [   NP];
   logic [        7:0] total_out       [   NP];
+  logic [  NP*NQ-1:0] granted_view;
+  logic [  NP*NQ-1:0] aged_view;
+  logic [     NM-1:0] promote_view;
+  logic [     NM-1:0] pass1_view;
+  logic [     PW-1:0] ptr_view        [   NQ];
+  logic [     NP-1:0] pick_view       [   NQ];
+  logic [     NP-1:0] eligible;
+
+  // First eligible buffer from the pointer on, in rotating order
+  function automatic logic [NP-1:0] first_from(input logic [NP-1:0] elig, input logic [PW-1:0] ptr);
+    for (int k = 0; k < NP; k++) begin
+      int mb = (int'(ptr) + k) % NP;
+      if (elig[mb]) return NP'(1) << mb;
+    end
+    return '0;
+  endfunction
 
   always_comb begin
     for (int k = 0; k < 2 * NP; k++) begin
@@ -177,9 +200,18 @@ module jx_matcher_props_sva (
     end
     for (int m = 0; m < NP; m++) begin
       for (int q = 0; q < NQ; q++) begin
+        granted_view[m*NQ+q] = gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == QW'(q);
+        aged_view[m*NQ+q] = head_aged[m*NQ+q] && !granted_view[m*NQ+q];
         cnt_view[m*NQ+q] = cnt[m*NQ+q] + CNT_W'(cp_seen[m] && cp_voq[m*QW+:QW] == QW'(q)) -
-            CNT_W'(gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == QW'(q));
+            CNT_W'(granted_view[m*NQ+q]);
       end
+    end
+    // The pointer moves past the buffer granted the reserved slot, and the
+    // pick taken now serves the next match
+    for (int q = 0; q < NQ; q++) begin
+      ptr_view[q] = (lands[q] && !take_shared[q]) ? out_src[(q%NP)*PW+:PW] + PW'(1) : rsv_ptr[q];
+      for (int m = 0; m < NP; m++) eligible[m] = reserve_ok[m*NQ+q] && !granted_view[m*NQ+q];
+      pick_view[q] = first_from(eligible, ptr_view[q]);
     end
     for (int o = 0; o < NP; o++) begin
       shared_out[o] = 8'(shared_view[o]) + 8'(shared_view[NP+o]);
@@ -194,8 +226,17 @@ module jx_matcher_props_sva (
         for (int o = 0; o < NP; o++) begin
           req_view[(c*NP+m)*NP+o] = (cnt_view[m*NQ+c*NP+o] != '0) &&
               (shared_ok_view[c*NP+o] || (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o] &&
-              !(gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == QW'(c*NP+o))));
+              !granted_view[m*NQ+c*NP+o] && rsv_pick[c*NP+o][m]));
         end
+      end
+    end
+    // Pass one takes the high class and the aged low-class heads whose
+    // high-class head is not aged as well
+    for (int m = 0; m < NP; m++) begin
+      for (int o = 0; o < NP; o++) begin
+        promote_view[m*NP+o] = req_view[(NP+m)*NP+o] && aged_view[m*NQ+NP+o] &&
+            !(req_view[m*NP+o] && aged_view[m*NQ+o]);
+        pass1_view[m*NP+o] = req_view[m*NP+o] || promote_view[m*NP+o];
       end
     end
   end
@@ -212,6 +253,13 @@ module jx_matcher_props_sva (
       match_seen  <= 1'b0;
       limit_fixed <= 1'b1;
       limit_first <= cfg_class_limit;
+      pass1_seen   <= '0;
+      promote_seen <= '0;
+      for (int q = 0; q < NQ; q++) begin
+        rsv_ptr[q]   <= '0;
+        rsv_pick[q]  <= '0;
+        pick_seen[q] <= '0;
+      end
     end else begin
       for (int k = 0; k < 2 * NP; k++) begin
         shared[k] <= shared_view[k] - LIMIT_W'(give_back[k] && !reserve_view[k] && shared_view[k] != '0);
@@ -225,6 +273,13 @@ module jx_matcher_props_sva (
         req_seen    <= req_view;
         take_shared <= shared_ok_view;
         match_seen  <= 1'b1;
+        pass1_seen   <= pass1_view;
+        promote_seen <= promote_view;
+        for (int q = 0; q < NQ; q++) begin
+          rsv_ptr[q]   <= ptr_view[q];
+          rsv_pick[q]  <= pick_view[q];
+          pick_seen[q] <= rsv_pick[q];
+        end
       end
     end
   end
@@ -285,13 +340,27 @@ module jx_matcher_props_sva (
           sc_start && gnt_valid[gm] |->
               out_valid[gout] && out_src[gout*PW+:PW] == PW'(gm) && out_class[gout] == gnt_class[gm]);
 
-      for (genvar go = 0; go < NP; go++) begin : g_pair
-        a_high_maximal :
-        assert property (@(posedge clk) disable iff (rst)
-            sc_start && match_seen && req_seen[gm*NP+go] |->
-                (gnt_valid[gm] && !gnt_class[gm]) || (out_valid[go] && !out_class[go]));
+      // A grant on a pair with a pass-one request was made in pass one, since
+      // pass one is maximal, and takes the low class exactly where promoted
+      a_pass1_class :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_start && match_seen && gnt_valid[gm] && pass1_seen[gm*NP+int'(gout)] |->
+              gnt_class[gm] == promote_seen[gm*NP+int'(gout)]);
 
-        a_low_maximal :
+      // A reserved slot goes only to the pick of its match
+      a_reserve_to_pick :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_start && match_seen && gnt_valid[gm] && !take_shared[int'(gnt_class[gm])*NP+int'(gout)] |->
+              pick_seen[int'(gnt_class[gm])*NP+int'(gout)][gm]);
+
+      for (genvar go = 0; go < NP; go++) begin : g_pair
+        a_pass1_maximal :
+        assert property (@(posedge clk) disable iff (rst)
+            sc_start && match_seen && pass1_seen[gm*NP+go] |->
+                (gnt_valid[gm] && pass1_seen[gm*NP+int'(gout)]) ||
+                (out_valid[go] && pass1_seen[int'(out_src[go*PW+:PW])*NP+go]));
+
+        a_pass2_maximal :
         assert property (@(posedge clk) disable iff (rst)
             sc_start && match_seen && req_seen[(NP+gm)*NP+go] |-> gnt_valid[gm] || out_valid[go]);
       end
@@ -323,6 +392,7 @@ bind jx_matcher jx_matcher_props_sva u_props (
     .cp_output      (cp_output),
     .cp_class       (cp_class),
     .reserve_ok     (reserve_ok),
+    .head_aged      (head_aged),
     .cr_valid       (cr_valid),
     .cr_class       (cr_class),
     .gnt_valid      (gnt_valid),

@@ -20,13 +20,22 @@ module jx_matcher_sva (
     input wire [                `JX_NUM_PORTS-1:0] out_valid,
     input wire [     `JX_NUM_PORTS*`JX_PORT_W-1:0] out_src,
     input wire [                `JX_NUM_PORTS-1:0] out_class,
+    input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] head_aged,
     // Internal state
     input wire [               `JX_CELL_CNT_W-1:0] count_reg       [`JX_NUM_PORTS*`JX_NUM_QUEUES],
     input wire [                              6:0] shared_used_reg [             2*`JX_NUM_PORTS],
     input wire [              2*`JX_NUM_PORTS-1:0] reserve_used_reg,
     input wire [2*`JX_NUM_PORTS*`JX_NUM_PORTS-1:0] req_reg,
     input wire [                `JX_NUM_PORTS-1:0] mb_free_reg     [                           4],
-    input wire [                `JX_NUM_PORTS-1:0] out_free_reg    [                           4]
+    input wire [                `JX_NUM_PORTS-1:0] out_free_reg    [                           4],
+    input wire [     `JX_NUM_PORTS*`JX_PORT_W-1:0] mb_diag_reg     [                           4],
+    input wire [                `JX_NUM_PORTS-1:0] mb_class_reg    [                           4],
+    input wire [  `JX_NUM_PORTS*`JX_NUM_PORTS-1:0] promote_reg,
+    input wire [                   `JX_PORT_W-1:0] start_used_reg,
+    input wire [                `JX_NUM_PORTS-1:0] res_out_shared_reg,
+    input wire [                   `JX_PORT_W-1:0] rsv_ptr_reg     [          `JX_NUM_QUEUES],
+    input wire [                `JX_NUM_PORTS-1:0] rsv_pick_reg    [          `JX_NUM_QUEUES]
 );
 
   localparam int NP = `JX_NUM_PORTS;
@@ -35,9 +44,9 @@ module jx_matcher_sva (
   localparam int QW = `JX_QUEUE_W;
   localparam int CNT_W = `JX_CELL_CNT_W;
   localparam int POOL = 126;
-  // Stage registers after the high pass and after the low pass
-  localparam int HIGH_DONE = 1;
-  localparam int LOW_DONE = 3;
+  // Stage registers after pass one and after pass two
+  localparam int PASS1_DONE = 1;
+  localparam int PASS2_DONE = 3;
 
   // ==========================================================================
   // Outputs held, one grant per buffer and per output
@@ -105,21 +114,149 @@ module jx_matcher_sva (
   endgenerate
 
   // ==========================================================================
-  // Maximal per class pass
+  // Maximal passes
   // ==========================================================================
+  // Pass one takes the high-class requests and the promoted low-class ones,
+  // pass two the low-class requests on what pass one left free.
   generate
     for (genvar gm = 0; gm < NP; gm++) begin : g_max_mb
       for (genvar gu = 0; gu < NP; gu++) begin : g_max_out
-        a_high_maximal :
+        a_pass1_maximal :
         assert property (@(posedge clk) disable iff (rst)
             sc_phase == 3'd3 && req_reg[gm*NP+gu] |->
-                !mb_free_reg[HIGH_DONE][gm] || !out_free_reg[HIGH_DONE][gu]);
+                !mb_free_reg[PASS1_DONE][gm] || !out_free_reg[PASS1_DONE][gu]);
 
-        a_low_maximal :
+        a_pass2_maximal :
         assert property (@(posedge clk) disable iff (rst)
             sc_phase == 3'd5 && req_reg[(NP+gm)*NP+gu] |->
-                !mb_free_reg[LOW_DONE][gm] || !out_free_reg[LOW_DONE][gu]);
+                !mb_free_reg[PASS2_DONE][gm] || !out_free_reg[PASS2_DONE][gu]);
       end
+
+      // A pass-one grant is a pass-one request, and its class is low exactly
+      // where the pair was promoted
+      wire [PW-1:0] pass1_u = PW'(gm) + mb_diag_reg[PASS1_DONE][gm*PW+:PW];
+
+      a_pass1_requested :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_phase == 3'd3 && !mb_free_reg[PASS1_DONE][gm] |-> req_reg[gm*NP+int'(pass1_u)]);
+
+      a_pass1_class :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_phase == 3'd3 && !mb_free_reg[PASS1_DONE][gm] |->
+              mb_class_reg[PASS1_DONE][gm] == promote_reg[gm*NP+int'(pass1_u)]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Promotion
+  // ==========================================================================
+  // Aged flags as M(g) sees them, without the VOQ that M(g-1) granted
+  logic [NP*NQ-1:0] aged_seen;
+  logic [NP*NQ-1:0] eligible_seen;
+  logic [NP*NQ-1:0] granted_now;
+
+  always_comb begin
+    for (int m = 0; m < NP; m++) begin
+      for (int v = 0; v < NQ; v++) begin
+        granted_now[m*NQ+v] = gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == QW'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aged_seen     <= '0;
+      eligible_seen <= '0;
+    end else if (sc_start) begin
+      aged_seen     <= head_aged & ~granted_now;
+      eligible_seen <= reserve_ok & ~granted_now;
+    end
+  end
+
+  // A promoted pair has an aged low-class request, and its high-class head,
+  // if it requests, is not aged
+  generate
+    for (genvar gm = 0; gm < NP; gm++) begin : g_promote_mb
+      for (genvar gu = 0; gu < NP; gu++) begin : g_promote_out
+        wire [PW-1:0] out_code = PW'(gu) + start_used_reg;
+        wire [QW-1:0] low_voq = {1'b1, out_code};
+        wire [QW-1:0] high_voq = {1'b0, out_code};
+
+        a_promote_aged :
+        assert property (@(posedge clk) disable iff (rst)
+            promote_reg[gm*NP+gu] |->
+                req_reg[(NP+gm)*NP+gu] && req_reg[gm*NP+gu] &&
+                aged_seen[gm*NQ+int'(low_voq)]);
+
+        a_promote_high_fresh :
+        assert property (@(posedge clk) disable iff (rst)
+            promote_reg[gm*NP+gu] |-> !aged_seen[gm*NQ+int'(high_voq)]);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Reserve pick
+  // ==========================================================================
+  // Pick that the match of this SC uses, taken at its sc_start
+  logic [NP-1:0] pick_used[NQ];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int q = 0; q < NQ; q++) pick_used[q] <= '0;
+    end else if (sc_start) begin
+      for (int q = 0; q < NQ; q++) pick_used[q] <= rsv_pick_reg[q];
+    end
+  end
+
+  generate
+    for (genvar gq = 0; gq < NQ; gq++) begin : g_pick
+      localparam int O = gq % NP;
+      localparam int C = gq / NP;
+      wire reserve_landed = out_valid[O] && out_class[O] == C[0] && !res_out_shared_reg[O];
+      wire [NP-1:0] eligible;
+      logic [NP-1:0] pick_expect;
+      logic [PW-1:0] ptr_expect;
+
+      // The eligible buffer nearest to the pointer in rotating order
+      always_comb begin
+        logic [PW-1:0] dist_m;
+        logic [PW-1:0] dist_k;
+        for (int m = 0; m < NP; m++) begin
+          dist_m = PW'(m) - rsv_ptr_reg[gq];
+          pick_expect[m] = eligible[m];
+          for (int k = 0; k < NP; k++) begin
+            dist_k = PW'(k) - rsv_ptr_reg[gq];
+            if (eligible[k] && dist_k < dist_m) pick_expect[m] = 1'b0;
+          end
+        end
+      end
+
+      for (genvar gm = 0; gm < NP; gm++) begin : g_eligible
+        assign eligible[gm] = eligible_seen[gm*NQ+gq];
+      end
+
+      // The pointer moves past the buffer granted the reserved slot, where
+      // the grant lands, and holds otherwise
+      always_ff @(posedge clk) begin
+        if (rst) ptr_expect <= '0;
+        else if (sc_start && reserve_landed) ptr_expect <= out_src[O*PW+:PW] + PW'(1);
+      end
+
+      a_ptr_rule :
+      assert property (@(posedge clk) disable iff (rst) rsv_ptr_reg[gq] == ptr_expect);
+
+      // Pick, pointer and eligible sample all load at sc_start
+      a_pick_first :
+      assert property (@(posedge clk) disable iff (rst) rsv_pick_reg[gq] == pick_expect);
+
+      a_pick_onehot :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(rsv_pick_reg[gq]));
+
+      // A reserved slot goes only to the pick of its match
+      a_reserve_to_pick :
+      assert property (@(posedge clk) disable iff (rst)
+          sc_start && reserve_landed |-> pick_used[gq][out_src[O*PW+:PW]]);
     end
   endgenerate
 
@@ -186,10 +323,19 @@ bind jx_matcher jx_matcher_sva u_sva (
     .out_valid       (out_valid),
     .out_src         (out_src),
     .out_class       (out_class),
+    .reserve_ok      (reserve_ok),
+    .head_aged       (head_aged),
     .count_reg       (count_reg),
     .shared_used_reg (shared_used_reg),
     .reserve_used_reg(reserve_used_reg),
     .req_reg         (req_reg),
     .mb_free_reg     (mb_free_reg),
-    .out_free_reg    (out_free_reg)
+    .out_free_reg    (out_free_reg),
+    .mb_diag_reg     (mb_diag_reg),
+    .mb_class_reg    (mb_class_reg),
+    .promote_reg     (promote_reg),
+    .start_used_reg  (start_used_reg),
+    .res_out_shared_reg(res_out_shared_reg),
+    .rsv_ptr_reg     (rsv_ptr_reg),
+    .rsv_pick_reg    (rsv_pick_reg)
 );

@@ -28,6 +28,8 @@ module jx_mid_buf_sva #(
     input wire                       dl_word_valid,
     input wire                       dl_word_kill,
     input wire [ `JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [ `JX_NUM_QUEUES-1:0] head_aged,
+    input wire [ `JX_NUM_QUEUES-1:0] head_hold,
     input wire [ `JX_CELL_CNT_W-1:0] occupancy,
     // Internal state
     input wire [      `JX_WORDS-1:0] bank_wr_sel,
@@ -255,6 +257,20 @@ module jx_mid_buf_sva #(
       a_reserve_head :
       assert property (@(posedge clk) disable iff (rst || fatal_seen)
           reserve_ok[gv] |-> head_valid_reg[gv] && !granted[gv]);
+    end
+  endgenerate
+
+  // Aged and hold flags of every head, from its epoch age
+  generate
+    for (genvar gv = 0; gv < NQ; gv++) begin : g_age_flag
+      a_head_aged :
+      assert property (@(posedge clk) disable iff (rst)
+          head_aged[gv] == (head_valid_reg[gv] && !granted[gv] &&
+                            int'(head_age_reg[gv]) >= `JX_AGED_AGE));
+
+      a_head_hold :
+      assert property (@(posedge clk) disable iff (rst)
+          head_hold[gv] == (head_valid_reg[gv] && int'(head_age_reg[gv]) >= `JX_HOLD_AGE));
     end
   endgenerate
 
@@ -570,6 +586,8 @@ bind jx_mid_buf jx_mid_buf_sva u_sva (
     .dl_word_valid (dl_word_valid),
     .dl_word_kill  (dl_word_kill),
     .reserve_ok    (reserve_ok),
+    .head_aged     (head_aged),
+    .head_hold     (head_hold),
     .occupancy     (occupancy),
     .bank_wr_sel   (bank_wr_sel),
     .bank_rd_sel   (bank_rd_sel),

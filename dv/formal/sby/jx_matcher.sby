@@ -1,6 +1,9 @@
 [options]
 mode bmc
-depth 15
+# The first match with requests is M(1). Depth 32 reaches the landing of
+# M(4), the first match whose reserve pick follows a pointer that a reserved
+# grant moved while the buffer it passed was eligible again.
+depth 32
 
 [engines]
 abc bmc3

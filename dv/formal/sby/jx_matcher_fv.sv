@@ -12,6 +12,7 @@ module jx_matcher_fv (
     input wire [    `JX_NUM_PORTS*`JX_PORT_W-1:0] cp_output,
     input wire [               `JX_NUM_PORTS-1:0] cp_class,
     input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] reserve_ok,
+    input wire [`JX_NUM_PORTS*`JX_NUM_QUEUES-1:0] head_aged,
     input wire [               `JX_NUM_PORTS-1:0] cr_valid,
     input wire [               `JX_NUM_PORTS-1:0] cr_class
 );
@@ -23,6 +24,7 @@ module jx_matcher_fv (
   localparam integer CNT_W = `JX_CELL_CNT_W;
   localparam integer LIMIT_W = 7;
   localparam integer NR = 2 * NP * NP;
+  localparam integer NM = NP * NP;
   localparam [LIMIT_W-1:0] SHARED_SLOTS = 7'd126;
 
   (* anyconst *) wire [2*LIMIT_W-1:0] cfg_class_limit;
@@ -71,6 +73,7 @@ module jx_matcher_fv (
       .cp_output      (cp_output),
       .cp_class       (cp_class),
       .reserve_ok     (reserve_ok),
+      .head_aged      (head_aged),
       .cr_valid       (cr_valid),
       .cr_class       (cr_class),
       .gnt_valid      (gnt_valid),
@@ -92,6 +95,11 @@ module jx_matcher_fv (
   reg [     NR-1:0] req_ref_reg;
   reg [   2*NP-1:0] take_shared_reg;
   reg               req_seen_reg;
+  reg [  NQ*PW-1:0] ptr_reg;
+  reg [  NQ*NP-1:0] pick_reg;
+  reg [  NQ*NP-1:0] pick_used_reg;
+  reg [     NM-1:0] pass1_ref_reg;
+  reg [     NM-1:0] promote_ref_reg;
 
   reg [  CNT_W-1:0] cnt_view        [0:NP*NQ-1];
   reg [LIMIT_W-1:0] shared_view     [ 0:2*NP-1];
@@ -105,9 +113,17 @@ module jx_matcher_fv (
   reg [   2*NP-1:0] land_error;
   reg [     NP-1:0] return_error;
   reg [        7:0] total_out       [   0:NP-1];
+  reg [  NP*NQ-1:0] granted_ref;
+  reg [  NP*NQ-1:0] aged_ref;
+  reg [  NQ*PW-1:0] ptr_view;
+  reg [  NQ*NP-1:0] pick_view;
+  reg [     NM-1:0] promote_ref;
+  reg [     NM-1:0] pass1_ref;
 
   always @(*) begin : ref_view
     integer m, q, o, c, k;
+    reg [PW-1:0] dist_m;
+    reg [PW-1:0] dist_k;
     // grants of the previous match land at sc_start
     for (k = 0; k < 2 * NP; k = k + 1) begin
       c = k / NP;
@@ -116,9 +132,11 @@ module jx_matcher_fv (
     end
     for (m = 0; m < NP; m = m + 1) begin
       for (q = 0; q < NQ; q = q + 1) begin
+        granted_ref[m*NQ+q] = gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == q[QW-1:0];
+        aged_ref[m*NQ+q] = head_aged[m*NQ+q] && !granted_ref[m*NQ+q];
         cnt_view[m*NQ+q] = cnt_reg[m*NQ+q]
             + ((cp_seen_reg[m] && cp_voq_reg[m*QW+:QW] == q[QW-1:0]) ? 1'b1 : 1'b0)
-            - ((gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == q[QW-1:0]) ? 1'b1 : 1'b0);
+            - (granted_ref[m*NQ+q] ? 1'b1 : 1'b0);
       end
     end
     land_error = {2 * NP{1'b0}};
@@ -133,15 +151,41 @@ module jx_matcher_fv (
       shared_ok_view[k] = (shared_view[o] + shared_view[NP+o] < SHARED_SLOTS) &&
           (shared_view[k] < cfg_class_limit[c*LIMIT_W+:LIMIT_W]);
     end
-    // requests as the match of this SC must see them
+    // reserve pointer past the buffer that took the slot, and the eligible
+    // buffer nearest to it in rotating order, for the next match
+    for (q = 0; q < NQ; q = q + 1) begin
+      o = q % NP;
+      ptr_view[q*PW+:PW] = (lands[q] && !take_shared_reg[q]) ? out_src[o*PW+:PW] + 1'b1 :
+          ptr_reg[q*PW+:PW];
+      for (m = 0; m < NP; m = m + 1) begin
+        dist_m = m[PW-1:0] - ptr_view[q*PW+:PW];
+        pick_view[q*NP+m] = reserve_ok[m*NQ+q] && !granted_ref[m*NQ+q];
+        for (k = 0; k < NP; k = k + 1) begin
+          dist_k = k[PW-1:0] - ptr_view[q*PW+:PW];
+          if (reserve_ok[k*NQ+q] && !granted_ref[k*NQ+q] && dist_k < dist_m)
+            pick_view[q*NP+m] = 1'b0;
+        end
+      end
+    end
+    // requests as the match of this SC must see them, the reserved slot only
+    // for the pick of the previous SC
     for (c = 0; c < 2; c = c + 1) begin
       for (m = 0; m < NP; m = m + 1) begin
         for (o = 0; o < NP; o = o + 1) begin
           req_ref[(c*NP+m)*NP+o] = (cnt_view[m*NQ+c*NP+o] != {CNT_W{1'b0}}) &&
               (shared_ok_view[c*NP+o] ||
                (!reserve_view[c*NP+o] && reserve_ok[m*NQ+c*NP+o] &&
-                !(gnt_valid[m] && {gnt_class[m], gnt_output[m*PW+:PW]} == c*NP+o)));
+                !granted_ref[m*NQ+c*NP+o] && pick_reg[(c*NP+o)*NP+m]));
         end
+      end
+    end
+    // pass one: high class, and aged low-class heads unless the high-class
+    // head of the pair is aged too
+    for (m = 0; m < NP; m = m + 1) begin
+      for (o = 0; o < NP; o = o + 1) begin
+        promote_ref[m*NP+o] = req_ref[(NP+m)*NP+o] && aged_ref[m*NQ+NP+o] &&
+            !(req_ref[m*NP+o] && aged_ref[m*NQ+o]);
+        pass1_ref[m*NP+o] = req_ref[m*NP+o] || promote_ref[m*NP+o];
       end
     end
     // returns refill the reserve first
@@ -177,6 +221,11 @@ module jx_matcher_fv (
       req_ref_reg     <= {NR{1'b0}};
       take_shared_reg <= {2 * NP{1'b0}};
       req_seen_reg    <= 1'b0;
+      ptr_reg         <= {NQ * PW{1'b0}};
+      pick_reg        <= {NQ * NP{1'b0}};
+      pick_used_reg   <= {NQ * NP{1'b0}};
+      pass1_ref_reg   <= {NM{1'b0}};
+      promote_ref_reg <= {NM{1'b0}};
     end else begin
       for (k = 0; k < 2 * NP; k = k + 1) shared_reg[k] <= shared_after[k];
       reserve_reg <= reserve_after;
@@ -187,6 +236,11 @@ module jx_matcher_fv (
         req_ref_reg     <= req_ref;
         take_shared_reg <= shared_ok_view;
         req_seen_reg    <= 1'b1;
+        ptr_reg         <= ptr_view;
+        pick_reg        <= pick_view;
+        pick_used_reg   <= pick_reg;
+        pass1_ref_reg   <= pass1_ref;
+        promote_ref_reg <= promote_ref;
       end
     end
   end
@@ -256,11 +310,25 @@ module jx_matcher_fv (
         if (landed && gnt_valid[gm])
           assert (out_valid[gout] && out_src[gout*PW+:PW] == mb_code && out_class[gout] == gnt_class[gm]);
 
-      // maximal per class pass
+      // a grant on a pair with a pass-one request was made in pass one, since
+      // pass one is maximal, and takes the low class exactly where promoted
+      always @(*)
+        if (landed && gnt_valid[gm] && pass1_ref_reg[{mb_code, gout}])
+          assert (gnt_class[gm] == promote_ref_reg[{mb_code, gout}]);
+
+      // a reserved slot only for the pick of its match
+      always @(*)
+        if (landed && gnt_valid[gm] && !take_shared_reg[{gnt_class[gm], gout}])
+          assert (pick_used_reg[{gnt_class[gm], gout, mb_code}]);
+
+      // maximal passes
       for (go = 0; go < NP; go = go + 1) begin : g_pair
+        wire [PW-1:0] out_code = go;
+        wire [PW-1:0] src = out_src[go*PW+:PW];
         always @(*)
-          if (landed && req_ref_reg[gm*NP+go])
-            assert ((gnt_valid[gm] && !gnt_class[gm]) || (out_valid[go] && !out_class[go]));
+          if (landed && pass1_ref_reg[{mb_code, out_code}])
+            assert ((gnt_valid[gm] && pass1_ref_reg[{mb_code, gout}]) ||
+                    (out_valid[go] && pass1_ref_reg[{src, out_code}]));
         always @(*)
           if (landed && req_ref_reg[(NP+gm)*NP+go])
             assert (gnt_valid[gm] || out_valid[go]);

@@ -46,6 +46,8 @@ module jx_mid_buf_fv (
   localparam integer EPOCH_W = `JX_EPOCH_W;
   localparam integer EW = STW - EPOCH_W;
   localparam [AW-1:0] AGE_OLD = {AW{1'b1}};
+  localparam [AW-1:0] AGED_AGE = `JX_AGED_AGE;
+  localparam [AW-1:0] HOLD_AGE = `JX_HOLD_AGE;
 
   // Ghost cell states
   localparam [1:0] ST_FRESH = 2'd0;
@@ -84,6 +86,8 @@ module jx_mid_buf_fv (
   wire [`JX_WORD_W-1:0] dl_word;
   wire                  dl_word_kill;
   wire [        NQ-1:0] reserve_ok;
+  wire [        NQ-1:0] head_aged;
+  wire [        NQ-1:0] head_hold;
   wire [`JX_NUM_PORTS-1:0] head_ahead;
   wire [           NP-1:0] head_known;
   wire [       NP*STW-1:0] head_stamp;
@@ -122,6 +126,8 @@ module jx_mid_buf_fv (
       .bc_class      (bc_class),
       .bc_expected   (bc_expected),
       .reserve_ok    (reserve_ok),
+      .head_aged     (head_aged),
+      .head_hold     (head_hold),
       .head_ahead    (head_ahead),
       .head_known    (head_known),
       .head_stamp    (head_stamp),
@@ -455,6 +461,17 @@ module jx_mid_buf_fv (
       assert (!u_dut.head_bad_reg[watch_voq]);
       assert (u_dut.head_stamp_reg[watch_voq] == watch_stamp_reg);
       assert (u_dut.head_age_reg[watch_voq] == head_epoch_age);
+    end
+  end
+
+  // The watched head shows its age on the hold flag, and on the aged flag
+  // outside the phases of its delivery
+  wire watch_granted = gnt_valid && gnt_voq == watch_voq && phase >= 3'd1 && phase <= 3'd4;
+
+  always @(*) begin
+    if (watch_head) begin
+      assert (head_hold[watch_voq] == (watch_age_reg >= HOLD_AGE));
+      assert (head_aged[watch_voq] == (!watch_granted && watch_age_reg >= AGED_AGE));
     end
   end
 
