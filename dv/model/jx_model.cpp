@@ -26,6 +26,59 @@ int seq_key(int input, int cls, int seq) { return (input * 2 + cls) * (kSeqMask 
 
 }  // namespace
 
+int reserve_pick_of(const std::vector<bool>& eligible, int pointer) {
+  const int n = static_cast<int>(eligible.size());
+  for (int k = 0; k < n; k++) {
+    int m = (pointer + k) % n;
+    if (eligible[m]) return m;
+  }
+  return -1;
+}
+
+void wavefront(int ports, const std::vector<bool>& request, const std::vector<bool>& aged, int start,
+               MatchBus& match) {
+  const int P = ports;
+  match.gnt_valid.assign(P, false);
+  match.gnt_output.assign(P, 0);
+  match.gnt_class.assign(P, 0);
+  match.out_valid.assign(P, false);
+  match.out_src.assign(P, 0);
+  match.out_class.assign(P, 0);
+  match.start_diagonal = start;
+  auto wants = [&](int m, int cls, int o) { return request[(m * 2 + cls) * P + o]; };
+  auto old = [&](int m, int cls, int o) { return wants(m, cls, o) && !aged.empty() && aged[(m * 2 + cls) * P + o]; };
+  auto grant = [&](int m, int o, int cls) {
+    match.gnt_valid[m] = true;
+    match.gnt_output[m] = o;
+    match.gnt_class[m] = cls;
+    match.out_valid[o] = true;
+    match.out_src[o] = m;
+    match.out_class[o] = cls;
+  };
+
+  // High requests and aged low requests
+  for (int k = 0; k < P; k++) {
+    int diagonal = (start + k) % P;
+    for (int m = 0; m < P; m++) {
+      int o = (m + diagonal) % P;
+      if (match.gnt_valid[m] || match.out_valid[o]) continue;
+      bool low = old(m, 1, o);
+      if (!wants(m, 0, o) && !low) continue;
+      grant(m, o, low && !old(m, 0, o) ? 1 : 0);
+    }
+  }
+
+  // Low requests over what is left
+  for (int k = 0; k < P; k++) {
+    int diagonal = (start + k) % P;
+    for (int m = 0; m < P; m++) {
+      int o = (m + diagonal) % P;
+      if (match.gnt_valid[m] || match.out_valid[o] || !wants(m, 1, o)) continue;
+      grant(m, o, 1);
+    }
+  }
+}
+
 SwitchModel::SwitchModel(int ports) : ports_(ports), sel_(ports), alloc_(ports, ports) {
   reset_config();
   active_.assign(kGroups, 0);
@@ -76,6 +129,11 @@ void SwitchModel::reset() {
 
   voq_.assign(ports_ * ports_ * 2, {});
   reserve_ok_.assign(ports_ * ports_ * 2, false);
+  head_aged_.assign(ports_ * ports_ * 2, false);
+  last_grant_.assign(ports_, -1);
+  last_reserve_src_.assign(ports_ * 2, -1);
+  rsv_ptr_.assign(ports_ * 2, 0);
+  rsv_pick_.assign(ports_ * 2, -1);
   out_.assign(ports_, OutputCredit());
   credit_pending_.clear();
 
@@ -87,10 +145,16 @@ void SwitchModel::reset() {
   freed_pending_.clear();
   anon_keys_.assign(ports_, {});
   input_lost_seen_.assign(ports_, false);
+  wait_since_.assign(ports_ * 2 * ports_, -1);
+  wait_expected_.assign(ports_ * 2 * ports_, 0);
   returned_.assign(ports_, {0, 0});
 
   cong_.assign(ports_ * 2, 0);
   cong_at_sc_.clear();
+  order_hold_.assign(ports_ * 2, false);
+  hold_at_sc_.clear();
+  class_count_.assign(ports_ * 2, 0);
+  class_step_.assign(ports_ * 2, false);
   xoff_.assign(ports_, {false, false});
   xoff_since_.assign(ports_, {0, 0});
 }
@@ -159,7 +223,18 @@ int SwitchModel::cong_threshold() const {
   return threshold_for(total);
 }
 
-bool SwitchModel::cong_mask(int output, int cls) const { return cong_[output * 2 + cls] >= cong_threshold(); }
+bool SwitchModel::cong_mask(int output, int cls) const {
+  return cong_[output * 2 + cls] >= cong_threshold() || order_hold_[output * 2 + cls];
+}
+
+// Order hold of the phase-2 sample of SC sc, which joins the mask loaded at
+// the start of SC sc+1
+bool SwitchModel::hold_at(int sc, int output, int cls) const {
+  auto it = hold_at_sc_.find(sc);
+  if (it != hold_at_sc_.end()) return it->second[output * 2 + cls];
+  if (sc >= sc_) return order_hold_[output * 2 + cls];
+  return false;
+}
 
 int SwitchModel::stored(int port, int cls) const {
   int n = queued_[port][cls] + unread_count_[port][cls];
@@ -233,7 +308,7 @@ IngressVerdict SwitchModel::classify(const CellIn& cell, const uint32_t* bitmap)
     int threshold = threshold_for(sum);
     uint32_t mask = 0;
     for (int o = 0; o < ports_; o++)
-      if (counts[o * 2 + v.cls] >= threshold) mask |= 1u << o;
+      if (counts[o * 2 + v.cls] >= threshold || hold_at(cell.mask_sc + 1, o, v.cls)) mask |= 1u << o;
     v.pruned = v.fanout & ~mask;
     v.pruned_some = v.pruned != v.fanout;
     if (v.pruned == 0) return drop(kDropAdmit);
@@ -258,11 +333,14 @@ void SwitchModel::classify_pruning_band(IngressVerdict& v) const {
   for (int a : cong_) total += a;
 
   // Port level: nothing is pruned at the lower bounds of 0, so an output
-  // congested at the upper bounds is left to timing
+  // congested at the upper bounds is left to timing. A head reaches the
+  // order hold only after kHoldAge epochs of class SCs, one SC each at least.
   if (port_level_) {
     int threshold = threshold_for(total);
+    int64_t hold_sc = static_cast<int64_t>(kHoldAge) << config_.epoch_w;
+    bool hold_possible = static_cast<int64_t>(sc_) + 2 * kHoldAge >= hold_sc;
     for (int o = 0; o < ports_; o++)
-      if (((v.fanout >> o) & 1) && cong_[o * 2 + v.cls] >= threshold) v.exact = false;
+      if (((v.fanout >> o) & 1) && (cong_[o * 2 + v.cls] >= threshold || hold_possible)) v.exact = false;
     v.pruned = v.fanout;
     v.pruned_some = false;
     return;
@@ -274,11 +352,14 @@ void SwitchModel::classify_pruning_band(IngressVerdict& v) const {
   uint32_t mask = 0;
   for (int o = 0; o < ports_; o++) {
     int a = cong_[o * 2 + v.cls];
-    bool congested = a >= threshold;
+    bool hold = hold_at(sc_ - 2, o, v.cls);
+    bool congested = a >= threshold || hold;
     bool most = a + 1 >= threshold_low;
     bool least = a - 2 * ports_ >= threshold_high;
     if (congested) mask |= 1u << o;
-    if (((v.fanout >> o) & 1) && most != least) v.exact = false;
+    if (((v.fanout >> o) & 1) && most != least && !hold) v.exact = false;
+    for (int k = sc_ - 3; k < sc_; k++)
+      if (((v.fanout >> o) & 1) && hold_at(k, o, v.cls) != hold) v.exact = false;
   }
   v.pruned = v.fanout & ~mask;
   v.pruned_some = v.pruned != v.fanout;
@@ -418,6 +499,12 @@ void SwitchModel::set_reserve_ok(int mb, int cls, int output, bool ok) {
   reserve_ok_[(mb * 2 + cls) * ports_ + output] = ok;
 }
 
+void SwitchModel::set_head_aged(int mb, int cls, int output, bool aged) {
+  head_aged_[(mb * 2 + cls) * ports_ + output] = aged;
+}
+
+void SwitchModel::set_order_hold(int output, int cls, bool hold) { order_hold_[output * 2 + cls] = hold; }
+
 void SwitchModel::credit_return(int output, int cls) { credit_pending_.push_back({output, cls}); }
 
 void SwitchModel::delivery_flags(int output, bool kill, bool anon) { delivery_flags(output, kill, anon, false); }
@@ -453,6 +540,38 @@ bool SwitchModel::reserve_expected(int mb, int cls, int output) const {
   if (q.empty() || q.front().visible_sc > sc_) return false;
   int ahead = (q.front().seq - reseq_[output].expected(q.front().input, cls)) & kSeqMask;
   return ahead == 0 || ahead >= (1 << (kSeqBits - 1));
+}
+
+int SwitchModel::age_of(const Copy& copy) const {
+  uint64_t count = class_count_[copy.cls * ports_ + copy.output];
+  if (copy.stamp > count) return 0;
+  uint64_t epochs = (count >> config_.epoch_w) - (copy.stamp >> config_.epoch_w);
+  return epochs < kEpochAgeMax ? static_cast<int>(epochs) : kEpochAgeMax;
+}
+
+int SwitchModel::head_age(int mb, int cls, int output) const {
+  const std::deque<Copy>& q = voq_[voq(mb, output, cls)];
+  if (q.empty() || q.front().visible_sc > sc_) return -1;
+  return age_of(q.front());
+}
+
+bool SwitchModel::head_aged_expected(int mb, int cls, int output) const {
+  return head_age(mb, cls, output) >= kAgedAge;
+}
+
+// The head that the last match granted stays in its VOQ until its unlink in
+// phase 4 of the delivery SC
+bool SwitchModel::head_hold_expected(int mb, int cls, int output) const {
+  if (last_grant_[mb] != cls * ports_ + output) return head_age(mb, cls, output) >= kHoldAge;
+  for (const Delivery& d : delivering_)
+    if (d.mb == mb) return age_of(d.copy) >= kHoldAge;
+  return false;
+}
+
+bool SwitchModel::order_hold_expected(int output, int cls) const {
+  for (int m = 0; m < ports_; m++)
+    if (head_hold_expected(m, cls, output)) return true;
+  return false;
 }
 
 bool SwitchModel::voq_head(int mb, int cls, int output, int* input, int* seq, uint64_t* tag) const {
@@ -498,29 +617,36 @@ std::vector<Released> SwitchModel::loss_timeout(int output, int input, int cls) 
   }
   std::array<int, 2> before = {r.freed_count(0), r.freed_count(1)};
   collect(output, r.loss_timeout(input, cls), before, out, freed_pending_);
+  wait_since_[(output * 2 + cls) * ports_ + input] = -1;
   released_pending_.insert(released_pending_.end(), out.begin(), out.end());
   return out;
 }
 
 // The output does not say which pair it skipped. Every skip must step over a
-// destroyed copy, so with several waiting pairs the lowest one whose expected
-// copy was destroyed is taken. If none was, the lowest waiting pair is taken
-// and its skip is listed as an error.
+// destroyed copy, so with several waiting pairs one whose expected copy was
+// destroyed is taken. The loss timer of a pair runs from the start of its
+// wait, so of those the pair that has waited longest is taken, the lowest on
+// a tie. If no expected copy was destroyed, the pair that has waited longest
+// is taken and its skip is listed as an error.
 std::vector<Released> SwitchModel::loss_timeout(int output) {
   int found = 0;
   int input = -1;
   int cls = -1;
   bool destroyed = false;
+  int since = 0;
   const ReseqModel& r = reseq_[output];
   for (int c = 0; c < 2; c++) {
     for (int i = 0; i < ports_; i++) {
       if (!loss_possible(output, i, c)) continue;
       found++;
       bool gone = anon_keys_[output].count(seq_key(i, c, r.expected(i, c))) != 0;
-      if (input < 0 || (gone && !destroyed)) {
+      int start = wait_since(output, i, c) < 0 ? sc_ : wait_since(output, i, c);
+      bool longer = gone == destroyed && start < since;
+      if (input < 0 || (gone && !destroyed) || longer) {
         input = i;
         cls = c;
         destroyed = gone;
+        since = start;
       }
     }
   }
@@ -544,9 +670,12 @@ int SwitchModel::voq_count(int mb, int output, int cls) const {
   return n;
 }
 
-bool SwitchModel::request(int mb, int output, int cls) const {
+// The reserve term needs the head eligible in phase 0 of this SC and the pick
+// loaded in the SC before
+bool SwitchModel::request(int mb, int output, int cls, const std::vector<bool>& eligible) const {
   if (voq_count(mb, output, cls) == 0) return false;
-  bool reserve = !out_[output].reserve[cls] && reserve_ok_[(mb * 2 + cls) * ports_ + output];
+  bool reserve = !out_[output].reserve[cls] && eligible[(mb * 2 + cls) * ports_ + output] &&
+                 rsv_pick_[cls * ports_ + output] == mb;
   return shared_free(output, cls) || reserve;
 }
 
@@ -627,9 +756,18 @@ ScResult SwitchModel::end_sc() {
   delivering_.clear();
   for (auto& f : dl_flags_) f = {false, false, false};
 
-  // Counts at the end of this SC, for the pruning masks of SCs j+2 and j+3
+  // Counts at the end of this SC, for the pruning masks of SCs j+2 and j+3,
+  // and the order hold of its phase 2 for the mask loaded at the start of SC j+1
   cong_at_sc_[j] = cong_;
   while (!cong_at_sc_.empty() && cong_at_sc_.begin()->first < j - 4) cong_at_sc_.erase(cong_at_sc_.begin());
+  hold_at_sc_[j] = order_hold_;
+  while (!hold_at_sc_.empty() && hold_at_sc_.begin()->first < j - 4) hold_at_sc_.erase(hold_at_sc_.begin());
+
+  // Class SC of every queue written into in this SC
+  for (int q = 0; q < 2 * P; q++) {
+    if (class_step_[q]) class_count_[q]++;
+    class_step_[q] = false;
+  }
 
   // Buffers released from this decision on
   const int selector_errors = sel_.errors();
@@ -680,7 +818,9 @@ ScResult SwitchModel::end_sc() {
       res.copies.input[c.mb] = c.input;
       res.copies.seq[c.mb] = c.seq;
       res.copies.tag[c.mb] = tag;
-      voq_[voq(c.mb, c.output, c.cls)].push_back({tag, c.input, c.output, c.cls, c.seq, j + 2});
+      const int q = c.cls * P + c.output;
+      class_step_[q] = true;
+      voq_[voq(c.mb, c.output, c.cls)].push_back({tag, c.input, c.output, c.cls, c.seq, j + 2, class_count_[q] + 1});
     }
     res.copies.alloc_unused = a.unused;
     for (int m = 0; m < P; m++)
@@ -693,44 +833,56 @@ ScResult SwitchModel::end_sc() {
   for (const auto& e : enq_pending_) sel_.enqueue(e.first, e.second / P, e.second % P + 1);
   enq_pending_.clear();
 
-  // Match M_j, wrapped wavefront, high class then low class
-  MatchBus& mt = res.match;
-  mt.gnt_valid.assign(P, false);
-  mt.gnt_output.assign(P, 0);
-  mt.gnt_class.assign(P, 0);
-  mt.out_valid.assign(P, false);
-  mt.out_src.assign(P, 0);
-  mt.out_class.assign(P, 0);
-  mt.start_diagonal = ((j + config_.diagonal_offset) % P + P) % P;
-  mt.request.assign(P * 2 * P, false);
-  for (int m = 0; m < P; m++)
-    for (int cls = 0; cls < 2; cls++)
-      for (int o = 0; o < P; o++) mt.request[(m * 2 + cls) * P + o] = request(m, o, cls);
-  for (int cls = 0; cls < 2; cls++) {
-    for (int k = 0; k < P; k++) {
-      int diagonal = (mt.start_diagonal + k) % P;
-      for (int m = 0; m < P; m++) {
-        int o = (m + diagonal) % P;
-        if (mt.gnt_valid[m] || mt.out_valid[o] || !mt.request[(m * 2 + cls) * P + o]) continue;
-        mt.gnt_valid[m] = true;
-        mt.gnt_output[m] = o;
-        mt.gnt_class[m] = cls;
-        mt.out_valid[o] = true;
-        mt.out_src[o] = m;
-        mt.out_class[o] = cls;
+  // Phase-0 samples of this SC, with the VOQ that M_j-1 granted to each
+  // buffer masked, because its head still shows as ungranted
+  std::vector<bool> eligible(P * 2 * P, false);
+  std::vector<bool> aged(P * 2 * P, false);
+  for (int m = 0; m < P; m++) {
+    for (int cls = 0; cls < 2; cls++) {
+      for (int o = 0; o < P; o++) {
+        int k = (m * 2 + cls) * P + o;
+        bool granted = last_grant_[m] == cls * P + o;
+        eligible[k] = reserve_ok_[k] && !granted;
+        aged[k] = head_aged_[k] && !granted;
       }
     }
   }
+
+  // Match M_j, wrapped wavefront
+  MatchBus& mt = res.match;
+  mt.request.assign(P * 2 * P, false);
+  for (int m = 0; m < P; m++)
+    for (int cls = 0; cls < 2; cls++)
+      for (int o = 0; o < P; o++) mt.request[(m * 2 + cls) * P + o] = request(m, o, cls, eligible);
+  mt.aged = aged;
+  mt.reserve_pick = rsv_pick_;
+  wavefront(P, mt.request, mt.aged, ((j + config_.diagonal_offset) % P + P) % P, mt);
+
+  // Reserve pointers step past the buffer of a reserved grant of M_j-1, and
+  // the pick for M_j+1 is loaded from them and this SC's samples
+  std::vector<bool> column(P);
+  for (int q = 0; q < 2 * P; q++) {
+    if (last_reserve_src_[q] >= 0) rsv_ptr_[q] = (last_reserve_src_[q] + 1) % P;
+    for (int m = 0; m < P; m++) column[m] = eligible[(m * 2 + q / P) * P + q % P];
+    rsv_pick_[q] = reserve_pick_of(column, rsv_ptr_[q]);
+  }
+
   // The slot kind of a grant is fixed with the match, but the grants take
   // their slots at the next sc_start, after the returns of this SC.
   std::vector<bool> grant_shared(P, false);
+  mt.gnt_reserved.assign(P, false);
+  std::fill(last_grant_.begin(), last_grant_.end(), -1);
+  std::fill(last_reserve_src_.begin(), last_reserve_src_.end(), -1);
   for (int m = 0; m < P; m++) {
     if (!mt.gnt_valid[m]) continue;
     int o = mt.gnt_output[m];
     int cls = mt.gnt_class[m];
     grant_shared[m] = shared_free(o, cls);
+    last_grant_[m] = cls * P + o;
+    mt.gnt_reserved[m] = !grant_shared[m];
+    if (!grant_shared[m]) last_reserve_src_[cls * P + o] = m;
     std::deque<Copy>& q = voq_[voq(m, o, cls)];
-    delivering_.push_back({o, q.front()});
+    delivering_.push_back({m, o, q.front()});
     q.pop_front();
     releases_[j + 2].push_back(m);
   }
@@ -758,6 +910,22 @@ ScResult SwitchModel::end_sc() {
     }
     while (!freed_sc_[p].empty() && freed_sc_[p].front() < j - kFreedWindow) freed_sc_[p].pop_front();
     update_xoff(p);
+  }
+
+  // Waits of the pairs, restarted by every step of the expected number
+  for (int o = 0; o < P; o++) {
+    for (int c = 0; c < 2; c++) {
+      for (int i = 0; i < P; i++) {
+        int k = (o * 2 + c) * P + i;
+        int expected = reseq_[o].expected(i, c);
+        bool now = loss_possible(o, i, c);
+        if (!now || wait_expected_[k] != expected) wait_since_[k] = -1;
+        if (now && wait_since_[k] < 0) {
+          wait_since_[k] = j;
+          wait_expected_[k] = expected;
+        }
+      }
+    }
   }
 
   if (sel_.errors() != selector_errors) errors_.push_back("SC " + std::to_string(j) + " selector bookkeeping error");

@@ -38,6 +38,10 @@ constexpr int kGroups          = 4096;
 constexpr int kMaskScUnknown   = -1000000;
 constexpr int kCongShiftMax    = 5;
 constexpr int kFreedWindow     = 64;   // SCs a freed input-buffer slot is kept for the NO_SLOT bound
+constexpr int kEpochW          = 17;   // JX_EPOCH_W, class SCs per epoch as a power of 2
+constexpr int kEpochAgeMax     = 15;   // epoch ages saturate here
+constexpr int kAgedAge         = 2;    // JX_AGED_AGE, a head this old is promoted into the first pass
+constexpr int kHoldAge         = 12;   // JX_HOLD_AGE, a head this old holds its (output, class)
 
 // Congestion threshold of interface section 4.4 for A_total copies, a budget
 // of budget_total cells and CTRL.cong_shift
@@ -66,6 +70,7 @@ struct ModelConfig {
   std::vector<std::array<int, 2>> xoff_on;   // per port and class, stored cells
   std::vector<std::array<int, 2>> xoff_off;
   int loss_timeout = 4096;                 // cfg_loss_timeout, cycles
+  int epoch_w = kEpochW;                   // JX_EPOCH_W of the design
 };
 
 // One cell at the ingress, as the AXI sink saw it
@@ -113,7 +118,22 @@ struct MatchBus {
   std::vector<int> out_src, out_class;
   int start_diagonal = 0;
   std::vector<bool> request;               // (mb, class, output) as the match saw it
+  std::vector<bool> aged;                  // (mb, class, output) head_aged as the match saw it
+  std::vector<int> reserve_pick;           // (class * ports + output) buffer the reserve term allowed, -1 none
+  std::vector<bool> gnt_reserved;          // per middle buffer, the grant takes the reserved slot
 };
+
+// Reserve pick of one (output, class): the first buffer m with eligible[m]
+// in the order pointer, pointer + 1, ... (mod the buffer count), -1 if none
+int reserve_pick_of(const std::vector<bool>& eligible, int pointer);
+
+// Wrapped wavefront from a start diagonal. The first pass takes a pair with a
+// high request or an aged low request, and grants the low class there when
+// the low head is aged and the high head is not both requesting and aged. The
+// second pass takes low requests over what the first left free. Requests and
+// aged flags are indexed (mb, class, output), an empty aged vector is all 0.
+void wavefront(int ports, const std::vector<bool>& request, const std::vector<bool>& aged, int start,
+               MatchBus& match);
 
 // Copy delivered at an output and what it released
 struct Released {
@@ -151,7 +171,11 @@ struct ScResult {
 //
 //   SC j, any order inside the group:
 //     set_aged(...)          queue_aged sampled in phase 0 of SC j     -> D_j
-//     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j
+//     set_reserve_ok(...)    reserve_ok sampled in phase 0 of SC j     -> M_j, and the
+//                            reserve pick loaded in SC j for M_j+1
+//     set_head_aged(...)     head_aged sampled in phase 0 of SC j      -> M_j
+//     set_order_hold(...)    order_hold sampled in phase 2 of SC j     -> pruning mask loaded
+//                            at the start of SC j+1
 //     ingress(...)           each cell decided at its last beat in SC j
 //                            (ing_evt_valid; call in cycle order, ports of
 //                            one cycle in ascending order), before the
@@ -173,6 +197,9 @@ struct ScResult {
 //     released cells released by the resequencers from the copies delivered
 //              in SC j (the grants of M_j-1)
 //     freed    slots freed by the resequencers in SC j without an egress read
+//
+// The model masks the VOQ that M_j-1 granted to each buffer in the phase-0
+// samples itself (architecture 8.2), so they may be passed unmasked.
 //
 // Admission verdicts that depend on timing inside an SC (limits, congestion
 // thresholds, group commits, a full input buffer) are returned with exact =
@@ -212,7 +239,9 @@ struct ScResult {
 //   - a cell whose admission the model cannot decide counts in both as if
 //     admitted with its whole fanout
 // NO_SLOT, a limit above 0 and pruning are then never exact. An admission
-// is exact while the upper bounds stay below every limit and threshold.
+// is exact while the upper bounds stay below every limit and threshold, and
+// while the run is too short for any head to reach the order hold, which the
+// ports do not show.
 class SwitchModel {
  public:
   explicit SwitchModel(int ports);
@@ -236,11 +265,14 @@ class SwitchModel {
   bool enqueue_seen(int port, int queue);
   void set_aged(int input, int cls, int fcn, bool aged);
   void set_reserve_ok(int mb, int cls, int output, bool ok);
+  void set_head_aged(int mb, int cls, int output, bool aged);
+  void set_order_hold(int output, int cls, bool hold);
   void credit_return(int output, int cls);
   void delivery_flags(int output, bool kill, bool anon);
   void delivery_flags(int output, bool kill, bool anon, bool input_lost);
   std::vector<Released> loss_timeout(int output, int input, int cls);
   std::vector<Released> loss_timeout(int output);   // picks the waiting pair whose expected copy was destroyed
+  int wait_since(int output, int input, int cls) const { return wait_since_[(output * 2 + cls) * ports_ + input]; }
 
   // Close the current SC
   ScResult end_sc();
@@ -262,6 +294,10 @@ class SwitchModel {
   int shared_used(int output) const { return out_[output].shared_total; }
   int shared_held(int output, int cls) const { return out_[output].shared[cls]; }
   bool reserve_used(int output, int cls) const { return out_[output].reserve[cls]; }
+  // Pointer and pick loaded in the last closed SC j. The pointer has stepped
+  // past a reserved grant of M_j-1, and the pick serves M_j+1.
+  int reserve_pointer(int output, int cls) const { return rsv_ptr_[cls * ports_ + output]; }
+  int reserve_pick(int output, int cls) const { return rsv_pick_[cls * ports_ + output]; }
   bool waiting(int output, int input, int cls) const;
   bool head_ahead(int output, int input, int cls) const;
   bool loss_possible(int output, int input, int cls) const;
@@ -282,6 +318,19 @@ class SwitchModel {
   // VOQ holds no copy visible to that match
   bool voq_head(int mb, int cls, int output, int* input, int* seq, uint64_t* tag) const;
 
+  // Epoch ages from the copies written so far (architecture 8.2). The class
+  // count of each (output, class) counts its class SCs up to the last closed
+  // SC, so the ages are those that the heads hold from phase 4 of that SC to
+  // phase 3 of the current SC.
+  int head_age(int mb, int cls, int output) const;   // -1 while the VOQ has no visible head
+  // head_aged of phase 0 of the current SC, for a VOQ the last match did not grant
+  bool head_aged_expected(int mb, int cls, int output) const;
+  // head_hold and order_hold of phase 2 of the current SC, with the heads
+  // that the last match granted
+  bool head_hold_expected(int mb, int cls, int output) const;
+  bool order_hold_expected(int output, int cls) const;
+  uint64_t class_count(int output, int cls) const { return class_count_[cls * ports_ + output]; }
+
  private:
   struct Cell {
     uint64_t id;
@@ -299,6 +348,7 @@ class SwitchModel {
     int cls;
     int seq;
     int visible_sc;                        // first match that counts it
+    uint64_t stamp;                        // class count after the step of its write SC
   };
   struct OutputCredit {
     int shared_total = 0;
@@ -306,6 +356,7 @@ class SwitchModel {
     std::array<bool, 2> reserve{};
   };
   struct Delivery {
+    int mb;
     int output;
     Copy copy;
   };
@@ -317,7 +368,9 @@ class SwitchModel {
   void classify_pruning_band(IngressVerdict& v) const;
   IngressVerdict classify_limits(const CellIn& cell, IngressVerdict v, int stored_lo, int stored_hi) const;
   void update_xoff(int port);
-  bool request(int mb, int output, int cls) const;
+  bool request(int mb, int output, int cls, const std::vector<bool>& eligible) const;
+  int age_of(const Copy& copy) const;
+  bool hold_at(int sc, int output, int cls) const;
   bool shared_free(int output, int cls) const;
   void take_credit(int output, int cls, bool shared);
   void apply_credit_returns(int sc);
@@ -361,6 +414,11 @@ class SwitchModel {
   // Middle buffers and matcher
   std::vector<std::deque<Copy>> voq_;                      // (mb, output, class)
   std::vector<bool> reserve_ok_;                           // (mb, class, output)
+  std::vector<bool> head_aged_;                            // (mb, class, output)
+  std::vector<int> last_grant_;                            // per buffer, queue granted by the last match, -1 none
+  std::vector<int> last_reserve_src_;                      // per queue, buffer of the last match's reserved grant
+  std::vector<int> rsv_ptr_;                               // per queue, reserve pointer
+  std::vector<int> rsv_pick_;                              // per queue, pick for the next match, -1 none
   std::vector<OutputCredit> out_;
   std::vector<std::pair<int, int>> credit_pending_;        // returns of this SC
 
@@ -373,11 +431,19 @@ class SwitchModel {
   std::vector<FreedSlot> freed_pending_;
   std::vector<std::set<int>> anon_keys_;                   // per output, destroyed copies not yet skipped
   std::vector<bool> input_lost_seen_;                      // per output, a token named input 0 for want of better
+  std::vector<int> wait_since_;                            // (output, class, input) first SC of the present wait, -1 none
+  std::vector<int> wait_expected_;                         // same index, expected number of that wait
   std::vector<std::array<int, 2>> returned_;               // credit returns since reset
 
   // Congestion and flow control
   std::vector<int> cong_;                                  // (output, class)
   std::map<int, std::vector<int>> cong_at_sc_;             // counts at the end of recent SCs
+  std::vector<bool> order_hold_;                           // (output, class), last phase-2 sample
+  std::map<int, std::vector<bool>> hold_at_sc_;            // phase-2 samples of recent SCs
+
+  // Write order
+  std::vector<uint64_t> class_count_;                      // per queue, class SCs up to the last closed SC
+  std::vector<bool> class_step_;                           // per queue, copies written in the current SC
   std::vector<std::array<bool, 2>> xoff_;
   std::vector<std::array<int, 2>> xoff_since_;
 };

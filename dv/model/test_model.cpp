@@ -48,7 +48,13 @@ struct Harness {
   int model_errors = 0;
   int delivered = 0;
   bool reserve_from_model = true;
+  bool age_from_model = false;                    // head_aged and order_hold from the model's ages
   std::map<int, bool> reserve_force;              // (mb * 2 + class) * ports + output
+  std::map<int, int> passed_over;                 // (mb * 2 + class) * ports + output, reserved grants to others
+  std::map<int, uint64_t> eligible_head;          // same index, tag of the eligible head they passed over
+  int passed_over_max = 0;
+  int promoted = 0;                               // low-class grants of the first pass
+  int held = 0;                                   // (output, class) samples with the order hold
   std::map<uint64_t, int> buffer_of;              // tag -> middle buffer of its last copy
 
   Harness(jx::SwitchModel& m) : model(m), ports(m.ports()), egress(m.ports() * 2), next_start(m.ports(), 0) {}
@@ -86,6 +92,35 @@ struct Harness {
           for (int o = 0; o < ports; o++) model.set_reserve_ok(m, c, o, model.reserve_expected(m, c, o));
     }
     for (const auto& f : reserve_force) model.set_reserve_ok(f.first / ports / 2, f.first / ports % 2, f.first % ports, f.second);
+    if (age_from_model) {
+      for (int m = 0; m < ports; m++)
+        for (int c = 0; c < 2; c++)
+          for (int o = 0; o < ports; o++) model.set_head_aged(m, c, o, model.head_aged_expected(m, c, o));
+      for (int o = 0; o < ports; o++) {
+        for (int c = 0; c < 2; c++) {
+          bool hold = model.order_hold_expected(o, c);
+          held += hold;
+          model.set_order_hold(o, c, hold);
+        }
+      }
+    }
+
+    // Heads with reserve_ok that stay the same, for the bound on reserved
+    // grants to other buffers
+    for (int m = 0; m < ports; m++) {
+      for (int c = 0; c < 2; c++) {
+        for (int o = 0; o < ports; o++) {
+          int k = (m * 2 + c) * ports + o;
+          int input = 0;
+          int seq = 0;
+          uint64_t tag = 0;
+          bool ok = reserve_from_model && model.reserve_expected(m, c, o) &&
+                    model.voq_head(m, c, o, &input, &seq, &tag);
+          if (!ok || eligible_head[k] != tag) passed_over[k] = 0;
+          eligible_head[k] = ok ? tag : 0;
+        }
+      }
+    }
 
     // Egress, one cell start every two SCs, high class first
     for (int o = 0; o < ports; o++) {
@@ -109,20 +144,39 @@ struct Harness {
     for (int i : r.dec.order) total += r.dec.fcn[i];
     if (total > ports) copy_errors++;
 
-    // Match is maximal per class pass
+    // Match is maximal per pass. The first pass takes high requests and aged
+    // low requests, and its grants are the grants at such pairs.
     const jx::MatchBus& mt = r.match;
+    auto first_pass = [&](int m, int o) {
+      int low = (m * 2 + 1) * ports + o;
+      return mt.request[(m * 2) * ports + o] || (mt.request[low] && mt.aged[low]);
+    };
     for (int m = 0; m < ports; m++) {
       for (int o = 0; o < ports; o++) {
-        bool high = mt.request[(m * 2) * ports + o];
         bool low = mt.request[(m * 2 + 1) * ports + o];
-        bool m_high = mt.gnt_valid[m] && mt.gnt_class[m] == 0;
-        bool o_high = mt.out_valid[o] && mt.out_class[o] == 0;
-        if (high && !m_high && !o_high) match_errors++;
+        bool m_first = mt.gnt_valid[m] && first_pass(m, mt.gnt_output[m]);
+        bool o_first = mt.out_valid[o] && first_pass(mt.out_src[o], o);
+        if (first_pass(m, o) && !m_first && !o_first) match_errors++;
         if (low && !mt.gnt_valid[m] && !mt.out_valid[o]) match_errors++;
       }
       if (mt.gnt_valid[m]) {
         int o = mt.gnt_output[m];
-        if (!mt.request[(m * 2 + mt.gnt_class[m]) * ports + o] || mt.out_src[o] != m) match_errors++;
+        int cls = mt.gnt_class[m];
+        if (!mt.request[(m * 2 + cls) * ports + o] || mt.out_src[o] != m) match_errors++;
+        int high = (m * 2) * ports + o;
+        int low = (m * 2 + 1) * ports + o;
+        bool want_low = mt.request[low] && mt.aged[low] && !(mt.request[high] && mt.aged[high]);
+        if (first_pass(m, o) && cls != (want_low ? 1 : 0)) match_errors++;
+        if (first_pass(m, o) && cls == 1) promoted++;
+
+        // A reserved grant goes to the pick and passes over the other eligible heads
+        if (!mt.gnt_reserved[m]) continue;
+        if (mt.reserve_pick[cls * ports + o] != m) match_errors++;
+        for (int other = 0; other < ports; other++) {
+          int k = (other * 2 + cls) * ports + o;
+          if (other == m || eligible_head[k] == 0) continue;
+          passed_over_max = std::max(passed_over_max, ++passed_over[k]);
+        }
       }
     }
 
@@ -628,10 +682,15 @@ void test_wait_counterexample() {
   Harness h(m);
   if (!place_three_copies(h, m)) return;
 
-  // Copy 2 takes the reserve as a head with a destroyed descriptor
+  // Copy 2 takes the reserve as a head with a destroyed descriptor, once
+  // the pick loaded from its flag serves the next match
   h.reserve_force[force_key(2, 1, 0, 1)] = true;
   jx::ScResult r = h.step();
   check(r.released.empty() && m.reseq(1).held(0, 0) == 1, "copy 1 held");
+  check_eq(m.reserve_pick(1, 0), -1, "no pick while the flag of the granted VOQ is masked");
+  r = h.step();
+  check(!r.match.gnt_valid[1] && m.reserve_pick(1, 0) == 1, "buffer 1 picked for the next match");
+  r = h.step();
   check(r.match.gnt_valid[1] && r.match.gnt_output[1] == 1, "copy 2 granted on the reserve");
   h.reserve_force[force_key(2, 1, 0, 1)] = false;
   h.reserve_force[force_key(2, 0, 0, 1)] = true;
@@ -709,6 +768,7 @@ void test_loss_per_pair() {
 
   // Input 0's copy 0 goes out on the reserve and arrives anonymous
   h.reserve_force[force_key(2, 0, 0, 1)] = true;
+  h.step();
   jx::ScResult r = h.step();
   check(r.match.gnt_valid[0] && r.match.gnt_output[0] == 1, "input 0 copy 0 granted");
   h.reserve_force[force_key(2, 0, 0, 1)] = false;
@@ -807,6 +867,45 @@ void test_two_lossy_pairs() {
   check_eq(h.model_errors, 0, "no model errors");
 }
 
+// Two pairs whose expected copies were destroyed: input 1 starts to wait
+// first, so the loss timer of output 1 expires for it first, although input
+// 0 is the lower pair
+void test_skip_longest_wait() {
+  jx::SwitchModel m(2);
+  Harness h(m);
+  auto send_lost = [&](int input, uint64_t tag) {
+    h.send(make_cell(input, false, 1, 7, tag));
+    for (int k = 0; k < 12; k++) {
+      jx::ScResult r = h.step();
+      if (!r.match.out_valid[1]) continue;
+      m.delivery_flags(1, false, true);
+      h.forget(tag, 1);
+      h.step();
+      return;
+    }
+  };
+  auto send_held = [&](int input, uint64_t tag) {
+    h.send(make_cell(input, false, 1, 7, tag));
+    for (int k = 0; k < 12 && m.reseq(1).held(input, 0) == 0; k++) h.step();
+  };
+  send_lost(1, 1);
+  send_held(1, 2);
+  for (int k = 0; k < 4; k++) h.step();
+  send_lost(0, 3);
+  send_held(0, 4);
+  check(m.loss_possible(1, 0, 0) && m.loss_possible(1, 1, 0), "both pairs wait with a destroyed expected copy");
+  check(m.wait_since(1, 1, 0) >= 0 && m.wait_since(1, 1, 0) < m.wait_since(1, 0, 0), "input 1 waits longer");
+  std::vector<jx::Released> out = m.loss_timeout(1);
+  check(out.size() == 1 && out[0].tag == 2, "timeout skips input 1 number 0 and releases its copy 1");
+  check(m.reseq(1).expected(1, 0) == 2 && m.reseq(1).expected(0, 0) == 0, "input 0 still waits");
+  check_eq(m.wait_since(1, 1, 0), -1, "wait of input 1 ended");
+  out = m.loss_timeout(1);
+  check(out.size() == 1 && out[0].tag == 4, "then input 0");
+  for (int k = 0; k < 8; k++) h.step();
+  check(h.want.empty(), "every copy but the destroyed ones delivered");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
 // An early kill token keeps its slot and credit until its number is reached
 void test_kill_slot() {
   jx::SwitchModel m(2);
@@ -899,9 +998,302 @@ void test_input_lost() {
   check_eq(m.loss_timer_cycles(), 16, "minimum of 8 per port");
 }
 
-// Random traffic with every invariant, then drain
-void test_random(int ports, int scs, unsigned seed, double load) {
+// ----------------------------------------------------------------------------
+// Reserve pick, aged heads and the order hold
+// ----------------------------------------------------------------------------
+// Inputs 0 to 3 each send one high cell to output 0 in SC 0, and D_2 puts
+// the copy of input m into buffer m. The high class has no shared slot, so
+// every grant takes the reserved slot, and each goes to the pick of the SC
+// before its match.
+void test_reserve_pick() {
+  jx::SwitchModel m(4);
+  Harness h(m);
+  m.config().out_class_limit = {0, 126};
+  for (int mb = 0; mb < 4; mb++) h.reserve_force[force_key(4, mb, 0, 0)] = false;
+  for (int i = 0; i < 4; i++) h.send(make_cell(i, false, 0, 7, 1 + i));
+  bool granted = false;
+  while (m.sc() < 6) granted = granted || h.step().match.gnt_valid != std::vector<bool>(4, false);
+  bool placed = true;
+  for (int mb = 0; mb < 4; mb++) placed = placed && h.buffer_of[1 + mb] == mb && m.voq_count(mb, 0, 0) == 1;
+  check(placed, "copy of input m in buffer m");
+  if (!placed) return;
+  check(!granted && m.reserve_pick(0, 0) == -1, "no eligible buffer, no pick and no grant");
+
+  // SC 6: buffers 1 and 3 eligible, pointer at 0
+  h.reserve_force[force_key(4, 1, 0, 0)] = true;
+  h.reserve_force[force_key(4, 3, 0, 0)] = true;
+  jx::ScResult r = h.step();
+  check(r.match.gnt_valid == std::vector<bool>(4, false), "M_6 has no pick yet");
+  check_eq(m.reserve_pick(0, 0), 1, "pick of SC 6 is the first eligible buffer from pointer 0");
+
+  // SC 7: every head eligible, M_7 takes the pick of SC 6
+  h.reserve_force.clear();
+  r = h.step();
+  check(r.match.gnt_valid[1] && r.match.gnt_reserved[1] && r.match.gnt_output[1] == 0,
+        "M_7 grants buffer 1 the reserved slot");
+  check(!r.match.gnt_valid[0] && !r.match.gnt_valid[2] && !r.match.gnt_valid[3], "and no other buffer");
+  check(m.reserve_pointer(0, 0) == 0 && m.reserve_pick(0, 0) == 0, "pick of SC 7 from the unmoved pointer");
+
+  // SC 8: the pointer steps past buffer 1, the slot is still out
+  r = h.step();
+  check(r.match.gnt_valid == std::vector<bool>(4, false), "M_8 waits for the reserved slot");
+  check(m.reserve_pointer(0, 0) == 2 && m.reserve_pick(0, 0) == 2, "pointer and pick step to buffer 2");
+
+  // The rest follow in rotation, wrapping to buffer 0
+  std::vector<int> order = {1};
+  for (int k = 0; k < 40 && order.size() < 4; k++) {
+    r = h.step();
+    for (int mb = 0; mb < 4; mb++) {
+      if (!r.match.gnt_valid[mb]) continue;
+      check(r.match.gnt_reserved[mb], "every grant takes the reserved slot");
+      order.push_back(mb);
+    }
+  }
+  check(order == std::vector<int>({1, 2, 3, 0}), "reserved grants in the order 1, 2, 3, 0");
+  h.step();
+  check_eq(m.reserve_pointer(0, 0), 1, "pointer past buffer 0 in the SC after its grant");
+  check_eq(h.match_errors, 0, "every reserved grant went to its pick");
+  check_eq(h.model_errors, 0, "no model errors");
+}
+
+// Reserved slots only at one output under load: a head that stays eligible
+// is passed over by at most P - 1 reserved grants to other buffers
+void test_reserve_bound(int ports, unsigned seed) {
   jx::SwitchModel m(ports);
+  m.config().out_class_limit = {1, 1};
+  Harness h(m);
+  std::mt19937 rng(seed);
+  uint64_t tag = 1;
+  int reserved = 0;
+  for (int sc = 0; sc < 3000; sc++) {
+    for (int p = 0; p < ports; p++)
+      if (rng() % 3 == 0) h.send(make_cell(p, false, rng() % 2, rng() % 8, tag++));
+    jx::ScResult r = h.step();
+    for (int mb = 0; mb < ports; mb++) reserved += r.match.gnt_valid[mb] && r.match.gnt_reserved[mb];
+  }
+  for (int sc = 0; sc < 4000 && !h.want.empty(); sc++) h.step();
+  std::string text = std::to_string(ports) + " ports, reserve bound: ";
+  std::printf("%s%d reserved grants, an eligible head passed over at most %d times\n", text.c_str(), reserved,
+              h.passed_over_max);
+  check(reserved > 1000, text + "reserved slot in use");
+  check(h.passed_over_max <= ports - 1, text + "at most P - 1 reserved grants pass an eligible head");
+  check_eq(static_cast<long>(h.want.size()), 0, text + "every copy delivered");
+  check_eq(h.match_errors, 0, text + "maximal match, reserved grants to the pick");
+  check_eq(h.order_errors + h.duplicate_errors + h.model_errors, 0, text + "order, duplicates, model errors");
+}
+
+// The two passes of the wavefront at 4 ports, start diagonal 0
+void test_wavefront_aged() {
+  const int P = 4;
+  auto at = [](int m, int cls, int o) { return (m * 2 + cls) * P + o; };
+  auto run = [&](const std::vector<std::array<int, 4>>& pairs) {
+    // {buffer, output, class, aged}
+    std::vector<bool> request(P * 2 * P, false);
+    std::vector<bool> aged(P * 2 * P, false);
+    for (const auto& p : pairs) {
+      request[at(p[0], p[2], p[1])] = true;
+      aged[at(p[0], p[2], p[1])] = p[3] != 0;
+    }
+    jx::MatchBus mt;
+    jx::wavefront(P, request, aged, 0, mt);
+    return mt;
+  };
+  auto grant = [](const jx::MatchBus& mt, int m) {
+    return mt.gnt_valid[m] ? mt.gnt_output[m] * 2 + mt.gnt_class[m] : -1;
+  };
+
+  // Low head of buffer 0 for output 0 (diagonal 0) against a high head of
+  // buffer 1 for output 0 (diagonal 3)
+  jx::MatchBus plain = run({{0, 0, 1, 0}, {1, 0, 0, 0}});
+  check(grant(plain, 1) == 0 && grant(plain, 0) == -1, "high head wins the output over a low head");
+  jx::MatchBus promoted = run({{0, 0, 1, 1}, {1, 0, 0, 0}});
+  check(grant(promoted, 0) == 1 && grant(promoted, 1) == -1, "aged low head on an earlier diagonal wins it in pass 1");
+  jx::MatchBus later = run({{0, 0, 1, 0}, {1, 0, 0, 0}, {1, 0, 1, 1}});
+  check(grant(later, 1) == 1 && grant(later, 0) == -1, "aged low head beside a high head of its pair is granted");
+
+  // Class select at one pair
+  check(grant(run({{2, 3, 0, 0}, {2, 3, 1, 1}}), 2) == 3 * 2 + 1, "aged low over unaged high");
+  check(grant(run({{2, 3, 0, 1}, {2, 3, 1, 1}}), 2) == 3 * 2 + 0, "aged high over aged low");
+  check(grant(run({{2, 3, 0, 1}, {2, 3, 1, 0}}), 2) == 3 * 2 + 0, "high over unaged low");
+  check(grant(run({{2, 3, 1, 1}}), 2) == 3 * 2 + 1, "aged low alone");
+
+  // Pass 2 takes unaged low heads over what pass 1 left free, in diagonal order
+  jx::MatchBus second = run({{0, 1, 1, 0}, {1, 1, 0, 0}, {0, 2, 1, 0}});
+  check(grant(second, 1) == 2 && grant(second, 0) == 2 * 2 + 1, "low head after the high pass");
+
+  // An aged flag without a request does nothing
+  jx::MatchBus idle = run({{3, 0, 0, 0}});
+  std::vector<bool> request(P * 2 * P, false);
+  std::vector<bool> aged(P * 2 * P, true);
+  request[at(3, 0, 0)] = true;
+  jx::wavefront(P, request, aged, 0, idle);
+  check(grant(idle, 3) == 0, "aged flag of a VOQ without a request is ignored");
+}
+
+// head_aged in the model at 2 ports: low copies L0 (buffer 0), L1 and L2
+// (buffer 1) of input 0 and high copy H (buffer 0) of input 1, all for output
+// 1. Start diagonal 0 visits pair (1, 1) before pair (0, 1).
+void test_aged_match() {
+  jx::SwitchModel m(2);
+  m.config().out_class_limit = {0, 0};
+  auto send = [&](int port, int priority, uint64_t tag) {
+    jx::IngressVerdict v = m.ingress(make_cell(port, false, 1, priority, tag));
+    m.enqueue_seen(port, v.cls * 2 + v.fcn - 1);
+  };
+  std::map<uint64_t, int> buffer;
+  auto step = [&]() {
+    jx::ScResult r = m.end_sc();
+    for (int mb = 0; mb < 2; mb++)
+      if (r.copies.valid[mb]) buffer[r.copies.tag[mb]] = mb;
+    return r;
+  };
+  send(0, 0, 1);
+  step();
+  send(0, 0, 2);
+  step();
+  step();
+  step();
+  send(0, 0, 3);
+  step();
+  send(1, 7, 10);
+  while (m.sc() < 10) step();
+  bool placed = buffer[1] == 0 && buffer[2] == 1 && buffer[3] == 1 && buffer[10] == 0 &&
+                m.voq_count(1, 1, 1) == 2 && m.voq_count(0, 1, 0) == 1;
+  check(placed, "L0 and H in buffer 0, L1 and L2 in buffer 1");
+  if (!placed) return;
+  m.config().out_class_limit = {126, 126};
+  auto grant = [](const jx::ScResult& r, int mb) {
+    return r.match.gnt_valid[mb] ? r.match.gnt_output[mb] * 2 + r.match.gnt_class[mb] : -1;
+  };
+
+  // SC 10, start diagonal 0
+  jx::SwitchModel plain = m;
+  jx::ScResult r = plain.end_sc();
+  check(grant(r, 0) == 2 && grant(r, 1) == -1, "unaged: H wins output 1, the low pass finds it taken");
+  jx::SwitchModel low_first = m;
+  low_first.set_head_aged(0, 1, 1, true);
+  r = low_first.end_sc();
+  check(grant(r, 0) == 3 && grant(r, 1) == -1, "L0 aged: pass 1 grants the low class at pair (0, 1)");
+  jx::SwitchModel both = m;
+  both.set_head_aged(0, 1, 1, true);
+  both.set_head_aged(0, 0, 1, true);
+  r = both.end_sc();
+  check(grant(r, 0) == 2, "L0 and H aged: H");
+
+  // Aged sample of SC 9 is replaced by that of SC 10
+  jx::SwitchModel stale = m;
+  stale.set_head_aged(1, 1, 1, true);
+  stale.set_head_aged(1, 1, 1, false);
+  check(grant(stale.end_sc(), 0) == 2, "the last sample of the SC counts");
+
+  // L1 aged takes output 1 on diagonal 0
+  m.set_head_aged(1, 1, 1, true);
+  r = m.end_sc();
+  check(grant(r, 1) == 3 && grant(r, 0) == -1, "L1 aged beats H on a later diagonal");
+
+  // SC 11 with start diagonal 0 again: the flag of VOQ (1, low, 1) still
+  // shows L1, which M_10 granted, so it is masked and L2 is not promoted
+  m.config().diagonal_offset = 1;
+  r = m.end_sc();
+  check(grant(r, 0) == 2 && grant(r, 1) == -1, "flag of the VOQ granted by the last match is masked");
+  check(r.errors.empty(), "no model errors");
+}
+
+// The order hold sampled in phase 2 of SC k joins the mask loaded at the
+// start of SC k+1, which a cell uses when its counts are those of SC k-1
+void test_order_hold() {
+  jx::SwitchModel m(4);
+  m.group_write(5, 0xF);
+  m.group_commit();
+  while (m.sc() < 6) m.end_sc();
+  m.set_order_hold(2, 0, true);
+  m.end_sc();  // SC 6
+  m.set_order_hold(2, 0, false);
+  m.end_sc();  // SC 7
+  m.end_sc();  // SC 8
+  auto cell = [&](bool multicast, int priority, int mask_sc, uint64_t tag) {
+    jx::CellIn c = make_cell(0, multicast, multicast ? 5 : 2, priority, tag);
+    c.mask_sc = mask_sc;
+    return c;
+  };
+  jx::IngressVerdict held = m.ingress(cell(true, 7, 5, 1));
+  check(held.exact && !held.drop && held.pruned == 0xB && held.pruned_some, "held output pruned with counts of SC 5");
+  jx::IngressVerdict unicast = m.ingress(cell(false, 7, 5, 2));
+  check(unicast.exact && unicast.drop && unicast.reason == jx::kDropAdmit, "unicast to the held output dropped");
+  jx::IngressVerdict low = m.ingress(cell(true, 0, 5, 3));
+  check(low.exact && low.pruned == 0xF, "other class of the output not held");
+  jx::IngressVerdict before = m.ingress(cell(true, 7, 4, 4));
+  check(before.exact && before.pruned == 0xF, "mask of SC 6 does not hold yet");
+  jx::IngressVerdict after = m.ingress(cell(true, 7, 6, 5));
+  check(after.exact && after.pruned == 0xF, "mask of SC 8 no longer holds");
+  check(!m.cong_mask(2, 0), "present mask view clear");
+
+  // Without the counts SC, a hold seen in each of the last three SCs prunes
+  // exactly and one that changed is left to timing
+  for (int k = 0; k < 3; k++) {
+    m.set_order_hold(1, 1, true);
+    m.end_sc();
+  }
+  jx::CellIn any = make_cell(0, true, 5, 0, 6);
+  jx::IngressVerdict steady = m.ingress(any);
+  check(steady.exact && steady.pruned == 0xD, "steady hold prunes exactly");
+  check(m.cong_mask(1, 1), "present mask view held");
+  m.set_order_hold(1, 1, false);
+  m.end_sc();
+  any.tag = 7;
+  check(!m.ingress(any).exact, "hold that changed in the last three SCs is inexact");
+
+  // Port level: ports do not show the hold, so pruning turns inexact once a
+  // head could be old enough
+  jx::SwitchModel p(4);
+  p.set_port_level(true);
+  p.config().epoch_w = 2;
+  jx::CellIn uni = make_cell(1, false, 3, 7, 8);
+  check(p.ingress(uni).exact, "port level exact early on");
+  while (p.sc() < 30) p.end_sc();
+  uni.tag = 9;
+  check(!p.ingress(uni).exact, "port level inexact once the hold is possible");
+}
+
+// Epoch ages at 4 ports with epochs of 4 class SCs. Output 1 high has no
+// slot, so its copies stay queued while input 0 writes one per SC.
+void test_head_ages() {
+  jx::SwitchModel m(4);
+  m.config().epoch_w = 2;
+  m.config().out_class_limit = {0, 126};
+  std::map<uint64_t, int> buffer;
+  uint64_t tag = 1;
+  std::vector<std::pair<int, int>> aged_at;   // class count, buffer of the first copy aged
+  int hold_count = -1;
+  for (int sc = 0; sc < 80; sc++) {
+    if (sc < 60) {
+      jx::IngressVerdict v = m.ingress(make_cell(0, false, 1, 7, tag++));
+      m.enqueue_seen(0, v.cls * 4 + v.fcn - 1);
+    }
+    int first = buffer.count(1) ? buffer[1] : -1;
+    if (first >= 0 && m.head_aged_expected(first, 0, 1) && aged_at.empty())
+      aged_at.push_back({static_cast<int>(m.class_count(1, 0)), first});
+    if (hold_count < 0 && m.order_hold_expected(1, 0)) hold_count = static_cast<int>(m.class_count(1, 0));
+    jx::ScResult r = m.end_sc();
+    for (int mb = 0; mb < 4; mb++)
+      if (r.copies.valid[mb]) buffer[r.copies.tag[mb]] = mb;
+  }
+  // The first copy has stamp 1, so its age is floor(n / 4) at class count n
+  check(!aged_at.empty() && aged_at[0].first == 8, "first head aged at class count 8 (age 2)");
+  check_eq(hold_count, 48, "order hold at class count 48 (age 12)");
+  check_eq(static_cast<long>(m.class_count(1, 0)), 60, "one class SC per written SC");
+  check_eq(m.head_age(buffer[1], 0, 1), 15, "age saturates at 15");
+  check_eq(m.head_age(buffer[1], 1, 1), -1, "no head, no age");
+  int young = buffer[60];
+  check(m.head_age(young, 0, 1) >= 0, "last copy queued");
+}
+
+// Random traffic with every invariant, then drain
+// With epoch_w above 0 the heads age in epochs of 2^epoch_w class SCs, and
+// head_aged and order_hold follow the model's ages.
+void test_random(int ports, int scs, unsigned seed, double load, int epoch_w = 0) {
+  jx::SwitchModel m(ports);
+  if (epoch_w > 0) m.config().epoch_w = epoch_w;
   std::mt19937 rng(seed);
   for (int g = 0; g < 64; g++) {
     uint32_t bitmap = rng() & ((1u << ports) - 1);
@@ -912,6 +1304,7 @@ void test_random(int ports, int scs, unsigned seed, double load) {
   m.config().age_enable = true;
   m.config().hold_limit = 4;
   Harness h(m);
+  h.age_from_model = epoch_w > 0;
   std::uniform_real_distribution<double> u(0.0, 1.0);
   uint64_t tag = 1;
   int drops = 0;
@@ -937,7 +1330,9 @@ void test_random(int ports, int scs, unsigned seed, double load) {
   check_eq(h.copy_errors, 0, tag_text + "copies");
   check_eq(h.model_errors, 0, tag_text + "model errors");
   check(h.delivered > 0, tag_text + "traffic delivered");
-  std::printf("%s: %d delivered, %d dropped\n", tag_text.c_str(), h.delivered, drops);
+  std::printf("%s: %d delivered, %d dropped, %d promoted, %d held samples\n", tag_text.c_str(), h.delivered, drops,
+              h.promoted, h.held);
+  if (epoch_w > 0) check(h.promoted > 0, tag_text + "aged low heads promoted");
 }
 
 }  // namespace
@@ -957,10 +1352,20 @@ int main() {
   test_wait_counterexample();
   test_loss_per_pair();
   test_two_lossy_pairs();
+  test_skip_longest_wait();
   test_kill_slot();
   test_reserve_and_return();
   test_input_lost();
+  test_reserve_pick();
+  test_reserve_bound(4, 3);
+  test_reserve_bound(16, 4);
+  test_wavefront_aged();
+  test_aged_match();
+  test_order_hold();
+  test_head_ages();
   test_random(4, 3000, 1, 0.4);
   test_random(16, 3000, 2, 0.3);
+  test_random(4, 3000, 5, 0.5, 3);
+  test_random(16, 3000, 6, 0.4, 3);
   return jx_test::summary();
 }

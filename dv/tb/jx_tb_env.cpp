@@ -36,6 +36,8 @@ Env::Env(const std::string& name, uint64_t seed, int argc, char** argv)
   sel_queue_.resize(static_cast<size_t>(kPorts * kQueues));
   sel_early_.resize(static_cast<size_t>(kPorts * kQueues));
   cr_this_sc_.assign(kPorts * 2, 0);
+  check_ptr_.assign(kQueues, 0);
+  for (std::vector<int>& pick : check_pick_) pick.assign(kQueues, -1);
   xoff_thresh.assign(kPorts, 0);
   age_.reset(new AgeCheck(kPorts, kQueues));
   next_clk_ = kClkHalf;
@@ -625,6 +627,8 @@ void Env::core_state_lost() {
   credit_now_ = 0;
   std::fill(voq_.begin(), voq_.end(), 0);
   std::fill(cr_this_sc_.begin(), cr_this_sc_.end(), 0);
+  std::fill(check_ptr_.begin(), check_ptr_.end(), 0);
+  for (std::vector<int>& pick : check_pick_) std::fill(pick.begin(), pick.end(), -1);
   recent_sc_.clear();
   latency_probe_.clear();
   have_prev_sc_ = false;
@@ -1828,9 +1832,10 @@ void Env::on_sc(const ScRecord& rec) {
 }
 
 // Match M_(k-1) is held on gnt_* in SC k. It counts the copies held in SC k-2
-// and earlier, the returns of SC k-2 and earlier, and reserve_ok of phase 0 of
-// SC k-1. Its grants take their slots at the start of SC k, after the returns
-// of SC k-1.
+// and earlier, the returns of SC k-2 and earlier, and reserve_ok and
+// head_aged of phase 0 of SC k-1. Its reserve term allows only the reserve
+// pick loaded in SC k-2. Its grants take their slots at the start of SC k,
+// after the returns of SC k-1.
 void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
   auto apply_return = [this](int o, int c) {
     if (credit_reserve_[o][c] > 0) {
@@ -1855,9 +1860,27 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
       if ((r.cp_valid >> m) & 1u) ++voq_[(m * kPorts + r.cp_output[m]) * 2 + r.cp_class[m]];
     }
   };
+
+  // Pick of every queue loaded in the SC of a record, from its reserve_ok
+  // (the VOQ of the last match already masked) and the pointer after that match
+  auto load_pick = [this](const ScRecord& r) {
+    std::vector<int> pick(static_cast<size_t>(kQueues), -1);
+    std::vector<bool> eligible(static_cast<size_t>(kPorts));
+    for (int q = 0; q < kQueues; ++q) {
+      for (int m = 0; m < kPorts; ++m) {
+        eligible[static_cast<size_t>(m)] = r.reserve_ok[static_cast<size_t>(m * kQueues + q)] != 0;
+      }
+      pick[static_cast<size_t>(q)] = jx::reserve_pick_of(eligible, check_ptr_[static_cast<size_t>(q)]);
+    }
+    return pick;
+  };
   if (sc_since_reset_ < 3) {
     apply_returns();
-    if (sc_since_reset_ == 2) add_copies(prev);
+    if (sc_since_reset_ == 2) {
+      add_copies(prev);
+      check_pick_[0] = load_pick(prev);
+      check_pick_[1] = load_pick(rec);
+    }
     return;
   }
   ++matches_checked;
@@ -1867,39 +1890,58 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     int used = credit_shared_[o][0] + credit_shared_[o][1];
     return used < 126 && credit_shared_[o][c] < limit(c);
   };
-  auto granted_pair = [&rec](int m, int o, int c) {
-    if (!((rec.gnt_valid >> m) & 1u)) return false;
-    return rec.gnt_output[m] == o && rec.gnt_class[m] == c;
+  const std::vector<int>& pick = check_pick_[0];
+  auto flag = [](const std::vector<uint8_t>& flags, int m, int c, int o) {
+    return flags[static_cast<size_t>(m * kQueues + c * kPorts + o)] != 0;
   };
 
-  // Maximality per class pass: every request has its buffer or its output
-  // taken, by the high pass for a high request and by either pass for a low
-  // one. The credit view holds the returns up to SC k-2.
-  for (int c = 0; c < 2; ++c) {
-    for (int m = 0; m < kPorts; ++m) {
+  // Requests in the credit view of the match, which holds the returns up to
+  // SC k-2. The first pass takes a pair with a high request or an aged low
+  // one, and the second the low requests left.
+  std::vector<bool> req(static_cast<size_t>(kPorts * 2 * kPorts), false);
+  auto wants = [&req](int m, int c, int o) { return req[static_cast<size_t>((m * 2 + c) * kPorts + o)]; };
+  for (int m = 0; m < kPorts; ++m) {
+    for (int c = 0; c < 2; ++c) {
       for (int o = 0; o < kPorts; ++o) {
         if (voq_[(m * kPorts + o) * 2 + c] <= 0) continue;
-        bool shared = shared_free(o, c);
-        bool reserve = credit_reserve_[o][c] == 0 &&
-                       prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)];
-        if (!shared && !reserve) continue;
-        bool taken = false;
-        for (int mm = 0; mm < kPorts; ++mm) {
-          if (!((rec.gnt_valid >> mm) & 1u)) continue;
-          if (c == 0 && rec.gnt_class[mm] != 0) continue;
-          if (mm == m || rec.gnt_output[mm] == o) taken = true;
-        }
-        if (!taken && !granted_pair(m, o, c)) {
-          match_error("match not maximal: buffer " + std::to_string(m) + " output " + std::to_string(o) +
-                " class " + std::to_string(c) + " requests and both are free");
-        }
+        bool reserve = credit_reserve_[o][c] == 0 && flag(prev.reserve_ok, m, c, o) &&
+                       pick[static_cast<size_t>(c * kPorts + o)] == m;
+        req[static_cast<size_t>((m * 2 + c) * kPorts + o)] = shared_free(o, c) || reserve;
+      }
+    }
+  }
+  auto old = [&](int m, int c, int o) { return wants(m, c, o) && flag(prev.head_aged, m, c, o); };
+  auto first_pass = [&](int m, int o) { return wants(m, 0, o) || old(m, 1, o); };
+  auto first_grant = [&rec, &first_pass](int m) {
+    return ((rec.gnt_valid >> m) & 1u) != 0 && first_pass(m, rec.gnt_output[m]);
+  };
+
+  // Maximality per pass: every pair of the first pass has its buffer or its
+  // output taken in the first pass, and every low request by either pass
+  for (int m = 0; m < kPorts; ++m) {
+    for (int o = 0; o < kPorts; ++o) {
+      bool first = first_pass(m, o);
+      if (!first && !wants(m, 1, o)) continue;
+      bool m_taken = false;
+      bool o_taken = false;
+      for (int mm = 0; mm < kPorts; ++mm) {
+        if (!((rec.gnt_valid >> mm) & 1u)) continue;
+        if (first && !first_grant(mm)) continue;
+        if (mm == m) m_taken = true;
+        if (rec.gnt_output[mm] == o) o_taken = true;
+      }
+      if (!m_taken && !o_taken) {
+        match_error("match not maximal: buffer " + std::to_string(m) + " output " + std::to_string(o) +
+                    (first ? " requests in the first pass (high, or aged low)" : " requests low") +
+                    " and both are free");
       }
     }
   }
 
-  // Legality: an ungranted copy and a credit. The slot kind of each grant was
-  // fixed at the start of SC k-1 from the credit view the maximality check
-  // used; the returns of SC k-1 land before the grants of M_(k-1).
+  // Legality: a request, the class that the first pass selects, an
+  // ungranted copy and a credit. The slot kind of each grant was fixed at the
+  // start of SC k-1 from the same credit view; the returns of SC k-1 land
+  // before the grants of M_(k-1).
   std::vector<int> kind(static_cast<size_t>(kPorts), 0);
   uint32_t o_used = 0;
   for (int m = 0; m < kPorts; ++m) {
@@ -1913,16 +1955,30 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     int& count = voq_[(m * kPorts + o) * 2 + c];
     if (count <= 0) match_error(id + " with no ungranted copy");
     --count;
+    if (first_pass(m, o)) {
+      int select = old(m, 1, o) && !old(m, 0, o) ? 1 : 0;
+      if (select == 1) ++promoted_grants;
+      if (c != select) {
+        match_error(id + " in the first pass, which selects class " + std::to_string(select) +
+                    " (head_aged high " + std::to_string(flag(prev.head_aged, m, 0, o)) + ", low " +
+                    std::to_string(flag(prev.head_aged, m, 1, o)) + ")");
+      }
+    } else if (c != 1 || !wants(m, 1, o)) {
+      match_error(id + " without a request");
+    }
     if (shared_free(o, c)) {
       kind[static_cast<size_t>(m)] = 1;
     } else if (credit_reserve_[o][c] == 0) {
       kind[static_cast<size_t>(m)] = 2;
       ++reserve_grants;
       if (cr_this_sc_[o * 2 + c] > 0) ++reserve_grants_with_return;
-      if (!prev.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)]) {
-        match_error(id + " takes the reserved slot without reserve_ok (shared slots held " +
-                    std::to_string(credit_shared_[o][0]) + " high, " +
-                    std::to_string(credit_shared_[o][1]) + " low)");
+      int allowed = pick[static_cast<size_t>(c * kPorts + o)];
+      if (!flag(prev.reserve_ok, m, c, o) || allowed != m) {
+        match_error(id + " takes the reserved slot with reserve_ok " +
+                    std::to_string(flag(prev.reserve_ok, m, c, o)) + " and reserve pick " +
+                    std::to_string(allowed) + " (shared slots held " +
+                    std::to_string(credit_shared_[o][0]) + " high, " + std::to_string(credit_shared_[o][1]) +
+                    " low)");
       }
     } else {
       match_error(id + " without an output-buffer credit");
@@ -1938,8 +1994,15 @@ void Env::check_match(const ScRecord& prev, const ScRecord& rec) {
     int o = rec.gnt_output[m];
     int c = rec.gnt_class[m];
     if (kind[static_cast<size_t>(m)] == 1) ++credit_shared_[o][c];
-    if (kind[static_cast<size_t>(m)] == 2) credit_reserve_[o][c] = 1;
+    if (kind[static_cast<size_t>(m)] == 2) {
+      credit_reserve_[o][c] = 1;
+      check_ptr_[static_cast<size_t>(c * kPorts + o)] = (m + 1) % kPorts;
+    }
   }
+
+  // Pick of SC k, for M_(k+1)
+  check_pick_[0] = check_pick_[1];
+  check_pick_[1] = load_pick(rec);
 
   // Copies held in SC k-1 join the counts for M_k
   add_copies(prev);
@@ -2115,6 +2178,9 @@ void Env::switch_model_reset() {
 #ifdef JX_HAVE_SWITCH_MODEL
   sw_model_->reset();
   sw_model_->reset_config();
+#ifdef JX_EPOCH_W
+  sw_model_->config().epoch_w = JX_EPOCH_W;
+#endif
   sw_started_ = false;
   sw_offsets_.clear();
   for (int k = 0; k < kPorts; ++k) sw_offsets_.push_back(k);
@@ -2145,27 +2211,6 @@ void Env::switch_model_flush(int port) {
 #ifdef JX_HAVE_SWITCH_MODEL
 namespace {
 
-// Wrapped wavefront over the model's requests, high class then low class
-void wavefront(const std::vector<bool>& request, int start, std::vector<int>& gnt_output,
-               std::vector<int>& gnt_class) {
-  gnt_output.assign(kPorts, -1);
-  gnt_class.assign(kPorts, 0);
-  std::vector<bool> out_used(kPorts, false);
-  for (int c = 0; c < 2; ++c) {
-    for (int k = 0; k < kPorts; ++k) {
-      int diagonal = (start + k) % kPorts;
-      for (int m = 0; m < kPorts; ++m) {
-        int o = (m + diagonal) % kPorts;
-        if (gnt_output[static_cast<size_t>(m)] >= 0 || out_used[static_cast<size_t>(o)]) continue;
-        if (!request[static_cast<size_t>((m * 2 + c) * kPorts + o)]) continue;
-        gnt_output[static_cast<size_t>(m)] = o;
-        gnt_class[static_cast<size_t>(m)] = c;
-        out_used[static_cast<size_t>(o)] = true;
-      }
-    }
-  }
-}
-
 std::string copy_text(bool valid, int output, int cls, int input, int seq) {
   if (!valid) return "none";
   return "out " + std::to_string(output) + " cls " + std::to_string(cls) + " in " +
@@ -2191,15 +2236,15 @@ void Env::switch_model_sc(const ScRecord& rec) {
       jx::ScResult t = trial.end_sc();
       std::vector<int> keep;
       for (int offset : sw_offsets_) {
-        std::vector<int> out, cls;
-        wavefront(t.match.request, (t.sc + offset) % kPorts, out, cls);
+        jx::MatchBus replay;
+        jx::wavefront(kPorts, t.match.request, t.match.aged, (t.sc + offset) % kPorts, replay);
         bool same = true;
         for (int m = 0; m < kPorts && same; ++m) {
           bool v = (rec.gnt_valid >> m) & 1u;
-          if (v != (out[static_cast<size_t>(m)] >= 0)) same = false;
+          if (v != replay.gnt_valid[static_cast<size_t>(m)]) same = false;
           if (v && same) {
-            same = out[static_cast<size_t>(m)] == rec.gnt_output[m] &&
-                   cls[static_cast<size_t>(m)] == rec.gnt_class[m];
+            same = replay.gnt_output[static_cast<size_t>(m)] == rec.gnt_output[m] &&
+                   replay.gnt_class[static_cast<size_t>(m)] == rec.gnt_class[m];
           }
         }
         if (same) keep.push_back(offset);
@@ -2325,6 +2370,7 @@ void Env::switch_model_sc(const ScRecord& rec) {
     }
     for (const std::string& e : res.errors) model_case("model input check: " + e);
     reserve_check(rec, res);
+    age_flag_check(rec);
   }
   if (!sw_started_) ++model_starts;
   sw_started_ = true;
@@ -2339,8 +2385,9 @@ void Env::switch_model_sc(const ScRecord& rec) {
   for (int m = 0; m < kPorts; ++m) {
     for (int c = 0; c < 2; ++c) {
       for (int o = 0; o < kPorts; ++o) {
-        sw_model_->set_reserve_ok(m, c, o,
-                                  rec.reserve_ok[static_cast<size_t>(m * kQueues + c * kPorts + o)] != 0);
+        size_t k = static_cast<size_t>(m * kQueues + c * kPorts + o);
+        sw_model_->set_reserve_ok(m, c, o, rec.reserve_ok[k] != 0);
+        sw_model_->set_head_aged(m, c, o, rec.head_aged[k] != 0);
       }
     }
   }
@@ -2456,7 +2503,7 @@ extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVec
                           const svBitVecVal* g_output, const svBitVecVal* g_class,
                           const svBitVecVal* o_valid, const svBitVecVal* o_src,
                           const svBitVecVal* o_class, const svBitVecVal* r_ok,
-                          const svBitVecVal* aged) {
+                          const svBitVecVal* aged, const svBitVecVal* h_aged) {
   using namespace tb;
   if (!g_env) return;
   ScRecord rec;
@@ -2485,15 +2532,19 @@ extern "C" void jx_mon_sc(const svBitVecVal* count, svBit second, const svBitVec
   rec.gnt_valid = field(g_valid, 0, kPorts);
   rec.reserve_ok.resize(static_cast<size_t>(kPorts * kQueues));
   rec.aged.resize(static_cast<size_t>(kPorts * kQueues));
+  rec.head_aged.resize(static_cast<size_t>(kPorts * kQueues));
   for (int k = 0; k < kPorts * kQueues; ++k) {
     rec.reserve_ok[static_cast<size_t>(k)] = static_cast<uint8_t>(field(r_ok, k, 1));
     rec.aged[static_cast<size_t>(k)] = static_cast<uint8_t>(field(aged, k, 1));
+    rec.head_aged[static_cast<size_t>(k)] = static_cast<uint8_t>(field(h_aged, k, 1));
   }
   // In phase 0 a middle buffer still flags the head that this SC's grant
   // delivers, and the matcher masks that VOQ itself (architecture 8.2)
   for (int m = 0; m < kPorts; ++m) {
     if ((rec.gnt_valid >> m) & 1u) {
-      rec.reserve_ok[static_cast<size_t>(m * kQueues + rec.gnt_class[m] * kPorts + rec.gnt_output[m])] = 0;
+      size_t k = static_cast<size_t>(m * kQueues + rec.gnt_class[m] * kPorts + rec.gnt_output[m]);
+      rec.reserve_ok[k] = 0;
+      rec.head_aged[k] = 0;
     }
   }
   g_env->on_sc(rec);
@@ -2550,6 +2601,16 @@ extern "C" void jx_mon_flags(const svBitVecVal* anon, const svBitVecVal* kill, c
   if (!g_env) return;
   g_env->on_flags(field(anon, 0, kPorts), field(kill, 0, kPorts), field(fatal, 0, kPorts),
                   field(loss, 0, kPorts));
+}
+
+extern "C" void jx_mon_hold(const svBitVecVal* hold, const svBitVecVal* heads) {
+  using namespace tb;
+  if (!g_env) return;
+  std::vector<uint8_t> head_hold(static_cast<size_t>(kPorts * kQueues));
+  for (int k = 0; k < kPorts * kQueues; ++k) {
+    head_hold[static_cast<size_t>(k)] = static_cast<uint8_t>(field(heads, k, 1));
+  }
+  g_env->on_hold(field(hold, 0, kQueues), head_hold);
 }
 
 extern "C" void jx_mon_ib_fatal(const svBitVecVal* hit) {

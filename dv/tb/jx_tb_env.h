@@ -224,6 +224,7 @@ struct ScRecord {
   std::array<int, 32> out_src{}, out_class{};
   std::vector<uint8_t> reserve_ok;  // [m * kQueues + c * kPorts + o]
   std::vector<uint8_t> aged;        // [i * kQueues + q]
+  std::vector<uint8_t> head_aged;   // [m * kQueues + c * kPorts + o]
 };
 
 struct EnqReport {
@@ -360,6 +361,7 @@ class Env {
   void on_flags(uint32_t anon, uint32_t kill, uint32_t fatal, uint32_t loss);
   void on_credit(uint32_t load, const uint32_t* value);
   void on_ib_fatal(uint32_t inputs);
+  void on_hold(uint32_t order_hold, const std::vector<uint8_t>& head_hold);
 
   Options opt;
   std::mt19937_64 rng;
@@ -375,6 +377,7 @@ class Env {
   uint64_t matches_checked = 0;
   uint64_t reserve_grants = 0;              // grants that took a reserved slot
   uint64_t reserve_grants_with_return = 0;  // the same, with a return of the pair in that SC
+  uint64_t promoted_grants = 0;             // low-class grants of the first wavefront pass
   std::array<int, 32> grant_kind{};           // slot of each buffer's grant in this record: 1 shared, 2 reserved
   std::array<int, 32> grant_shared_held{};    // shared slots of its output held by both classes before it
   // Shared output-buffer slots held per class after the last match checked
@@ -439,6 +442,10 @@ class Env {
   uint64_t reserve_heads_due = 0;      // samples of a head in order past the bound of its flag
   uint64_t reserve_ahead_flags = 0;    // heads ahead of expected that had reserve_ok
   uint64_t reserve_desc_shown = 0;     // of those, delivered as anonymous tokens
+  uint64_t aged_flags_checked = 0;     // head_aged samples checked against the model's epoch ages
+  uint64_t aged_flags_set = 0;         // of those, at 1
+  uint64_t hold_flags_checked = 0;     // head_hold samples checked against the model's epoch ages
+  uint64_t hold_flags_set = 0;         // of those, at 1
   uint32_t xoff_state() const { return xoff_now_; }
   uint64_t last_sc_cycle() const { return last_sc_cycle_; }
   uint64_t last_slot_cycle() const { return last_slot_cycle_; }
@@ -670,6 +677,8 @@ class Env {
   std::array<std::array<int, 2>, 32> credit_reserve_{};  // reserve in use per output, class
   std::vector<int> voq_;                                 // (mb, output, class)
   std::vector<int> cr_this_sc_;                          // (output, class) returns in this SC
+  std::vector<int> check_ptr_;                           // reserve pointer per queue
+  std::array<std::vector<int>, 2> check_pick_;           // picks loaded in the last two SCs, oldest first
   std::deque<uint64_t> recent_sc_;
   bool match_primed_ = false;
   int sc_since_reset_ = 0;
@@ -715,6 +724,7 @@ class Env {
     bool reported = false;   // missing flag already reported
   };
   void reserve_check(const ScRecord& rec, const jx::ScResult& res);
+  void age_flag_check(const ScRecord& rec);
   std::vector<ReserveHead> reserve_heads_;                // (mb, class, output)
   std::vector<int> reserve_expected_;                     // (output, class, input), model
   std::vector<uint64_t> reserve_settled_;                 // cycle from which the design holds it

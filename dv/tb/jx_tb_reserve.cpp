@@ -164,7 +164,62 @@ void Env::reserve_check(const ScRecord& rec, const jx::ScResult& res) {
     }
   }
 }
+
+// head_aged of phase 0 of SC k against the epoch ages of the model after it
+// closed SC k-1. A VOQ that M_(k-1) granted is masked in the record, and its
+// flag still shows the granted head, so it is left out.
+void Env::age_flag_check(const ScRecord& rec) {
+  for (int m = 0; m < kPorts; ++m) {
+    if ((reserve_broken_ >> m) & 1u) continue;
+    for (int c = 0; c < 2; ++c) {
+      for (int o = 0; o < kPorts; ++o) {
+        bool granted = ((rec.gnt_valid >> m) & 1u) && rec.gnt_output[m] == o && rec.gnt_class[m] == c;
+        if (granted) continue;
+        bool seen = rec.head_aged[static_cast<size_t>(m * kQueues + c * kPorts + o)] != 0;
+        ++aged_flags_checked;
+        aged_flags_set += seen;
+        if (seen == sw_model_->head_aged_expected(m, c, o)) continue;
+        match_error("SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(rec.cycle) +
+                    ") head_aged of " + voq_text(m, c, o) + " is " + std::to_string(seen) +
+                    ", the model's head has epoch age " + std::to_string(sw_model_->head_age(m, c, o)) +
+                    " at class count " + std::to_string(sw_model_->class_count(o, c)) + " (aged from " +
+                    std::to_string(jx::kAgedAge) + ")");
+      }
+    }
+  }
+}
 #endif
+
+// head_hold and order_hold in phase 2 of SC k. The order hold goes to the
+// model for the pruning mask loaded at the start of SC k+1, and every
+// buffer's flag is checked against the epoch age of its head, granted or not.
+void Env::on_hold(uint32_t order_hold, const std::vector<uint8_t>& head_hold) {
+#ifdef JX_HAVE_SWITCH_MODEL
+  if (mon_in_reset_ || !sw_started_ || !opt.check_model) return;
+  for (int c = 0; c < 2; ++c) {
+    for (int o = 0; o < kPorts; ++o) sw_model_->set_order_hold(o, c, (order_hold >> (c * kPorts + o)) & 1u);
+  }
+  for (int m = 0; m < kPorts; ++m) {
+    if ((reserve_broken_ >> m) & 1u) continue;
+    for (int c = 0; c < 2; ++c) {
+      for (int o = 0; o < kPorts; ++o) {
+        bool seen = head_hold[static_cast<size_t>(m * kQueues + c * kPorts + o)] != 0;
+        ++hold_flags_checked;
+        hold_flags_set += seen;
+        if (seen == sw_model_->head_hold_expected(m, c, o)) continue;
+        match_error("SC " + std::to_string(sw_model_->sc()) + " (cycle " + std::to_string(cycle_) + ") head_hold of " +
+                    voq_text(m, c, o) + " is " + std::to_string(seen) + " in phase 2, the model's head has epoch age " +
+                    std::to_string(sw_model_->head_age(m, c, o)) + " at class count " +
+                    std::to_string(sw_model_->class_count(o, c)) + " (held from " + std::to_string(jx::kHoldAge) +
+                    ")");
+      }
+    }
+  }
+#else
+  (void)order_hold;
+  (void)head_hold;
+#endif
+}
 
 // Both models must be linked, and every SC seen with the comparison on must
 // have been compared
@@ -184,6 +239,10 @@ void Env::model_use_checks() {
               " of them delivered as anonymous tokens, buffers left out after a fatal error 0x%x\n",
               name_.c_str(), reserve_flags_checked, reserve_heads_due, reserve_ahead_flags, reserve_desc_shown,
               reserve_broken_);
+  std::printf("[%s] epoch ages: head_aged %" PRIu64 " flags checked, %" PRIu64 " at 1, head_hold %" PRIu64
+              " checked, %" PRIu64 " at 1; reserved grants %" PRIu64 ", first-pass low grants %" PRIu64 "\n",
+              name_.c_str(), aged_flags_checked, aged_flags_set, hold_flags_checked, hold_flags_set, reserve_grants,
+              promoted_grants);
   for (int m = 0; m < kPorts; ++m) {
     if (!reserve_anon_due_[static_cast<size_t>(m)].empty()) {
       error(reserve_anon_due_[static_cast<size_t>(m)] + ", and its delivery flags were not seen by the end");

@@ -65,6 +65,9 @@ module jx_top_mon #(
     input wire [P*PW-1:0] out_src,
     input wire [   P-1:0] out_class,
     input wire [P*NQ-1:0] reserve_ok,
+    input wire [P*NQ-1:0] head_aged,
+    input wire [P*NQ-1:0] head_hold,
+    input wire [  NQ-1:0] order_hold,
     input wire [   P-1:0] cr_valid,
     input wire [   P-1:0] cr_class,
 
@@ -116,7 +119,13 @@ module jx_top_mon #(
     input bit [P*PW-1:0] o_src,
     input bit [P-1:0] o_class,
     input bit [P*NQ-1:0] r_ok,
-    input bit [P*NQ-1:0] aged
+    input bit [P*NQ-1:0] aged,
+    input bit [P*NQ-1:0] h_aged
+  );
+
+  import "DPI-C" function void jx_mon_hold(
+    input bit [  NQ-1:0] hold,
+    input bit [P*NQ-1:0] heads
   );
 
   import "DPI-C" function void jx_mon_cycle(
@@ -169,8 +178,10 @@ module jx_top_mon #(
     if (!rst && sc_start) begin
       jx_mon_sc(sc_count, sc_second, dec_valid, dec_queue, dec_offset, dec_ptr, dec_avail,
                 dec_total, alloc_unused, cp_valid, cp_output, cp_class, cp_input, cp_seq, gnt_valid,
-                gnt_output, gnt_class, out_valid, out_src, out_class, reserve_ok, queue_aged);
+                gnt_output, gnt_class, out_valid, out_src, out_class, reserve_ok, queue_aged,
+                head_aged);
     end
+    if (!rst && sc_phase == 3'd2) jx_mon_hold(order_hold, head_hold);
     jx_mon_cycle(rst, sc_phase, slot_start, sel_evt_hold, ib_enq_valid, ib_enq_class, ib_enq_fcn,
                  ib_enq_fanout, sel_enq_valid, sel_enq_queue, ing_evt_valid, ing_evt_class,
                  ing_evt_drop, ing_evt_reason, ing_evt_pruned, cr_valid, cr_class, ib_count, xoff);
@@ -220,6 +231,15 @@ module jx_top_mon #(
   assert property (@(posedge clk) disable iff (rst) sc_start |-> !output_granted_twice(
       gnt_valid, gnt_output, gnt_class
   ));
+
+  function automatic bit [NQ-1:0] any_head_hold(input [P*NQ-1:0] heads);
+    integer m;
+    any_head_hold = {NQ{1'b0}};
+    for (m = 0; m < P; m = m + 1) any_head_hold = any_head_hold | heads[m*NQ+:NQ];
+  endfunction
+
+  mon_order_hold_any_buffer :
+  assert property (@(posedge clk) disable iff (rst) order_hold == any_head_hold(head_hold));
 
   mon_copies_within_total :
   assert property (@(posedge clk) disable iff (rst) sc_start |-> (popcount(cp_valid) <= P));
@@ -277,6 +297,9 @@ bind jx_top jx_top_mon u_top_mon (
     .out_src         (out_src),
     .out_class       (out_class),
     .reserve_ok      (reserve_ok),
+    .head_aged       (head_aged),
+    .head_hold       (head_hold),
+    .order_hold      (order_hold),
     .cr_valid        (cr_valid),
     .cr_class        (cr_class),
     .dl_valid        (dl_valid),
