@@ -76,14 +76,15 @@ TEST_BUILD := build/test
 TEST_NICE  ?= 5
 TEST_UNITS := model-check copy-sel-check output-test
 
-# The 4-port top-level tests run beside the unit tests, because their
-# long-stall tests take about 20 minutes each.
+# The 4-port top-level tests and those of the short-epoch build run beside
+# the unit tests, because the long-stall test takes about 20 minutes.
 test:
 	@mkdir -p $(TEST_BUILD); start=$$(date +%s); \
 	 $(MAKE) --no-print-directory tb-test TB_SIZES=16 > $(TEST_BUILD)/top16.log 2>&1 & top16=$$!; \
 	 ( nice -n $(TEST_NICE) $(MAKE) --no-print-directory -j 3 model-tests copy-sel-build output-tb egress-tb \
-	     $(TB_ROOT)4/Vjx_top TB_SIZES=4 || exit 1; \
-	   nice -n $(TEST_NICE) $(MAKE) --no-print-directory tb-test TB_SIZES=4 > $(TEST_BUILD)/top4.log 2>&1 & top4=$$!; \
+	     $(TB_ROOT)4/Vjx_top $(TB_ROOT)4e/Vjx_top TB_SIZES="4 4e" || exit 1; \
+	   nice -n $(TEST_NICE) $(MAKE) --no-print-directory tb-test TB_SIZES="4 4e" > $(TEST_BUILD)/top4.log 2>&1 & \
+	   top4=$$!; \
 	   status=0; \
 	   for t in $(TEST_UNITS); do \
 	     echo "=== $$t"; nice -n $(TEST_NICE) $(MAKE) --no-print-directory $$t || status=1; \

@@ -116,6 +116,22 @@ void test_stall_two_lossy(Env& env);
 void test_stall_two_lossy_trickle(Env& env);
 }  // namespace tb
 
+// Tests of jx_tb_test_starve.cpp
+namespace tb {
+void test_reserve_starve(Env& env);
+}  // namespace tb
+
+// Tests of jx_tb_test_held.cpp
+namespace tb {
+void test_held_two_lossy(Env& env);
+}  // namespace tb
+
+// Tests of jx_tb_test_aged.cpp
+namespace tb {
+void test_hold_two_lossy(Env& env);
+void test_aged_low(Env& env);
+}  // namespace tb
+
 // Tests of jx_tb_test_limits.cpp
 namespace tb {
 void test_slot_reuse(Env& env);
@@ -1154,6 +1170,10 @@ const TestEntry kTests[] = {
     {"anon_stalled_head", tb::test_anon_stalled_head, 166},
     {"stall_two_lossy", tb::test_stall_two_lossy, 167},
     {"stall_two_lossy_trickle", tb::test_stall_two_lossy_trickle, 168},
+    {"reserve_starve", tb::test_reserve_starve, 169},
+    {"held_two_lossy", tb::test_held_two_lossy, 170},
+    {"hold_two_lossy", tb::test_hold_two_lossy, 171},
+    {"aged_low", tb::test_aged_low, 172},
 };
 
 }  // namespace

@@ -3,15 +3,22 @@
 # ============================================================================
 
 # Sizes
-# Each size builds into build/tb<ports>. TB_PORTS and TB_BUILD pick the size
-# of tb-build and tb-run-NAME, and tb-test runs every size of TB_SIZES.
-TB_SIZES     ?= 16 4
+# Each size builds into build/tb<size>. A size is a port count, or 4e, the
+# 4-port build with epochs of 2^8 class SCs. TB_PORTS and TB_BUILD pick the
+# size of tb-build and tb-run-NAME, and tb-test runs every size of TB_SIZES.
+# TB_TESTS runs at the sizes of TB_SUITE_SIZES, and the short-epoch build
+# runs only its own list.
+TB_SIZES     ?= 16 4 4e
+TB_SUITE_SIZES := $(filter-out %e,$(TB_SIZES))
 TB_PORTS     ?= 16
 TB_ROOT      := build/tb
 TB_BUILD     ?= $(TB_ROOT)$(TB_PORTS)
 TB_RTL_F_16  ?= rtl/jx_full.f
 TB_RTL_F_4   ?= rtl/jx_reduced.f
+TB_RTL_F_4e  ?= rtl/jx_reduced.f
 TB_RTL_F     ?= $(TB_RTL_F_$(TB_PORTS))
+TB_VDEFS_4e  := +define+JX_EPOCH_W=8
+TB_CDEFS_4e  := -DJX_EPOCH_W=8
 TB_SEED      ?= 7
 TB_JOBS      ?= 4
 TB_VJOBS     ?= 3
@@ -34,7 +41,11 @@ TB_SRCS      += dv/tb/jx_tb_reserve.cpp
 TB_SRCS      += dv/tb/jx_tb_test_limits.cpp
 TB_SRCS      += dv/tb/jx_tb_test_cross.cpp
 TB_SRCS      += dv/tb/jx_tb_test_stall.cpp
-TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h dv/tb/jx_tb_loss.h
+TB_SRCS      += dv/tb/jx_tb_test_starve.cpp
+TB_SRCS      += dv/tb/jx_tb_test_held.cpp
+TB_SRCS      += dv/tb/jx_tb_test_aged.cpp
+TB_HDRS      := dv/tb/jx_tb_env.h dv/tb/jx_tb_backdoor.h dv/tb/jx_tb_regs.h dv/tb/jx_tb_age.h dv/tb/jx_tb_loss.h \
+                dv/tb/jx_tb_steer.h
 TB_MON       := dv/tb/jx_top_mon.sv
 TB_VLT       := dv/tb/jx_tb_backdoor.vlt
 # Both models are always linked. Every source is a prerequisite of the
@@ -68,10 +79,12 @@ TB_TESTS     += anon_cross anon_cross_trickle anon_stalled_head
 # 12 million cycles, about 20 minutes at 4 ports and about 3 hours at 16, and
 # the coverage runs leave it out. stall_two_lossy_trickle is as long and is run
 # only by name (make tb-run-stall_two_lossy_trickle TB_PORTS=4), to keep make
-# test within its time.
-TB_TESTS_4   := stall_two_lossy
+# test within its time. reserve_starve steers copies into the middle buffers
+# of the 4-port build, where the slot turn-around matches the diagonal cycle.
+TB_TESTS_4   := stall_two_lossy reserve_starve
 TB_BY_NAME   := stall_two_lossy_trickle
 TB_TESTS_16  :=
+TB_TESTS_4e  := held_two_lossy hold_two_lossy aged_low
 TB_SIZE_RUNS := $(foreach s,$(TB_SIZES),$(addprefix $(s):,$(TB_TESTS_$(s))))
 
 # Longest runs first, so that the parallel runs end together
@@ -80,6 +93,7 @@ TB_LONG      := tput_uniform tput_two_ports stall_output random_mixed
 # Tests whose failure is a known issue, per size: reported, not failing the target
 TB_KNOWN_FAIL_16 ?=
 TB_KNOWN_FAIL_4  ?=
+TB_KNOWN_FAIL_4e ?=
 TB_KNOWN_FAIL    ?= $(TB_KNOWN_FAIL_$(TB_PORTS))
 
 # Large generated functions are split, because gcc spends most of the build on
@@ -99,14 +113,15 @@ tb-build: $(TB_BUILD)/Vjx_top
 
 tb-build-all: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 
-# The stem of the build folder is the port count
+# The stem of the build folder is the size, whose number is the port count
 $(TB_ROOT)%/Vjx_top: $(TB_SRCS) $(TB_HDRS) $(TB_MON) $(TB_VLT) $(TB_SVA) $(TB_MODEL_CPP) $(TB_MODEL_HDRS) \
                      $(wildcard rtl/*.v rtl/*.vh) $(TB_RTL_F_16) $(TB_RTL_F_4)
-	@test -n "$(TB_RTL_F_$*)" || { echo "no file list for $* ports (TB_RTL_F_$*)"; exit 1; }
+	@test -n "$(TB_RTL_F_$*)" || { echo "no file list for size $* (TB_RTL_F_$*)"; exit 1; }
 	mkdir -p $(@D)
-	verilator $(TB_VFLAGS) $(TB_VLT) -f $(TB_RTL_F_$*) $(TB_MON) $(TB_SVA) \
+	verilator $(TB_VFLAGS) $(TB_VDEFS_$*) $(TB_VLT) -f $(TB_RTL_F_$*) $(TB_MON) $(TB_SVA) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(TB_MODEL_CPP)) \
-	  -CFLAGS "$(TB_CFLAGS_BASE) -DJX_PORTS=$* $(TB_MODEL_DEFS)" --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  -CFLAGS "$(TB_CFLAGS_BASE) -DJX_PORTS=$(patsubst %e,%,$*) $(TB_CDEFS_$*) $(TB_MODEL_DEFS)" \
+	  --Mdir $(@D)/obj -o $(CURDIR)/$@ \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 # ----------------------------------------------------------------------------
@@ -125,7 +140,7 @@ tb-test: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 	@$(foreach s,$(TB_SIZES),rm -f $(TB_ROOT)$(s)/summary.txt; echo " $(TB_KNOWN_FAIL_$(s)) " > $(TB_ROOT)$(s)/known.txt;)
 	@start=$$(date +%s); \
 	 { for r in $(TB_SIZE_RUNS); do echo "$${r%%:*} $${r#*:}"; done; \
-	   for t in $(TB_ORDER); do for s in $(TB_SIZES); do echo "$$s $$t"; done; done; } | \
+	   for t in $(TB_ORDER); do for s in $(TB_SUITE_SIZES); do echo "$$s $$t"; done; done; } | \
 	 xargs -P $(TB_JOBS) -L 1 sh -c \
 	  'dir=$(TB_ROOT)$$0; begin=$$(date +%s); \
 	   $$dir/Vjx_top +test=$$1 $(TB_RUNFLAGS) > $$dir/$$1.log 2>&1; rc=$$?; \
@@ -143,7 +158,7 @@ tb-test: $(foreach s,$(TB_SIZES),$(TB_ROOT)$(s)/Vjx_top)
 	   f=$(TB_ROOT)$$s/summary.txt; \
 	   pass=$$(grep -c '^PASS' $$f); fail=$$(grep -c '^FAIL' $$f); known=$$(grep -c '^KNOWN' $$f); \
 	   ran=$$(( pass + fail + known )); \
-	   expected=$(words $(TB_TESTS)); \
+	   case " $(TB_SUITE_SIZES) " in *" $$s "*) expected=$(words $(TB_TESTS)) ;; *) expected=0 ;; esac; \
 	   for r in $(TB_SIZE_RUNS); do [ "$${r%%:*}" = "$$s" ] && expected=$$(( expected + 1 )); done; \
 	   secs=$$(sed -n 's/.* ports, \([0-9]*\) s).*/\1/p' $$f | awk '{ t += $$1 } END { print t + 0 }'); \
 	   echo "$$s ports: $$pass passed, $$fail failed, known issues: $$known, run time $$secs s"; \
