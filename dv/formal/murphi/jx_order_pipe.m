@@ -22,9 +22,14 @@ const
   OB_SLOTS    : 3;
   LOST_MAX    : 2;
   LOSS_SC     : 2;
-  WAIT_BOUND  : (LOSSY_IN = 2 ? 10 : 8);
+  WAIT_BOUND  : (LOSSY_IN = 2 ? 11 : 10);
   IDLE_BOUND  : 3;
   STAMP_TOP   : NUM_MB * MB_CELLS + NUM_IN;
+  NO_PICK     : NUM_MB;
+  ENTRY_KEYS  : NUM_IN * SEQ_TOP * (STAMP_TOP + 1) * 4;
+  VOQ_KEYS    : (MB_CELLS + 1) * 8 * ENTRY_KEYS * ENTRY_KEYS;
+  CLASS_SIDE  : (MB_CELLS + 1) * (MB_CELLS + 1) * 4;
+  SIDE_KEYS   : CLASS_SIDE * CLASS_SIDE * 256 * 4;
 
 type
   in_t    : 0..NUM_IN-1;
@@ -37,6 +42,7 @@ type
   slot_t  : 0..OB_SLOTS-1;
   timer_t : 0..LOSS_SC;
   stamp_t : 0..STAMP_TOP;
+  pick_t  : 0..NO_PICK;
 
   -- The stamp is the rank of the write SC among the stamps still held
   copy_t : record
@@ -78,6 +84,8 @@ var
   shared_used  : 0..SHARED;
   shared_class : array [class_t] of 0..SHARED;
   reserve_used : array [class_t] of boolean;
+  reserve_ptr  : array [class_t] of mb_t;
+  reserve_pick : array [class_t] of pick_t;
 
   -- Output
   expected     : array [in_t] of array [class_t] of cnt_t;
@@ -154,6 +162,11 @@ begin
     if reserve_used[c] then n := n + 1; endif;
   endfor;
   return n;
+end;
+
+function shared_free(c : class_t) : boolean;
+begin
+  return shared_used < SHARED & shared_class[c] < CLASS_LIMIT;
 end;
 
 function reserve_ok(m : mb_t; c : class_t) : boolean;
@@ -442,6 +455,90 @@ begin
   return t.cls * 64 + t.inp * 16 + t.seq * 4 + (t.token ? 1 : 0);
 end;
 
+-- The two buffers are interchangeable when the diagonal, the reserve
+-- pointers, the picks and the grant are mirrored with them. The mirror
+-- image whose buffer 0 has the smaller key is kept, which needs keys that
+-- tell every buffer state apart. Written for NUM_MB = 2.
+function entry_key(e : copy_t) : 0..ENTRY_KEYS-1;
+begin
+  return ((e.inp * SEQ_TOP + e.seq) * (STAMP_TOP + 1) + e.stamp) * 4 +
+         (e.kill ? 2 : 0) + (e.anon ? 1 : 0);
+end;
+
+function voq_key(m : mb_t; c : class_t) : 0..VOQ_KEYS-1;
+var n : 0..VOQ_KEYS-1;
+begin
+  n := voq[m][c].len * 8 + (voq[m][c].ok ? 4 : 0) +
+       (voq[m][c].ahead ? 2 : 0) + (voq[m][c].fresh ? 1 : 0);
+  for k : pos_t do
+    n := n * ENTRY_KEYS;
+    if k < voq[m][c].len then
+      n := n + entry_key(voq[m][c].entry[k]);
+    endif;
+  endfor;
+  return n;
+end;
+
+function side_key(m : mb_t) : 0..SIDE_KEYS-1;
+var n : 0..SIDE_KEYS-1;
+begin
+  n := 0;
+  for c : class_t do
+    n := n * (MB_CELLS + 1) + count[m][c];
+    n := n * (MB_CELLS + 1) + snap[c][m];
+    n := n * 2 + (reserve_ptr[c] = m ? 1 : 0);
+    n := n * 2 + (reserve_pick[c] = m ? 1 : 0);
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      n := n * 4 + (own_seen[i][c][m] ? 2 : 0) + (newer[i][c][m] ? 1 : 0);
+    endfor;
+  endfor;
+  n := n * 2 + (diag = m ? 1 : 0);
+  n := n * 2 + (gnt_valid ? (gnt_mb = m ? 1 : 0) : 0);
+  return n;
+end;
+
+function mirror_smaller() : boolean;
+begin
+  for c : class_t do
+    if voq_key(0, c) != voq_key(1, c) then
+      return voq_key(1, c) < voq_key(0, c);
+    endif;
+  endfor;
+  return side_key(1) < side_key(0);
+end;
+
+procedure mirror();
+var v : voq_t;
+var n : len_t;
+var b : boolean;
+begin
+  for c : class_t do
+    v := voq[0][c]; voq[0][c] := voq[1][c]; voq[1][c] := v;
+    n := count[0][c]; count[0][c] := count[1][c]; count[1][c] := n;
+    n := snap[c][0]; snap[c][0] := snap[c][1]; snap[c][1] := n;
+    reserve_ptr[c] := NUM_MB - 1 - reserve_ptr[c];
+    if reserve_pick[c] != NO_PICK then
+      reserve_pick[c] := NUM_MB - 1 - reserve_pick[c];
+    endif;
+  endfor;
+  for i : in_t do
+    for c : class_t do
+      b := own_seen[i][c][0];
+      own_seen[i][c][0] := own_seen[i][c][1];
+      own_seen[i][c][1] := b;
+      b := newer[i][c][0];
+      newer[i][c][0] := newer[i][c][1];
+      newer[i][c][1] := b;
+    endfor;
+  endfor;
+  diag := NUM_MB - 1 - diag;
+  if gnt_valid then
+    gnt_mb := NUM_MB - 1 - gnt_mb;
+  endif;
+end;
+
 procedure canon();
 var t : tag_t;
 begin
@@ -452,6 +549,9 @@ begin
       endif;
     endfor;
   endfor;
+  if mirror_smaller() then
+    mirror();
+  endif;
 end;
 
 -- A pair that has no loss and can lose no more copies never waits, so its
@@ -476,9 +576,38 @@ begin
   return false;
 end;
 
+-- The pick is read only by the next match, and only while the reserved
+-- slot is free, the shared pool is closed to its class and the picked head
+-- can be requested. The pointer of a class whose copies are all filed is
+-- never read again, and the high class carries the endless trickle.
+function class_done(c : class_t) : boolean;
+begin
+  if c = 0 then return false; endif;
+  for m : mb_t do
+    if voq[m][c].len > 0 then return false; endif;
+  endfor;
+  for i : in_t do
+    if created[i][c] < pair_total(i, c) then return false; endif;
+  endfor;
+  return true;
+end;
+
 procedure forget();
 var stamped : array [class_t] of boolean;
+var m       : mb_t;
 begin
+  for c : class_t do
+    if reserve_pick[c] != NO_PICK then
+      m := reserve_pick[c];
+      if reserve_used[c] | shared_free(c) | count[m][c] = 0 |
+         !reserve_ok(m, c) then
+        reserve_pick[c] := NO_PICK;
+      endif;
+    endif;
+    if class_done(c) then
+      reserve_ptr[c] := 0;
+    endif;
+  endfor;
   for c : class_t do
     stamped[c] := class_stamped(c);
   endfor;
@@ -653,6 +782,8 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
   var new_req  : boolean;
   var new_mb   : mb_t;
   var new_cls  : class_t;
+  var new_rsv  : boolean;
+  var pick     : array [class_t] of pick_t;
   var rd       : copy_t;
   var rd_cls   : class_t;
   var rd_mb    : mb_t;
@@ -677,28 +808,43 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
     endfor;
     stalled := eg = 0 & released[0] + released[1] > 0;
 
-    -- Match M_g: high class over the diagonals from diag, then low class
+    -- Reserve pick for M_(g+1)
+    for c2 : class_t do
+      pick[c2] := NO_PICK;
+      for d : mb_t do
+        m := (reserve_ptr[c2] + d) % NUM_MB;
+        if pick[c2] = NO_PICK & reserve_ok(m, c2) then
+          pick[c2] := m;
+        endif;
+      endfor;
+    endfor;
+
+    -- Match M_g: high class over the diagonals from diag, then low class.
+    -- The reserved slot goes only to the pick loaded in the last SC.
     new_req := false;
     for c2 : class_t do
       for d : mb_t do
         m := (diag + d) % NUM_MB;
         if !new_req & count[m][c2] > 0 &
-           ((shared_used < SHARED & shared_class[c2] < CLASS_LIMIT) |
-            (!reserve_used[c2] & reserve_ok(m, c2))) then
+           (shared_free(c2) |
+            (!reserve_used[c2] & reserve_ok(m, c2) &
+             reserve_pick[c2] = m)) then
           new_req := true;
           new_mb  := m;
           new_cls := c2;
         endif;
       endfor;
     endfor;
+    new_rsv := false;
     if new_req then
       assert voq[new_mb][new_cls].len > (granted(new_mb, new_cls) ? 1 : 0)
         "VOQ granted for a cell that an earlier match already granted";
-      if shared_used < SHARED & shared_class[new_cls] < CLASS_LIMIT then
+      if shared_free(new_cls) then
         shared_used := shared_used + 1;
         shared_class[new_cls] := shared_class[new_cls] + 1;
       else
         reserve_used[new_cls] := true;
+        new_rsv := true;
       endif;
       count[new_mb][new_cls] := count[new_mb][new_cls] - 1;
     endif;
@@ -803,6 +949,15 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
       undefine gnt_class;
     endif;
     diag := (diag + 1) % NUM_MB;
+    for c2 : class_t do
+      reserve_pick[c2] := pick[c2];
+    endfor;
+
+    -- The pointer is kept as it will be at the start of SC g+1, past the
+    -- buffer that M_g granted the reserved slot
+    if new_rsv then
+      reserve_ptr[new_cls] := (new_mb + 1) % NUM_MB;
+    endif;
 
     -- Drains: a step ends the pair's cover, a covered pair with every buffer
     -- clear is drained, and a new drain starts for any pair that waits with
@@ -861,16 +1016,14 @@ ruleset w0 : 0..4; w1 : 0..4; k0 : 0..2; k1 : 0..2; eg : 0..2 do
       endif;
     endfor;
 
-    -- SCs that a pair with a destroyed descriptor has waited since the last
-    -- egress stall. A stall can hold the reserved slot until the wavefront
-    -- favours another buffer, so the bound is taken over unbroken egress
-    -- service.
+    -- SCs that a pair with a destroyed descriptor has waited since its
+    -- last step. SCs in which the egress stalls are not counted.
     for i2 : in_t do
       if kill_live[i2] & kill_anon[i2] then
         c := kill_class[i2];
-        if expected[i2][c] != old_exp[i2][c] | lost[i2][c] = 0 | stalled then
+        if expected[i2][c] != old_exp[i2][c] | lost[i2][c] = 0 then
           wait_sc[i2] := 0;
-        elsif waits[i2][c] & wait_sc[i2] <= WAIT_BOUND then
+        elsif waits[i2][c] & !stalled & wait_sc[i2] <= WAIT_BOUND then
           wait_sc[i2] := wait_sc[i2] + 1;
         endif;
       else
@@ -922,6 +1075,8 @@ begin
   for c : class_t do
     shared_class[c] := 0;
     reserve_used[c] := false;
+    reserve_ptr[c]  := 0;
+    reserve_pick[c] := NO_PICK;
     released[c]     := 0;
   endfor;
   for i : in_t do
@@ -962,7 +1117,7 @@ invariant "credits equal occupied slots plus copies in flight"
 invariant "output buffer never overflows"
   occupied() + (gnt_valid ? 1 : 0) <= OB_SLOTS;
 
-invariant "loss skip within its bound while the egress runs"
+invariant "loss skip within its bound of egress SCs"
   forall i : in_t do wait_sc[i] <= WAIT_BOUND endforall;
 
 invariant "no SC run without progress while copies are outstanding"
