@@ -50,9 +50,11 @@ HEADER = """\
 # to a copy of rtl/ under build/mutants/ and runs the row's test on it.
 # Lines are drawn by dv/mutants/draw.py with shuf and a fixed random source.
 # A row leaves the table only when it does not build or its line is gone,
-# and later draws only add rows.
+# and later draws only add rows. Rows m37 to m42 are not drawn. They aim at
+# the reserve pick, the aged heads and the order hold.
 # Tests: unit:copy_sel, unit:reseq and unit:egress are the unit testbenches,
-# top4:NAME is +test=NAME on the reduced 4-port top level.
+# top4:NAME is +test=NAME on the reduced 4-port top level, and top4e:NAME
+# the same on its short-epoch build (TB_PORTS=4e).
 # Results: not run, killed, survived, no build, timeout, line gone,
 # equivalent (with its proof) or waived (with its reason).
 """

@@ -63,11 +63,13 @@ test_kind() {
   case "$1" in
     unit:copy_sel | unit:reseq | unit:egress) echo "${1#unit:}" ;;
     top4:*) echo top4 ;;
+    top4e:*) echo top4e ;;
     *) return 1 ;;
   esac
 }
 
 TOP4="TB_PORTS=4 TB_VJOBS=$CC_JOBS"
+TOP4E="TB_PORTS=4e TB_VJOBS=$CC_JOBS"
 
 build_command() {
   case "$1" in
@@ -75,6 +77,7 @@ build_command() {
     reseq) echo "make -f dv/unit/output/output.mk output-tb" ;;
     egress) echo "make -f dv/unit/output/output.mk egress-tb" ;;
     top4) echo "make -f dv/tb/tb.mk $TOP4 tb-build" ;;
+    top4e) echo "make -f dv/tb/tb.mk $TOP4E tb-build" ;;
   esac
 }
 
@@ -84,16 +87,20 @@ run_command() {
     unit:reseq) echo "make -f dv/unit/output/output.mk output-reseq-test" ;;
     unit:egress) echo "make -f dv/unit/output/output.mk egress-test" ;;
     top4:*) echo "make -f dv/tb/tb.mk $TOP4 tb-run-${1#top4:}" ;;
+    top4e:*) echo "make -f dv/tb/tb.mk $TOP4E tb-run-${1#top4e:}" ;;
   esac
 }
 
-# Names of the coverage runs of one test
+# Names of the coverage runs of one test. The coverage runs leave the
+# short-epoch build out, so its names are never found there and its baseline
+# is always built.
 cover_runs() {
   case "$1" in
     unit:copy_sel) echo "copy_sel_np16 copy_sel_np4" ;;
     unit:reseq) echo "output" ;;
     unit:egress) echo "egress" ;;
     top4:*) echo "top4_${1#top4:}" ;;
+    top4e:*) echo "top4e_${1#top4e:}" ;;
   esac
 }
 
@@ -181,7 +188,7 @@ run_one() {
   rm -rf "$dir/build"
 }
 export -f run_one test_kind build_command run_command verdict cover_runs
-export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS BASE_WAIT TOP4 CXX_OPT
+export TABLE OUT CC_JOBS BUILD_TIMEOUT RUN_TIMEOUT BASE_RESULTS BASE_WAIT TOP4 TOP4E CXX_OPT
 
 # ----------------------------------------------------------------------------
 # Jobs: every mutant, then the unmutated design once per kind
