@@ -284,8 +284,8 @@ jx_mid_buf       ``bc_*`` of every output              in-order, behind and ahea
                                                        report registers                          every head on the report ports, in the next cycle
                                                                                                  (section 8.2)
 jx_mid_buf       ``inj_arm``, ``inj_pattern``          armed flags, RAM write words              one gate
-jx_matcher       ``reserve_ok``, ``cfg_class_limit``   requests and shared-slot flags at         requests take ``reserve_ok`` of phase 0 of SC g
-                                                       ``sc_start``                              (section 9.1)
+jx_matcher       ``reserve_ok``, ``cfg_class_limit``,  requests, first-pass class, shared-slot   requests take ``reserve_ok`` and ``head_aged`` of
+                 ``head_aged``                         flags and reserve pick at ``sc_start``    phase 0 of SC g (sections 9.1 and 9.2)
 jx_matcher       ``cr_valid``, ``cr_class``            credit counts                             a return refills its slot in the next match
 jx_output        ``in_valid``, ``in_class``            slot allocation, sorting and filing,      a delivery is filed in the SC it arrives
                                                        held and lost counts, loss timers
@@ -1218,7 +1218,15 @@ Port              Direction  Bits      Content
                                        uncorrectable
 ``head_stamp``    output     P x 20    stamp of that head
 ``head_age``      output     P x 4     epoch age of that head
+``head_aged``     output     NQ        VOQ has an ungranted head of epoch age ``JX_AGED_AGE`` (2) or more
+``head_hold``     output     NQ        VOQ has a head of epoch age ``JX_HOLD_AGE`` (12) or more
 ================  =========  ========  ====================================================================
+
+``head_aged`` and ``head_hold`` are formed from the head flops like
+``reserve_ok``. The matcher takes ``head_aged`` (section 9.1), and
+``jx_top`` gathers ``head_hold`` of every buffer into ``order_hold`` for the
+congestion unit (section 12). The two ages are defined in
+``rtl/jx_order_defs.vh``.
 
 8.3 Delivery and errors
 -----------------------
@@ -1279,9 +1287,18 @@ counting net of grants keeps it from being requested twice.
 
 A request (m, o, c) exists when the count is above 0 and either a shared slot
 of output ``o`` is free and class ``c`` holds fewer shared slots than its
-limit, or the reserved slot of class ``c`` is free and
-``reserve_ok[m*NQ + c*P + o]`` was 1 in phase 0 of SC g and (m, o, c) is not
-the VOQ that ``M_(g-1)`` granted to buffer ``m``.
+limit, or the reserved slot of class ``c`` is free, ``reserve_ok[m*NQ + c*P +
+o]`` was 1 in phase 0 of SC g, (m, o, c) is not the VOQ that ``M_(g-1)``
+granted to buffer ``m``, and ``m`` is the reserve pick of (``o``, ``c``) for
+``M_g`` (section 9.2).
+
+A VOQ head is aged when its epoch age (section 8.2) is ``JX_AGED_AGE`` (2) or
+more, so it was written more than one epoch of class SCs before. Each middle
+buffer reports its aged heads on ``head_aged``, index ``c*P + o``, from flops
+and without the head granted for the SC, and the matcher samples the flags in
+phase 0 of SC g with the VOQ that ``M_(g-1)`` granted to the buffer masked, as
+it does ``reserve_ok``. An aged low-class request joins the first pass of the
+wavefront (section 9.3).
 
 9.2 Credits
 -----------
@@ -1294,6 +1311,32 @@ head that is in order, behind its expected number, or has an uncorrectable
 descriptor may take the reserved slot. Such a copy is released to egress,
 freed as a token or discarded as late on arrival, so the reserved slot
 always comes back.
+
+The reserved slot of (``o``, ``c``) goes to one buffer at a time, the reserve
+pick, chosen round robin. The matcher keeps a pointer per (output, class),
+reset to buffer 0. In phase 0 of SC g the pointer steps to the buffer after
+the one that ``M_(g-1)`` granted the reserved slot of (``o``, ``c``), if it
+did. In the same phase the pick is loaded with the first buffer at or after
+the pointer, in ascending order modulo ``P``, whose ``reserve_ok`` for
+(``o``, ``c``) is 1 and whose VOQ (``o``, ``c``) was not granted by
+``M_(g-1)``, or with no buffer. That pick serves ``M_(g+1)``. Its SC of
+delay keeps the search out of the request path. It costs no reserved turn,
+because the slot that ``M_(g-1)`` takes is not free for ``M_g``, and the pick
+for ``M_(g+1)`` is taken with the pointer already past that grant.
+
+A head that stays eligible (``reserve_ok`` at 1) is therefore passed over by
+at most ``P - 1`` reserved grants of its (output, class) to other buffers,
+because each of them moves the pointer nearer to its buffer and none moves it
+past. Once the head is the pick no other buffer can take the slot, and when
+the slot is free a high-class head, or an aged low-class head, is granted at
+the latest in the match whose start diagonal puts its buffer and output on
+diagonal 0, within ``P`` SCs. Only an aged low-class head of the same buffer
+and output can take that match from a high-class head that is not aged, and
+each such copy does so once, so it adds ``P`` SCs per copy. The oldest copy of each (output, class) is such
+a head (section 16), so it takes the reserved slot after at most ``P - 1``
+turns of the slot, each of which ends when the copy that holds the slot
+leaves the output buffer. Shared slots are granted in wavefront order as
+before, and the pick does not restrict them.
 
 Each ``cr_valid`` pulse returns one slot of class ``cr_class``. It refills the
 reserved slot of that class first if that slot is in use, and the shared pool
@@ -1313,13 +1356,22 @@ change with returns that arrive while ``M_g`` is computed.
 -------------
 
 The match is a wrapped wavefront. Diagonal ``d`` pairs buffer ``m`` with
-output ``(m + d) mod P``. The high class runs over the ``P`` diagonals in
+output ``(m + d) mod P``. The first pass runs over the ``P`` diagonals in
 order from the start diagonal ``s`` and grants every requesting pair whose
 buffer and output are still free. A diagonal holds each buffer and each output
-once, so no arbiter is needed. The low class then runs the same way over the
-buffers and outputs left free. Match ``M_j`` starts at diagonal ``j mod P``,
-counting SC 0 as the first SC after reset, so every pair has first priority
-once in ``P`` SCs. Each class pass is maximal, which the matcher asserts.
+once, so no arbiter is needed. The second pass then runs the same way over
+the buffers and outputs left free. Match ``M_j`` starts at diagonal ``j mod
+P``, counting SC 0 as the first SC after reset, so every pair has first
+priority once in ``P`` SCs.
+
+The first pass takes the high-class requests and the aged low-class requests
+(section 9.1), and the second pass the low-class requests. Where both classes
+request one pair in the first pass, the pair is granted to the low class when
+its head is aged and the high-class head is not, and to the high class
+otherwise. A low-class head held back by high-class traffic on its buffer or
+output therefore waits at most until it is aged, and then gets first priority
+once in ``P`` SCs like a high-class head. Each pass is maximal over its
+requests, which the matcher asserts.
 Iterative round-robin matching would need up to 16 iterations of about one
 cycle each to be maximal, which does not fit in six cycles.
 
@@ -1333,10 +1385,11 @@ a quarter of them runs in each of phases 1 to 4.
 =====  ========================================================================
 Phase  Work
 =====  ========================================================================
-0      The VOQ counts and credits take the copies and grants of SC g-1, and
-       the requests are registered in rotated output order.
-1, 2   The high class runs over diagonals 0 to ``P/2 - 1``, then over the rest.
-3, 4   The low class runs the same way over what the high class left free.
+0      The VOQ counts, credits and reserve pointers take the copies and
+       grants of SC g-1, the requests are registered in rotated output order,
+       and the reserve pick for ``M_(g+1)`` is loaded.
+1, 2   The first pass runs over diagonals 0 to ``P/2 - 1``, then over the rest.
+3, 4   The second pass runs the same way over what the first pass left free.
 5      The match is formed per buffer and per output and loaded into the
        result registers.
 =====  ========================================================================
@@ -1448,8 +1501,9 @@ known. The order of two copies is therefore known, one way or the other,
 unless both ages are 14 or more and one of them is 15. It is lost only when
 both copies were written more than 13 x 2^17 class SCs before the compare
 (1,703,936 class SCs, at least 17 ms at 600 MHz) and one of them more than
-14 x 2^17 class SCs before (1,835,008). The end of this section gives the
-cases in which the copies that decide a skip can leave this window.
+14 x 2^17 class SCs before (1,835,008). The order hold at the end of this
+section keeps every queued copy at age 13 or less, so no compare reaches
+that case.
 
 A fresh report for a pair, one that is not dropped by the rule above, updates
 its evidence copy and its newer flags. Buffer ``m`` is set in ``newer_reg``
@@ -1531,8 +1585,8 @@ ahead head. Its pair has lost its expected copy, which was written earlier, is
 not queued and was neither filed in order nor held, so it was anonymous and
 the pair has ``lost`` above 0. That head is reported ahead for its pair, so
 the pair's evidence copy was written no later than it, and every other head of
-the class was written no earlier. Where that order is known, which the end
-of this section discusses, every buffer is clear for the owner of the oldest
+the class was written no earlier. That order is known (see the order hold at
+the end of this section), so every buffer is clear for the owner of the oldest
 stuck head, by the fourth case or by a snapshot
 count of 0 where its VOQ is empty, and that pair drains and skips once its
 timer has expired, whatever the other inputs send. Another covered pair whose
@@ -1556,29 +1610,28 @@ copy, so its buffers clear only by the first three cases of the list above,
 and it waits for every copy of its snapshot.
 
 Ages count class SCs and not time, so a stalled output ages none of its
-copies. Once the output buffer of a stalled output has no slot left for a
-class, no copy of the class leaves the middle buffers for that output, so at
-most P x 128 more can be written for it (2,048 at 16 ports, 512 at 4), fewer
-than an epoch, however long the stall lasts. Every compare reads a VOQ head
-of the output and class or a copy that was one. A head of age 14 or more was
-written more than 1,703,936 class SCs before, each class SC wrote at least one
-copy of the class for the output, and at most P x 128 of these later copies
-can still be in the middle buffers. More than 1,703,936 - P x 128 later
-copies of the class were therefore filed at the output while that head stayed
-queued. The skip bound of interface section 6.2 stays far below that with one
-counted loss per pair. P pairs of a class at the largest ``LOSS_TIMEOUT``,
-each with the release bound, the ``2P`` drain cycles and the 8 cycles of the
-skip, take at most 16 x 66,129 = 1,058,064 cycles at 16 ports, so at most
-176,344 class SCs at one per SC.
+copies. Every VOQ is first in, first out, so the oldest queued copy of an
+(output, class) is a VOQ head. While a head of (``o``, ``c``) has epoch age
+``JX_HOLD_AGE`` (12) or more, the order hold prunes (``o``, ``c``) from the
+fanouts at ingress (section 12). From then on only the copies already
+admitted can still be written, at most the cap of 128 of interface section
+4.4 and the admissions of the mask delay, so fewer than an epoch of class
+SCs follows, at most one more tick comes, and no queued copy of the class
+passes age 13. Every order compare reads a queued head, and the evidence copy
+of a pair was one when it was taken, so one side of every compare has age 13
+or less, and the order of the two copies is always known. The drain
+therefore always finishes, and the chain argument above holds however long a
+head is held. The short epoch of the proofs and of the short-epoch testbench
+build (2^8 class SCs at least) still exceeds those late writes.
 
-A head can still stay queued while that many later copies pass it. An
-in-order head can be kept from the reserved slot by the timing of downstream
-credits (review D-5), a low-class head can be held by high-class traffic on
-its middle buffer (section 16, item 6), and a pair that loses hundreds of
-copies in a row skips them one per ``LOSS_TIMEOUT``. If two pairs of the class
-have a loss when such a head and the evidence copy that it is compared with
-are both that old, their order is unknown, and the class can stay stuck until
-a core reset (review T-3).
+Three things can hold a head while its class moves. The reserve pick bounds
+the wait of an in-order head for the reserved slot (section 9.2), and an aged
+low-class head takes priority over fresh high-class traffic (section 9.3),
+so in both cases the copy leaves long before the hold. A pair that loses
+hundreds of copies in a row skips them one per ``LOSS_TIMEOUT``, and its
+later copy can reach the hold, which then stops new copies of its class at
+that output until the copy leaves. The hold is kept as the bound for that
+case and for any other that the arguments above miss.
 
 A late copy is discarded and adds one back to ``lost[i][c]``, without a cap,
 because the real loss is then still outstanding. A drained skip never steps
@@ -1727,6 +1780,12 @@ The cap plus the admissions in flight while the mask updates keeps the
 copies of one (input, output, class) well inside the 2,047-number sequence
 window, so numbers always compare without ambiguity.
 
+The mask also prunes (``o``, ``c``) while the order hold of section 10.3
+lasts. ``jx_top`` ORs ``head_hold`` of every middle buffer into
+``order_hold``, and ``jx_cong`` registers it in phase 2 of SC k, with the
+count snapshot. The mask loaded at the start of SC k+1 prunes (``o``, ``c``)
+when ``order_hold`` of that queue was 1 then.
+
 
 13. Slot Timer and Control
 ==========================
@@ -1846,6 +1905,7 @@ expected numbers (outputs)                   16 x 32 x 12 = 6,144 bits      broa
 held-tag arrays (outputs)                    16 x 128 x 26 = 53,248 bits    searched in parallel
 VOQ counts (matcher)                         16 x 16 x 2 x 8 = 4,096 bits   all read every SC
 output credits (matcher)                     16 outputs                     all read every SC
+reserve picks and pointers (matcher)         32 x (16 + 4) = 640 bits       all searched and read every SC
 congestion counters                          16 x 2 x 12 = 384 bits         up to 16 updates per cycle
 VOQ head descriptors (middle buffers)        16 x 32 entries                compared with the broadcast every cycle
 cell epoch ages (middle buffers)             16 x 128 x 4 = 8,192 bits      all stepped in one cycle by the ticks of their VOQs
@@ -1875,21 +1935,21 @@ below.
    the copy gone from the middle buffers (section 10.3). However many pairs
    of the class have a loss, the pair that owns the oldest stuck head always
    drains and skips, because every other head of the class was written no
-   earlier than its evidence copy. Another pair may skip before it. That
-   order is known unless a head of the class was held back while more than
-   1.70 million later copies of the class passed it (section 10.3), which
-   only the cases of items 4 and 6 and long runs of losses on one pair can
-   cause.
+   earlier than its evidence copy. Another pair may skip before it. The order
+   hold keeps every queued copy young enough for that order to be known
+   (section 10.3).
 4. The in-order head may use the reserved slot of its class. That slot is
    held only by a copy that was in order, behind or anonymous when granted,
    and such a copy leaves the output buffer or is freed on arrival, so the
-   slot returns and refills the reserve first.
+   slot returns and refills the reserve first. The reserve pick gives the
+   slot to the in-order head after at most ``P - 1`` turns of the slot to
+   other buffers (section 9.2).
 5. Released cells drain, because the egress serves the low class with a
    minimum share and downstream returns its credits.
 6. The wavefront gives every requesting pair first priority once in ``P``
    SCs, and a high-class pair then wins its buffer and output. A low-class
-   pair can be held back by high-class traffic on its buffer or output, which
-   is class priority and ends with the high-class load.
+   pair can be held back by high-class traffic on its buffer or output until
+   its head is aged, and then wins in the same way (section 9.3).
 
 So the oldest copy of every (output, class) always moves, and no cycle of
 waits can form.
@@ -2091,8 +2151,10 @@ copy. The drain is checked by the second model below and by
 The model ``dv/formal/murphi/jx_order_pipe.m`` steps the whole of stage two
 one SC at a time: the matcher's counts net of grants, the credit view with
 the returns of the previous SC, ``reserve_ok`` sampled at the start of the
-SC, delivery and filing in the next SC, and the loss skip with the drain of
-section 10.3. The output counts per class and middle buffer the
+SC, the reserve pick of section 9.2 with its pointer per class and its SC of
+delay, delivery and filing in the next SC, and the loss skip with the drain
+of section 10.3. Aged heads and the order hold need epoch ages, which the
+model does not have, so they are not modelled. The output counts per class and middle buffer the
 copies written and not yet filed, so a granted copy counts until the end of
 its delivery SC. A drain starts whenever a pair with a loss and evidence is
 neither drained nor covered, takes the snapshot from these counts and keeps
@@ -2148,7 +2210,7 @@ input 1                      1 low-class copy and an         an endless high-cla
 destroyed copies             at most 1, on input 0, data     at most 1 per input, data
                              or descriptor                   or descriptor
 loss timer                   2 SCs                           2 SCs
-wait bound                   8 SCs                           10 SCs
+wait bound                   10 SCs                          11 SCs
 ===========================  ==============================  ==============================
 
 The two-lossy configuration has no low-class copies, so that it completes
@@ -2164,42 +2226,50 @@ in delivery or still to be written, and no copy may be filed as late. Two
 bounded counters stand for the progress properties. No run of more than 3
 SCs passes without a match, a delivery, a skip or an egress read while copies
 are outstanding, unless the egress stalls. A pair that lost a descriptor
-waits at most the wait bound, in SCs of unbroken egress service, for its
-expected number to step, with the trickle running. The bound is taken since
-the last egress stall because downstream credit timing can keep the reserved
-slot free only in SCs in which the wavefront favours another buffer (review
-D-5).
+steps within the wait bound while the trickle runs. The wait is counted from
+the pair's last step, once it has a counted loss and evidence, over the SCs
+in which the egress does not stall. Without the reserve pick this wait has
+no bound: one stall in every turn of four SCs frees the reserved slot only
+when the wavefront favours the trickle's buffer (review D-5).
 
 Both bounds are the smallest that hold. With one lossy input the wait exceeds
-7 SCs when the snapshot of the buffer that the pair needs cleared holds two
-trickle copies written before its later copy, each filed one SC after its
-match. With two lossy inputs it exceeds 9 SCs when the other pair's later
-copy is older than the pair's own and heads the buffer it needs cleared. The
-pair then waits while the other pair files its anonymous copy, runs its own
-timer, skips and has that head filed, because that head was written before
-the pair's own later copy and clears nothing for it until it is filed.
+9 SCs when the pointer stands at the trickle's buffer, so that the trickle
+takes the reserved slot once ahead of the pair's in-order copy, and the
+egress then reads two low-class cells before the high-class cell that holds
+that slot. With two lossy inputs it exceeds 10 SCs when the other pair's
+later copy is older than the pair's own and heads the buffer it needs
+cleared. The pair then waits while the other pair files its anonymous copy,
+runs its own timer, skips and has that head filed, and the head that this
+skip puts in order is granted one SC after its flags allow, which is the
+delay of the pick.
 
 To keep the state space small, the model drops the evidence of a pair that
 has no loss and can lose no more copies, and the stamps of a class in which
 no such pair with more than one copy remains and of anonymous copies. None of
-these is read again, so no step changes.
+these is read again, so no step changes. The two buffers are stored in a
+canonical order, and a pick that the next match cannot read is dropped.
 
 17.3 Runs
 ---------
 
 The runs are listed in the table below. Each was built and run with the
-commands of ``make model`` on the shared 8-core machine, and the runs outside
-``make model`` differ from its files only in the constants named.
+commands of ``make model`` on the shared 8-core machine, at a load average
+of 9 to 11, and the runs outside ``make model`` differ from its files only in
+the constants named. The last two rows are the model without the reserve
+pick and without the canonical buffer order. The run of ``jx_order_pipe``
+took 154 s to 293 s under that load, close to the five-minute limit.
 
 =======================================================  ===========  =======  ================================
 Run                                                      States       Time     Result
 =======================================================  ===========  =======  ================================
 ``jx_order_msg``                                         950,748      37 s     no error
-``jx_order_pipe``, wait bound 8                          1,246,910    96 s     no error
-``jx_order_pipe``, wait bound 7                          762,775      78 s     wait bound exceeded (8 SCs)
-``jx_order_pipe_lossy2``, wait bound 10                  242,860      17 s     no error
-``jx_order_pipe_lossy2``, wait bound 9                   146,249      15 s     wait bound exceeded (10 SCs)
-two lossy inputs with low-class copies, wait bound 13    4,890,000    300 s    no error, unfinished at 300 s
+``jx_order_pipe``, wait bound 10                         2,811,721    243 s    no error
+``jx_order_pipe``, wait bound 9                          2,783,313    117 s    wait bound exceeded (10 SCs)
+``jx_order_pipe_lossy2``, wait bound 11                  315,665      14 s     no error
+``jx_order_pipe_lossy2``, wait bound 10                  206,261      10 s     wait bound exceeded (11 SCs)
+two lossy inputs with low-class copies, wait bound 13    8,120,000    300 s    no error, unfinished at 300 s
+no reserve pick, one lossy input, wait bound 20          854,783      85 s     wait bound exceeded
+no reserve pick, two lossy inputs, wait bound 20         197,260      9 s      wait bound exceeded
 =======================================================  ===========  =======  ================================
 
 The pipeline model leaves out the broadcast rotation (every head is compared
@@ -2211,8 +2281,8 @@ arrival, so every pair is settled between SCs, and the new head of a granted
 VOQ is first compared for its flags in the SC after its delivery), the pick of
 one skip per cycle, egress priority and line rate (any class, at most one
 cell per SC), class limits below the shared pool, sequence and stamp wrap and
-the epoch ages (every stamp order is known, so the stuck class of section
-10.3 with a head held past the window is not modelled), a descriptor destroyed after its copy was
+the epoch ages with the aged heads and the order hold (every stamp order is
+known), a descriptor destroyed after its copy was
 written, more than one destroyed copy per input, more than
 2 trickle copies in flight, and low-class copies with two lossy inputs. It cannot reach
 review D-4, which needs a third input and buffer, nor the 4-buffer form of

@@ -1809,3 +1809,152 @@ build and no synthesis. The findings are listed in the table below.
        destroyed copy of the lower pair arrives only after that skip, so the
        model has one candidate. No kept test skips a higher pair while a
        lower pair of its output also waits on a destroyed copy
+
+
+12. Reserve Pick, Aged Heads and Order Hold
+===========================================
+
+Two faults remained after the class-SC stamps of section 11, both from legal
+input at 4 ports. The reserved slot of an (output, class) went to any
+eligible VOQ head in wavefront order. When downstream returns credits so that
+the slot comes free only in matches of one start diagonal, the buffer that
+this diagonal visits last never takes it, and an in-order high-class head
+waited 47.3 million cycles while 1,970,008 copies of another input passed it
+(U-1, the case of D-5). A head held that long passes 14 epochs of class SCs,
+and two lossy pairs whose deciding copies are both that old stay stuck until
+a core reset (U-2, the case of T-3).
+
+The mend has three parts, each in architecture sections 9.1 to 9.3, 10.3 and
+12 and interface sections 4.4 and 6.2.
+
+- The matcher keeps a reserve pointer per (output, class) and grants the
+  reserved slot only to the reserve pick, the first eligible buffer at or
+  after the pointer. The pointer steps past the buffer that takes a reserved
+  grant. The pick is loaded in phase 0 of SC g and serves ``M_(g+1)``, so the
+  search sits beside the requests and adds one gate to their path.
+- A middle buffer flags every ungranted head of epoch age 2 or more on
+  ``head_aged``. An aged low-class request joins the first wavefront pass,
+  and it takes a pair from a high-class request whose head is not aged.
+- A middle buffer flags every head of epoch age 12 or more on ``head_hold``.
+  ``jx_top`` ORs the flags of all buffers into ``order_hold``, and the
+  congestion unit prunes that (output, class) at ingress while the hold
+  lasts. Only the copies already admitted are written after it, fewer than an
+  epoch, so no queued copy passes age 13 and the order of every compare of
+  section 10.3 is known.
+
+The output units, the loss rule and the stamps are unchanged. The cases
+below were worked through the RTL of ``jx_matcher``, ``jx_mid_buf``,
+``jx_cong`` and ``jx_top`` against the sections named above, in the notation
+of section 8. None of them found a fault.
+
+- A pick is taken from ``reserve_ok`` with the VOQ granted by ``M_(g-1)``
+  masked, and the pointer already stepped past a reserved grant of
+  ``M_(g-1)``. A head that ``M_(g-1)`` granted a shared slot is masked for one
+  pick, so the slot may stay unused for one match. A slot taken by ``M_(g-1)``
+  is not free for ``M_g``, and a behind copy or token that frees it on arrival
+  in phase 5 of SC g returns it for ``M_(g+1)``, whose pick is taken with the
+  pointer already past that grant, so the delay of the pick costs no reserved
+  turn.
+- After a core reset the pointer is 0 and there is no pick, so ``M_0`` and
+  ``M_1`` grant no reserved slot. Every output then has 126 shared slots
+  free. A stretch adds idle cycles in which the pick holds.
+- A behind head and a head whose descriptor is uncorrectable are eligible,
+  take the slot when picked and free it on arrival, so the pointer passes
+  them in one turn each.
+- A head that stays eligible is passed over by at most ``P - 1`` reserved
+  grants, because each moves the pointer nearer to its buffer and none past
+  it, also when new heads become eligible between the pointer and its
+  buffer. Once it is picked no other buffer can take the slot.
+- An aged low-class copy that takes a pair from a fresh high-class request
+  delays that request by at most ``P`` SCs, once per aged copy of that VOQ.
+  The second pass still offers every low-class request, so a promoted
+  request that lost its pair in the first pass can be granted in the second.
+  A promoted grant takes a low-class credit, shared or reserved, by the rule
+  of section 9.2.
+- ``head_aged`` and ``head_hold`` are gates on the head flops, as
+  ``reserve_ok`` is. ``head_hold`` keeps a granted head, which is still
+  queued until its unlink. A head whose descriptor is uncorrectable has its
+  age in flops, so it holds its class like any other.
+- ``order_hold`` is registered in ``jx_cong`` in phase 2, with the count
+  snapshot, and the mask loaded at the next ``sc_start`` prunes the class.
+  The copies written after a hold starts are those admitted before the mask
+  took it, at most the cap of 128 per (output, class) and the decisions of
+  the mask delay, fewer than 2^8 class SCs, so the short epoch of the
+  short-epoch build keeps the argument.
+- A hold that starts while the class has no counted loss, for example behind
+  a long run of serial losses or a low-class head kept back before it is
+  aged, stops only new copies of that class at that output. Copies already
+  queued still move, and every skip, drain and reserved turn goes on without
+  new writes, so the hold cannot deadlock.
+
+Findings of this review are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U-1
+     - The case of D-5 at the top level: 4 ports, ``OUT_LIMIT`` 0x7E00,
+       output 3's high class stalled while E2 holds the reserved slot, D0 of
+       input 2 in order at the head of buffer 0, and input 3 aimed at buffer
+       3 every fourth SC. Downstream returns the credit that frees the slot
+       for ``M_h`` with ``h`` a multiple of 4, which starts at diagonal 0 and
+       visits buffer 3 first. Every reserved grant goes to input 3 until it
+       stops.
+     - major
+     - the reserve pick. D0 is granted 4 SCs after the slot first comes
+       free, after one reserved grant to buffer 3
+     - ``reserve_starve`` (4 ports)
+   * - U-2
+     - The case of T-3: two lossy pairs A and B whose later copies wait
+       while D0 of U-1 is held, until all are 15 epochs old. The order of
+       their copies is unknown, neither pair drains, and the class is stuck
+       until a core reset.
+     - major
+     - the reserve pick ends the wait, and the order hold bounds every
+       other wait, so no queued copy passes age 13. Where serial losses hold
+       a copy that long, the hold prunes new copies of its class until it
+       leaves
+     - ``held_two_lossy`` and ``hold_two_lossy`` in the short-epoch build
+       (epochs of 2^8 class SCs)
+   * - U-3
+     - A low-class head held by high-class traffic on its buffer waited for
+       as long as that traffic lasted while its class moved through the other
+       buffers, so it could age past the order window.
+     - major
+     - aged low-class requests join the first pass
+     - ``aged_low`` in the short-epoch build
+   * - U-4
+     - Found while running ``held_two_lossy``, the form of T-5 that the
+       suite now reaches. The design skips B first, because A cannot drain
+       until B1 and B2 have left, and the switch model, which took the lowest
+       waiting pair on ``evt_loss``, stepped A and then expected A's next copy.
+     - minor
+     - the model steps the pair that has waited longest for its skip, the
+       lowest on a tie, because its timer expires first. A test in which
+       another waiting pair skips first would still fail on the model
+     - ``held_two_lossy``, ``make model-check``
+   * - U-5
+     - The bound checker ``jx_formal_props_sva`` and the matcher checker
+       asserted that the high-class pass is maximal over the high-class
+       requests. With the pick, a buffer with an in-order head that is not
+       the pick has no request, and with the promotion the first pass also
+       holds low-class requests, so ``reserve_return``, ``desc_reserve`` and
+       ``low_share`` failed on the checkers.
+     - minor
+     - both checkers keep a pointer, pick and promotion of their own and
+       assert that each pass is maximal over its requests, that a reserved
+       grant goes only to the pick and the pointer rule. The matcher proof
+       runs to depth 32, the first at which a pointer that stays on the
+       winner fails
+     - every top-level test, ``make formal`` (``jx_matcher``)
+
+D-5 and T-3 are closed by U-1 and U-2. The middle-buffer proof does not reach
+an epoch age of 2 within its depth of 18, so only the cleared side of
+``head_aged`` and ``head_hold`` is proved there, and the top-level checkers
+compare both flags with the ages of the switch model in every test.

@@ -128,24 +128,31 @@ Unit            Commit    Worst setup  Standard      RAM macros    Budget list
                           slack (ps)   cells
 ==============  ========  ===========  ============  ============  ============
 jx_copy_sel     4944d87   +241.2       76,735        0             0
-jx_matcher      4944d87   +291.4       58,246        0             0
+jx_matcher      283465c   +291.2       69,048        0             0
 jx_alloc        4944d87   +205.2       249,571       0             0
-jx_mid_buf      3867d11   +30.9        40,365        39            0
+jx_mid_buf      283465c   +39.2        40,339        39            0
 jx_output       3867d11   +88.4        76,934        38            0
 jx_ibm          9dd3f8e   +163.6       41,470        40            0
 jx_group_table  f95e8f7   +265.5       3,148         8             0
 jx_egress       f95e8f7   +266.4       24,120        0             0
 jx_ingress      9fb39cc   +188.3       13,622        0             0
 jx_ctrl         02ecf68   +209.2       33,586        0             0
-jx_cong         4944d87   +300.8       15,235        0             0
+jx_cong         283465c   +300.8       15,463        0             0
 jx_slot_timer   4944d87   +212.0       308           0             0
 ==============  ========  ===========  ============  ============  ============
 
-The rows of jx_mid_buf and jx_output are on the RTL of the class-SC stamps
-of architecture section 8.2. The worst path of jx_output runs from the class
+The rows of jx_matcher, jx_mid_buf and jx_cong are on the RTL of the reserve
+pick, the aged heads and the order hold (architecture sections 9.2, 9.3 and
+10.3), and the row of jx_output on the RTL of the class-SC stamps. The
+matcher grows by about 13,400 cells over the same flow on the RTL before the
+pick (55,617), for about 900 new flops, 32 pick searches and the rotation of
+the aged flags. Its worst path is still its output budget, and its worst
+register path (+323.4 ps, +408.7 ps before) runs from ``cfg_class_limit``
+through the shared-slot flags and the promotion to ``promote_reg``. The worst path of jx_output runs from the class
 queue counts of its output buffer to the ``eg_avail`` output, and its worst
 hold slack is +45.4 ps. The worst path of jx_mid_buf runs from the delivery
-flag ``rd_active_reg`` to the ``reserve_ok`` output. The class-SC stamps add
+flag ``rd_active_reg`` to the ``head_aged`` and ``reserve_ok`` outputs, which
+share the decode of the granted VOQ. The class-SC stamps add
 11,881 standard cells to jx_mid_buf at full size (28,484 on the write-SC
 stamps of 735a17a), mostly the VOQ index of each of the 128 cells and the
 32:1 select of the tick of each cell age. The worst hold slack of jx_mid_buf is
@@ -382,9 +389,9 @@ tree synthesis and global routing.
 Unit            Standard cells  Macros  Cell area (um2)  WC slack (ps)   BC slack (ps)   Hold buffers
 ==============  ==============  ======  ===============  ==============  ==============  ============
 jx_slot_timer   518             0       64.4             +131.1 / +64.9  +275.7 / +23.2  141
-jx_matcher      4,540           0       585.2            +132.4 / +64.0  +275.5 / +18.6  141
+jx_matcher      5,281           0       679.2            +125.2 / +58.2  +270.1 / +20.7  146
 jx_copy_sel     4,889           0       651.4            +133.1 / +54.0  +276.0 / +16.8  172
-jx_cong         2,691           0       384.2            +141.4 / +25.6  +281.1 / +23.6  40
+jx_cong         2,741           0       393.6            +136.1 / +25.9  +277.2 / +26.4  40
 jx_ingress      16,649          0       2,334.7          +29.7 / +56.0   +228.1 / +12.2  2,835
 jx_egress       25,554          0       3,577.3          +94.7 / +55.0   +261.6 / +16.3  259
 jx_alloc        27,873          0       3,397.5          +40.1 / +54.9   +233.0 / +8.9   5,617
@@ -392,7 +399,7 @@ jx_group_table  2,072           8       27,323.8         +48.5 / +78.5   +236.9 
 jx_ctrl         13,054          0       1,894.0          +116.9 / +50.9  +261.1 / +17.3  1,546
 jx_ibm          52,398          40      20,611.0         +37.2 / +44.7   +258.2 / +2.7   14,533
 jx_output       40,488          38      18,832.1         +31.0 / +58.3   +230.5 / +4.1   3,389
-jx_mid_buf      29,525          39      17,421.7         +13.7 / +42.8   +226.9 / +4.0   5,053
+jx_mid_buf      30,931          39      17,571.1         +2.5 / +44.1    +217.2 / +8.5   5,942
 ==============  ==============  ======  ===============  ==============  ==============  ============
 
 jx_egress had two earlier attempts, stopped for memory and machine time, and
@@ -447,15 +454,20 @@ iteration (9,105, 886, 448 and 14 before) in 36 minutes. Its worst WC setup
 path runs from the class queue counts of its output buffer to the
 ``eg_avail`` output.
 
-jx_mid_buf was laid out on the same sources as jx_output, in its first
-attempt on them. Clock tree synthesis placed 4,567 hold buffers and global
-routing 486, and the detailed router reached 0 violations in its seventh
-iteration (6,226, 707, 409, 7, 2 and 2 before) in 20 minutes. Its worst WC
-setup path runs from the delivery flag ``rd_active_reg`` to the
-``reserve_ok`` output. The hold buffers are about three times those of its
-layout on 735a17a, which the report does not break down by port.
+jx_mid_buf was laid out on the reserve pick, the aged heads and the order
+hold (283465c), in its first attempt on these sources. Clock tree synthesis
+placed 5,678 hold buffers and global routing 264, and the detailed router
+reached 0 violations in its fifth iteration (5,187, 962, 519 and 11 before)
+in 23 minutes. Its worst WC setup path runs from ``rd_voq_reg`` through the
+decode of the granted VOQ to the ``reserve_ok`` output, which ``head_aged``
+now shares, and meets the output budget with 2.5 ps to spare, against 13.7
+ps before the two flags.
 
-The rows other than jx_ctrl, jx_ingress, jx_ibm, jx_output and jx_mid_buf were laid out before 02ecf68,
+jx_matcher and jx_cong were laid out on the same sources, in their first
+attempts on them. Their worst WC setup paths run to their output budgets, as
+before.
+
+The rows other than jx_ctrl, jx_ingress, jx_ibm, jx_output, jx_mid_buf, jx_matcher and jx_cong were laid out before 02ecf68,
 which changed syn/constraints.sdc only in lines that act on ``pclk``, ``prst``
 and the APB ports. Among the units only jx_ctrl has such ports, so those rows
 were laid out under the constraints that apply to them now. The digest covers
@@ -482,18 +494,19 @@ jx_egress       8, alone               28 min        9.6 GB
 jx_ingress      4, beside the CI run   26 min        7.1 GB
 jx_ctrl         4, beside 4-port       29 min        5.0 GB
                 builds
-jx_matcher      4, beside jx_copy_sel  10 min        3.7 GB
+jx_matcher      2, beside 4-port       12 min        3.6 GB
+                builds and tests
 jx_copy_sel     4, beside jx_matcher   9 min         2.8 GB
-jx_cong         4, beside one failed   6 min         3.3 GB
-                jx_slot_timer run
+jx_cong         2, beside 4-port       7 min         1.8 GB
+                builds and tests
 jx_slot_timer   8, alone               2.4 min       1.5 GB
 jx_ibm          6, beside 4-port       85 min        22.3 GB
                 builds, tests and
                 proofs
 jx_output       6, beside unit and     55 min        21.2 GB
                 top-level tests
-jx_mid_buf      6, beside unit and     32 min        17.5 GB
-                top-level tests
+jx_mid_buf      6, beside 4-port       37 min        18.0 GB
+                tests
 jx_alloc        6, beside 4-port       90 min        13.3 GB
                 builds and tests
 jx_group_table  2, beside the CI run   62 min        9.5 GB

@@ -239,7 +239,8 @@ the factor (Jiuhua-XBAR Microarchitecture, section 16). Pairs that stop
 draining keep their copies. The cap of 128 copies per pair therefore leaves
 the other pairs at least ``96 * NUM_PORTS - 128 * k`` of the budget while
 ``k`` pairs are stopped. Output
-``o`` is pruned from the fanouts of class ``c`` while ``A[o][c] >= T``. The
+``o`` is pruned from the fanouts of class ``c`` while ``A[o][c] >= T``, and
+while the order hold of section 6.2 lasts for (``o``, ``c``). The
 counts step up at each admission, by one for every port of the pruned fanout,
 and step down when a copy is delivered to the output buffer. The copies of a
 cell lost with its input-buffer descriptor (section 6.2) leave the counts
@@ -267,6 +268,8 @@ mask in phases 1 to 5 of SC ``k``   counts after the admissions decided up to th
                                     cycle of SC ``k-2`` and the copies delivered in SC ``k-2``
                                     and earlier, with ``A_total`` and ``T`` from the same counts
 mask in phase 0 of SC ``k``         the mask of phases 1 to 5 of SC ``k-1``
+order hold in phases 1 to 5 of SC   a VOQ head of the (output, class) with epoch age 12 or more
+``k``                               in any middle buffer in phase 2 of SC ``k-1`` (section 6.2)
 port and class counts (4.2)         the cells of the port admitted at earlier decisions and not
                                     yet read for their copies
 ==================================  ==============================================================
@@ -485,27 +488,36 @@ class SCs of its output and class since the core reset, up to and including
 its write, modulo 2^20. Its epoch age is the number of epochs of 2^17 class
 SCs of its output and class that have begun after its write, and stops at 15.
 The output knows the write order of two copies of a class whose ages differ by
-two or more, or by at most one while both are below 15. The order is lost only
-when both copies were written more than 13 epochs before (1.70 million class
-SCs) and one of them more than 14 epochs before (1.84 million class SCs).
+two or more, or by at most one while both are below 15, so it always knows
+the order when one of them is 13 or younger. Time alone ages no copy.
 
-Time alone ages no copy. Once the output buffer of a stalled output has no
-slot left for a class, no copy of the class leaves the middle buffers for that
-output, and from then on a downstream stall of any length adds at most
-``NUM_PORTS * 128`` class SCs (2,048 at 16 ports, 512 at 4), fewer than an
-epoch. A copy written more than 13 epochs before has more than 1.70 million
-class SCs of its output and class behind it, and at most ``NUM_PORTS * 128``
-of the later copies written in them can still be in the middle buffers, so
-more than 1.70 million - ``NUM_PORTS * 128`` later copies of the class were
-delivered to that output while it waited. The chain bound above stays far
-below that with one counted loss per pair: ``NUM_PORTS`` pairs at the largest
-``LOSS_TIMEOUT`` skip within 1,058,064 cycles at 16 ports, at most 176,344
-SCs. The order is lost, and a class with counted losses on two or more pairs
-can then stay stuck until a core reset, only when a VOQ head of the class is
-held back while that many later copies pass it: an in-order head kept from the
-reserved slot by the timing of downstream credits, a low-class head held by
-high-class traffic on its middle buffer, or a pair that loses hundreds of
-copies in a row, whose skips come one per ``LOSS_TIMEOUT``.
+Two rules keep a VOQ head from waiting while its class moves. The reserved
+slot of an output and class goes round robin to the middle buffers whose
+heads may take it, so a head that is in order gets it after at most
+``NUM_PORTS - 1`` turns of the slot to other buffers. A turn ends when the
+copy that holds the slot leaves the output buffer. A low-class head is aged
+once its epoch age is 2, more than one epoch of its class after its write,
+and it then takes first priority in the match like a high-class head. A
+high-class head, or an aged low-class head, that holds the turn is granted
+within ``NUM_PORTS`` SCs, plus ``NUM_PORTS`` SCs for each aged low-class
+copy of the same middle buffer and output that goes first (Jiuhua-XBAR
+Microarchitecture, sections 9.2 and 9.3). Until it is aged, a low-class head
+can wait for high-class traffic on its middle buffer or output.
+
+The order hold bounds every other wait. While a copy of an output and class
+whose epoch age is 12 or more waits at the head of a VOQ, that output is
+pruned from the fanouts of that class at ingress (section 4.4), so new cells
+of the class for that output are dropped at admission (reason ADMIT of
+section 4.3) or lose that copy. The copies already admitted are still
+written, fewer than an epoch of class SCs, so no queued copy passes age 13,
+the write order of every pair of copies that a skip compares is known, and
+every counted loss is skipped within the bounds above. The hold ends when the
+old copy leaves. It is reached only when a copy waits for more than 11 epochs
+of its class (1.44 million class SCs), for example behind a pair that
+loses hundreds of copies in a row, whose skips come one per
+``LOSS_TIMEOUT``. ``NUM_PORTS`` pairs with one counted loss each, at the
+largest ``LOSS_TIMEOUT``, skip within 1,058,064 cycles at 16 ports, at most
+176,344 class SCs.
 
 An uncorrectable link-array or free-list entry, or a descriptor
 whose second copy (the fanout in an input buffer, the input number in a middle

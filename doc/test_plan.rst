@@ -25,7 +25,8 @@ Specification.
 
 The top-level tests are listed below. ``make tb-test`` builds the testbench at
 every size of ``TB_SIZES`` (16 and 4 ports, into ``build/tb16`` and
-``build/tb4``) and runs every test at each size. One test runs alone as
+``build/tb4``, and the short-epoch build ``4e`` below) and runs every test of
+the list at 16 and 4 ports, and the tests of its own list at each size. One test runs alone as
 ``make [TB_PORTS=4] tb-run-NAME``. Every test ends by draining the switch and
 checking that each admitted cell left every output of its fanout exactly once,
 in order per input. Port numbers are those of the 16-port build. The 4-port
@@ -534,6 +535,76 @@ stall_two_lossy_trickle   The same, with input 2 sending a high-class cell to ou
                           cell of input 2 delivered once and in order
 ========================  ===========================================================
 
+``reserve_starve`` runs at 4 ports only (``TB_TESTS_4``), where the 4-SC
+turn-around of the reserved slot matches the cycle of start diagonals. It is
+listed in the table below.
+
+========================  ===========================================================
+Test                      What it covers
+========================  ===========================================================
+reserve_starve            Input 1 first sends nine high-class cells to output 3
+                          whose credits downstream keeps. ``OUT_LIMIT`` is then
+                          0x7E00, ``EG_CREDIT`` of output 3 0x4000 and
+                          ``LOSS_TIMEOUT`` 400. E2 of input 3 takes the reserved
+                          slot from buffer 2 and waits in the output buffer, and D0
+                          of input 2 waits in order at the head of buffer 0. Input
+                          3 then sends a high-class cell to output 3 every fourth
+                          SC, each decided with the allocation pointer at buffer 3,
+                          and low-class fillers of inputs 0 to 2, counted with the
+                          selector model, bring the pointer back in the SCs between.
+                          Downstream returns one credit in phase 1 of SC h-2, with
+                          h a multiple of 4, and every later credit 4 to 40 cycles
+                          after the last beat of its cell, so the slot is free only
+                          for matches that start at diagonal 0. Every copy must land
+                          in its aimed buffer and the slot must first be granted in
+                          ``M_h``. D0 must send its first beat within 180 cycles of
+                          SC h, three reserved turns to other buffers and the wait
+                          of the pick with one slot of margin, while input 3 keeps
+                          sending for 40,000 cycles, and every cell of input 3 must
+                          leave once and in order
+========================  ===========================================================
+
+The short-epoch build (size ``4e``, ``build/tb4e``) is the 4-port build made
+with ``JX_EPOCH_W`` = 8, so an epoch is 256 class SCs, a head is aged after
+more than 256 class SCs and the order hold starts after more than 2,816.
+``make tb-test`` runs only the tests of ``TB_TESTS_4e`` in it, and ``make
+test`` builds it beside the 4-port size. Its tests are listed in the table
+below.
+
+========================  ===========================================================
+Test                      What it covers
+========================  ===========================================================
+held_two_lossy            The start of reserve_starve, with input 3 aimed at buffer
+                          3 through multicast groups. Two descriptor arms of buffer
+                          3 (``ECC_INJECT`` 0x00110223) destroy A0 of input 0 and
+                          B0 of input 1, and their tokens pass the reserved slot.
+                          With E2 in the slot, D0, B1, B2, A1, A2 and five cells of
+                          input 3 are queued in buffers 0, 1, 1, 0, 2 and 3.
+                          Input 3 sends a cell into buffer 3 every fourth SC until
+                          15 epochs have begun after A2. B must be skipped first
+                          and A after B2 has left, each within the rule of
+                          interface section 6.2 taken from the deliveries, with
+                          ``CNT_LOSS`` of output 3 +2, interrupt bit 4, no late copy
+                          and every other copy delivered once and in order
+hold_two_lossy            Output 3, high class, ``OUT_LIMIT.high`` 0 and
+                          ``LOSS_TIMEOUT`` 0xFFFF. With the output stopped, pairs B
+                          and A are queued so that A's destroyed copy waits behind
+                          B's later copy, and A's copy a2 stays queued for two loss
+                          timers while input 2 sends a cell every 4 SCs into the
+                          other buffers. Both skips must meet the rule of interface
+                          section 6.2, no queued copy may pass epoch age 13, and the
+                          cells of input 2 must be dropped at admission
+                          (``CNT_DROP_H``) exactly while a head of age 12 or more
+                          is queued, within 3 SCs, and admitted after it leaves
+aged_low                  Inputs 0 and 1 keep middle buffer Z matched to the high
+                          class in every SC, aimed with the selector model, while a
+                          low-class cell D to output 0 waits in Z and input 3 keeps
+                          the low class of output 0 moving through other buffers.
+                          D must not be granted before its epoch age is 2, and it
+                          must be delivered by SC k2 + P + 1, where k2 is the SC
+                          whose class count makes it aged
+========================  ===========================================================
+
 1.2 Unit tests
 --------------
 
@@ -800,6 +871,12 @@ Timeout after an ECC loss         anon_timeout,             the lost copy skippe
                                   stall_two_lossy_trickle   both skipped without a late copy, also after a
                                                             downstream stall of 15.2 epochs, and an in-order
                                                             head stalled past the timeout never skipped
+Oldest copy can always move       reserve_starve,           the in-order head gets the reserved slot within its
+                                  held_two_lossy,           bound whatever the credit timing, two lossy pairs
+                                  hold_two_lossy,           behind a held head both skipped, no queued copy past
+                                  aged_low                  epoch age 13 with the class pruned during the hold,
+                                                            and an aged low-class head granted ahead of the high
+                                                            class
 Slot sync mid-slot                slot_sync                 a mid-slot pulse counted without moving the grid, a
                                                             lock from mid-slot with one stretch
 Core reset alone                  core_reset, reset_ports   in mid-traffic, APB accesses fail inside the window
@@ -875,6 +952,28 @@ which they have passed, are listed in the table below.
        With seed 146 its buffers held 112 cells or more in 12% of the SCs at
        4 ports (3.9 of 41 ring laps) and in 13% to 14% at 16 ports (0.6 to
        0.9 of about 9 laps).
+   * - reserve_starve
+     - Only buffer 3 competes with the waiting head, so the test passes over
+       it once, not ``P - 1`` times, and its bound of 180 cycles is loose
+       (45 cycles seen). Downstream returns only credits it owes, so input 1
+       first sends nine cells whose credits it keeps, and the eight credits
+       after the first come as one pulse per cycle.
+   * - hold_two_lossy
+     - Two single losses do not stick on the design before the order hold,
+       because each pair sets its newer flags while the ages are small, and
+       one loss timer at ``OUT_LIMIT.high`` 0 leaves time for about 11
+       epochs only. The test therefore chains the pairs so that one copy
+       waits two timers, and on the design before the hold it fails on its
+       hold checks (a queued copy at age 15, the third input never pruned),
+       not on a stuck class. The hold is checked within 3 SCs of its start
+       and end, and the exact verdicts are left to the switch model.
+   * - aged_low
+     - At 4 ports one buffer can be kept matched to the high class for only
+       about 1,700 SCs, because every output drains 0.5 cells per SC. The
+       test places D near the end of an epoch, so the design before the
+       promotion fails 449 SCs past the bound. The results of
+       held_two_lossy, hold_two_lossy and aged_low do not change with the
+       seed, so each covers one path.
    * - desc_reserve
      - Passes at 16 ports with its own seed and seeds 1 to 20, and at 4
        ports with its own seed and seeds 1 to 100 (R2-2). Another seed is
@@ -945,7 +1044,10 @@ points and needs no exclusion, which holds for the ASAP7 macro tiling of
 The cover points of ``dv/sva/jx_cover.sv`` are listed below with the test
 expected to hit each. They are bound into every build above, so a unit
 testbench can hit a point as well. A point that no run hits is reported as a
-gap.
+gap. The aged heads and the order hold have no cover point, because the
+coverage runs use the 4-port build with epochs of 2^17 class SCs, in which
+no head ages. They are reached by the tests of the short-epoch build, which
+check them directly.
 
 ==========================  ===========  ================================================  ========================
 Cover point                 Unit         Condition                                         Expected test
@@ -1105,7 +1207,13 @@ those of the earlier run. After the stamps and ages moved to class SCs
 in 408 s and 194 s beside other work. Both set an epoch of two class SCs
 (``JX_EPOCH_W`` = 1), and the middle-buffer proof takes the class counts and
 ticks of the outputs as free inputs that step and tick as the outputs drive
-them.
+them. With the reserve pick, the aged heads and the order hold, the matcher
+proof was raised to depth 32, the first at which a pointer that stays on the
+buffer it granted fails, and passed in 278 s, and the middle-buffer proof
+passed again at depth 18 in 390 s, each on its own under a load of 11 to 15.
+The matcher proof takes ``head_aged`` as a free input, keeps a pointer, pick
+and promotion of its own and asserts that a reserved grant goes only to the
+pick.
 
 ================  ==================  ============================  =================  ======  =====
 Proof             Unit                Size                          Method             Result  Time
@@ -1113,7 +1221,7 @@ Proof             Unit                Size                          Method      
 jx_fifo           FIFO                4 entries of 8 bits           induction          PASS    7 s
 jx_slot_timer     slot timer          full                          induction          PASS    3 s
 jx_copy_sel_tail  copy selector tail  4 ports                       induction          PASS    27 s
-jx_matcher        matcher             4 ports                       bounded, depth 15  PASS    57 s
+jx_matcher        matcher             4 ports                       bounded, depth 32  PASS    278 s
 jx_copy_sel       copy selector       4 ports                       bounded, depth 15  PASS    127 s
 jx_mid_buf        middle buffer       4 ports, 128 cells, 8 VOQs    bounded, depth 18  PASS    262 s
 jx_ibm            input buffer        4 ports, 128 cells, 8 queues  bounded, depth 10  PASS    245 s
@@ -1245,12 +1353,19 @@ error, a crash without a verdict and a wall-clock time-out are no kill. A
 survivor gets a new test that kills it or an equivalence proof, and at most
 two rows are waived, each with its reason in the table. A row leaves the
 table only when it does not build or its line is gone, and ``draw.py draw``
-then adds rows, so the table keeps 30 live rows.
+then adds rows, so the table keeps 30 live drawn rows.
+
+Rows m37 to m42 are not drawn. They were chosen by hand for the reserve pick,
+the aged heads and the order hold, whose lines did not exist when the table
+was drawn, and they count apart from the 30. A row whose test is named
+``top4e:NAME`` runs ``+test=NAME`` on the short-epoch 4-port build
+(``TB_PORTS=4e``). The coverage runs leave that build out, so its unmutated
+baseline is always built and run.
 
 4.2 Results
 -----------
 
-The outcome of the 30 rows under ``make mutants`` is summarized in the table
+The outcome of the 36 rows under ``make mutants`` is summarized in the table
 below. The result of each row, and the reason of each waiver, is in the
 table itself. Row m23 left the table when the copy selector was pipelined,
 because its line is gone, and row m31 was drawn in its place
@@ -1283,6 +1398,9 @@ killed     30    unit testbenches: m01, m03 to m06, m14, m24, m25; 4-port top
                  level: 22 rows by ``random_mixed``, ``apb_reset``,
                  ``group_ecc``, ``sync_lock``, ``slot_sync``, ``mid_buf_top``,
                  ``mid_buf_full`` and ``ib_ring_laps``
+killed     6     hand-chosen rows m37 to m42: m37 to m39 by ``reserve_return``
+                 at 4 ports, m40 and m42 by ``aged_low`` and m41 by
+                 ``hold_two_lossy`` in the short-epoch build
 waived     0
 =========  ====  ============================================================
 

@@ -36,7 +36,9 @@ crossbar that delivers them. The RTL is hand-written Verilog-2005.
 - 16 middle buffers of 128 cells in 32 VOQs, one write and one read per
   scheduling cycle from single-port RAM.
 - Wrapped-wavefront matching (maximal by construction) with class priority,
-  output-buffer credits and one reserved slot per class for in-order copies.
+  output-buffer credits and one reserved slot per class for in-order copies,
+  granted round robin over the middle buffers, and first priority for a
+  low-class head held back for more than an epoch of its class.
 - A resequencer per output with a 128-cell buffer, kill tokens and a loss
   timer that skips a lost copy once the middle buffers have drained of it,
   judged by the write stamp that every middle-buffer copy carries, counted in
@@ -86,8 +88,8 @@ unless a row says otherwise. The targets are the customer's.
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=16` |
 | top-level tests, 4 ports | all pass | 76 of 76 pass | `make tb-test TB_SIZES=4` |
-| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +30.9 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_mid_buf, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
-| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 5 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output) under the present constraints and 7 before an APB constraint change that acts on no port of theirs; worst WC setup +13.7 ps (jx_mid_buf) | `make pnr`, `make pnr-report` |
+| worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +39.2 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_matcher, jx_mid_buf, jx_cong, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
+| layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 7 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output, jx_matcher, jx_cong) under the present constraints and 5 before an APB constraint change that acts on no port of theirs; worst WC setup +2.5 ps (jx_mid_buf) | `make pnr`, `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
 | line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.1% (2,639 of 2,662) | `make coverage` |
@@ -109,40 +111,36 @@ commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
 Each item is a failing test, a missed target or a part not yet built, with its
 reason. A test that fails on a known issue is listed in `TB_KNOWN_FAIL_16` and
 `TB_KNOWN_FAIL_4` of dv/tb/tb.mk, so that `make test` reports it without
-failing. The block is not ready for release, because of the first two items
-and because the whole-design timing and netlist runs are older than the
-present RTL.
+failing. The block is not ready for release, because the whole-design timing
+and netlist runs are older than the present RTL.
 
-- With counted losses on two or more (input, class) pairs of a class at one
-  output, the loss skip relies on the write order of the middle-buffer copies,
-  which an output takes from a 20-bit stamp and a 4-bit epoch age of each
-  copy, both counted in class SCs (SCs that write a copy of that output and
-  class), so a downstream stall of any length ages no copy
-  (`stall_two_lossy`). The order is still lost for two copies written more
-  than 13 epochs of 2^17 class SCs before the compare, one of them more than
-  14. A class with two lossy pairs whose deciding copies are that old stays
-  stuck until a core reset. It takes a VOQ head held back while more than 1.7
-  million later copies of its class pass it: an in-order head kept off the
-  reserved slot by the timing of D-5 below, a low-class head held by
-  high-class traffic on its middle buffer, or hundreds of losses in a row on
-  one pair (review T-3, interface section 6.2). No test reaches it. A bound on
-  how long a head can be held while its class moves, such as a matcher
-  priority for heads past an age threshold, would close it.
-- The argument of architecture section 16 that an in-order head gets the
-  reserved slot within P SCs has a gap: downstream credit timing can keep it
-  off the slot in the SCs in which the wavefront favours its buffer (review
-  D-5). The pipeline model bounds the wait only from the last egress stall.
+- A VOQ head that waits more than 11 epochs of 2^17 class SCs of its (output,
+  class), which a pair that loses hundreds of copies in a row can cause
+  because its skips come one per `LOSS_TIMEOUT`, starts the order hold. New
+  cells of that class for that output are then dropped at admission (reason
+  ADMIT) until the head leaves (interface section 6.2). The hold keeps the
+  write order known, so every counted loss is still skipped. It and the
+  promotion of aged heads are reached only in the short-epoch build (epochs of
+  2^8 class SCs, `hold_two_lossy` and `aged_low` at 4 ports).
+- Until it is aged (more than one epoch of its class after its write), a
+  low-class VOQ head can wait for high-class traffic on its middle buffer or
+  output, and while it is the reserve pick the reserved slot of its class
+  stays unused (architecture section 9.2).
 - The pipeline model of `make model` checks the drain with a destroyed copy
   on one input, and on each of two inputs without low-class copies. The
   configuration with a destroyed copy on each input and low-class copies did
   not finish within five minutes, so it is not part of `make model`
-  (doc/architecture.rst section 17.3). The message model has a loss rule of
-  its own, which skips a waiting pair once nothing of its class can move, not
-  the drain.
+  (doc/architecture.rst section 17.3). With the reserve pick the run with one
+  lossy input took 154 s to 293 s on the loaded machine, close to that limit.
+  The pipeline model has two buffers, so the bound of `P - 1` reserved
+  grants before a waiting head is checked there for `P` = 2 only, and it has
+  no epoch ages, so the aged heads and the order hold are not modelled. The
+  message model has a loss rule of its own, which skips a waiting pair once
+  nothing of its class can move, not the drain.
 - The layout digest of `make pnr` lives in the build folder, which is not part
   of the repository. Of the 12 layouts of doc/implementation.rst section 3.2,
-  jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf and jx_output were made under the
-  present constraints. The other seven were made before the APB constraints
+  jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output, jx_matcher and jx_cong
+  were made under the present constraints. The other five were made before the APB constraints
   changed, in lines that act on no port of theirs, and the digest covers the
   whole constraints file, so `make pnr-report` fails them as changed even
   where their digests are kept.
@@ -197,22 +195,24 @@ present RTL.
   - No test drives slow group-table lookups into a full input buffer, so the
     end of an ingress slot wait at a full beat FIFO is checked only by the
     bound checker (review H-1).
-  - No top-level test writes enough copies of one output and class to reach
-    an epoch tick (2^17 class SCs), so the epoch ages and the order window
-    are checked only by the resequencer unit testbench (at 4 ports) and the
-    two proofs. `stall_two_lossy` runs at 4 ports only (about 20 minutes, and
-    about 3 hours at 16 ports), and `stall_two_lossy_trickle` only by name,
-    outside `make test`. At 16 ports the same case has been run only with a
-    stall of 100,000 cycles, too short to reach the old fault. No test
-    destroys a trickle copy or builds a pair whose later copies never stood
-    at a head long enough to be answered (review S-4 and S-5), and no check
-    compares the ages loaded into the evidence registers with a full-width
-    count (S-6).
-  - The switch model learns of a loss skip only from `evt_loss` and steps the
-    lowest pair of that output whose expected copy was destroyed. A test in
-    which a higher pair skips first while a lower one also waits on a
-    destroyed copy would fail on the model rather than the design. No test
-    in the suite does so (review T-5).
+  - The full-epoch builds write too few copies of one output and class to
+    reach an epoch tick (2^17 class SCs). Epoch ages, aged heads, the order
+    hold and the order window are reached only by the resequencer unit
+    testbench and the two proofs, and at the top level by the three tests of
+    the short-epoch 4-port build (`held_two_lossy`, `hold_two_lossy`,
+    `aged_low`). `reserve_starve` runs at 4 ports only, because its credit
+    timing matches the 4-SC cycle of start diagonals there. `stall_two_lossy`
+    runs at 4 ports only (about 20 minutes, and about 3 hours at 16 ports),
+    and `stall_two_lossy_trickle` only by name, outside `make test`. At 16
+    ports the same case has been run only with a stall of 100,000 cycles. No
+    test destroys a trickle copy or builds a pair whose later copies never
+    stood at a head long enough to be answered (review S-4 and S-5), and no
+    check compares the ages loaded into the evidence registers with a
+    full-width count (S-6).
+  - The switch model learns of a loss skip only from `evt_loss` and, when
+    more than one pair of that output waits on a destroyed copy, steps the
+    pair that has waited longest. A test in which another of them skips first
+    would fail on the model rather than the design (review T-5).
   - An `OUT_LIMIT` write under traffic is checked from the first match that
     only the new limit gives, because the interface does not say which match
     first uses the write. The timed writes of `limit_lower` take it from the
