@@ -793,16 +793,18 @@ first 8 minutes. The run of 9fb39cc, with 72 top-level tests, passed in
 mid-buffer proof, passed in 1,381 s with nothing else running. The run of
 957ec98, with the 20-minute ``stall_two_lossy`` among 76 tests at 4 ports and
 the resequencer stall case, passed in 2,404 s, with one 4-port test run
-beside it in its first 6 minutes. The time of each target is listed in the
-table below.
+beside it in its first 6 minutes. The run of 537e3c2, with the reserve pick,
+77 tests at 4 ports, the three tests of the short-epoch build, the matcher
+proof at depth 32 and 36 mutant rows, passed in 2,470 s with nothing else
+running. The time of each target is listed in the table below.
 
-==================  ===================  ===========  ===========  ===========  ===========
-Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)  37b3212 (s)  957ec98 (s)
-==================  ===================  ===========  ===========  ===========  ===========
-``make lint``       91                   164          95           100          125
-``make elab``       209                  343          202          215          269
-``make test``       1,304                2,154        1,077        1,381        2,404
-``make formal``     363                  615          353          566          867
-``make coverage``   838                  1,457        687          933          1,422
-``make mutants``    1,034                1,564        832          1,060        1,562
-==================  ===================  ===========  ===========  ===========  ===========
+==================  ===================  ===========  ===========  ===========  ===========  ===========
+Target              9c312ac, idle (s)    ff097df (s)  9fb39cc (s)  37b3212 (s)  957ec98 (s)  537e3c2 (s)
+==================  ===================  ===========  ===========  ===========  ===========  ===========
+``make lint``       91                   164          95           100          125          87
+``make elab``       209                  343          202          215          269          210
+``make test``       1,304                2,154        1,077        1,381        2,404        2,470
+``make formal``     363                  615          353          566          867          914
+``make coverage``   838                  1,457        687          933          1,422        1,505
+``make mutants``    1,034                1,564        832          1,060        1,562        1,856
+==================  ===================  ===========  ===========  ===========  ===========  ===========

@@ -51,9 +51,10 @@ it fails the test.
 
 Each size has its own list of known failures (``TB_KNOWN_FAIL_16`` and
 ``TB_KNOWN_FAIL_4``), and the summary gives the run time of every test. At 4
-ports the whole suite of 76 tests took 2,478 s of run time inside ``make
-test`` of the CI run of commit 957ec98, 1,886 s of them in stall_two_lossy,
-and the 75 tests at 16 ports 4,486 s.
+ports the whole suite of 77 tests took 2,764 s of run time inside ``make
+test`` of the CI run of commit 537e3c2, 1,760 s of them in stall_two_lossy,
+the 75 tests at 16 ports 3,685 s, and the three tests of the short-epoch
+build 80 s.
 
 ====================  ===============================================================
 Test                  What it covers

@@ -66,7 +66,7 @@ listed in the table below.
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on the full and reduced builds | yes |
 | `make elab` | Yosys structural checks (no latch, loop, undriven or multiply driven net) on both builds | yes |
-| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports | yes |
+| `make test` | model self-tests with the reference paper's worked example, the copy selector and output testbenches, and the top-level tests at 16 and 4 ports and in the short-epoch 4-port build | yes |
 | `make formal` | SymbiYosys proofs of the FIFO, slot timer, matcher, copy selector and its tail, middle buffer, input buffer and resequencer at small sizes | yes |
 | `make coverage` | line, branch and cover-point coverage of the 4-port top level and the unit testbenches | yes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.tsv against their tests | yes, every row |
@@ -87,21 +87,22 @@ unless a row says otherwise. The targets are the customer's.
 | uncontended unicast latency, first SC boundary after the enqueue to the first egress beat | equal for all, at most 48 cycles | 39 cycles for all 200 cells | `make tb-run-latency` |
 | broadcast skew of first egress beats | at most 12 cycles | 0 cycles over 40 cells | `make tb-run-bcast_skew` |
 | top-level tests, 16 ports | all pass | 75 of 75 pass | `make tb-test TB_SIZES=16` |
-| top-level tests, 4 ports | all pass | 76 of 76 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, 4 ports | all pass | 77 of 77 pass | `make tb-test TB_SIZES=4` |
+| top-level tests, short-epoch 4-port build | all pass | 3 of 3 pass | `make tb-test TB_SIZES=4e` |
 | worst setup slack at 600 MHz, slow corner, before placement, every unit on its own under the port budgets | at least 0 | +39.2 ps (jx_mid_buf) at worst, per unit in doc/implementation.rst section 1.4, jx_matcher, jx_mid_buf, jx_cong, jx_output, jx_ingress and jx_ctrl on their present RTL and the other units on older RTL | `make synth SYN_TOP=<unit> SYN_SIZE=full` |
 | layout of the reduced build unit by unit at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 units | 12 of 12 on their present sources, 7 of them (jx_ctrl, jx_ingress, jx_ibm, jx_mid_buf, jx_output, jx_matcher, jx_cong) under the present constraints and 5 before an APB constraint change that acts on no port of theirs; worst WC setup +2.5 ps (jx_mid_buf) | `make pnr`, `make pnr-report` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole full-size jx_top | at least 0 | +111.6 ps, 0 failing endpoints, on RTL older than the present | `make synth-top` |
 | worst setup slack at 600 MHz, slow corner, ideal clocks, the whole reduced jx_top, core reset release included | at least 0 | +239.6 ps, 0 failing endpoints, on RTL older than the present and before the two-cycle exception of R5-14 | `make synth-top SYN_SIZE=reduced` |
-| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.1% (2,639 of 2,662) | `make coverage` |
-| branch coverage, the same runs | at least 90% | 98.9% (1,040 of 1,052) | `make coverage` |
+| line coverage of rtl/*.v, 4-port top level and unit testbenches | at least 90% | 99.1% (2,674 of 2,697) | `make coverage` |
+| branch coverage, the same runs | at least 90% | 98.9% (1,047 of 1,059) | `make coverage` |
 | test plan cover points hit | all 26 | 26 | `make coverage` |
-| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed | `make mutants` |
+| mutant rows of dv/mutants/mutants.tsv caught | all 30, at most 2 waived | 30 killed, and the 6 rows chosen by hand for the reserve pick, aged heads and order hold killed | `make mutants` |
 
 The enqueue of a cell is the cycle in which its input buffer links it into its
 queue. Every figure except the synthesis and layout rows comes from the
-clean-clone CI run of commit 957ec98, which passed all six targets in 2,404 s,
-with one 4-port test run beside it in its first 6 minutes. Its longest part is
-`stall_two_lossy` (1,886 s at 4 ports).
+clean-clone CI run of commit 537e3c2, which passed all six targets in 2,470 s
+with nothing else running. Its longest part is `stall_two_lossy` (1,760 s at
+4 ports).
 
 The specification is in doc/, the implementation results, each with its
 commit, in doc/implementation.rst and the register header in sw/jx_regs.h.
