@@ -1920,8 +1920,7 @@ newer flags (outputs)                        16 x 32 x 16 = 8,192 bits      all 
 16. Deadlock Freedom
 ====================
 
-Apart from the limit of item 3, the switch cannot deadlock, for the reasons
-below.
+The switch cannot deadlock, for the reasons below.
 
 1. For each (output, class), the oldest copy still in a middle buffer is at
    the head of its VOQ, because every VOQ is first in, first out and copies
@@ -1937,7 +1936,8 @@ below.
    drains and skips, because every other head of the class was written no
    earlier than its evidence copy. Another pair may skip before it. The order
    hold keeps every queued copy young enough for that order to be known
-   (section 10.3).
+   (section 10.3). It stops only new admissions of the class, so it adds no
+   wait to any copy already admitted.
 4. The in-order head may use the reserved slot of its class. That slot is
    held only by a copy that was in order, behind or anonymous when granted,
    and such a copy leaves the output buffer or is freed on arrival, so the
