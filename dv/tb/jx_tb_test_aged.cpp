@@ -28,7 +28,7 @@ constexpr int kPrioLow = 0;
 constexpr int kHigh = 0;
 constexpr int kLow = 1;
 
-// Epochs of the build, and the ages of the plan (JX_AGED_AGE, JX_HOLD_AGE)
+// Epochs of the build, and the aged and hold ages (JX_AGED_AGE, JX_HOLD_AGE)
 constexpr int kEpochW = JX_EPOCH_W;
 constexpr uint32_t kEpoch = 1u << kEpochW;
 constexpr int kAgeMax = 15;
@@ -323,7 +323,7 @@ struct HoldCase {
   Tracker tracker;
   std::vector<Cell*> c_cells;
 
-  // Buffers of the plan
+  // Buffers of the case
   int mid_x = 2;
   int mid_y = 1;
   int mid_z = 0;
