@@ -289,6 +289,19 @@ struct VoqTracker {
   }
 };
 
+// Arms the descriptor array of a middle buffer, places one copy there and
+// checks that the arm destroyed that copy
+template <typename Place>
+VoqCopy place_destroyed(Env& env, VoqTracker& voqs, uint32_t inject, int input, int mid, const std::string& what,
+                        Place place) {
+  env.apb_write(kRegEccInject, inject);
+  voqs.arm(mid);
+  VoqCopy copy = place(input, mid, what);
+  env.expect(voqs.fired && voqs.destroyed.input == input && voqs.destroyed.seq == copy.seq,
+             "the descriptor arm of buffer " + std::to_string(mid) + " did not fire on " + what);
+  return copy;
+}
+
 // ----------------------------------------------------------------------------
 // Copies of one class at one output and the bound of a loss skip
 // ----------------------------------------------------------------------------

@@ -215,12 +215,8 @@ struct SteeredClass : ClassLog {
 
   // The next copy linked behind a VOQ head of a buffer loses its descriptor
   VoqCopy place_destroyed(int from, int mid, const std::string& what) {
-    env.apb_write(kRegEccInject, destroy_descriptor(mid));
-    voqs.arm(mid);
-    VoqCopy copy = place(from, mid, what);
-    env.expect(voqs.fired && voqs.destroyed.input == from && voqs.destroyed.seq == copy.seq,
-               "the descriptor arm of buffer " + std::to_string(mid) + " did not fire on " + what);
-    return copy;
+    return tb::place_destroyed(env, voqs, destroy_descriptor(mid), from, mid, what,
+                               [this](int i, int m, const std::string& w) { return place(i, m, w); });
   }
 
   // Every copy of an input to the output is one of the test's unicast cells,

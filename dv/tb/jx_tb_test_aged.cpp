@@ -458,12 +458,8 @@ struct HoldCase {
   }
 
   VoqCopy place_destroyed(int input, int mid, const std::string& what) {
-    env.apb_write(kRegEccInject, destroy_descriptor(mid));
-    voqs.arm(mid);
-    VoqCopy copy = place(input, mid, what);
-    env.expect(voqs.fired && voqs.destroyed.input == input && voqs.destroyed.seq == copy.seq,
-               "the descriptor arm of buffer " + std::to_string(mid) + " did not fire on " + what);
-    return copy;
+    return tb::place_destroyed(env, voqs, destroy_descriptor(mid), input, mid, what,
+                               [this](int i, int m, const std::string& w) { return place(i, m, w); });
   }
 
   void print_voqs(const char* when) {

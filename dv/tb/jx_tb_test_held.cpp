@@ -274,12 +274,8 @@ void test_held_two_lossy(Env& env) {
              "E0 did not take the reserved slot");
   const VoqCopy e1 = x.place(kInE, 3, "E1");
   auto place_lost = [&](int from, const char* what) {
-    env.apb_write(kRegEccInject, kInject);
-    x.voqs.arm(3);
-    VoqCopy copy = x.place(from, 3, what);
-    env.expect(x.voqs.fired && x.voqs.destroyed.input == from && x.voqs.destroyed.seq == copy.seq,
-               std::string("the descriptor arm of buffer 3 did not fire on ") + what);
-    return copy;
+    return place_destroyed(env, x.voqs, kInject, from, 3, what,
+                           [&](int i, int m, const std::string& w) { return x.place(i, m, w); });
   };
   const VoqCopy a0 = place_lost(kInA, "A0");
   const VoqCopy b0 = place_lost(kInB, "B0");
